@@ -1,0 +1,54 @@
+# Gabardine-BF build and check targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+JOBS ?= $(shell nproc)
+TESTS ?=
+export JOBS TESTS
+
+TOP := gbf_top
+FILELIST := rtl/gbf.f
+MACROS := $(sort $(wildcard rtl/common/macros/*.v))
+WAIVERS := dv/lint/waivers.vlt
+SLANG_WAIVERS := dv/lint/slang.f
+SHIPPED := GBF_ASAP7_MACROS
+DEFINES.1024 := $(addprefix +define+,$(SHIPPED))
+DEFINES.64 := $(DEFINES.1024) +define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64
+
+.PHONY: ci lint lint.1024 lint.64 test elab mutants model clean
+
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) mutants
+
+lint: lint.1024 lint.64
+
+# Lint one build with both tools
+lint.1024 lint.64: lint.%:
+	@mkdir -p build/lint
+	@echo "lint: Verilator, $*-channel build"
+	verilator --lint-only -Wall --top-module $(TOP) --Mdir build/lint/obj.$* $(WAIVERS) \
+	  -f $(FILELIST) $(addprefix -v ,$(MACROS)) $(DEFINES.$*) 2>&1 | tee build/lint/verilator.$*.log
+	@echo "lint: slang, $*-channel build"
+	slang -q --top $(TOP) -Wextra -Werror -f $(SLANG_WAIVERS) \
+	  -f $(FILELIST) $(addprefix -v ,$(MACROS)) $(DEFINES.$*) 2>&1 | tee build/lint/slang.$*.log
+	@echo "lint: $*-channel build is clean"
+
+test:
+	bash dv/run_tests.sh
+
+elab:
+	DEFINES="$(SHIPPED)" bash syn/elab.sh
+
+mutants:
+	bash dv/mutants/run.sh
+
+model:
+	@test -f dv/protocol/run_models.sh || { echo "model: dv/protocol/run_models.sh not found"; exit 1; }
+	bash dv/protocol/run_models.sh
+
+clean:
+	rm -rf build

@@ -1,0 +1,151 @@
+Gabardine-BF design
+===================
+
+This document describes how the units of Gabardine-BF are split and how they
+talk to each other. The behaviour seen at the ports, and every format and
+rounding rule, is in doc/interface.rst. The wrappers are in doc/wrappers.rst.
+
+Data flow
+---------
+
+::
+
+    lnk_clk | clk
+    PHY x P -> gbf_lnk -> gbf_wgt -> gbf_win (banks, erasure map, commit)
+                  |                     ^   |
+                  | slots               |   v
+                  +---------------------+  gbf_das -> gbf_env -> gbf_cmp -> AXI4
+                                        ^   ^
+               gbf_txd (issue, tx) -> gbf_rxd (indices, aperture)
+                  ^
+    AXI4-Lite -> gbf_reg (registers, tables, faults, irq)
+                  gbf_seq (volumes, events, trigger, retries)
+
+All units run on ``clk`` except the link side of gbf_lnk. Every unit uses the
+build macros of ``gbf_build.vh`` for its port widths and the localparams of
+``gbf_params.vh`` and ``gbf_formats.vh`` inside. Multi-port and multi-channel
+buses are flattened, port ``p`` or element ``e`` in the slice starting at
+``p x width`` or ``e x width``.
+
+Configuration and tables
+------------------------
+
+gbf_reg drives the working configuration on the ``cfg_*`` buses. They change
+only in the clock after ``seq_swap``, which gbf_seq raises at a volume start
+while no event is running.
+
+The table load port (``tbl_ld_en``, ``tbl_ld_sel``, ``tbl_ld_addr``,
+``tbl_ld_data``) carries each 32-bit word that the host loads, with its table
+and word address. It is active only while the engine is stopped. Each unit
+that owns a table listens for its table ID, packs words into entries and
+writes them into its gbf_tbl_ram instances. gbf_das keeps its own register
+copy of the apodization weights from the same loads, because it needs all of
+them in every clock.
+
+A unit reports table errors on ``*_tbl_sbe`` and ``*_tbl_dbe`` (one bit per
+table ID, one-clock pulses) with the failing word address on
+``*_tbl_err_addr`` (zero when idle, because the buses are ORed). gbf_reg counts
+single-bit errors, writes a record for a double-bit error and raises
+``reg_tbl_dbe`` for gbf_seq.
+
+Fault records
+-------------
+
+A unit offers a record on ``*_rec_valid``, ``*_rec_data`` and takes
+``*_rec_ready``. ``rec_data`` is ``{type[7:0], index[11:0], event_id[7:0],
+detail[15:0]}``. gbf_reg adds the unit code and the volume number and queues
+it. A unit must not hold a record for more than 32 clocks, so a unit that can
+detect several faults in one clock keeps a small queue of its own. gbf_reg
+serves the sources round robin, one record per clock.
+
+Events
+------
+
+gbf_seq requests a transmit, waits for ``tx_trigger``, and in the next clock
+pulses ``seq_evt_start`` with the event's fields (``seq_evt_id``, origin, line
+group tile, brick, pass) stable from then until the next start.
+``seq_evt_active`` is high from ``seq_evt_start`` until the event ends or is
+aborted. gbf_lnk counts deadlines from the clock of ``seq_evt_start`` as clock
+1 of the event.
+
+The event ends when gbf_txd pulses ``txd_reads_done``, one clock after the
+window read of the event's last focal point. A failure (``lnk_lost``,
+``win_overrun``, the trigger or event watchdog) makes gbf_seq pulse
+``seq_evt_abort`` instead. gbf_txd then stops issuing. Focal points already
+issued run to the end of the pipeline and carry their event ID, so gbf_env and
+gbf_cmp drop everything of an aborted ID. gbf_env drops the aborted event's
+line buffer contents and emits no flush for it.
+
+Link and window
+---------------
+
+For each port, gbf_lnk delivers the payload words that are to be written
+(``lnk_wr_valid``) with their sample index, channel group and a flag on the
+first word of a frame, and one slot event per slot (``lnk_slot_valid``,
+``lnk_slot_erase``, ``lnk_slot_index``), in increasing slot order, each slot
+exactly once per event. A verify event is given in the clock after the
+frame's last word is delivered. gbf_wgt delays the word stream by exactly
+``GBF_WGT_LATENCY`` clocks and passes the flags. gbf_win delays the slot
+events by the same latency so that a slot is verified only after its words are
+in the banks.
+
+gbf_win keeps each port's verified pointer and drives ``win_commit``, the
+minimum over the ports in samples (0 to SAMPLES). It checks every write and
+every erasure against ``txd_lo_pending + D`` and pulses ``win_overrun`` (with a
+record) on a violation. It resets the pointers and the erasure map at
+``seq_evt_start``.
+
+Reads come from gbf_rxd as ``rxd_rd_index``, the index modulo 2D of each
+element. Its low bits are the bank address and ``(index mod 2D) >> 4`` selects
+the erasure bit of the element's port. ``win_rd_data`` (24-bit code words) and
+``win_rd_erased`` follow ``GBF_WIN_RD_LATENCY`` clocks after ``rxd_rd_valid``.
+
+Issue and delays
+----------------
+
+gbf_txd owns the focal point order. It computes the transmit delay of the next
+focal points ahead of issue and keeps them in a small queue, so that its
+square root pipeline adds no latency at issue. A focal point issues under the
+rules of doc/interface.rst, with ``rxd_row_ready`` for the row of
+``txd_next_nappe`` and ``cmp_room >= 4 L + 64``. Each issued point goes out on
+``txd_fp_*`` with its nappe, line, event ID, first and last flags, ``tx``
+(Q.4), ``lo(n)``, ``kt``, ``kp`` and ``r_n``.
+
+``txd_lo_pending`` is ``lo`` of the oldest nappe whose last focal point has
+not reached the window read, which is exactly ``GBF_RXD_LATENCY`` clocks after
+issue, or of the next nappe to issue when none is in flight.
+
+gbf_rxd is a fixed pipeline of exactly ``GBF_RXD_LATENCY`` clocks from
+``txd_fp_valid`` to ``rxd_rd_valid``. It keeps the reference rows in a ring of
+row buffers, fetches at 16 entries per clock or more, and raises
+``rxd_row_ready`` when the row of ``txd_next_nappe`` is complete. It drives
+the index, the out-of-window and outside-aperture flags of every element, and
+the focal point's sideband (``rxd_fp_*``).
+
+Sum, envelope and memory
+------------------------
+
+gbf_das delays the sideband and flags by ``GBF_WIN_RD_LATENCY``, decodes every
+code word, forms the include mask, the sum, the included weight and the
+count, and renormalizes. It has a fixed latency. gbf_env keeps a line buffer of
+the last eight values per line and emits voxels in order with the event ID and
+a last flag on the event's final voxel. gbf_cmp buffers voxels (``cmp_room``
+reports free entries of ``GBF_CMP_FIFO_DEPTH``), places them by brick and
+writes 256-byte bursts, then the header when ``seq_vol_end`` has come and
+every event it started has delivered its last voxel or was aborted. It pulses
+``cmp_vol_done`` after the header's B response.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Clocks
+   * - ``lnk_wr_*`` to ``wgt_wr_*``
+     - ``GBF_WGT_LATENCY`` (6)
+   * - ``txd_fp_valid`` to ``rxd_rd_valid``
+     - ``GBF_RXD_LATENCY`` (8)
+   * - ``rxd_rd_valid`` to ``win_rd_data``
+     - ``GBF_WIN_RD_LATENCY`` (2)

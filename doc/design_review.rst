@@ -1,0 +1,138 @@
+Design review
+=============
+
+The plan was reviewed twice before design work, by reviewers who had no part
+in it. They worked concrete cases through it and reported only faults they
+could show. Every finding below was fixed in the plan and the specification,
+or is listed with the reason it is not fixed yet. The last column names the
+test that covers it. A row whose test is not written yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 28 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - With the CRC checked on the core side, all 130 words of a frame cross
+       the port FIFO in 128 core clocks, so the FIFO grows by two words per
+       frame and overflows after about 16 frames.
+     - serious
+     - The link side parses the header, checks the CRC and strips header and
+       trailer. Only payload crosses, with the header fields on the first
+       word and the verdict on the last.
+     - TEST_R1
+   * - R2
+     - A silent port (the only port of a 1x64 build, or every port during a
+       link reset) is never behind another port, so nothing is erased, the
+       commit pointer stops and the engine hangs without a record.
+     - serious
+     - Every frame has an absolute deadline after the trigger. A missed
+       deadline erases the slot and writes a record. An event watchdog bounds
+       the event.
+     - TEST_R2
+   * - R3
+     - With 16 lines per group the reference row for the next nappe is not
+       fetched in time at two entries per clock, so back-to-back nappes use
+       the previous row.
+     - serious
+     - The prefetch reads at least 16 entries per clock, a nappe issues only
+       when its row is ready, and the issue budget check includes the row
+       fetch.
+     - TEST_R3
+   * - R4
+     - A header whose first sample index has one bit flipped writes its
+       payload over samples that pending nappes still need, before the CRC
+       failure is known.
+     - serious
+     - Payload is written only when the header index equals the port's
+       expected slot. A failed frame erases the expected slot.
+     - TEST_R4
+   * - R5
+     - A double-bit error in a table entry fails every retry of every event
+       and floods the fault queue, and the host cannot reload while the
+       engine runs.
+     - serious
+     - A table double-bit error aborts the volume, stops the engine and
+       raises an interrupt. Single-bit errors are corrected and written back.
+     - TEST_R5
+   * - R6
+     - Window double-bit errors reported at event end, and AXI errors
+       reported after the drain, miss the 64-clock record bound.
+     - serious
+     - Every record is queued at detection. Window double-bit errors are
+       recorded at the first error of each bank in an event.
+     - TEST_R6
+   * - R7
+     - With 128 lines and a step of 16.5 samples both budget checks pass, but
+       commit moves in whole frames and the leading port overruns the window.
+     - moderate
+     - The window budget reserves two frames:
+       ``SPAN + step + 32 + skew + 8 <= D``.
+     - TEST_R7
+   * - R8
+     - A 512 x 24 bank does not map onto the platform's macros, and with D as
+       a register two samples 512 apart would share an address.
+     - moderate
+     - D is a build parameter. A bank maps to fakeregfile 128x64 macros with
+       two samples per row and a hold register for the even sample.
+     - TEST_R8
+   * - R9
+     - The deepest nappes issue when the last sample commits, and elements
+       whose index lies past the last sample add stale bank contents.
+     - serious
+     - Indices past the event's last sample are out of window.
+     - TEST_R9
+   * - S1
+     - With a Hann apodization and F = 2, about 100 central elements are
+       included at 5 mm. Renormalizing by the element count makes the near
+       field about 10.6 dB brighter than the far field, and a lost port
+       changes the gain by its position.
+     - serious
+     - The renormalization uses the sum of the included apodization weights
+       and a normalized reciprocal ROM.
+     - TEST_S1
+   * - S2
+     - A port silent for one event gives its 64 channels zero energy and no
+       toggling bits, so the health check masks them for good. Frames that
+       fail the CRC also feed the statistics.
+     - serious
+     - A port's channels are not checked in an event with an erased slot or
+       an incomplete statistics window, and only verified frames count.
+     - TEST_S2
+   * - S3
+     - The host writes a new log gain, a volume boundary copies the shadow
+       set, then the host writes the new offset, so a whole volume uses a
+       mismatched pair.
+     - serious
+     - A commit bit. The shadow set is copied only when it is set, and shadow
+       writes are refused while it is pending.
+     - TEST_S3
+   * - S4
+     - A late port loses frame j. The header of frame j + 1 arrives before
+       the deadline of j, so it is not written, but its good trailer arrives
+       after the deadline, when j + 1 is expected, and the stale slot is
+       verified.
+     - serious
+     - Whether a frame is written is latched at its header. A frame that was
+       not written is never verified, and its slot is erased.
+     - TEST_S4
+   * - S5
+     - A line group that fails all its retries leaves old lines in the plane
+       buffer, and the live view shows them as current, at the wrong scale
+       after a depth change.
+     - moderate
+     - A valid bit per line in each plane buffer, cleared at volume start,
+       set when the group's final event succeeds. Invalid lines are drawn as
+       zero.
+     - TEST_S5
+   * - S6
+     - With an erasure map of one bit per slot modulo D/16, a new frame
+       clears the erasure bit of the slot it replaces while a pending nappe
+       still reads that slot's corrupt samples.
+     - serious
+     - The erasure map is indexed by the slot modulo 2D/16.
+     - TEST_S6

@@ -1,0 +1,1007 @@
+Gabardine-BF interface specification
+====================================
+
+Gabardine-BF forms volumes from the echoes of a matrix probe. You feed it
+14-bit samples on link ports, load its tables and registers over AXI4-Lite,
+give it a transmit trigger for each event, and it writes log-compressed
+volumes into your memory over an AXI4 master. This document gives everything
+that is seen at the ports and registers, and the arithmetic of the datapath
+exactly enough to build a bit-accurate model of it.
+
+Build parameters
+----------------
+
+The build parameters are Verilog macros, set at compile time. They are never
+registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Default
+     - Allowed values
+     - Meaning
+   * - ``GBF_ARRAY_ROWS``
+     - 32
+     - 1, 8, 16, 32
+     - Element rows (elevation, y)
+   * - ``GBF_ARRAY_COLS``
+     - 32
+     - 64 (with one row), 8, 16, 32
+     - Element columns (azimuth, x)
+   * - ``GBF_WIN_DEPTH``
+     - 512
+     - 256, 512, 1024
+     - Window depth D in samples per channel
+
+The channel count is ``N_CH = ROWS x COLS`` and must be a multiple of 64. A
+link port carries 64 channels, so there are ``P = N_CH / 64`` ports. The
+shipped builds are 32x32 (1024 channels, 16 ports) and 1x64 (64 channels, one
+port). Tests also use 8x8, 8x16 and 16x16.
+
+Element ``e`` (0 to N_CH - 1) sits in row ``j = e div COLS`` and column
+``i = e mod COLS``. Its position in pitch units is ``x = (2i - (COLS - 1)) / 2``
+and ``y = (2j - (ROWS - 1)) / 2``, so the array is centred on the origin and
+``y = 0`` for a single row. Element ``e`` is channel ``e mod 64`` of port
+``e div 64``.
+
+Coordinates and units
+---------------------
+
+All distances are in samples, that is in units of ``c / fs`` (38.5 um at
+1540 m/s and 40 MS/s). A line of sight with azimuth angle theta and elevation
+angle phi has the direction ``u = (sin theta, cos theta sin phi, cos theta cos phi)``.
+The focal point of nappe ``n`` on a line is ``S = r_n u``. The z axis points
+into the body, and the array lies in the plane ``z = 0``.
+
+A value written ``Qm.f`` is a two's complement (signed) or plain binary
+(unsigned) integer scaled by ``2^-f``. Rounding of a signed value ``v`` by
+``k`` bits is ``(v + 2^(k-1)) >> k`` with an arithmetic shift, which is round
+half up. ``sat_n(v)`` clamps ``v`` to the signed n-bit range.
+
+Ports
+-----
+
+All ports except the link ports are in the core clock domain ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 320 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Core reset, active low, asynchronous assertion
+   * - ``lnk_clk``
+     - in
+     - 1
+     - Link clock, 340 MHz nominal, shared by all ports
+   * - ``lnk_rst_n``
+     - in
+     - 1
+     - Link reset, active low, asynchronous assertion
+   * - ``lnk_valid``
+     - in
+     - P
+     - Word valid, one bit per port (``lnk_clk``)
+   * - ``lnk_ctrl``
+     - in
+     - P
+     - Control word flag, one bit per port (``lnk_clk``)
+   * - ``lnk_data``
+     - in
+     - 112 x P
+     - Link words, port ``p`` in bits ``112p + 111`` to ``112p`` (``lnk_clk``)
+   * - ``txr_valid``, ``txr_ready``
+     - out, in
+     - 1, 1
+     - Transmit request handshake
+   * - ``txr_event_id``
+     - out
+     - 8
+     - Event ID of the requested transmit
+   * - ``txr_origin``
+     - out
+     - 6
+     - Origin index of the requested transmit
+   * - ``tx_trigger``
+     - in
+     - 1
+     - Transmit trigger, a one-clock pulse at time zero of the event
+   * - ``s_axil_*``
+     - slave
+     - 12-bit address, 32-bit data
+     - AXI4-Lite register port (AW, W, B, AR and R channels, with ``awprot``,
+       ``arprot`` and ``wstrb``)
+   * - ``m_axi_*``
+     - master
+     - 4-bit ID, 32-bit address, 128-bit data
+     - AXI4 memory port (AW, W, B, AR, R, INCR bursts of 16 beats)
+   * - ``m_axis_tdata``
+     - out
+     - 8
+     - Scan-converted pixel
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1, 1
+     - Stream handshake
+   * - ``m_axis_tlast``, ``m_axis_tuser``, ``m_axis_tid``
+     - out
+     - 1, 1, 1
+     - End of row, first pixel of a plane, plane (0 azimuth, 1 elevation)
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+The AXI4 master uses ``awsize = arsize = 4`` (16 bytes), ``awburst = arburst =
+INCR``, ``awlen = arlen = 15`` and full write strobes. Every burst covers one
+aligned 256-byte block.
+
+Link frames
+-----------
+
+Each port carries frames. A frame is a header word (``lnk_ctrl`` set), 128
+payload words and a trailer word (``lnk_ctrl`` set). A word is taken in every
+``lnk_clk`` cycle with ``lnk_valid`` set. Frame ``j`` of an event carries the
+sample indices ``16j`` to ``16j + 15`` of the port's 64 channels.
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Rule
+   * - 111:108
+     - type
+     - 1
+   * - 107:92
+     - sequence
+     - frame number ``j`` in the event, equal to index / 16
+   * - 91:84
+     - event ID
+     - ID of the transmit request that caused the event
+   * - 83:76
+     - port
+     - port number
+   * - 75:60
+     - first sample index
+     - multiple of 16, below ``SAMPLES``
+   * - 59:48
+     - length
+     - 128
+   * - 47:0
+     - reserved
+     - zero
+
+Payload word ``k`` (0 to 127) holds sample index ``first + k div 8`` of
+channels ``8 (k mod 8)`` to ``8 (k mod 8) + 7``. Channel ``8 (k mod 8) + m``
+is in bits ``14m + 13`` to ``14m`` as a 14-bit two's complement sample.
+
+The trailer has type 2 in bits 111:108, zeros in bits 107:32 and the CRC in
+bits 31:0. The CRC is CRC-32 (polynomial 0x04C11DB7, reflected input and
+output, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF, the zlib ``crc32``)
+over the header word and the 128 payload words, each word taken as 14 bytes
+with bits 7:0 first.
+
+A frame is malformed when a header field breaks its rule. It has the wrong
+length when anything other than 128 payload words comes between its header
+and its trailer, including a new header before the trailer. A control word of
+another type is malformed. Payload words outside a frame are dropped and
+counted.
+
+Frame handling
+--------------
+
+A port has an expected slot, which starts at 0 at the trigger. Payload words
+are written into the window as they arrive, but only while the frame's first
+sample index equals the expected slot times 16 and its event ID is the event's
+own. Whether a frame is written is decided at its header and held to its
+trailer. At the trailer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Outcome
+   * - good, written
+     - the slot is verified and the expected slot advances by one
+   * - CRC failure, malformed, wrong length
+     - the expected slot is erased and the expected slot advances by one
+   * - good, index later than expected
+     - every slot from the expected slot up to and including this frame's
+       slot is erased, and the expected slot continues after it
+   * - good, not written for any other reason (its slot was erased by its
+       deadline while it arrived)
+     - every slot up to and including this frame's is erased if not done yet
+   * - good, index earlier than expected, or another event ID
+     - dropped and counted, no slot changes
+
+Each frame ``j`` has a deadline of ``trigger + (j + 1) x 128 + SKEW`` core
+clocks. When the deadline of the expected slot passes, that slot is erased and
+the expected slot advances. Once a slot is erased, nothing more is written into
+it in that event, and it is never verified. A slot is erased or verified
+exactly once per event, in increasing order.
+
+Each erasure and each dropped frame is counted per port, and each erasure
+writes a fault record (CRC, malformed, length, gap or deadline) within 64
+clocks of the trailer or deadline that revealed it. When every port misses the
+deadline of frame 0, nothing of the event has arrived, and the event fails
+with a ports-lost record. A port, or every port, that stops later in the event
+has its remaining slots erased by their deadlines, and the event completes.
+
+The commit pointer is the smallest verified pointer over all ports, where a
+port's verified pointer is 16 times the number of its slots that are verified
+or erased. Indices below the commit pointer never change again in the event.
+
+Weighting
+---------
+
+Every sample ``x`` (14-bit signed) of element ``e`` at sample index ``s`` is
+weighted by the apodization ``a = APOD[e]`` (unsigned Q0.16) and the time gain
+``g = TGC[s >> 4]`` (unsigned Q4.12)::
+
+    t1 = (x * a + 2^11) >> 12
+    w  = sat18((t1 * g + 2^11) >> 12)
+
+so that ``a = 65535`` and ``g = 4096`` give about ``16 x``.
+
+Window
+------
+
+The window keeps the last D weighted samples of each channel, at address
+``s mod D`` of the channel's bank, with 6 SECDED check bits (doc/wrappers.rst
+gives the code). Nappe ``n`` covers the indices ``lo(n)`` to
+``hi(n) = lo(n) + SPAN - 1`` with::
+
+    lo(n) = lo_0 + ((n * STEP) >> 4)
+
+where ``lo_0`` comes from the event's origin. The oldest pending nappe is the
+oldest nappe with a focal point whose window read has not happened yet. A
+write of index ``s``, and the erasure of a slot that contains ``s``, is allowed
+only while ``s < lo(oldest pending nappe) + D``. A write that breaks this is an
+overrun. The sample is not written, the event fails and an overrun record is
+written.
+
+The erasure map has one bit per port per slot, indexed by the slot modulo
+``2D / 16``. The bit is set when the slot is erased and cleared when the first
+word of a frame is written into that slot. The extra index bit keeps the bit
+of a new frame apart from the bit of the samples that it replaces.
+
+Focal point order and issue
+---------------------------
+
+An event forms ``N x L`` focal points, nappe by nappe from ``n = 0`` and line
+by line within a nappe. A focal point of nappe ``n`` may issue when the commit
+pointer is above ``hi(n)`` or equals ``SAMPLES``, when the reference row of
+nappe ``n`` is loaded, and when the memory writer's input buffer has room for
+``4 L + 64`` voxels. At most one focal point issues per clock. A budgeted
+cycle is a cycle in which the next focal point's nappe is committed. A busy
+cycle is a budgeted cycle in which a focal point issues. Both are counted per
+event (``BUSY_CYCLES``, ``BUDGET_CYCLES``).
+
+Line ``l`` of an event (0 to L - 1) is the line at azimuth index
+``az0 + l mod W`` and elevation index ``el0 + l div W`` of the event's line
+group (``W`` and ``H`` from the line group table, ``L = W H``).
+
+Transmit delay
+--------------
+
+For origin ``o`` (``ox``, ``oy``, ``oz``, start offset ``st``, all signed
+Q13.4), azimuth entry ``(cos theta, sin theta)`` and elevation entry
+``(cos phi, sin phi)`` (signed Q1.14)::
+
+    ux = sin theta
+    uy = (cos theta * sin phi + 2^13) >> 14
+    uz = (cos theta * cos phi + 2^13) >> 14
+    r  = R0 + n * DR                                   (Q12.4)
+    ou = (ox * ux + oy * uy + oz * uz + 2^13) >> 14    (Q.4)
+    d2 = r * r - 2 * r * ou + (ox^2 + oy^2 + oz^2)     (Q.8)
+    os = isqrt(max(d2, 0))                             (Q.4, floor)
+    tx = os - st                                       (Q.4)
+
+Receive delay
+-------------
+
+The steering terms of a line are::
+
+    kt = (PITCH * sin theta + 2^14) >> 15              (Q4.11)
+    kp = (PITCH * uy + 2^14) >> 15                     (Q4.11)
+
+For element column ``i`` and row ``j`` let ``cx = 2i - (COLS - 1)`` and
+``cy = 2j - (ROWS - 1)``. Then::
+
+    A[i] = tx - 16 lo(n) - ((cx * kt + 2^7) >> 8)      (Q.4)
+    B[j] = -((cy * kp + 2^7) >> 8)                     (Q.4)
+    rel  = (REF[n][q] + A[i] + B[j] + 8) >> 4          (samples)
+    idx  = lo(n) + rel
+
+where ``q = qj QCOLS + qi`` is the element's quadrant index, with
+``qi = i - COLS/2`` for ``i >= COLS/2`` and ``COLS/2 - 1 - i`` otherwise
+(likewise ``qj``, and ``qj = 0`` for a single row), ``QCOLS = COLS/2``.
+
+The element is out of window when ``rel < 0``, ``rel >= SPAN`` or
+``idx >= SAMPLES``. Otherwise its sample is read from address ``idx mod D``.
+
+Aperture
+--------
+
+With ``F = FNUM`` (Q4.4) and ``F > 0``, the half aperture of nappe ``n`` is::
+
+    G = (2^20 + F) div (2F)         (a constant ROM over F)
+    w = (r * G + 2^15) >> 16        (Q.4)
+
+and an element with quadrant position ``(qi, qj)`` is inside the aperture when
+``m * PITCH^2 <= w^2 * 2^18`` with ``m = (2qi + 1)^2 + cy'^2``, where
+``cy' = 2qj + 1`` for an array with more than one row and 0 for a single row.
+``FNUM = 0`` turns the aperture off.
+
+Delay-and-sum
+-------------
+
+An element is included when it is in window, inside the aperture, not masked
+by ``CHMASK``, not masked by the health mask, its slot is not erased, and its
+window word has no uncorrectable error. A single-bit error is corrected and the
+sample is used. For the included set::
+
+    S     = sum of w                         (28-bit signed, exact)
+    W_inc = sum of APOD[e]                   (26-bit unsigned)
+    W_tot = sum of APOD[e] over all elements
+    N_inc = number of included elements
+
+The beamformed value ``b`` is:
+
+* 0 with the empty flag set when ``W_inc = 0``;
+* ``S`` when ``W_inc = W_tot``;
+* otherwise, with ``e = floor(log2 W_inc)``,
+  ``mant = W_inc >> (e - 9)`` for ``e >= 9`` and ``W_inc << (9 - e)``
+  otherwise, ``RECIP[mant] = (2^20 + mant) div (2 mant)``,
+  ``t = W_tot * RECIP[mant]``, ``sh = e - 2``,
+  ``g = (t + 2^(sh-1)) >> sh`` for ``sh > 0``, ``t`` for ``sh = 0`` and
+  ``t << -sh`` for ``sh < 0``, then ``g = min(g, 2^24 - 1)`` and
+  ``b = sat28((S * g + 2^11) >> 12)``.
+
+The gain is restored by weight rather than by element count, so an echo of
+equal amplitude on every element gives the same ``b`` whatever the aperture,
+the mask or the erasures.
+
+A double-bit error in a window word writes one record for the first error of
+each bank in an event, and every corrected and uncorrectable error is counted
+(``WIN_SBE_COUNT``, ``WIN_DBE_COUNT``).
+
+Envelope and log compression
+----------------------------
+
+For each line the beamformed values ``b[n]`` are scaled to the filter input::
+
+    x[n] = sat18((b[n] + 2^(ENV_SHIFT-1)) >> ENV_SHIFT)    (no rounding term when ENV_SHIFT = 0)
+
+with ``x[n] = 0`` for ``n < 0`` and ``n >= N``. With the signed Q1.15 taps
+``HI[k]`` and ``HQ[k]`` (``FIR_I``, ``FIR_Q``)::
+
+    I  = sum over k = 0..7 of HI[k] * x[n + 4 - k]
+    Q  = sum over k = 0..7 of HQ[k] * x[n + 4 - k]
+    Is = sat20((I + 2^14) >> 15)
+    Qs = sat20((Q + 2^14) >> 15)
+    Pw = Is^2 + Qs^2
+
+The log is taken from the leading one. For ``Pw = 0``, ``L2 = 0``. Otherwise
+``e = floor(log2 Pw)``, ``f`` is the six bits below the leading one
+(``(Pw >> (e - 6)) & 63`` for ``e >= 6`` and ``(Pw << (6 - e)) & 63``
+otherwise), and ``L2 = 64 e + LOG2ROM[f]`` with
+``LOG2ROM[f] = floor(64 log2(1 + (2f + 1) / 128) + 0.5)``. The voxel is::
+
+    v = clamp((L2 * LOG_GAIN + LOG_OFFSET + 2^15) >> 16, 0, 255)
+
+Voxel ``(n, l)`` leaves the unit when the value of nappe ``n + 4`` of line
+``l`` arrives. At the end of an event four zero nappes are fed in, so every
+focal point gives exactly one voxel, in the order ``[n][l]``.
+
+Channel health
+--------------
+
+The health unit is not built yet, and the health mask is zero in this
+release. When it lands it works as follows. Over a window of ``2^k`` samples
+per event, every channel keeps the sum, the energy of the upper 8 bits, the
+saturation count and the stuck-at-0 and stuck-at-1 bit masks, from samples of
+verified frames only. At the end of an event a channel is checked against the
+thresholds and for stuck bits. A port's channels are not checked in an event
+in which the port's statistics window was incomplete or held an erased slot,
+so a short link fault never masks good channels. A failing channel joins the
+health mask at the next event boundary and writes a record.
+
+Live view
+---------
+
+The scan converter is not built yet, and ``m_axis_tvalid`` stays low in this
+release. When it lands, each plane buffer keeps a valid bit per line. The bits
+clear when a volume starts and are set for the lines of a line group when the
+group's final event succeeds. Invalid lines are converted as zero, so a line
+group that keeps failing is shown dark rather than frozen. Each plane is sent
+as 512 rows of 512 pixels, with ``m_axis_tlast`` on the last pixel of a row
+and ``m_axis_tuser`` on the first pixel of the plane.
+
+Volumes in memory
+-----------------
+
+A volume is written into buffer ``b = volume number mod VOL_RING`` at
+``VOL_BASE + b x VOL_STRIDE``. Both registers must be multiples of 256.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Contents
+   * - 0
+     - Header, 256 bytes
+   * - 256
+     - Output area: brick ``g`` at ``256 + g x BRICK``
+   * - ``256 + 256 x BRICK``
+     - Record area (compounding only): brick ``g`` at offset ``4 g x BRICK``
+
+``BRICK`` is ``L x N`` rounded up to a multiple of 256. The brick index is the
+event's line group. Voxel ``(n, l)`` is the byte at brick offset ``n L + l``.
+Pad bytes at the end of a brick are written as zero. Output bytes of a
+single-pass volume are written in full 256-byte bursts.
+
+.. list-table:: Header (32-bit little-endian words, the rest zero)
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - 0
+     - magic 0x47424656
+   * - 1
+     - volume number
+   * - 2
+     - bit 0 complete (1) or aborted (0), bits 9:8 mode, bits 31:16 events
+       per pass
+   * - 3
+     - bits 7:0 L, bits 25:16 N
+   * - 8 to 15
+     - valid bit of line group ``g`` at bit ``g mod 32`` of word ``8 + g div 32``
+
+The header is written after the last B response of the volume's voxel writes.
+A line group is valid when every event that uses it completed, possibly after
+retries.
+
+Compounding records
+-------------------
+
+A record is the 32-bit word ``{2'b00, acc_sum[12:0], acc_ext[7:0], last[7:0], tag}``
+for each voxel. The identity of ``acc_ext`` is 0 for the average excluding
+the brightest and for the maximum, and 255 for the minimum. With ``C`` passes
+(``MODE.passes``), pass ``k`` (0 to C - 1) and the voxel ``v``:
+
+* ``C = 1``: the output byte is ``v``.
+* ``k = 0``: the record ``{0, identity, v, 0}`` is written without a read.
+* ``0 < k < C - 1``: the record is read. If ``tag = k mod 2`` the pass is a
+  retry, so only ``last`` is replaced. Otherwise ``acc_sum += last``,
+  ``acc_ext = op(acc_ext, last)``, ``last = v`` and ``tag = k mod 2``.
+* ``k = C - 1``: the record is read, ``S = acc_sum + last + v`` and
+  ``M = op(op(acc_ext, last), v)``, and the output byte is written. Records are
+  not written.
+
+The output byte is ``min(((S - M) * RC[C - 1] + 2^15) >> 16, 255)`` with
+``RC[k] = (2^17 + k) div (2k)`` for the average excluding the brightest, and
+``M`` for the maximum and the minimum. doc/compounding_protocol.rst gives the
+order of reads and writes.
+
+Registers
+---------
+
+The register port is AXI4-Lite with 32-bit data. Every register is 32 bits
+wide and word aligned, and byte strobes other than ``4'b1111`` are written as
+given. Reads and writes of unmapped addresses, and writes to read-only
+registers, get SLVERR with no effect.
+
+.. list-table:: Control and status registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x47424601
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - bits 7:0 columns, 15:8 rows, 31:16 window depth D
+   * - 0x008
+     - ``CTRL``
+     - WO
+     - bit 0 START (write 1 to start volumes), bit 1 STOP (write 1 to stop at
+       the end of the current volume), reads as 0
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - bit 0 running, 1 stopping, 2 config error at the last start, 3 stopped
+       on a table fault, 4 commit pending, bits 31:16 completed volumes
+   * - 0x010
+     - ``COMMIT``
+     - RW
+     - write 1 to bit 0 to mark the shadow set complete; reads as the pending
+       flag
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - bit 0 volume done, 1 fault record queued, 2 engine stopped, 3 fault
+       queue overflow, 4 table double-bit error
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits
+   * - 0x020
+     - ``FAULT_STATUS``
+     - RO
+     - bits 5:0 records queued (0 to 32), bits 31:16 records lost to overflow
+   * - 0x024
+     - ``FAULT_WORD0``
+     - RO
+     - head record word 0 (0 when empty)
+   * - 0x028
+     - ``FAULT_WORD1``
+     - RO
+     - head record word 1 (0 when empty)
+   * - 0x02C
+     - ``FAULT_POP``
+     - WO
+     - bit 0 pops the head record, bit 1 clears the lost count
+   * - 0x030
+     - ``TBL_SEL``
+     - RW
+     - bits 3:0 table; a write sets the address to 0, restarts the CRC and
+       clears the table's valid flag
+   * - 0x034
+     - ``TBL_ADDR``
+     - RW
+     - word address of the next load
+   * - 0x038
+     - ``TBL_DATA``
+     - WO
+     - loads one word and increments the address
+   * - 0x03C
+     - ``TBL_CRC``
+     - WO
+     - expected CRC-32 of the words loaded since the last ``TBL_SEL``; a match
+       sets the table's valid flag, a mismatch writes a table CRC record
+   * - 0x040
+     - ``TBL_VALID``
+     - RO
+     - bit ``t`` set when table ``t`` holds a load with a good CRC
+   * - 0x044
+     - ``TBL_SBE_COUNT``
+     - RO
+     - corrected table words (saturating)
+   * - 0x048
+     - ``WIN_SBE_COUNT``
+     - RO
+     - corrected window words read for included elements (saturating)
+   * - 0x04C
+     - ``WIN_DBE_COUNT``
+     - RO
+     - uncorrectable window words read for elements otherwise included
+   * - 0x050
+     - ``LINK_SEL``
+     - RW
+     - port whose counters the next four registers show
+   * - 0x054 to 0x064
+     - ``LINK_GOOD``, ``LINK_ERASED``, ``LINK_DROPPED``, ``LINK_LATE``,
+       ``LINK_FIFO_HWM``
+     - RO
+     - verified, erased, dropped and deadline-erased frames since reset, and
+       the port FIFO's high-water mark
+   * - 0x068
+     - ``BUSY_CYCLES``
+     - RO
+     - busy cycles of the last event
+   * - 0x06C
+     - ``BUDGET_CYCLES``
+     - RO
+     - budgeted cycles of the last event
+   * - 0x070
+     - ``EVT_STATUS``
+     - RO
+     - bits 7:0 current event ID, bits 15:8 event index, bits 20:16 pass
+   * - 0x074
+     - ``VOL_STATUS``
+     - RO
+     - bits 15:0 last volume number, bit 16 last volume complete
+   * - 0x078
+     - ``EMPTY_COUNT``
+     - RO
+     - focal points emitted empty since reset (saturating)
+
+Tables may be loaded only while the engine is stopped. A write to
+``TBL_SEL``, ``TBL_ADDR``, ``TBL_DATA`` or ``TBL_CRC`` while it runs gets
+SLVERR and changes nothing. Loading a word past the end of a table gets SLVERR.
+
+Shadow registers
+~~~~~~~~~~~~~~~~
+
+The registers below are written into a shadow set. The engine works from a
+working set. ``START`` copies the shadow set into the working set when the
+engine is stopped. While the engine runs, the shadow set is copied at a volume
+boundary only when ``COMMIT`` is pending, and the copy clears ``COMMIT``.
+While ``COMMIT`` is pending, a write to a shadow register gets SLVERR and
+changes nothing. Write your whole change, then set ``COMMIT``. A write to
+``COMMIT`` in the clock of a volume boundary takes effect after it, so the
+copy waits for the next boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Description
+   * - 0x100
+     - ``MODE``
+     - 1:0 mode, 3:2 operator, 5:4 zone grid, 12:8 passes C
+     - mode 0 SIRI, 1 zone, 2 compound; operator 0 average excluding the
+       brightest, 1 maximum, 2 minimum; zone grid 0 2x2, 1 4x4, 2 8x8; C from
+       1 to 25
+   * - 0x104
+     - ``EVENTS``
+     - 8:0
+     - events per pass, 1 to 256
+   * - 0x108
+     - ``LINES``
+     - 7:0
+     - lines per event L, 1 to 128
+   * - 0x10C
+     - ``NAPPES``
+     - 9:0
+     - nappes per event N, 1 to 512
+   * - 0x110
+     - ``SAMPLES``
+     - 13:0
+     - samples per event, a multiple of 16 up to 8192
+   * - 0x114
+     - ``STEP``
+     - 12:0
+     - nappe step, Q9.4 samples
+   * - 0x118
+     - ``SPAN``
+     - 10:0
+     - nappe span in samples, 1 to D
+   * - 0x11C
+     - ``NAPPE_R0``
+     - 15:0
+     - radius of nappe 0, Q12.4
+   * - 0x120
+     - ``NAPPE_DR``
+     - 11:0
+     - radius step per nappe, Q8.4
+   * - 0x124
+     - ``PITCH``
+     - 15:0
+     - element pitch, Q4.12 samples
+   * - 0x128
+     - ``FNUM``
+     - 7:0
+     - f-number, Q4.4, 0 for no aperture
+   * - 0x12C
+     - ``SKEW``
+     - 7:0
+     - skew limit in core clocks
+   * - 0x130
+     - ``ENV_SHIFT``
+     - 3:0
+     - filter input shift, 0 to 10
+   * - 0x134
+     - ``LOG_GAIN``
+     - 15:0
+     - log gain, Q0.16 per L2 unit
+   * - 0x138
+     - ``LOG_OFFSET``
+     - 31:0
+     - log offset, signed, Q.16
+   * - 0x13C
+     - ``VOL_BASE``
+     - 31:0
+     - base address of buffer 0
+   * - 0x140
+     - ``VOL_STRIDE``
+     - 31:0
+     - distance between buffers
+   * - 0x144
+     - ``VOL_RING``
+     - 2:0
+     - buffers in the ring, 2 to 4
+   * - 0x148
+     - ``TRIG_TIMEOUT``
+     - 23:0
+     - clocks from an accepted transmit request to its trigger
+   * - 0x14C
+     - ``EVT_TIMEOUT``
+     - 31:0
+     - clocks from the trigger to the event's last window read
+   * - 0x150
+     - ``GRID``
+     - 6:0, 14:8
+     - line grid, azimuth and elevation lines (1 to 64)
+   * - 0x154
+     - ``PLANES``
+     - 5:0, 13:8
+     - elevation index of the azimuth plane, azimuth index of the elevation
+       plane
+   * - 0x180 to 0x18C
+     - ``FIR_I``
+     - 15:0, 31:16
+     - I taps, tap ``2k`` in bits 15:0 and tap ``2k + 1`` in bits 31:16 of
+       word ``k``, signed Q1.15
+   * - 0x190 to 0x19C
+     - ``FIR_Q``
+     - 15:0, 31:16
+     - Q taps, same layout
+   * - 0x200 to 0x27C
+     - ``CHMASK``
+     - 31:0
+     - bit ``c`` of word ``k`` excludes channel ``32k + c``
+
+Tables
+------
+
+A table is loaded as 32-bit words through ``TBL_SEL``, ``TBL_ADDR``,
+``TBL_DATA`` and ``TBL_CRC``. The CRC is the same CRC-32 as the link frames,
+over the loaded words as 4 bytes each, least significant byte first. Unused
+bits of a word are ignored. Every table is stored with SECDED check bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Table
+     - Words
+     - Word layout
+   * - 0
+     - ``APOD``
+     - N_CH
+     - bits 15:0 apodization of element ``e`` (word ``e``), unsigned Q0.16
+   * - 1
+     - ``TGC``
+     - 512
+     - bits 15:0 gain of samples ``16t`` to ``16t + 15`` (word ``t``),
+       unsigned Q4.12
+   * - 2
+     - ``REF``
+     - 512 x QUAD
+     - bits 15:0 ``REF[n][q]`` at word ``n QUAD + q``, unsigned Q12.4
+   * - 3
+     - ``ORIGIN``
+     - 64 x 4
+     - word ``4o``: ``ox``; ``4o + 1``: ``oy``; ``4o + 2``: ``oz``, each
+       signed Q13.4 in bits 17:0; ``4o + 3``: ``st`` in bits 17:0 and ``lo_0``
+       in bits 30:18
+   * - 4
+     - ``AZ``
+     - 64
+     - bits 15:0 sin theta, bits 31:16 cos theta, signed Q1.14
+   * - 5
+     - ``EL``
+     - 64
+     - bits 15:0 sin phi, bits 31:16 cos phi, signed Q1.14
+   * - 6
+     - ``GROUP``
+     - 256
+     - line group: bits 5:0 az0, 13:8 el0, 22:16 width W, 30:24 height H
+   * - 7
+     - ``EVENT``
+     - 256
+     - event entry: bits 7:0 line group, bits 13:8 origin
+
+``QUAD`` is ``(COLS/2) x (ROWS/2)``, or ``COLS/2`` for a single row.
+
+An uncorrectable table error aborts the volume, stops the engine, writes a
+table record and raises the table interrupt. Reload the table and start again.
+Single-bit table errors are corrected, written back and counted.
+
+Operation
+---------
+
+``START`` copies the shadow set and checks the configuration. A failing check
+writes one config record, whose detail has a bit per failed check, sets the
+config error status bit and leaves the engine stopped. The checks are:
+
+* issue: ``2 (max(L, QUAD / 16) + 4) <= STEP`` (so ``max(L, row fetch) + 4``
+  clocks fit in ``8 x step`` clocks);
+* window: ``SPAN + ceil(STEP / 16) + 32 + ceil(SKEW / 8) + 8 <= D``;
+* zones: each line group used lies in one zone and the groups tile the grid;
+* tables: every table has its valid flag;
+* range: every field is within its range, ``L = W H`` for every group used,
+  and ``R0 + (N - 1) DR < 2^16``.
+
+A volume runs ``C`` passes over the event list. For every event attempt the
+engine issues a transmit request with a new event ID (incremented by one per
+attempt, from 0 after reset) and waits for ``tx_trigger``. In SIRI mode every
+event uses origin 0, in zone mode the event's own origin, and pass ``k`` of a
+compound volume uses origin ``k``. The next transmit request is made only
+after the last window read of the current event.
+
+An event attempt fails on a lost trigger (none within ``TRIG_TIMEOUT`` of the
+accepted request), a window overrun, the event watchdog (``EVT_TIMEOUT``), or
+the loss of every port at frame 0. A failed event is retried at most twice, each time
+with a new event ID. After the third failure the line group is marked invalid
+and the volume goes on. A trigger while no event is armed is recorded and
+ignored.
+
+An SLVERR or DECERR on the AXI4 master writes a record at once. The memory
+writer stops issuing, drains every outstanding response and drops voxels until
+the volume ends. The volume ends at the current event, its header is written
+with the aborted status, and the next volume starts normally.
+
+Fault records
+-------------
+
+The fault queue holds 32 records of two words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31:24
+     - type
+   * - 0
+     - 23:20
+     - unit (1 link, 2 window, 3 delay-and-sum, 4 sequencer, 5 memory
+       writer, 6 registers)
+   * - 0
+     - 19:8
+     - index: port, channel, table or line group
+   * - 0
+     - 7:0
+     - event ID
+   * - 1
+     - 31:16
+     - volume number
+   * - 1
+     - 15:0
+     - detail: slot, check bits, or as the type says
+
+.. list-table:: Types
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Index
+     - Detail
+   * - 0x01
+     - CRC failure
+     - port
+     - slot
+   * - 0x02
+     - malformed frame
+     - port
+     - slot
+   * - 0x03
+     - wrong length
+     - port
+     - slot
+   * - 0x04
+     - sequence gap
+     - port
+     - first erased slot
+   * - 0x05
+     - missed deadline
+     - port
+     - slot
+   * - 0x06
+     - every port lost
+     - 0
+     - slot
+   * - 0x10
+     - window overrun
+     - port
+     - slot
+   * - 0x11
+     - window double-bit error
+     - channel
+     - nappe
+   * - 0x20
+     - table double-bit error
+     - table
+     - word address bits 15:0
+   * - 0x21
+     - table CRC mismatch
+     - table
+     - 0
+   * - 0x22
+     - configuration error
+     - 0
+     - failed checks (bit 0 issue, 1 window, 2 zones, 3 tables, 4 range)
+   * - 0x30
+     - lost trigger
+     - 0
+     - event index
+   * - 0x31
+     - unexpected trigger
+     - 0
+     - 0
+   * - 0x32
+     - event watchdog
+     - line group
+     - event index
+   * - 0x33
+     - line group invalid after retries
+     - line group
+     - event index
+   * - 0x40
+     - AXI SLVERR
+     - 0
+     - address bits 23:8
+   * - 0x41
+     - AXI DECERR
+     - 0
+     - address bits 23:8
+
+Every record is queued within 64 core clocks of the detection. A record
+pushed while the queue is full is dropped and counted, unless a pop happens in
+the same clock, in which case the pop goes first and the record is kept.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Host table write while the engine reads the table
+     - Cannot meet. Table writes while running get SLVERR.
+   * - Shadow register write in the clock of the working-set copy
+     - Cannot meet. The copy happens only with ``COMMIT`` pending, and shadow
+       writes are refused while it is pending.
+   * - ``COMMIT`` written in the clock of a volume boundary
+     - The boundary sees the old value, and the copy waits for the next
+       boundary.
+   * - Trigger while an event is armed
+     - Starts the event.
+   * - Trigger while an event is running or nothing is armed
+     - Unexpected trigger record, ignored.
+   * - Window address read and written in one clock
+     - Only happens for an element that is out of window or not yet
+       committed. Its data is discarded.
+   * - AXI read of a 256-byte block with a write to it outstanding
+     - The read is held while any chunk of that block is open, from the
+       moment the chunk is opened until its write's B response
+       (doc/compounding_protocol.rst).
+   * - Fault record pushed while the queue is full and popped
+     - The pop goes first and the record is queued.
+   * - ``START`` while running, ``STOP`` while stopped
+     - Ignored.
+   * - Two AXI4-Lite requests in one clock (a read and a write)
+     - The write is served first.
+
+Resets
+------
+
+``rst_n`` resets everything in the core domain: the engine stops, every
+register returns to its reset value, the fault queue empties, the table valid
+flags clear (table contents are kept but must be reloaded) and the link FIFOs
+empty. While ``rst_n`` is low, no AXI4-Lite request is accepted, no AXI4 or
+AXI4-Stream transfer is offered, no transmit request is made and the link
+side drops every word. Reset the memory interconnect together with the core,
+because outstanding AXI4 transactions are abandoned.
+
+``lnk_rst_n`` resets the link side of every port and empties the link FIFOs.
+Registers and the engine are not affected. While the link side is in reset the
+core sees no frames, so the ports miss their deadlines, their slots are erased
+and the event completes with erasures, or fails when no port delivered frame 0. A
+frame in progress when the link reset ends is dropped until its next header.
+
+Both resets are asserted asynchronously and released synchronously inside the
+block. The first access after a reset ends is served normally.

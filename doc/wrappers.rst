@@ -1,0 +1,500 @@
+Shared wrappers
+===============
+
+Every RAM, synchronizer and clock crossing in Gabardine-BF goes through the
+wrappers in ``rtl/common``. You instantiate a wrapper with the parameters and
+ports below and never a macro or a synchronizer flop of your own. Each RAM
+wrapper has a behavioural body, used by default, and a mapping onto the ASAP7
+fakeram7 and fakeregfile macros, used when ``GBF_ASAP7_MACROS`` is defined.
+Both give the same behaviour at the ports in every case that this document
+defines. All resets are active low and asserted asynchronously, and address
+widths are ``$clog2`` of the depth.
+
+.. list-table:: Wrappers at a glance
+   :header-rows: 1
+
+   * - Wrapper
+     - Use
+     - Read latency
+   * - ``gbf_ram_1r1w``
+     - RAM with one read and one write port
+     - 1 clock
+   * - ``gbf_ram_1p``
+     - RAM with one shared port
+     - 1 clock
+   * - ``gbf_ram_win``
+     - window bank of one channel, 24-bit words
+     - 2 clocks
+   * - ``gbf_tbl_ram``
+     - table RAM with SECDED, correction and write-back
+     - 2 clocks
+   * - ``gbf_secded_enc``, ``gbf_secded_dec``
+     - SECDED encoder and decoder
+     - combinational
+   * - ``gbf_sync2``
+     - two-flop synchronizer for levels and Gray codes
+     - 2 clocks
+   * - ``gbf_rst_sync``
+     - reset synchronizer
+     - release on the second clock
+   * - ``gbf_afifo``
+     - asynchronous FIFO, show-ahead
+     - see below
+
+SECDED code
+-----------
+
+The code is an extended Hamming code. For ``DATA_W`` data bits it uses the
+smallest ``r`` with ``2^r >= DATA_W + r + 1`` and adds an overall parity bit,
+which gives ``CHK_W = r + 1``. ``gbf_secded_chk_w(DATA_W)`` in ``gbf_secded.vh``
+returns ``CHK_W``. Include the file inside your module body to size ports.
+
+.. list-table:: Code sizes
+   :header-rows: 1
+
+   * - ``DATA_W``
+     - ``r``
+     - ``CHK_W``
+     - Code word
+   * - 16
+     - 5
+     - 6
+     - 22 bits
+   * - 18
+     - 5
+     - 6
+     - 24 bits
+   * - 137
+     - 8
+     - 9
+     - 146 bits
+
+Number the Hamming positions from 1 to ``DATA_W + r``. The positions that are
+powers of two (1, 2, 4 and so on) belong to the check bits, and the others
+hold the data bits in increasing order, so data bit 0 sits at position 3,
+bit 1 at 5, bit 2 at 6, bit 3 at 7 and bit 4 at 9. ``gbf_secded_pos(j)``
+returns the position of data bit ``j``. The code word is laid out as follows.
+
+.. list-table:: Code word layout
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - ``code[DATA_W-1:0]``
+     - the data bits, unchanged
+   * - ``code[DATA_W+i]``, ``i < r``
+     - check bit ``i``, the XOR of the data bits whose position has bit ``i`` set
+   * - ``code[DATA_W+r]``
+     - overall parity, the XOR of all other code bits
+
+A word without errors therefore has even parity, and you can take the data
+bits straight from the low end of the word when no error is possible.
+
+The decoder recomputes each check bit from the received data bits and XORs
+it with the received check bit. These ``r`` bits form the syndrome ``s``, with
+check bit ``i`` as bit ``i``. The parity error ``e`` is the XOR of all received
+bits. The decoder then acts as in the table below. ``data`` passes the received
+data bits unchanged in every row except the one that corrects a data bit.
+
+.. list-table:: Decoding rules
+   :header-rows: 1
+
+   * - ``e``
+     - ``s``
+     - Result
+     - ``sbe``
+     - ``dbe``
+   * - 0
+     - 0
+     - no error
+     - 0
+     - 0
+   * - 1
+     - 0
+     - overall parity bit in error
+     - 1
+     - 0
+   * - 1
+     - a power of two
+     - check bit ``log2(s)`` in error
+     - 1
+     - 0
+   * - 1
+     - position of data bit ``j``
+     - data bit ``j`` inverted in ``data``
+     - 1
+     - 0
+   * - 1
+     - above ``DATA_W + r``
+     - uncorrectable
+     - 0
+     - 1
+   * - 0
+     - not 0
+     - double error, not corrected
+     - 0
+     - 1
+
+``gbf_secded_enc`` has the input ``data[DATA_W-1:0]`` and the output
+``code[DATA_W+CHK_W-1:0]``. ``gbf_secded_dec`` has the input ``code`` and the
+outputs ``data``, ``sbe`` and ``dbe``. Both are combinational, and the caller
+registers their outputs.
+
+RAMs
+----
+
+gbf_ram_1r1w
+~~~~~~~~~~~~
+
+Parameters ``WIDTH`` (24) and ``DEPTH`` (512).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``
+     - in
+     - clock
+   * - ``wr_en``, ``wr_addr``, ``wr_data[WIDTH-1:0]``
+     - in
+     - write request
+   * - ``rd_en``, ``rd_addr``
+     - in
+     - read request
+   * - ``rd_data[WIDTH-1:0]``
+     - out
+     - read data
+
+A write with ``wr_en`` high stores ``wr_data`` at ``wr_addr`` on the clock
+edge. A read with ``rd_en`` high on edge ``k`` shows the word on ``rd_data``
+from edge ``k`` until the edge of the next read. ``rd_data`` holds while ``rd_en``
+is low. When a read and a write meet on one address in one clock, the
+behavioural model returns the old word. The macro mapping leaves that case
+undefined, and your design must not depend on it. There is no reset, and
+a word that was never written reads as an undefined value.
+
+gbf_ram_1p
+~~~~~~~~~~
+
+Parameters ``WIDTH`` (32) and ``DEPTH`` (256). The ports are ``clk``, ``en``,
+``we``, ``addr``, ``wr_data[WIDTH-1:0]`` and ``rd_data[WIDTH-1:0]``. A clock
+with ``en`` and ``we`` high writes. A clock with ``en`` high and ``we`` low
+reads, and the word appears on ``rd_data`` after that edge. ``rd_data`` keeps
+the last word read through idle clocks and through writes, in both the
+behavioural model and the macro mapping.
+
+gbf_ram_win
+~~~~~~~~~~~
+
+Parameter ``DEPTH``, which must be 256, 512 or 1024 for the macro mapping.
+The words are 24 bits, 18 data bits and 6 check bits that the caller has
+already encoded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and reset
+   * - ``wr_en``, ``wr_addr``, ``wr_data[23:0]``
+     - in
+     - write request
+   * - ``rd_en``, ``rd_addr``
+     - in
+     - read request
+   * - ``rd_data[23:0]``
+     - out
+     - read data, two clocks after ``rd_en``
+
+The bank stores two words per row, the word at an even address in bits 23:0
+and the word at the following odd address in bits 47:24, because the macro
+row is written whole. A write to an even address goes into a hold register
+and replaces any word held there. A write to an odd address whose even
+partner (address minus one) is held writes both words to their row in that
+clock and empties the hold register. A write to an odd address whose partner
+is not held is discarded. This never happens in the window, which writes each
+bank in increasing address order, and the checker reports it.
+
+An even word therefore becomes readable only in the clock after its odd
+partner is written. Until then a read of the even address returns the word
+that the row held before. A held word that a new even write replaces is never
+written.
+
+A read with ``rd_en`` high on edge ``k`` shows the word on ``rd_data`` after
+edge ``k + 2``, that is in the second clock after the read, and ``rd_data``
+keeps it until the next read result. A read of either word of a row in the
+same clock as the odd write that fills that row is undefined. The window
+never does it, and the checker reports it.
+
+While ``rst_n`` is low the hold register is empty, writes are ignored and
+reads give no result. ``rd_data`` and the stored rows are not reset.
+
+gbf_tbl_ram
+~~~~~~~~~~~
+
+Parameters ``DATA_W`` (16) and ``DEPTH`` (512). The table RAM stores each word
+with its SECDED check bits in a ``gbf_ram_1p``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and reset
+   * - ``ld_en``, ``ld_addr``, ``ld_data[DATA_W-1:0]``
+     - in
+     - host load, encoded on the way in
+   * - ``rd_en``, ``rd_addr``
+     - in
+     - engine read
+   * - ``rd_valid``
+     - out
+     - one-clock pulse two clocks after ``rd_en``
+   * - ``rd_data[DATA_W-1:0]``
+     - out
+     - decoded data, corrected on a single-bit error
+   * - ``rd_sbe``, ``rd_dbe``
+     - out
+     - single-bit error corrected, double-bit error found
+   * - ``wb_done``
+     - out
+     - one-clock pulse after a corrected word was written back
+
+A read in clock ``t`` uses the RAM in clock ``t`` and the decoder in clock
+``t + 1``. In clock ``t + 2`` ``rd_valid`` is high and ``rd_data``, ``rd_sbe``
+and ``rd_dbe`` carry the result. These three keep their values until the next
+result. On a double-bit error ``rd_data`` carries the stored data bits
+unchanged.
+
+On a single-bit error the corrected data and its address are captured at the
+end of clock ``t + 1``, unless a write-back is already pending or ``ld_en`` is
+high in clock ``t + 1`` with ``ld_addr`` equal to the read address. The
+pending word is encoded again and written in the first clock ``c`` from
+``t + 2`` on with neither ``rd_en`` nor ``ld_en`` high, and ``wb_done`` is high
+in clock ``c + 1``. Only one write-back is pending at a time. A second single-bit error
+found meanwhile is corrected in ``rd_data`` but stays in the array, and the
+next read of that word finds it again. A load to the pending address cancels
+the write-back, because the loaded word is newer. Double-bit
+errors are never written back.
+
+A load and a read in the same clock do not meet in the block, because loads
+are refused while the engine runs. If they do, the load is written and the
+read is not performed. ``rd_valid`` still comes in clock ``t + 2``, and
+``rd_data``, ``rd_sbe`` and ``rd_dbe`` keep the result of the previous read.
+
+A reset clears a pending write-back, ``rd_valid``, ``rd_sbe``, ``rd_dbe`` and
+``wb_done``. A cleared write-back leaves the error in the array, where the
+next read corrects it again. ``rd_data`` and the array are not reset. A read
+while ``rst_n`` is low gives no result, and a load while ``rst_n`` is low is
+still written, because the array has no reset. Hold both off during reset.
+
+Clock crossings
+---------------
+
+gbf_sync2 and gbf_rst_sync
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gbf_sync2`` has parameters ``WIDTH`` (1) and ``RESET_VALUE`` (0) and ports
+``clk``, ``rst_n``, ``d`` and ``q``. ``q`` shows the value of ``d`` sampled
+two edges earlier, and both flops reset to ``RESET_VALUE``. Use it only for
+levels and for Gray codes, where at most one bit changes at a time.
+
+``gbf_rst_sync`` has ports ``clk``, ``arst_n`` and ``rst_n``. ``rst_n`` goes
+low as soon as ``arst_n`` goes low and goes high on the second rising edge of
+``clk`` after ``arst_n`` goes high.
+
+gbf_afifo
+~~~~~~~~~
+
+Parameters ``WIDTH`` (8) and ``ADDR_W`` (4), for a depth of ``2^ADDR_W``
+words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``wr_clk``, ``wr_rst_n``
+     - in
+     - write clock and reset
+   * - ``wr_en``, ``wr_data[WIDTH-1:0]``
+     - in
+     - write, taken on a ``wr_clk`` edge
+   * - ``wr_full``
+     - out
+     - no write may be presented
+   * - ``wr_level[ADDR_W:0]``
+     - out
+     - occupancy seen from the write side
+   * - ``rd_clk``, ``rd_rst_n``
+     - in
+     - read clock and reset
+   * - ``rd_en``
+     - in
+     - pop, taken on a ``rd_clk`` edge
+   * - ``rd_data[WIDTH-1:0]``
+     - out
+     - oldest word, valid while ``rd_empty`` is low
+   * - ``rd_empty``
+     - out
+     - no word to read
+   * - ``rd_level[ADDR_W:0]``
+     - out
+     - occupancy seen from the read side
+
+The FIFO is show-ahead. ``rd_data`` holds the oldest word whenever
+``rd_empty`` is low, and ``rd_en`` pops it. You must keep ``wr_en`` low while
+``wr_full`` is high and ``rd_en`` low while ``rd_empty`` is high. The pointers
+cross in Gray code through ``gbf_sync2``, and the storage is a flop array.
+
+``wr_level`` counts the words written minus the reads that the write side has
+seen, so it is never below the true occupancy. ``rd_level`` counts the writes
+that the read side has seen minus the words read, so it is never above it.
+``wr_full`` is high when ``wr_level`` equals the depth and ``rd_empty`` when
+``rd_level`` is zero. In simulation a word written on a ``wr_clk`` edge clears
+``rd_empty`` on the third ``rd_clk`` edge after it, and a pop frees its place
+for the write side on the third ``wr_clk`` edge. In silicon a synchronizer can
+take one more edge.
+
+A reset of either side empties the whole FIFO. Either reset asserts the local
+reset of both sides at once, and both pointer sets restart together. While
+either port reset is low, ``wr_full`` and ``rd_empty`` read 1 and both levels
+read 0, and no transfer is taken on either side. After the later of the two
+port resets goes high, the read side leaves reset on the second ``rd_clk``
+edge, and the write side on the second ``wr_clk`` edge after that. The read
+side goes first so that no word is written while its synchronizers still
+ignore the write pointer. The first write is then taken at most two
+``rd_clk`` and three ``wr_clk`` periods after the reset ends. A word written
+before a reset is never read after it.
+
+Macro mapping
+-------------
+
+With ``GBF_ASAP7_MACROS`` defined, a RAM of at most 4,096 bits stays in flops
+and a larger one maps onto macros. ``gbf_ram_1p`` uses the fakeram7 shapes
+64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256 and 2048x39
+(depth x width). ``gbf_ram_1r1w`` uses the fakeregfile shapes 32x46, 64x64 and
+128x64. The wrapper picks the shape whose tiling takes the least area, counted
+as the number of macros times the LEF outline grown by the 2 um placement
+halo on each side, and the fewer macros on a tie. It tiles the shape across
+the width, with the unused bits written as zero, and down the depth, with the
+upper address bits selecting the macro row. ``gbf_ram_win`` always uses
+``DEPTH / 256`` fakeregfile_128x64 macros, with row ``r`` of the bank in macro
+``r / 128`` and bits 63:48 written as zero.
+
+The macro outputs are defined only in the clock after an enabled read. The
+one-clock wrappers therefore keep the last word read in a register and show
+it in every other clock, and the two-clock wrappers register the macro output
+only after a read. The fakeregfile macros also have a per-bit write mask
+(``wmask_in``). The wrappers tie it high and write whole rows, and the window
+bank keeps its hold register.
+
+The simulation models in ``rtl/common/macros`` have the pin names of the LEF
+files. Synthesis sees the macros as black boxes. The Liberty files do not give
+the polarity of the enables and the mask, so the models take them as active
+high. Wherever the output is undefined (after a write or an idle clock on a
+fakeram7, after an idle clock or a read of the row being written on a
+fakeregfile) the models drive random data. A wrapper that uses a stale output
+then fails its tests.
+
+Checkers
+--------
+
+Each file in ``dv/checkers`` holds a checker and the ``bind`` that attaches it
+to every instance of its wrapper. You attach a checker by adding its file to
+your file list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Properties
+   * - ``gbf_ram_1r1w_checker.sv``, ``gbf_ram_1p_checker.sv``
+     - addresses below ``DEPTH``
+   * - ``gbf_ram_win_checker.sv``
+     - an odd write finds its even partner held, no read of the row being
+       written, cover of a held word replaced
+   * - ``gbf_tbl_ram_checker.sv``
+     - ``rd_valid`` exactly two clocks after ``rd_en``, ``rd_sbe`` and
+       ``rd_dbe`` never together, write-back only in an idle clock and taken
+       in the first one, cancel on a load to the pending address
+   * - ``gbf_secded_dec_checker.sv``
+     - ``sbe`` and ``dbe`` never together, ``data`` unchanged when neither is
+       set
+   * - ``gbf_rst_sync_checker.sv``
+     - output low from the clock after the input goes low, release only after
+       two clocks with the input high
+   * - ``gbf_afifo_checker.sv``
+     - no write while full, no read while empty, each Gray pointer changes by
+       at most one bit per clock of its own domain, levels at most the depth,
+       ``wr_full`` and ``rd_empty`` high from the clock after either reset goes
+       low
+
+The Gray pointer property is checked on the pointer that leaves each side,
+in its own clock. A synchronized pointer can move by several steps in one
+clock of the slower side, which is correct, and is not checked there.
+
+Tests
+-----
+
+Each wrapper has a testbench in ``dv/unit/<name>`` with a file list
+``files.f``. Every testbench checks against a model written in the testbench,
+takes ``+seed`` and ``+test``, and ends with ``PASS <test>`` or
+``FAIL <test>: <reason>``. The RAM tests also run with
+``+define+GBF_ASAP7_MACROS`` to cover the macro mapping and the models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Top
+     - What it checks
+   * - ``ram_1r1w``, ``ram_1r1w_macro``
+     - ``tb_ram_1r1w``
+     - random traffic with same-address collisions on 64x128 (one macro),
+       24x512 (tiled), 100x300 (uneven depth) and 16x64 (flops)
+   * - ``ram_1p``, ``ram_1p_macro``
+     - ``tb_ram_1p``
+     - random traffic around moving hot spots on 32x256 (one macro), 22x1024
+       (tiled), 40x600 (uneven depth) and 16x64 (flops)
+   * - ``ram_win``, ``ram_win_macro``
+     - ``tb_ram_win``
+     - in-order writes with gaps, skipped partners and skipped slots, reads of
+       held words, a reset with a word held and an access in the first clock
+       after it, and discarded odd words, at depths 256, 512 and 1024
+   * - ``secded``
+     - ``tb_secded``
+     - encoding, every single-bit error and every double-bit error for 16 and
+       18 data bits, every single-bit error and 9,600 double-bit errors for
+       137 data bits
+   * - ``tbl_ram``
+     - ``tb_tbl_ram``
+     - correction and write-back in an idle clock, write-back held off by a
+       busy port, cancel on load, one pending write-back, double-bit report,
+       load and read in one clock, reset with a write-back pending, and
+       random traffic with injected errors, for 16 x 512 and 18 x 100
+   * - ``sync2``
+     - ``tb_sync2``
+     - two-clock delay and reset values for 1, 5 and 40 bits
+   * - ``rst_sync``
+     - ``tb_rst_sync``
+     - immediate assertion, release on the second edge, short pulses and
+       assertion during a release
+   * - ``afifo``
+     - ``tb_afifo``
+     - order and completeness at 340/320, 340/100 and 100/340 MHz with random
+       backpressure, a reset of each side alone in mid-traffic, an access in
+       the first clock after each reset, and the level bounds, for 8 x 16 and
+       16 x 4 words
+
+Errors are injected in ``tbl_ram`` by writing the behavioural array through
+its hierarchical path, so that test runs without the macro mapping only.

@@ -1,0 +1,98 @@
+// Asynchronous FIFO checker
+
+module gbf_afifo_checker #(
+    parameter ADDR_W = 4
+) (
+    input wr_clk,
+    input wr_rst_n,
+    input wr_en,
+    input wr_full,
+    input [ADDR_W:0] wr_level,
+    input wr_local_rst_n,
+    input [ADDR_W:0] wr_gray,
+    input rd_clk,
+    input rd_rst_n,
+    input rd_en,
+    input rd_empty,
+    input [ADDR_W:0] rd_level,
+    input rd_local_rst_n,
+    input [ADDR_W:0] rd_gray
+);
+
+  localparam DEPTH = 1 << ADDR_W;
+
+  // Internal checks wait for the port resets as well, because a simulation
+  // can start with a local reset high that no edge has cleared yet.
+  wire wr_active = wr_rst_n && rd_rst_n && wr_local_rst_n;
+  wire rd_active = wr_rst_n && rd_rst_n && rd_local_rst_n;
+
+  // The checker samples the asynchronous resets only to disable its
+  // properties, which is not a second flop on the reset nets.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Handshakes
+  a_write_when_full :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) wr_en |-> !wr_full)
+  else $error("gbf_afifo: write while full");
+
+  a_read_when_empty :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_en |-> !rd_empty)
+  else $error("gbf_afifo: read while empty");
+
+  // Gray pointers step one bit at a time
+  a_wr_gray_step :
+  assert property (@(posedge wr_clk) disable iff (!wr_active) $countones(
+      wr_gray ^ $past(wr_gray)
+  ) <= 1)
+  else
+    $error("gbf_afifo: write Gray pointer changed %0d bits", $countones(wr_gray ^ $past(wr_gray)));
+
+  a_rd_gray_step :
+  assert property (@(posedge rd_clk) disable iff (!rd_active) $countones(
+      rd_gray ^ $past(rd_gray)
+  ) <= 1)
+  else
+    $error("gbf_afifo: read Gray pointer changed %0d bits", $countones(rd_gray ^ $past(rd_gray)));
+
+  // Occupancy within the depth
+  a_wr_level :
+  assert property (@(posedge wr_clk) disable iff (!wr_active) wr_level <= DEPTH)
+  else $error("gbf_afifo: write level %0d above depth", wr_level);
+
+  a_rd_level :
+  assert property (@(posedge rd_clk) disable iff (!rd_active) rd_level <= DEPTH)
+  else $error("gbf_afifo: read level %0d above depth", rd_level);
+
+  // No transfer while either side is in reset
+  // The flags are checked from the next clock on, because the first edge of a
+  // simulation can come before any reset edge has reached the flops.
+  a_wr_closed_in_reset :
+  assert property (@(posedge wr_clk) !(wr_rst_n && rd_rst_n) |=> wr_full)
+  else $error("gbf_afifo: wr_full low during a reset");
+
+  a_rd_closed_in_reset :
+  assert property (@(posedge rd_clk) !(wr_rst_n && rd_rst_n) |=> rd_empty)
+  else $error("gbf_afifo: rd_empty low during a reset");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind gbf_afifo gbf_afifo_checker #(
+    .ADDR_W(ADDR_W)
+) u_gbf_afifo_checker (
+    .wr_clk(wr_clk),
+    .wr_rst_n(wr_rst_n),
+    .wr_en(wr_en),
+    .wr_full(wr_full),
+    .wr_level(wr_level),
+    .wr_local_rst_n(wr_local_rst_n),
+    .wr_gray(wr_gray),
+    .rd_clk(rd_clk),
+    .rd_rst_n(rd_rst_n),
+    .rd_en(rd_en),
+    .rd_empty(rd_empty),
+    .rd_level(rd_level),
+    .rd_local_rst_n(rd_local_rst_n),
+    .rd_gray(rd_gray)
+);

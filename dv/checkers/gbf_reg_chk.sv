@@ -1,0 +1,177 @@
+// Register file checker
+
+module gbf_reg_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        irq,
+    input logic [ 4:0] irq_status,
+    input logic [ 4:0] irq_enable,
+    input logic        seq_swap,
+    input logic        reg_commit,
+    input logic        commit_set,
+    input logic        tbl_ld_en,
+    input logic        seq_running,
+    input logic        lnk_rec_valid,
+    input logic        lnk_rec_ready,
+    input logic [43:0] lnk_rec_data,
+    input logic        win_rec_valid,
+    input logic        win_rec_ready,
+    input logic [43:0] win_rec_data,
+    input logic        das_rec_valid,
+    input logic        das_rec_ready,
+    input logic [43:0] das_rec_data,
+    input logic        cmp_rec_valid,
+    input logic        cmp_rec_ready,
+    input logic [43:0] cmp_rec_data,
+    input logic [ 5:0] fault_count
+);
+
+  // The checker samples the asynchronous reset only to disable its
+  // properties, which is not a second flop on the reset net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Nothing is accepted or offered while in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+                   !s_axil_bvalid && !s_axil_rvalid && !tbl_ld_en);
+
+  // Host side: valid held until ready, payload stable
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
+  // Slave side: valid held until ready, payload stable
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  a_b_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10);
+  a_r_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_rvalid |-> s_axil_rresp == 2'b00 || s_axil_rresp == 2'b10);
+
+  // Count accepted requests against responses, one outstanding of each
+  int aw_count;
+  int w_count;
+  int b_count;
+  int ar_count;
+  int r_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_count <= 0;
+      w_count  <= 0;
+      b_count  <= 0;
+      ar_count <= 0;
+      r_count  <= 0;
+    end else begin
+      aw_count <= aw_count + int'(s_axil_awvalid && s_axil_awready);
+      w_count  <= w_count + int'(s_axil_wvalid && s_axil_wready);
+      b_count  <= b_count + int'(s_axil_bvalid && s_axil_bready);
+      ar_count <= ar_count + int'(s_axil_arvalid && s_axil_arready);
+      r_count  <= r_count + int'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_count - b_count <= 1 && w_count - b_count <= 1 && aw_count >= b_count &&
+                   w_count >= b_count);
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_count - r_count <= 1 && ar_count >= r_count);
+  a_b_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_axil_bvalid |-> aw_count > b_count && w_count > b_count);
+  a_r_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_count > r_count);
+
+  // Tables load only while stopped
+  a_load_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_ld_en |-> !$past(seq_running));
+
+  // The copy clears the commit flag unless it is written in that clock
+  a_commit_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_swap |=> !reg_commit || $past(
+      commit_set
+  ));
+
+  // The interrupt follows status and enable by one clock
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == ($past(
+      irq_status & irq_enable
+  ) != 5'd0));
+
+  // The queue never holds more than its depth
+  a_queue_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_count <= 6'd32);
+
+  // Record sources hold their offer until it is taken
+  a_lnk_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lnk_rec_valid && !lnk_rec_ready |=> lnk_rec_valid && $stable(
+      lnk_rec_data
+  ));
+  a_win_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   win_rec_valid && !win_rec_ready |=> win_rec_valid && $stable(
+      win_rec_data
+  ));
+  a_das_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   das_rec_valid && !das_rec_ready |=> das_rec_valid && $stable(
+      das_rec_data
+  ));
+  a_cmp_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cmp_rec_valid && !cmp_rec_ready |=> cmp_rec_valid && $stable(
+      cmp_rec_data
+  ));
+  a_ready_only_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!lnk_rec_ready || lnk_rec_valid) && (!win_rec_ready || win_rec_valid) &&
+                   (!das_rec_ready || das_rec_valid) && (!cmp_rec_ready || cmp_rec_valid));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

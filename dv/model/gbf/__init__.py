@@ -1,0 +1,1 @@
+# Gabardine-BF reference model

@@ -1,0 +1,387 @@
+# Stimulus and expected results of a top-level case
+
+import json
+import math
+import os
+
+import numpy as np
+
+from . import beamform, echo, fixed, geometry, host, volume
+from .geometry import MODES, OPERATORS, mm
+
+DEFAULT_TIMING = {"trig_delay": 32, "frame_latency_max": 48, "link_clk_mhz": 340, "core_clk_mhz": 320,
+                  "max_port_skew": 12}
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def build_setup(spec):
+    """Setup of a case, with tables and registers, before the envelope settings."""
+    build = spec["build"]
+    setup = geometry.Setup(rows=build["rows"], cols=build["cols"], depth=build.get("depth", 512))
+    if setup.n_ch % 64:
+        raise ValueError("the channel count must be a multiple of 64")
+
+    # Lay out lines and groups
+    grid_az, grid_el = spec["grid"]
+    half_az, half_el = spec.get("sector_deg", [36.5, 36.5])
+    setup.az_rad = geometry.sector_angles(grid_az, half_az)
+    setup.el_rad = geometry.sector_angles(grid_el, half_el)
+    width, height = spec.get("tile", [grid_az, grid_el])
+    setup.groups = geometry.tile_groups(grid_az, grid_el, width, height)
+    setup.lines = width * height
+    chosen = spec.get("events") or list(range(len(setup.groups)))
+
+    # Place the origins
+    setup.mode = MODES[spec.get("mode", "siri")]
+    setup.operator = OPERATORS[spec.get("operator", "avg")]
+    setup.zone_grid = spec.get("zone_grid", 2)
+    opening = max(half_az, half_el)
+    if setup.mode == MODES["compound"]:
+        angles = spec["compound"]
+        setup.passes = len(angles)
+        origins = [geometry.diverging_origin(setup, az, el, opening) for az, el in angles]
+        events = [(group, 0) for group in chosen]
+    elif setup.mode == MODES["zone"]:
+        zones = setup.zone_grid
+        origins = []
+        zone_of = {}
+        for zone_el in range(zones if grid_el > 1 else 1):
+            for zone_az in range(zones):
+                az_lines = [a for a in range(grid_az) if a * zones // grid_az == zone_az]
+                el_lines = [e for e in range(grid_el) if e * zones // grid_el == zone_el]
+                az_deg = math.degrees(setup.az_rad[az_lines].mean())
+                el_deg = math.degrees(setup.el_rad[el_lines].mean())
+                zone_half = max(math.degrees(np.ptp(setup.az_rad[az_lines])) / 2,
+                                math.degrees(np.ptp(setup.el_rad[el_lines])) / 2, 5.0)
+                zone_of[(zone_az, zone_el)] = len(origins)
+                origins.append(geometry.diverging_origin(setup, az_deg, el_deg, zone_half))
+        events = []
+        for group in chosen:
+            az0, el0, _, _ = setup.groups[group]
+            events.append((group, zone_of[(az0 * zones // grid_az, el0 * zones // grid_el)]))
+        setup.passes = 1
+    else:
+        origins = [geometry.diverging_origin(setup, 0.0, 0.0, opening)]
+        events = [(group, 0) for group in chosen]
+        setup.passes = 1
+    setup.events = events
+    setup.origin_pos = np.array([pos for pos, _ in origins])
+    setup.origin_start = np.array([start for _, start in origins])
+
+    # Space the nappes
+    setup.nappes = spec["nappes"]
+    depth = mm(spec["depth_mm"])
+    setup.dr = int(round(16 * depth / setup.nappes))
+    setup.r0 = int(round(16 * mm(spec["r0_mm"]))) if "r0_mm" in spec else setup.dr
+    setup.step = spec.get("step", 2 * setup.dr)
+    setup.skew = spec.get("skew", 96)
+    if spec.get("step_at_issue_limit"):
+        setup.step = geometry.issue_limit(setup)
+        setup.dr = setup.step // 2
+        setup.r0 = int(round(16 * mm(spec["r0_mm"]))) if "r0_mm" in spec else setup.dr
+    setup.fnum = int(round(16 * spec.get("fnum", 2.0)))
+
+    # Set the weights
+    if spec.get("apod", "hann") == "hann":
+        setup.apod = geometry.hann_apod(setup.rows, setup.cols)
+    else:
+        setup.apod = np.full(setup.n_ch, 65535, dtype=np.int64)
+    setup.tgc = geometry.tgc_table(spec.get("tgc_db_per_cm", 1.0))
+    setup.chmask = np.zeros(setup.n_ch, dtype=bool)
+    for channel in spec.get("chmask", []):
+        setup.chmask[channel] = True
+    setup.fir_i, setup.fir_q = geometry.fir_taps(setup)
+
+    # Move the first nappe out until lo_0 need not be negative
+    for _ in range(8):
+        deficit = fit_window(setup, spec)
+        if deficit <= 0 or "r0_mm" in spec:
+            break
+        setup.r0 += 8 * deficit + 16
+    if deficit > 0:
+        raise ValueError(f"lo_0 would have to be {-deficit}; move the first nappe out")
+    if spec.get("span_at_window_limit"):
+        setup.span = geometry.window_limit(setup)
+    return setup
+
+
+def fit_window(setup, spec):
+    """lo_0 per origin, SPAN and SAMPLES from the bit-accurate indices.
+
+    Returns how far below zero lo_0 would have to go, or 0.
+    """
+    count = len(setup.origin_pos)
+    setup.lo0 = np.zeros(count, dtype=np.int64)
+    steps = (np.arange(setup.nappes, dtype=np.int64) * setup.step) >> 4
+    lowest = np.full((count, setup.nappes), 1 << 30, dtype=np.int64)
+    highest = np.full((count, setup.nappes), -(1 << 30), dtype=np.int64)
+    inside = beamform.aperture_mask(setup)
+    zero_lo = np.zeros(setup.nappes, dtype=np.int64)
+    for pass_index in range(setup.passes):
+        for event in range(len(setup.events)):
+            origin = setup.origin_of(pass_index, event)
+            az_index, el_index = setup.line_angles(setup.events[event][0])
+            _, idx = beamform.receive_index(setup, origin, az_index, el_index, lo=zero_lo)
+            masked_low = np.where(inside[:, None, :], idx, 1 << 30).min(axis=(1, 2))
+            masked_high = np.where(inside[:, None, :], idx, -(1 << 30)).max(axis=(1, 2))
+            lowest[origin] = np.minimum(lowest[origin], masked_low)
+            highest[origin] = np.maximum(highest[origin], masked_high)
+
+    used = highest.max(axis=1) > -(1 << 30)
+    if "samples" in spec:
+        setup.samples = spec["samples"]
+    else:
+        setup.samples = int(min(8192, (highest[used].max() + 1 + 15) // 16 * 16))
+    span = 1
+    deficit = 0
+    for origin in range(count):
+        if not used[origin]:
+            continue
+        valid = lowest[origin] < setup.samples
+        start = int((lowest[origin][valid] - steps[valid]).min()) - 1
+        deficit = max(deficit, -start)
+        setup.lo0[origin] = max(0, start)
+        lo = setup.lo0[origin] + steps
+        reach = np.minimum(highest[origin], setup.samples - 1) - lo + 2
+        span = max(span, int(reach[valid].max()))
+    limit = geometry.window_limit(setup)
+    if "span" in spec:
+        setup.span = spec["span"]
+    elif span > limit:
+        log(f"gen: the nappes need a span of {span}, the window budget allows {limit}; using {limit}")
+        setup.span = limit
+    else:
+        setup.span = span
+    return deficit
+
+
+def choose_envelope(setup, values, spec):
+    """ENV_SHIFT from the largest beamformed value, then the log gain and offset."""
+    peak = max(int(np.abs(v).max()) for v in values) if values else 1
+    shift = 0
+    while (peak * 1.5) / (1 << shift) >= (1 << 17) and shift < 10:
+        shift += 1
+    setup.env_shift = shift
+    range_db = spec.get("dynamic_range_db", 60.0)
+    setup.log_gain = int(round(255.0 / range_db * 10 * math.log10(2) / 64 * 65536))
+    top = max(int(fixed.log2_code(beamform.envelope(setup, v)[1]).max()) for v in values) if values else 0
+    setup.log_offset = int(round((250.0 - top * setup.log_gain / 65536.0) * 65536))
+
+
+def echo_text(samples):
+    """One line per sample index, 4-digit hex words separated by spaces."""
+    table = np.array([list(f"{value:04x} ".encode()) for value in range(1 << 14)], dtype=np.uint8)
+    text = table[samples & 0x3FFF].reshape(samples.shape[0], -1)
+    text[:, -1] = ord("\n")
+    return text.tobytes()
+
+
+def volume_stride(setup):
+    brick = setup.brick()
+    groups = max(group for group, _ in setup.events) + 1
+    need = 256 + groups * brick
+    if setup.passes > 1:
+        need = 256 + 256 * brick + 4 * groups * brick
+    stride = 1 << 16
+    while stride < need:
+        stride <<= 1
+    return stride
+
+
+def generate(case_path, outdir):
+    with open(case_path) as handle:
+        spec = json.load(handle)
+    name = os.path.splitext(os.path.basename(case_path))[0]
+    os.makedirs(outdir, exist_ok=True)
+    seed = spec.get("seed", 1)
+    volumes = spec.get("volumes", 2)
+    timing = dict(DEFAULT_TIMING, **spec.get("timing", {}))
+    log(f"gen: case {name}, {volumes} volumes")
+
+    setup = build_setup(spec)
+    setup.vol_stride = volume_stride(setup)
+    setup.vol_base = setup.vol_stride
+    setup.trig_timeout = spec.get("trig_timeout", 8 * timing["trig_delay"] + 256)
+    setup.evt_timeout = spec.get("evt_timeout", 2 * 8 * setup.samples + 65536)
+    detail = geometry.check_config(setup)
+    if detail:
+        raise ValueError(f"the case configuration fails the checks (detail {detail:#x})")
+    log(f"gen: {setup.rows}x{setup.cols}, D {setup.depth}, L {setup.lines}, N {setup.nappes}, "
+        f"samples {setup.samples}, step {setup.step / 16:g}, span {setup.span}, lo_0 {list(setup.lo0)}")
+
+    # Walk the events, faults and records
+    fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
+    faults = volume.Faults.parse(fault_lines)
+    runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing)
+    log(f"gen: {len(attempts)} event attempts, {len(records)} records")
+
+    # Simulate the echoes of every event
+    rng = np.random.default_rng(seed)
+    positions, amplitudes = echo.scatterers(setup, spec.get("scene", {}), rng)
+    clean = {}
+
+    def clean_of(origin):
+        if origin not in clean:
+            clean[origin] = echo.clean_echo(setup, origin, positions, amplitudes)
+        return clean[origin]
+
+    scale = spec.get("peak", 4000) / max(np.abs(clean_of(0)).max(), 1e-12)
+    echoes = {}
+    for vol in range(volumes):
+        for pass_index in range(setup.passes):
+            for event in range(len(setup.events)):
+                origin = setup.origin_of(pass_index, event)
+                noise_rng = np.random.default_rng([seed, vol, pass_index, event])
+                samples = echo.quantize(clean_of(origin), scale, spec.get("noise", 2.0), noise_rng)
+                echoes[(vol, pass_index, event)] = samples
+                with open(os.path.join(outdir, f"echo_v{vol}_p{pass_index}_e{event}.hex"), "wb") as handle:
+                    handle.write(echo_text(samples))
+    log(f"gen: wrote {len(echoes)} echo files")
+
+    # Beamform every completed event
+    values = {}
+    for run in runs:
+        for (pass_index, event), erased in sorted(run.done.items()):
+            origin = setup.origin_of(pass_index, event)
+            result = beamform.beamform_event(setup, echoes[(run.number, pass_index, event)], origin,
+                                             setup.events[event][0], erased)
+            values[(run.number, pass_index, event)] = result
+        log(f"gen: volume {run.number} beamformed")
+    choose_envelope(setup, [result["b"] for result in values.values()], spec)
+    voxels = {key: beamform.envelope(setup, result["b"])[0] for key, result in values.items()}
+
+    # Write the expected memory
+    mem_lines = []
+    for run in runs:
+        bricks = {}
+        for group in sorted(set(group for group, _ in setup.events)):
+            passes = []
+            for pass_index in range(setup.passes):
+                keys = [(run.number, pass_index, e) for e, entry in enumerate(setup.events)
+                        if entry[0] == group and (pass_index, e) in run.done]
+                passes.append(voxels[keys[-1]] if keys else None)
+            if all(v is not None for v in passes):
+                bricks[group] = beamform.compound(setup.operator, setup.passes, passes)
+            elif setup.passes == 1 and passes[0] is not None:
+                bricks[group] = passes[0]
+        mem_lines += volume.memory_lines(setup, run, bricks)
+    with open(os.path.join(outdir, "expected_mem.txt"), "w") as handle:
+        handle.write("".join(f"{address:08x} {text}\n" for address, text in mem_lines))
+    log(f"gen: {len(mem_lines)} memory words expected")
+
+    # Write the host actions
+    actions = host_actions(setup, spec, runs, attempts, counters, values, volumes, records)
+    with open(os.path.join(outdir, "host.txt"), "w") as handle:
+        handle.write(actions.text())
+    with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
+        handle.write("".join(f"{word0} {word1}\n" for word0, word1 in records[:32]))
+    with open(os.path.join(outdir, "faults.txt"), "w") as handle:
+        handle.write("".join(line + "\n" for line in fault_lines))
+
+    # Write the testbench settings
+    rng_skew = np.random.default_rng([seed, 7])
+    skews = spec.get("link_skew") or list(rng_skew.integers(0, timing["max_port_skew"] + 1, setup.ports))
+    frames = setup.samples // 16
+    cycles = len(actions.lines) * 8
+    for item in attempts:
+        cycles += setup.trig_timeout if item.outcome == "trigger lost" else \
+            timing["trig_delay"] + 8 * setup.samples + 2 * setup.lines * 8 + 512
+    config = [
+        ("case", name), ("rows", setup.rows), ("cols", setup.cols), ("depth", setup.depth),
+        ("channels", setup.n_ch), ("ports", setup.ports), ("volumes", volumes), ("samples", setup.samples),
+        ("frames", frames), ("passes", setup.passes), ("events", len(setup.events)),
+        ("vol_base", f"{setup.vol_base:08x}"), ("vol_stride", f"{setup.vol_stride:08x}"),
+        ("vol_ring", setup.vol_ring), ("trig_delay", timing["trig_delay"]),
+        ("frame_latency_max", timing["frame_latency_max"]),
+        ("link_clk_mhz", timing["link_clk_mhz"]), ("core_clk_mhz", timing["core_clk_mhz"]),
+    ]
+    config += [(f"link_skew_{port}", int(skew)) for port, skew in enumerate(skews)]
+    config += [("axi_backpressure", spec.get("testbench", {}).get("axi_backpressure", 0))]
+    for key, value in spec.get("testbench", {}).items():
+        if key != "axi_backpressure":
+            config.append((key, value))
+    config.append(("cycles_estimate", cycles))
+    with open(os.path.join(outdir, "config.txt"), "w") as handle:
+        handle.write("".join(f"{key}={value}\n" for key, value in config))
+    log(f"gen: wrote {outdir}")
+    return setup, runs, records
+
+
+def host_actions(setup, spec, runs, attempts, counters, values, volumes, records):
+    regs = host.REG
+    actions = host.HostList()
+    options = spec.get("host", {})
+
+    # Identify the build
+    actions.read(regs["ID"], host.ID_VALUE)
+    actions.read(regs["BUILD"], setup.cols | (setup.rows << 8) | (setup.depth << 16))
+    actions.write_error(regs["ID"], 0)
+
+    # Load the tables and the shadow set
+    actions.load_tables(setup)
+    actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
+    actions.shadow(setup)
+
+    # Run the volumes
+    actions.write(regs["CTRL"], host.CTRL_START)
+    actions.wait_volume(volumes - 1)
+    if options.get("running_checks", False):
+        actions.write_error(regs["TBL_SEL"], 0)
+        actions.write_error(regs["TBL_DATA"], 0)
+    actions.write(regs["CTRL"], host.CTRL_STOP)
+    actions.wait_stopped()
+    aborted = any(run.aborted for run in runs)
+    if aborted:
+        actions.read(regs["STATUS"], 0, 0x1F)
+    else:
+        actions.read(regs["STATUS"], volumes << 16, 0xFFFF001F)
+        actions.read(regs["VOL_STATUS"], (volumes - 1) | (1 << 16), 0x1FFFF)
+
+    # Read the counters that the specification fixes
+    deterministic = not aborted and all(item.outcome in ("done", "trigger lost") for item in attempts)
+    if deterministic:
+        empty = sum(int(result["empty"].sum()) for result in values.values())
+        actions.read(regs["EMPTY_COUNT"], empty)
+    actions.read(regs["TBL_SBE_COUNT"], 0)
+    actions.read(regs["WIN_SBE_COUNT"], 0)
+    actions.read(regs["WIN_DBE_COUNT"], 0)
+    if deterministic:
+        for port, count in enumerate(counters):
+            actions.write(regs["LINK_SEL"], port)
+            actions.read(regs["LINK_GOOD"], count.good)
+            actions.read(regs["LINK_DROPPED"], count.dropped)
+            actions.read(regs["LINK_LATE"], count.late)
+            if count.late == 0:
+                actions.read(regs["LINK_ERASED"], count.erased)
+
+    # Start configurations just past a budget
+    for change in spec.get("rejects", []):
+        trial = dict(step=setup.step, span=setup.span, skew=setup.skew)
+        for key, delta in change.items():
+            trial[key] += delta
+        saved = (setup.step, setup.span, setup.skew)
+        setup.step, setup.span, setup.skew = trial["step"], trial["span"], trial["skew"]
+        detail = geometry.check_config(setup)
+        setup.step, setup.span, setup.skew = saved
+        if not detail:
+            raise ValueError(f"reject {change} passes the checks")
+        actions.write(regs["STEP"], trial["step"])
+        actions.write(regs["SPAN"], trial["span"])
+        actions.write(regs["SKEW"], trial["skew"])
+        actions.write(regs["CTRL"], host.CTRL_START)
+        actions.delay(32)
+        actions.read(regs["STATUS"], 1 << 2, 0x1F)
+        records.append(volume.record(fixed.FT_CONFIG, None, 0, None, None, detail))
+        actions.write(regs["STEP"], setup.step)
+        actions.write(regs["SPAN"], setup.span)
+        actions.write(regs["SKEW"], setup.skew)
+
+    # Drain the fault queue
+    queued = min(len(records), 32)
+    actions.read(regs["FAULT_STATUS"], queued | (max(len(records) - 32, 0) << 16), 0xFFFF003F)
+    actions.check_records()
+    actions.read(regs["FAULT_STATUS"], max(len(records) - 32, 0) << 16, 0xFFFF003F)
+    return actions

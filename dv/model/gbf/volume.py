@@ -1,0 +1,328 @@
+# Sequencer, link faults, records and volumes in memory
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import fixed
+
+LINK_KINDS = ("crc", "index", "drop", "malformed", "stale", "short", "long", "stop")
+ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "long": "03"}
+
+
+def record(kind, unit, index, event_id, volume, detail):
+    """Record words as hex text, with x nibbles for fields given as None."""
+    kind_text = kind if isinstance(kind, str) else f"{kind:02x}"
+    index_text = "xxx" if index is None else f"{index & 0xFFF:03x}"
+    event_text = "xx" if event_id is None else f"{event_id & 0xFF:02x}"
+    volume_text = "xxxx" if volume is None else f"{volume & 0xFFFF:04x}"
+    detail_text = "xxxx" if detail is None else f"{detail & 0xFFFF:04x}"
+    unit_text = "x" if unit is None else f"{unit:x}"
+    return f"{kind_text}{unit_text}{index_text}{event_text}", f"{volume_text}{detail_text}"
+
+
+@dataclass
+class Faults:
+    link: dict = field(default_factory=dict)
+    trig: set = field(default_factory=set)
+    axi: list = field(default_factory=list)
+
+    @classmethod
+    def parse(cls, lines):
+        faults = cls()
+        for line in lines:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "LINK":
+                volume, pass_index, event, attempt, port, frame = (int(w) for w in words[1:7])
+                if words[7] not in LINK_KINDS:
+                    raise ValueError(f"unknown link fault kind in '{line}'")
+                key = (volume, pass_index, event, attempt)
+                faults.link.setdefault(key, []).append((port, frame, words[7]))
+            elif words[0] == "TRIG":
+                faults.trig.add(tuple(int(w) for w in words[1:5]))
+            elif words[0] == "AXI":
+                if words[2] not in ("slverr", "decerr"):
+                    raise ValueError(f"unknown AXI response in '{line}'")
+                faults.axi.append((int(words[1]), words[2]))
+            else:
+                raise ValueError(f"unknown fault '{line}'")
+        return faults
+
+
+@dataclass
+class LinkCounters:
+    good: int = 0
+    erased: int = 0
+    dropped: int = 0
+    late: int = 0
+
+
+def link_attempt(setup, port_faults, event_id, volume, counters, timing):
+    """Slot outcomes of one event attempt; returns (erased map, records, failed)."""
+    frames = setup.samples // 16
+    erased = np.zeros((setup.ports, frames), dtype=bool)
+    records = []
+    by_port = {}
+    for port, frame, kind in port_faults:
+        if port >= setup.ports or frame >= frames:
+            raise ValueError(f"link fault outside the event: port {port}, frame {frame}")
+        if frame in by_port.setdefault(port, {}):
+            raise ValueError(f"two faults on port {port} frame {frame}")
+        by_port[port][frame] = kind
+
+    # Find the deadline misses of each port
+    missed = {}
+    events = []
+    for port in range(setup.ports):
+        kinds = by_port.get(port, {})
+        stop = min([frame for frame, kind in kinds.items() if kind == "stop"], default=frames)
+        frame = 0
+        while frame < frames:
+            kind = kinds.get(frame)
+            if frame >= stop:
+                missed.setdefault(frame, []).append(port)
+                frame += 1
+                continue
+            if kind in ERASE_TYPE:
+                events.append((frame, port, "erase", ERASE_TYPE[kind]))
+                frame += 1
+            elif kind in ("drop", "stale"):
+                if kind == "stale":
+                    counters[port].dropped += 1
+                follower = frame + 1
+                if follower < stop and follower < frames:
+                    if follower in kinds:
+                        raise ValueError(f"fault right after a {kind} on port {port} frame {frame}")
+                    if setup.skew < 128 + timing["frame_latency_max"] + 16:
+                        raise ValueError("a gap needs SKEW above 128 + frame_latency_max + 16")
+                    events.append((follower, port, "gap", frame))
+                    frame += 2
+                else:
+                    missed.setdefault(frame, []).append(port)
+                    frame += 1
+            else:
+                events.append((frame, port, "good", None))
+                frame += 1
+    for frame, ports in missed.items():
+        for port in ports:
+            events.append((frame, port, "late", None))
+
+    # Replay in time order, each deadline after its own trailer
+    order = {"good": 0, "erase": 0, "gap": 0, "late": 1}
+    events.sort(key=lambda item: (item[0], order[item[2]], item[1]))
+    failed = False
+    for frame, port, what, extra in events:
+        if what == "good":
+            counters[port].good += 1
+        elif what == "erase":
+            erased[port, frame] = True
+            counters[port].erased += 1
+            records.append(record(extra, fixed.UNIT_LNK, port, event_id, volume, frame))
+        elif what == "gap":
+            erased[port, extra:frame + 1] = True
+            counters[port].erased += frame + 1 - extra
+            records.append(record(fixed.FT_SEQ_GAP, fixed.UNIT_LNK, port, event_id, volume, extra))
+        else:
+            erased[port, frame] = True
+            counters[port].erased += 1
+            counters[port].late += 1
+            records.append(record(fixed.FT_DEADLINE, fixed.UNIT_LNK, port, event_id, volume, frame))
+            if len(missed[frame]) == setup.ports and port == missed[frame][-1]:
+                records.append(record(fixed.FT_PORTS_LOST, fixed.UNIT_LNK, 0, event_id, volume, frame))
+                failed = True
+                break
+    return erased, records, failed
+
+
+@dataclass
+class Attempt:
+    volume: int
+    pass_index: int
+    event: int
+    attempt: int
+    event_id: int
+    outcome: str
+
+
+@dataclass
+class VolumeRun:
+    number: int
+    aborted: bool = False
+    abort_event: tuple = None
+    abort_burst: int = None
+    done: dict = field(default_factory=dict)
+    failed: set = field(default_factory=set)
+
+
+def bursts_per_event(setup, pass_index):
+    brick = setup.brick()
+    if setup.passes == 1 or pass_index == setup.passes - 1:
+        return brick // 256
+    return brick // 64
+
+
+def burst_address(setup, volume, pass_index, group, burst):
+    base = setup.vol_base + (volume % setup.vol_ring) * setup.vol_stride
+    brick = setup.brick()
+    if setup.passes == 1 or pass_index == setup.passes - 1:
+        return base + 256 + group * brick + 256 * burst
+    return base + 256 + 256 * brick + 4 * group * brick + 256 * burst
+
+
+def run_sequence(setup, faults, volumes, timing):
+    """Walk every volume, pass, event and attempt; returns runs, attempts, records, counters."""
+    counters = [LinkCounters() for _ in range(setup.ports)]
+    records = []
+    attempts = []
+    runs = []
+    event_id = 0
+    ids_known = True
+    bursts = 0
+    bursts_known = True
+    pending = sorted(faults.axi)
+    if setup.passes > 1 and pending and (setup.lines * setup.nappes) % 256:
+        raise ValueError("an AXI fault in a compound volume needs L x N to be a multiple of 256")
+
+    for volume in range(volumes):
+        run = VolumeRun(number=volume)
+        for pass_index in range(setup.passes):
+            for event in range(len(setup.events)):
+                if run.aborted:
+                    for attempt in range(3):
+                        if (volume, pass_index, event, attempt) in faults.link or \
+                                (volume, pass_index, event, attempt) in faults.trig:
+                            raise ValueError("fault after an AXI abort in the same volume")
+                    continue
+                group = setup.events[event][0]
+                success = None
+                for attempt in range(3):
+                    current = event_id if ids_known else None
+                    event_id = (event_id + 1) & 0xFF
+                    key = (volume, pass_index, event, attempt)
+                    if key in faults.trig:
+                        if key in faults.link:
+                            raise ValueError("link faults on an attempt whose trigger is lost")
+                        records.append(record(fixed.FT_TRIG_LOST, fixed.UNIT_SEQ, 0, current, volume, event))
+                        attempts.append(Attempt(volume, pass_index, event, attempt, current, "trigger lost"))
+                        continue
+                    erased, link_records, failed = link_attempt(setup, faults.link.get(key, []), current,
+                                                                volume, counters, timing)
+                    records.extend(link_records)
+                    if failed:
+                        # A failed attempt may have written part of its bursts
+                        bursts_known = False
+                        attempts.append(Attempt(volume, pass_index, event, attempt, current, "ports lost"))
+                        continue
+                    attempts.append(Attempt(volume, pass_index, event, attempt, current, "done"))
+                    success = erased
+                    break
+                if success is None:
+                    records.append(record(fixed.FT_EVT_FAILED, fixed.UNIT_SEQ, group, current, volume, event))
+                    run.failed.add((pass_index, event))
+                    continue
+                run.done[(pass_index, event)] = success
+
+                # Count the write bursts and find an AXI error
+                count = bursts_per_event(setup, pass_index)
+                for number, response in list(pending):
+                    if number < bursts:
+                        raise ValueError(f"AXI fault on burst {number}, which is a header burst")
+                    if number >= bursts + count:
+                        continue
+                    if not bursts_known:
+                        raise ValueError("AXI fault after a failed attempt or an abort: its burst is not defined")
+                    pending.remove((number, response))
+                    burst = number - bursts
+                    address = burst_address(setup, volume, pass_index, group, burst)
+                    kind = fixed.FT_AXI_SLVERR if response == "slverr" else fixed.FT_AXI_DECERR
+                    records.append(record(kind, fixed.UNIT_CMP, 0, None, volume, (address >> 8) & 0xFFFF))
+                    run.aborted = True
+                    run.abort_event = (pass_index, event)
+                    run.abort_burst = burst
+                    ids_known = False
+                    bursts_known = False
+                    break
+                if not run.aborted:
+                    bursts += count
+        bursts += 1
+        runs.append(run)
+    if pending:
+        raise ValueError(f"AXI faults {pending} do not fall on a voxel burst of the run")
+    return runs, attempts, records, counters
+
+
+def group_valid(setup, run, group):
+    """Header valid bit of a group: 1, 0 or None when timing decides."""
+    keys = [(p, e) for p in range(setup.passes) for e, entry in enumerate(setup.events) if entry[0] == group]
+    if not keys:
+        return 0
+    if any(key in run.failed for key in keys):
+        return 0
+    if not run.aborted:
+        return 1
+    if all(key < run.abort_event and key in run.done for key in keys):
+        return 1
+    return None
+
+
+def header_words(setup, run):
+    """64 header words as hex text (x nibbles where timing decides)."""
+    words = [f"{0:08x}"] * 64
+    words[0] = f"{0x47424656:08x}"
+    words[1] = f"{run.number & 0xFFFFFFFF:08x}"
+    words[2] = f"{(0 if run.aborted else 1) | (setup.mode << 8) | (len(setup.events) << 16):08x}"
+    words[3] = f"{(setup.lines & 0xFF) | (setup.nappes << 16):08x}"
+    valid = [group_valid(setup, run, group) for group in range(256)]
+    for word in range(8):
+        nibbles = []
+        for nibble in range(7, -1, -1):
+            bits = valid[32 * word + 4 * nibble:32 * word + 4 * nibble + 4]
+            if any(bit is None for bit in bits):
+                nibbles.append("x")
+            else:
+                nibbles.append(f"{sum(bit << i for i, bit in enumerate(bits)):x}")
+        words[8 + word] = "".join(nibbles)
+    return words
+
+
+def known_bytes(setup, run, group):
+    """Leading output bytes of a group's brick that the volume is known to hold."""
+    brick = setup.brick()
+    out_pass = setup.passes - 1
+    keys = [(out_pass, e) for e, entry in enumerate(setup.events) if entry[0] == group]
+    if not keys or any((p, e) in run.failed for p in range(setup.passes) for _, e in keys):
+        return 0
+    if not run.aborted:
+        return brick
+    known = 0
+    for key in keys:
+        if key < run.abort_event and key in run.done:
+            known = brick
+        elif key == run.abort_event:
+            known = max(known, 256 * run.abort_burst)
+    return known
+
+
+def memory_lines(setup, run, bricks):
+    """Expected 16-byte words of a volume as (address, 32 hex digits) pairs.
+
+    bricks maps a group to its output bytes [n][l]. Only the part of each brick
+    that the volume is known to hold is listed.
+    """
+    base = setup.vol_base + (run.number % setup.vol_ring) * setup.vol_stride
+    lines = []
+    words = header_words(setup, run)
+    for row in range(16):
+        text = "".join(words[4 * row + k] for k in (3, 2, 1, 0))
+        lines.append((base + 16 * row, text))
+
+    brick = setup.brick()
+    for group in sorted(bricks):
+        data = np.zeros(brick, dtype=np.uint8)
+        data[:setup.lines * setup.nappes] = np.asarray(bricks[group], dtype=np.uint8).reshape(-1)
+        start = base + 256 + group * brick
+        for offset in range(0, known_bytes(setup, run, group), 16):
+            lines.append((start + offset, bytes(data[offset:offset + 16][::-1]).hex()))
+    return lines

@@ -1,0 +1,218 @@
+#!/usr/bin/env bash
+# Regression runner
+set -uo pipefail
+
+list=${TEST_LIST:-dv/tests.list}
+known_list=${KNOWN_ISSUES:-dv/known_issues.list}
+out=${OUT:-build/tests}
+figures=${FIGURES:-build/figures.txt}
+jobs=${JOBS:-$(nproc)}
+build_jobs=${BUILD_JOBS:-2}
+waivers=dv/lint/waivers.vlt
+default_timeout=900
+pydeps=${PYDEPS:-$PWD/build/pydeps}
+export PYTHONPATH="$pydeps${PYTHONPATH:+:$PYTHONPATH}"
+
+split_args() {
+  [ "$1" = "-" ] || tr ',' '\n' <<<"$1"
+}
+
+plan_field() {
+  awk -F '\t' -v key="$1" -v col="$2" '$1 == key { print $col; exit }' "$out/plan.tsv"
+}
+
+# Build one Verilator model shared by every test with the same file list, top and arguments
+build_one() {
+  local key=$1 dir="$out/obj/$1" line name filelist top vargs timeout start status
+  line=$(awk -F '\t' -v key="$key" '$8 == key { print; exit }' "$out/plan.tsv")
+  IFS=$'\t' read -r name _ filelist top vargs _ timeout _ <<<"$line"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  start=$SECONDS
+  if [ ! -f "$filelist" ]; then
+    echo "missing file list $filelist" >"$dir/status"
+  else
+    local args=()
+    mapfile -t args < <(split_args "$vargs")
+    timeout -k 10 "$timeout" verilator --binary --timing --assert -Wall \
+      --x-assign unique --x-initial unique --timescale 1ps/1ps -j "$build_jobs" \
+      --Mdir "$dir" -o sim --top-module "$top" "$waivers" -f "$filelist" "${args[@]}" \
+      >"$dir/build.log" 2>&1 </dev/null
+    status=$?
+    if [ $status -eq 0 ] && [ -x "$dir/sim" ]; then
+      echo ok >"$dir/status"
+    elif [ $status -eq 124 ] || [ $status -eq 137 ]; then
+      echo "build timed out after $timeout s" >"$dir/status"
+    else
+      echo "build failed ($(grep -m1 -E '^%(Error|Warning)' "$dir/build.log" | cut -c1-160))" >"$dir/status"
+    fi
+  fi
+  echo "build  $top for $name: $(cat "$dir/status") ($((SECONDS - start)) s)"
+}
+
+# Run one test and leave its verdict in result
+run_one() {
+  local name=$1 dir="$out/$1" kind filelist top plusargs timeout key status reason start verdict
+  IFS=$'\t' read -r _ kind filelist top _ plusargs timeout key \
+    < <(awk -F '\t' -v name="$name" '$1 == name { print; exit }' "$out/plan.tsv")
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local args=()
+  mapfile -t args < <(split_args "$plusargs")
+  start=$SECONDS
+  verdict=FAIL
+  reason=""
+  if [ "$kind" = sv ]; then
+    local build_status
+    build_status=$(cat "$out/obj/$key/status" 2>/dev/null || echo "no build")
+    if [ "$build_status" != ok ]; then
+      verdict=NOBUILD
+      reason=$build_status
+      [ -f "$out/obj/$key/build.log" ] && reason="$reason, see $out/obj/$key/build.log"
+    else
+      timeout -k 10 "$timeout" "$out/obj/$key/sim" +verilator+rand+reset+2 \
+        "+verilator+seed+${SEED:-1}" ${SEED:+"+seed=$SEED"} "+test=$name" "${args[@]}" \
+        >"$dir/run.log" 2>&1 </dev/null
+      status=$?
+    fi
+  elif [ ! -f "$filelist" ]; then
+    reason="missing script $filelist"
+  else
+    timeout -k 10 "$timeout" python3 "$filelist" "${args[@]}" >"$dir/run.log" 2>&1 </dev/null
+    status=$?
+  fi
+
+  # Judge by exit status and the closing line
+  if [ -z "$reason" ] && [ "$verdict" = FAIL ]; then
+    if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+      reason="timed out after $timeout s"
+    elif grep -q -E '^FAIL ' "$dir/run.log"; then
+      reason=$(grep -m1 -E '^FAIL ' "$dir/run.log" | sed -E "s/^FAIL [^:]*:? ?//" | cut -c1-200)
+    elif [ "$status" -ne 0 ]; then
+      reason="exit status $status"
+    elif ! grep -q -E "^PASS ${name}[[:space:]]*\$" "$dir/run.log"; then
+      reason="no line 'PASS $name' in the output"
+    else
+      verdict=PASS
+    fi
+  fi
+  printf '%s\t%s\t%s\n' "$verdict" "$((SECONDS - start))" "$reason" >"$dir/result"
+  if [ "$verdict" = PASS ]; then
+    echo "PASS $name ($((SECONDS - start)) s)"
+  else
+    echo "FAIL $name: $reason"
+  fi
+}
+
+case "${1:-}" in
+  --build) build_one "$2"; exit 0 ;;
+  --run) run_one "$2"; exit 0 ;;
+esac
+
+if [ ! -f "$list" ]; then
+  echo "FAIL: test list $list not found"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+mkdir -p "$out" "$(dirname "$figures")"
+
+# Read the test list into a plan
+awk -v def="$default_timeout" '
+  { sub(/#.*/, "") }
+  NF == 0 { next }
+  NF < 6 || NF > 7 || ($2 != "sv" && $2 != "py") || seen[$1]++ {
+    printf "malformed line %d of the test list: %s\n", NR, $0 > "/dev/stderr"; bad = 1; next
+  }
+  { print $1 "\t" $2 "\t" $3 "\t" $4 "\t" $5 "\t" $6 "\t" (NF == 7 ? $7 : def) }
+  END { exit bad }
+' "$list" >"$out/plan.tsv.tmp" || { echo "FAIL: $list is malformed"; echo "0 passed, 1 failed"; exit 1; }
+while IFS= read -r line; do
+  IFS=$'\t' read -r _ kind filelist top vargs _ <<<"$line"
+  key=-
+  [ "$kind" = sv ] && key=$(printf '%s|%s|%s' "$filelist" "$top" "$vargs" | md5sum | cut -c1-10)
+  printf '%s\t%s\n' "$line" "$key"
+done <"$out/plan.tsv.tmp" >"$out/plan.tsv"
+
+# Select tests
+selected=()
+missing=()
+if [ -n "${TESTS:-}" ]; then
+  IFS=',' read -r -a wanted <<<"$TESTS"
+  for name in "${wanted[@]}"; do
+    if [ -n "$(plan_field "$name" 1)" ]; then selected+=("$name"); else missing+=("$name"); fi
+  done
+else
+  mapfile -t selected < <(cut -f1 "$out/plan.tsv")
+fi
+if [ $((${#selected[@]} + ${#missing[@]})) -eq 0 ]; then
+  echo "FAIL: no tests in $list"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+echo "running ${#selected[@]} tests on $jobs jobs"
+
+# Build the simulators, then run the tests
+keys=$(for name in "${selected[@]}"; do plan_field "$name" 8; done | grep -v '^-$' | sort -u)
+if [ -n "$keys" ]; then
+  xargs -P "$jobs" -n 1 bash "$0" --build <<<"$keys"
+fi
+if [ ${#selected[@]} -gt 0 ]; then
+  printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -n 1 bash "$0" --run
+fi
+
+# Collect verdicts and figures
+declare -A known
+if [ -f "$known_list" ]; then
+  while read -r name reason; do
+    known[$name]=$reason
+  done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$known_list")
+fi
+passed=0
+failed=0
+failures=()
+known_failed=()
+known_passed=()
+: >"$figures"
+: >"$out/results.tsv"
+for name in "${missing[@]}"; do
+  failed=$((failed + 1))
+  failures+=("FAIL $name: not in $list")
+  printf '%s\tFAIL\tnot in the test list\n' "$name" >>"$out/results.tsv"
+done
+for name in "${selected[@]}"; do
+  IFS=$'\t' read -r verdict _ reason <"$out/$name/result" 2>/dev/null || { verdict=FAIL; reason="no result"; }
+  printf '%s\t%s\t%s\n' "$name" "$verdict" "$reason" >>"$out/results.tsv"
+  [ -f "$out/$name/run.log" ] && grep -E '^FIGURE' "$out/$name/run.log" | sed "s/^/$name  /" >>"$figures"
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    [ -n "${known[$name]+set}" ] && known_passed+=("$name")
+  else
+    failed=$((failed + 1))
+    if [ -n "${known[$name]+set}" ]; then
+      known_failed+=("$name: ${known[$name]}")
+    else
+      failures+=("FAIL $name: $reason")
+    fi
+  fi
+done
+
+echo
+echo "results in $out/results.tsv"
+if [ -s "$figures" ]; then
+  echo "figures ($figures):"
+  sed 's/^/  /' "$figures"
+fi
+if [ ${#known_failed[@]} -gt 0 ]; then
+  echo "known issues (failed, listed in $known_list):"
+  printf '  %s\n' "${known_failed[@]}"
+fi
+if [ ${#known_passed[@]} -gt 0 ]; then
+  echo "listed as known issues but passed (remove from $known_list):"
+  printf '  %s\n' "${known_passed[@]}"
+fi
+if [ ${#failures[@]} -gt 0 ]; then
+  echo "failures:"
+  printf '  %s\n' "${failures[@]}"
+fi
+echo "$passed passed, $failed failed"
+[ ${#failures[@]} -eq 0 ]

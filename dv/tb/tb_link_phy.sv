@@ -1,0 +1,328 @@
+// Link PHY model of one port
+`timescale 1ps / 1ps
+
+module tb_link_phy #(
+    parameter int PORT = 0
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         lnk_clk,
+    input  wire         tx_trigger,
+    output reg          lnk_valid,
+    output reg          lnk_ctrl,
+    output reg  [111:0] lnk_data,
+    output reg          gap_rst_n
+);
+  import tb_pkg::*;
+
+  localparam int CH_PER_PORT = 64;
+  localparam int PAYLOAD_WORDS = 128;
+  localparam int FRAME_CLOCKS = 128;
+  localparam int MAX_SAMPLES = 8192;
+  localparam int DRAIN_CLOCKS = 24;
+
+  // Knobs
+  int idle_max = 2;
+
+  // Counters for the self-test and the log
+  int frames_sent;
+  int events_started;
+  int gap_resets;
+  int sending_frame;
+  int sending_last;
+
+  // Triggered attempts, double-buffered so a new trigger never disturbs a frame in flight
+  logic [13:0] port_samples[2][MAX_SAMPLES*CH_PER_PORT];
+  attempt_t started[2];
+  real start_time[2];
+  longint start_cycle[2];
+  int start_count;
+  int start_epoch[2];
+
+  // Take the trigger as the core samples it
+  initial begin
+    start_count = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n === 1'b1 && tx_trigger === 1'b1 && armed.valid) begin
+        bit slot;
+
+        // The expected results assume every attempt ends after its last frame
+        if (sending_frame >= 0)
+          error($sformatf("port %0d: trigger of ID %0d while frame %0d of %0d of ID %0d is still to send",
+                          PORT, armed.event_id, sending_frame, sending_last,
+                          started[start_count % 2].event_id));
+        slot = 1'((start_count + 1) % 2);
+        started[slot] = armed;
+        start_time[slot] = $realtime;
+        start_cycle[slot] = core_cycle;
+        start_epoch[slot] = core_epoch;
+        for (int index = 0; index < samples * CH_PER_PORT; index++) begin
+          port_samples[slot][index] = echo_data[(index / CH_PER_PORT) * channels +
+                                           PORT * CH_PER_PORT + index % CH_PER_PORT];
+        end
+        start_count++;
+        events_started++;
+      end
+    end
+  end
+
+  // Drive one word 1 ps after this rising edge
+  task automatic put(bit valid, bit ctrl, bit [111:0] data);
+    #1;
+    lnk_valid = valid;
+    lnk_ctrl  = ctrl;
+    lnk_data  = data;
+  endtask
+
+  // Drive an idle word with random contents
+  task automatic put_idle();
+    put(1'b0, 1'($urandom), 112'({$urandom, $urandom, $urandom, $urandom}));
+  endtask
+
+  function automatic bit aborted(int count, int epoch);
+    return start_count != count || core_epoch != epoch;
+  endfunction
+
+  // Idle until the first link clock at or after a time
+  task automatic wait_until(real moment, int count, int epoch);
+    forever begin
+      @(posedge lnk_clk);
+      if ($realtime >= moment || aborted(count, epoch)) break;
+      put_idle();
+    end
+  endtask
+
+  // Header, payload and trailer of one frame with its fault applied
+  task automatic build_frame(bit slot, int frame, link_fault_kind_t kind, ref bit [111:0] words[$]);
+    bit [111:0] header;
+    bit [111:0] word;
+    bit [31:0] crc;
+    int event_id;
+    bit [11:0] length;
+    event_id = started[slot].event_id;
+    length = 12'(PAYLOAD_WORDS);
+    if (kind == LF_STALE) event_id = event_id ^ 'h80;
+    if (kind == LF_MALFORMED) length = 12'(PAYLOAD_WORDS - 1);
+    header = '0;
+    header[111:108] = 4'h1;
+    header[107:92] = 16'(frame);
+    header[91:84] = 8'(event_id);
+    header[83:76] = 8'(PORT);
+    header[75:60] = 16'(16 * frame);
+    header[59:48] = length;
+    words.delete();
+    words.push_back(header);
+    for (int index = 0; index < PAYLOAD_WORDS; index++) begin
+      int sample;
+      sample = 16 * frame + index / 8;
+      for (int lane = 0; lane < 8; lane++) begin
+        word[14*lane+:14] = port_samples[slot][sample*CH_PER_PORT+8*(index%8)+lane];
+      end
+      words.push_back(word);
+    end
+    if (kind == LF_SHORT) void'(words.pop_back());
+    if (kind == LF_LONG) words.push_back(words[$]);
+    crc = crc32_frame(words);
+    if (kind == LF_CRC) crc = crc ^ (32'd1 << $urandom_range(0, 31));
+    if (kind == LF_INDEX) words[0][60+8] = ~words[0][60+8];
+    word = '0;
+    word[111:108] = 4'h2;
+    word[31:0] = crc;
+    words.push_back(word);
+  endtask
+
+  // Send words with a few idle clocks in between
+  task automatic send_words(bit [111:0] words[$], bit release_reset);
+    int gaps[$];
+    int idle_count;
+    idle_count = $urandom_range(0, idle_max);
+    repeat (idle_count) gaps.push_back($urandom_range(1, words.size() - 1));
+    foreach (words[index]) begin
+      if (index > 0) begin
+        foreach (gaps[gap]) begin
+          if (gaps[gap] == index) begin
+            @(posedge lnk_clk);
+            put_idle();
+          end
+        end
+        @(posedge lnk_clk);
+      end
+      put(1'b1, index == 0 || index == words.size() - 1, words[index]);
+      if (index == 0 && release_reset) gap_rst_n = 1'b1;
+    end
+    @(posedge lnk_clk);
+    put_idle();
+    frames_sent++;
+  endtask
+
+  // Reset the link side in the idle gap after a frame, up to the clock before the next header
+  task automatic gap_reset(real header_time, int count, int epoch);
+    real drained;
+    drained = $realtime + DRAIN_CLOCKS * core_period;
+    wait_until(drained, count, epoch);
+    put_idle();
+    /* verilator lint_off ZERODLY */
+    #($urandom_range(1, int'(link_period) - 10));
+    /* verilator lint_on ZERODLY */
+    gap_rst_n = 1'b0;
+    gap_resets++;
+    $display("[%0d] link reset asserted in the gap after frame %0d", core_cycle, link_reset_frame);
+
+    // Garbage words while in reset must be ignored
+    forever begin
+      @(posedge lnk_clk);
+      if (aborted(count, epoch)) break;
+      put(1'($urandom), 1'($urandom), 112'({$urandom, $urandom, $urandom, $urandom}));
+      if ($realtime + link_period >= header_time) break;
+    end
+  endtask
+
+  function automatic string gap_name(link_fault_kind_t kind);
+    string name;
+    if (kind == LF_DROP) name = "drop";
+    else name = "stale";
+    return name;
+  endfunction
+
+  // Send the frames of one triggered attempt
+  task automatic send_event(bit slot, int count);
+    attempt_t run;
+    int epoch;
+    int stop_frame;
+    int shift;
+    int skew;
+    link_fault_kind_t pending_gap;
+    int pending_frame;
+    bit gap_next;
+
+    run = started[slot];
+    epoch = start_epoch[slot];
+    stop_frame = stop_frame_of(run, PORT);
+    skew = skew_of(PORT);
+    shift = 0;
+    pending_gap = LF_NONE;
+    pending_frame = 0;
+    gap_next = 1'b0;
+
+    // Ports lost at frame 0, or deadline erasures from the stop frame on
+    if (stop_frame < frames) begin
+      int skew_limit;
+      skew_limit = working_value(R_SKEW);
+      if (every_port_lost(run)) begin
+        if (PORT == 0)
+          add_detection($sformatf("ports_lost_e%0d", run.event_index), 'h06, 'h06, 0, 0,
+                        start_cycle[slot] + as_cycles(FRAME_CLOCKS + skew_limit), 1'b1);
+        add_detection($sformatf("deadline_p%0d_f0", PORT), 'h05, 'h05, PORT, 0,
+                      start_cycle[slot] + as_cycles(FRAME_CLOCKS + skew_limit), 1'b0);
+      end else begin
+        for (int frame = stop_frame; frame < frames; frame++)
+          add_detection($sformatf("deadline_p%0d_f%0d", PORT, frame), 'h05, 'h05, PORT, frame,
+                        start_cycle[slot] + as_cycles((frame + 1) * FRAME_CLOCKS + skew_limit),
+                        1'b1);
+      end
+    end
+
+    for (int frame = 0; frame < frames; frame++) begin
+      link_fault_kind_t kind;
+      bit [111:0] words[$];
+      real moment;
+      longint limit;
+      if (aborted(count, epoch) || frame >= stop_frame) break;
+      sending_frame = frame;
+      sending_last = stop_frame;
+      kind = link_fault_at(run, PORT, frame);
+      moment = start_time[slot] + real'(skew + FRAME_CLOCKS * frame + shift) * core_period;
+      wait_until(moment, count, epoch);
+      if (aborted(count, epoch)) break;
+
+      // A link reset ends with this header
+      if (kind == LF_DROP) begin
+        put_idle();
+        pending_gap = kind;
+        pending_frame = frame;
+        continue;
+      end
+      build_frame(slot, frame, kind, words);
+      if (gap_next)
+        $display("[%0d] link reset released with the header of frame %0d", core_cycle, frame);
+      send_words(words, gap_next);
+      gap_next = 1'b0;
+
+      // Check the timing the expected results rely on
+      limit = start_cycle[slot] + as_cycles((frame + 1) * FRAME_CLOCKS + frame_latency_max);
+      if (core_cycle > limit)
+        error($sformatf("port %0d frame %0d trailer at cycle %0d, after the latest arrival %0d",
+                        PORT, frame, core_cycle, limit));
+
+      // Record the fault as the link side sees it
+      case (kind)
+        LF_CRC:
+        add_detection($sformatf("crc_p%0d_f%0d", PORT, frame), 'h01, 'h01, PORT, frame,
+                      core_cycle, 1'b1);
+        LF_INDEX:
+        add_detection($sformatf("index_p%0d_f%0d", PORT, frame), 'h01, 'h02, PORT, frame,
+                      core_cycle, 1'b1);
+        LF_MALFORMED:
+        add_detection($sformatf("malformed_p%0d_f%0d", PORT, frame), 'h02, 'h02, PORT, frame,
+                      core_cycle, 1'b1);
+        LF_SHORT, LF_LONG:
+        add_detection($sformatf("length_p%0d_f%0d", PORT, frame), 'h03, 'h03, PORT, frame,
+                      core_cycle, 1'b1);
+        default: ;
+      endcase
+      if (pending_gap != LF_NONE) begin
+        add_detection($sformatf("%s_p%0d_f%0d", gap_name(pending_gap), PORT, pending_frame), 'h04,
+                      'h04, PORT, pending_frame, core_cycle, 1'b1);
+        pending_gap = LF_NONE;
+      end
+      if (kind == LF_STALE) begin
+        pending_gap = kind;
+        pending_frame = frame;
+      end
+
+      // Reset the link side before the next frame
+      if (PORT == 0 && run.serial == link_reset_serial && frame == link_reset_frame &&
+          frame + 1 < stop_frame) begin
+        shift = link_reset_shift;
+        gap_reset(start_time[slot] + real'(skew + FRAME_CLOCKS * (frame + 1) + shift) * core_period,
+                  count, epoch);
+        gap_next = 1'b1;
+      end
+    end
+
+    sending_frame = -1;
+
+    // A gap in the last frame is found by its deadline
+    if (pending_gap != LF_NONE)
+      add_detection($sformatf("%s_p%0d_f%0d", gap_name(pending_gap), PORT, pending_frame), 'h05,
+                    'h04, PORT, pending_frame,
+                    start_cycle[slot] +
+                    as_cycles((pending_frame + 1) * FRAME_CLOCKS + working_value(R_SKEW)), 1'b1);
+    gap_rst_n = 1'b1;
+  endtask
+
+  // Send every triggered attempt, the newest first
+  initial begin
+    int done_count;
+    void'($urandom(plusarg_seed() * 131 + PORT + 7));
+    lnk_valid = 1'b0;
+    lnk_ctrl = 1'b0;
+    lnk_data = '0;
+    gap_rst_n = 1'b1;
+    frames_sent = 0;
+    events_started = 0;
+    gap_resets = 0;
+    sending_frame = -1;
+    done_count = 0;
+    forever begin
+      @(posedge lnk_clk);
+      put_idle();
+      if (start_count != done_count) begin
+        done_count = start_count;
+        send_event(1'(done_count % 2), done_count);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,1025 @@
+// Gabardine-BF top-level testbench
+`timescale 1ps / 1ps
+`include "gbf_build.vh"
+
+module tb_top;
+  import tb_pkg::*;
+
+`include "gbf_params.vh"
+
+  localparam int P = GBF_PORTS;
+
+  typedef struct {
+    string command;
+    bit [31:0] address;
+    bit [31:0] data;
+    bit [31:0] mask;
+    int line;
+  } host_action_t;
+
+  // Clocks and resets
+  reg clk;
+  reg lnk_clk;
+  reg rst_n;
+  reg lnk_rst_tb_n;
+  wire lnk_rst_n;
+
+  // Clock halves in ps: 320 MHz core, 340 MHz link
+  localparam int CORE_LOW = 1562;
+  localparam int CORE_HIGH = 1563;
+  localparam int LINK_LOW = 1470;
+  localparam int LINK_HIGH = 1471;
+
+  // Design ports
+  wire [P-1:0] lnk_valid;
+  wire [P-1:0] lnk_ctrl;
+  wire [112*P-1:0] lnk_data;
+  wire [P-1:0] gap_rst_n;
+  wire txr_valid;
+  wire txr_ready;
+  wire [7:0] txr_event_id;
+  wire [5:0] txr_origin;
+  wire tx_trigger;
+  wire s_axil_awvalid;
+  wire s_axil_awready;
+  wire [11:0] s_axil_awaddr;
+  wire [2:0] s_axil_awprot;
+  wire s_axil_wvalid;
+  wire s_axil_wready;
+  wire [31:0] s_axil_wdata;
+  wire [3:0] s_axil_wstrb;
+  wire s_axil_bvalid;
+  wire s_axil_bready;
+  wire [1:0] s_axil_bresp;
+  wire s_axil_arvalid;
+  wire s_axil_arready;
+  wire [11:0] s_axil_araddr;
+  wire [2:0] s_axil_arprot;
+  wire s_axil_rvalid;
+  wire s_axil_rready;
+  wire [31:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+  wire m_axi_awvalid;
+  wire m_axi_awready;
+  wire [3:0] m_axi_awid;
+  wire [31:0] m_axi_awaddr;
+  wire [7:0] m_axi_awlen;
+  wire [2:0] m_axi_awsize;
+  wire [1:0] m_axi_awburst;
+  wire [3:0] m_axi_awcache;
+  wire [2:0] m_axi_awprot;
+  wire m_axi_wvalid;
+  wire m_axi_wready;
+  wire [127:0] m_axi_wdata;
+  wire [15:0] m_axi_wstrb;
+  wire m_axi_wlast;
+  wire m_axi_bvalid;
+  wire m_axi_bready;
+  wire [3:0] m_axi_bid;
+  wire [1:0] m_axi_bresp;
+  wire m_axi_arvalid;
+  wire m_axi_arready;
+  wire [3:0] m_axi_arid;
+  wire [31:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  wire m_axi_rvalid;
+  wire m_axi_rready;
+  wire [3:0] m_axi_rid;
+  wire [127:0] m_axi_rdata;
+  wire [1:0] m_axi_rresp;
+  wire m_axi_rlast;
+  wire [7:0] m_axis_tdata;
+  wire m_axis_tvalid;
+  wire m_axis_tready;
+  wire m_axis_tlast;
+  wire m_axis_tuser;
+  wire m_axis_tid;
+  wire irq;
+
+  // The port 0 model may reset the link side in an idle gap
+  assign lnk_rst_n = lnk_rst_tb_n & gap_rst_n[0];
+
+  gbf_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lnk_clk       (lnk_clk),
+      .lnk_rst_n     (lnk_rst_n),
+      .lnk_valid     (lnk_valid),
+      .lnk_ctrl      (lnk_ctrl),
+      .lnk_data      (lnk_data),
+      .txr_valid     (txr_valid),
+      .txr_ready     (txr_ready),
+      .txr_event_id  (txr_event_id),
+      .txr_origin    (txr_origin),
+      .tx_trigger    (tx_trigger),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tuser  (m_axis_tuser),
+      .m_axis_tid    (m_axis_tid),
+      .irq           (irq)
+  );
+
+  // Bus-functional models
+  for (genvar port = 0; port < P; port++) begin : g_phy
+    tb_link_phy #(
+        .PORT(port)
+    ) u_phy (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .lnk_clk   (lnk_clk),
+        .tx_trigger(tx_trigger),
+        .lnk_valid (lnk_valid[port]),
+        .lnk_ctrl  (lnk_ctrl[port]),
+        .lnk_data  (lnk_data[112*port+:112]),
+        .gap_rst_n (gap_rst_n[port])
+    );
+  end
+
+  tb_trigger u_trigger (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .txr_valid   (txr_valid),
+      .txr_ready   (txr_ready),
+      .txr_event_id(txr_event_id),
+      .txr_origin  (txr_origin),
+      .tx_trigger  (tx_trigger)
+  );
+
+  tb_axil_host u_host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast)
+  );
+
+  tb_axis_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tdata (m_axis_tdata),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tlast (m_axis_tlast),
+      .tuser (m_axis_tuser),
+      .tid   (m_axis_tid)
+  );
+
+  tb_selftest u_selftest (
+      .clk    (clk),
+      .lnk_clk(lnk_clk)
+  );
+
+  // Case contents
+  string config_values[string];
+  host_action_t actions[$];
+  bit [31:0] mem_address[$];
+  string mem_digits[$];
+  int volume_first[$];
+  string record_word0[$];
+  string record_word1[$];
+
+  // Scoreboard state
+  bit running;
+  longint max_cycles;
+  string host_state = "reset";
+  int volumes_compared;
+  int mem_mismatches;
+  int records_checked;
+  int records_popped;
+  int overrun_records;
+  bit busy_measure;
+  real busy_target;
+  real busy_min;
+  int busy_events;
+  int busy_done;
+  bit [31:0] vol_base;
+  bit [31:0] vol_stride;
+  int vol_ring;
+  int irq_rises;
+
+  // Count core clocks at the falling edge so every model reads one value per rising edge
+  initial begin
+    core_cycle = 0;
+    forever begin
+      @(negedge clk);
+      core_cycle++;
+    end
+  end
+
+  initial begin
+    clk = 1'b0;
+    #1;
+    forever begin
+      #(CORE_LOW) clk = 1'b1;
+      #(CORE_HIGH) clk = 1'b0;
+    end
+  end
+
+  // Start the link clock at a random phase
+  initial begin
+    lnk_clk = 1'b0;
+    #2;
+    /* verilator lint_off ZERODLY */
+    #($urandom_range(1, LINK_LOW + LINK_HIGH));
+    /* verilator lint_on ZERODLY */
+    forever begin
+      #(LINK_LOW) lnk_clk = 1'b1;
+      #(LINK_HIGH) lnk_clk = 1'b0;
+    end
+  end
+
+  // Where the run stood, for a failure report
+  function automatic void report_state();
+    int pending;
+    pending = 0;
+    foreach (detections[index]) if (!detections[index].matched) pending++;
+    $display("state: %0d attempts, %0d of %0d volumes compared, %0d of %0d records checked, %0d faults without a record yet",
+             history.size(), volumes_compared, volume_first.size(), records_checked,
+             record_word0.size(), pending);
+  endfunction
+
+  // End the test
+  function automatic void finish();
+    string more;
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      more = "";
+      if (errors > 1) more = $sformatf(" (and %0d more errors)", errors - 1);
+      if (test_name != "tb_selftest") report_state();
+      $display("FAIL %s: %s%s", test_name, first_error, more);
+      $fatal(1, "%s failed", test_name);
+    end
+  endfunction
+
+  function automatic void fail_now(string reason);
+    error(reason);
+    finish();
+  endfunction
+
+  // Watchdog
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (running && core_cycle > max_cycles)
+        fail_now($sformatf("watchdog: no end after %0d clocks, %s", max_cycles, host_state));
+      if (running && errors > 100) fail_now("too many errors");
+    end
+  end
+
+  // Interrupt activity for the log
+  initial begin
+    irq_rises = 0;
+    forever begin
+      @(posedge irq);
+      irq_rises++;
+    end
+  end
+
+  // Case files
+  function automatic int config_int(string key, int fallback);
+    int value;
+    if (!config_values.exists(key)) return fallback;
+    void'($sscanf(config_values[key], "%d", value));
+    return value;
+  endfunction
+
+  function automatic bit [31:0] config_hex(string key, bit [31:0] fallback);
+    bit [31:0] value;
+    if (!config_values.exists(key)) return fallback;
+    void'($sscanf(config_values[key], "%h", value));
+    return value;
+  endfunction
+
+  function automatic int open_case_file(string name, bit required);
+    int handle;
+    handle = $fopen({case_dir, "/", name}, "r");
+    if (handle == 0 && required) fail_now($sformatf("cannot open %s/%s", case_dir, name));
+    return handle;
+  endfunction
+
+  function automatic void read_config();
+    int handle;
+    string line;
+    handle = open_case_file("config.txt", 1'b1);
+    while ($fgets(line, handle) != 0) begin
+      int split;
+      split = -1;
+      for (int index = 0; index < line.len(); index++) begin
+        if (line[index] == "=") begin
+          split = index;
+          break;
+        end
+      end
+      if (split < 1) continue;
+      config_values[line.substr(0, split-1)] = line.substr(split + 1, line.len() - 1);
+    end
+    $fclose(handle);
+
+    rows = config_int("rows", 0);
+    cols = config_int("cols", 0);
+    depth = config_int("depth", 0);
+    channels = config_int("channels", rows * cols);
+    ports = config_int("ports", channels / 64);
+    volumes = config_int("volumes", 1);
+    passes = config_int("passes", 1);
+    events = config_int("events", 1);
+    samples = config_int("samples", 16);
+    frames = config_int("frames", samples / 16);
+    trig_delay = config_int("trig_delay", 32);
+    frame_latency_max = config_int("frame_latency_max", 48);
+    for (int port = 0; port < ports; port++)
+      link_skew[port] = config_int($sformatf("link_skew_%0d", port), 0);
+    vol_base = config_hex("vol_base", 0);
+    vol_stride = config_hex("vol_stride", 0);
+    vol_ring = config_int("vol_ring", 1);
+    if (rows != GBF_ROWS || cols != GBF_COLS || depth != GBF_D)
+      fail_now($sformatf("case is for a %0dx%0d build with D %0d, simulation is %0dx%0d with D %0d",
+                         rows, cols, depth, GBF_ROWS, GBF_COLS, GBF_D));
+    if (config_int("core_clk_mhz", 320) != 320 || config_int("link_clk_mhz", 340) != 340 ||
+        samples > 8192 || frames * 16 != samples)
+      fail_now("config.txt has a core clock or sample count the testbench does not support");
+  endfunction
+
+  function automatic void read_faults();
+    int handle;
+    string line;
+    string words[$];
+    handle = open_case_file("faults.txt", 1'b0);
+    if (handle == 0) return;
+    while ($fgets(line, handle) != 0) begin
+      split_words(line, words);
+      if (words.size() == 8 && words[0] == "LINK") begin
+        link_fault_t link;
+        link.volume = decimal_word(words[1]);
+        link.pass = decimal_word(words[2]);
+        link.event_index = decimal_word(words[3]);
+        link.attempt = decimal_word(words[4]);
+        link.port = decimal_word(words[5]);
+        link.frame = (words[6] == "last") ? frames - 1 : decimal_word(words[6]);
+        case (words[7])
+          "crc": link.kind = LF_CRC;
+          "index": link.kind = LF_INDEX;
+          "drop": link.kind = LF_DROP;
+          "malformed": link.kind = LF_MALFORMED;
+          "stale": link.kind = LF_STALE;
+          "short": link.kind = LF_SHORT;
+          "long": link.kind = LF_LONG;
+          "stop": link.kind = LF_STOP;
+          default: fail_now($sformatf("faults.txt: unknown link fault %s", words[7]));
+        endcase
+        link_faults.push_back(link);
+      end else if (words.size() == 6 && words[0] == "TRIG" && words[5] == "lost") begin
+        trig_fault_t trig;
+        trig.volume = decimal_word(words[1]);
+        trig.pass = decimal_word(words[2]);
+        trig.event_index = decimal_word(words[3]);
+        trig.attempt = decimal_word(words[4]);
+        trig_faults.push_back(trig);
+      end else if (words.size() == 3 && words[0] == "AXI" &&
+                   (words[2] == "slverr" || words[2] == "decerr")) begin
+        axi_fault_t axi;
+        axi.burst = decimal_word(words[1]);
+        axi.resp = (words[2] == "slverr") ? 2 : 3;
+        axi_faults.push_back(axi);
+        u_mem.inject[axi.burst] = 2'(axi.resp);
+      end else if (words.size() > 0) begin
+        fail_now($sformatf("faults.txt: cannot read %s", line));
+      end
+    end
+    $fclose(handle);
+    $display("case: %0d link, %0d trigger and %0d AXI faults", link_faults.size(),
+             trig_faults.size(), axi_faults.size());
+  endfunction
+
+  function automatic bit is_header(bit [31:0] address);
+    bit [31:0] offset;
+    if (address < vol_base || vol_stride == 0) return 1'b0;
+    offset = address - vol_base;
+    return offset % vol_stride == 0 && offset / vol_stride < 32'(vol_ring);
+  endfunction
+
+  function automatic void read_expected();
+    int handle;
+    string line;
+    string words[$];
+    handle = open_case_file("expected_mem.txt", 1'b1);
+    while ($fgets(line, handle) != 0) begin
+      bit [31:0] address;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 || words[1].len() != 32)
+        fail_now($sformatf("expected_mem.txt: bad line %s", line));
+      address = hex_word(words[0]);
+      if (is_header(address)) volume_first.push_back(mem_address.size());
+      else if (volume_first.size() == 0)
+        fail_now("expected_mem.txt does not begin with a volume header");
+      mem_address.push_back(address);
+      mem_digits.push_back(words[1]);
+    end
+    $fclose(handle);
+    handle = open_case_file("expected_records.txt", 1'b1);
+    while ($fgets(line, handle) != 0) begin
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2 || words[0].len() != 8 || words[1].len() != 8)
+        fail_now($sformatf("expected_records.txt: bad line %s", line));
+      record_word0.push_back(words[0]);
+      record_word1.push_back(words[1]);
+    end
+    $fclose(handle);
+    $display("case: %0d volumes with %0d memory words, %0d records expected", volume_first.size(),
+             mem_address.size(), record_word0.size());
+  endfunction
+
+  function automatic void read_host();
+    int handle;
+    int line_number;
+    string line;
+    string words[$];
+    handle = open_case_file("host.txt", 1'b1);
+    line_number = 0;
+    while ($fgets(line, handle) != 0) begin
+      host_action_t action;
+      line_number++;
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      action.command = words[0];
+      action.address = (words.size() > 1) ? hex_word(words[1]) : 0;
+      action.data = (words.size() > 2) ? hex_word(words[2]) : 0;
+      action.mask = (words.size() > 3) ? hex_word(words[3]) : 0;
+      action.line = line_number;
+      if (!((action.command == "W" && words.size() == 3) ||
+            (action.command == "WE" && words.size() == 3) ||
+            (action.command == "R" && words.size() == 4) ||
+            (action.command == "WAIT_VOLUME" && words.size() == 2) ||
+            (action.command == "WAIT_STOPPED" && words.size() == 1) ||
+            (action.command == "CHECK_RECORDS" && words.size() == 1)))
+        fail_now($sformatf("host.txt line %0d: cannot read %s", line_number, line));
+      actions.push_back(action);
+    end
+    $fclose(handle);
+    $display("case: %0d host actions", actions.size());
+  endfunction
+
+  // Decode a memory word address for a mismatch report
+  function automatic string describe(bit [31:0] address);
+    bit [31:0] offset;
+    int lines;
+    int brick;
+    int position;
+    offset = (address - vol_base) % vol_stride;
+    if (offset < 256) return $sformatf("header word %0d", offset / 4);
+    lines = working_value('h108);
+    brick = ((lines * working_value('h10C)) + 255) / 256 * 256;
+    if (brick == 0 || lines == 0) return "output";
+    position = int'(offset - 256) % brick;
+    return $sformatf("brick %0d, nappe %0d, line %0d", int'(offset - 256) / brick, position / lines,
+                     position % lines);
+  endfunction
+
+  // Compare one volume with the model after its header is written
+  function automatic void compare_volume(bit [31:0] header_address);
+    int first;
+    int last;
+    int differ;
+    int volume;
+    volume = volumes_compared;
+    if (volume >= volume_first.size()) begin
+      error($sformatf("header written at %08h, but the model expects only %0d volumes",
+                      header_address, volume_first.size()));
+      return;
+    end
+    first = volume_first[volume];
+    last = (volume + 1 < volume_first.size()) ? volume_first[volume+1] : mem_address.size();
+    if (mem_address[first] != header_address)
+      error($sformatf("volume %0d header written at %08h, expected at %08h", volume, header_address,
+                      mem_address[first]));
+    differ = 0;
+    for (int index = first; index < last; index++) begin
+      bit [31:0] address;
+      bit [127:0] value;
+      bit written;
+      address = mem_address[index];
+      written = u_mem.memory.exists(address[31:4]);
+      value = written ? u_mem.memory[address[31:4]] : '0;
+      if (written && hex_matches(mem_digits[index], value, 32)) continue;
+      differ++;
+      if (differ <= 8)
+        $display("  %08h (%s): expected %s, seen %s", address, describe(address), mem_digits[index],
+                 written ? $sformatf("%032h", value) : "nothing written");
+    end
+    $display("[%0d] volume %0d compared: %0d words, %0d differ", core_cycle, volume, last - first,
+             differ);
+    if (differ > 0)
+      error($sformatf("volume %0d: %0d of %0d memory words differ from the model", volume, differ,
+                      last - first));
+    mem_mismatches += differ;
+    volumes_compared++;
+  endfunction
+
+  // Volume headers as the memory model completes them
+  initial begin
+    forever begin
+      @(posedge clk);
+      while (running && u_mem.done.size() > 0) begin
+        done_t entry;
+        entry = u_mem.done.pop_front();
+        if (entry.resp == 2'b00 && is_header(entry.address)) compare_volume(entry.address);
+      end
+    end
+  end
+
+  // Host helpers that keep the testbench view of the configuration
+  task automatic host_write(host_action_t action, bit immediate);
+    bit [1:0] response;
+    bit [1:0] wanted;
+    wanted = (action.command == "WE") ? 2'b10 : 2'b00;
+    u_host.write(action.address[11:0], action.data, response, immediate);
+    if (response != wanted) begin
+      error($sformatf("host.txt line %0d: write %03h <- %08h got response %0d, expected %0d",
+                      action.line, action.address, action.data, response, wanted));
+      return;
+    end
+    if (wanted != 2'b00) return;
+    if (action.address >= 'h100) shadow[int'(action.address)] = action.data;
+    case (int'(action.address))
+      R_CTRL: begin
+        if (action.data[0]) begin
+          working = shadow;
+          $display("[%0d] host: START", core_cycle);
+        end
+        if (action.data[1]) $display("[%0d] host: STOP", core_cycle);
+      end
+      R_TBL_SEL: begin
+        table_select = int'(action.data[3:0]);
+        table_address = 0;
+      end
+      R_TBL_ADDR: table_address = int'(action.data);
+      R_TBL_DATA: begin
+        if (table_select == TBL_EVENT && table_address < 256)
+          event_origin[table_address] = int'(action.data[13:8]);
+        table_address++;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic host_read(bit [11:0] address, output bit [31:0] data, input bit immediate,
+                           input bit measured);
+    bit [1:0] response;
+    u_host.read(address, data, response, immediate);
+    if (response != 2'b00)
+      error($sformatf("read %03h got response %0d, expected OKAY", address, response));
+    if (address == 12'(R_FAULT_STATUS)) note_fault_status(data[5:0], measured ? core_cycle : -1);
+  endtask
+
+  // Busy and budgeted cycles of each finished event
+  task automatic read_busy();
+    bit [31:0] busy;
+    bit [31:0] budget;
+    attempt_t run;
+    longint started;
+    run = history[busy_done];
+    started = core_cycle;
+    host_read(12'(R_BUSY_CYCLES), busy, 1'b0, 1'b0);
+    host_read(12'(R_BUDGET_CYCLES), budget, 1'b0, 1'b0);
+    busy_done++;
+    if (budget == 0) begin
+      error($sformatf("BUDGET_CYCLES is 0 after volume %0d event %0d", run.volume,
+                      run.event_index));
+      return;
+    end
+    busy_events++;
+    if (real'(busy) / real'(budget) < busy_min) busy_min = real'(busy) / real'(budget);
+    $display("[%0d] busy: volume %0d event %0d, BUSY_CYCLES %0d, BUDGET_CYCLES %0d, ratio %.4f (read in %0d clocks)",
+             core_cycle, run.volume, run.event_index, busy, budget, real'(busy) / real'(budget),
+             core_cycle - started);
+  endtask
+
+  // Poll STATUS until a volume count or the stop, watching the fault queue in between
+  task automatic host_wait(host_action_t action);
+    bit [31:0] data;
+    int poll;
+    longint next_report;
+    poll = 0;
+    next_report = core_cycle + 20000;
+    host_state = (action.command == "WAIT_VOLUME") ?
+        $sformatf("host waiting for volume count %0d", action.address) : "host waiting for the stop";
+    $display("[%0d] host: %s", core_cycle, host_state);
+    forever begin
+      if (busy_measure && busy_done + 1 < history.size()) read_busy();
+      if (poll % 4 == 0) begin
+        host_read(12'(R_STATUS), data, 1'b0, 1'b0);
+        if (action.command == "WAIT_VOLUME" && data[31:16] >= action.address[15:0]) break;
+        if (action.command == "WAIT_STOPPED" && data[1:0] == 2'b00) break;
+        if (core_cycle >= next_report) begin
+          $display("[%0d] host: STATUS %08h, %0d attempts so far, %0d volumes compared", core_cycle,
+                   data, history.size(), volumes_compared);
+          next_report = core_cycle + 20000;
+        end
+      end else begin
+        host_read(12'(R_FAULT_STATUS), data, 1'b0, 1'b1);
+      end
+      poll++;
+    end
+    host_state = "host replaying host.txt";
+  endtask
+
+  // Pop every queued record and compare it with the model
+  task automatic check_records();
+    bit [31:0] status;
+    int queued;
+    host_read(12'(R_FAULT_STATUS), status, 1'b0, 1'b0);
+    queued = int'(status[5:0]);
+    $display("[%0d] host: FAULT_STATUS %08h, %0d records queued", core_cycle, status, queued);
+    for (int index = 0; index < queued; index++) begin
+      bit [31:0] words[2];
+      longint appeared;
+      bit [1:0] response;
+      host_read(12'(R_FAULT_WORD0), words[0], 1'b0, 1'b0);
+      host_read(12'(R_FAULT_WORD1), words[1], 1'b0, 1'b0);
+      u_host.write(12'(R_FAULT_POP), 32'h1, response);
+      if (response != 2'b00) error("FAULT_POP write did not get OKAY");
+      appeared = -1;
+      if (appear_cycle.size() > 0) appeared = appear_cycle.pop_front();
+      if (queued_seen > 0) queued_seen--;
+      records_popped++;
+      if (words[0][31:24] == 8'h10) overrun_records++;
+      if (records_checked >= record_word0.size()) begin
+        error($sformatf("record %08h %08h not expected by the model", words[0], words[1]));
+      end else begin
+        string expected[2];
+        expected[0] = record_word0[records_checked];
+        expected[1] = record_word1[records_checked];
+        if (!hex_matches(expected[0], 128'(words[0]), 8) ||
+            !hex_matches(expected[1], 128'(words[1]), 8)) begin
+          string note;
+          note = "";
+          for (int later = records_checked + 1; later < record_word0.size(); later++) begin
+            if (hex_matches(record_word0[later], 128'(words[0]), 8) &&
+                hex_matches(record_word1[later], 128'(words[1]), 8))
+              note = $sformatf(", which the model expects as record %0d", later);
+          end
+          error($sformatf("record %0d is %08h %08h, expected %s %s%s", records_checked, words[0],
+                          words[1], expected[0], expected[1], note));
+        end else begin
+          $display("[%0d] record %0d: %08h %08h matches", core_cycle, records_checked, words[0],
+                   words[1]);
+        end
+        records_checked++;
+      end
+      match_record(words[0], words[1], appeared);
+    end
+  endtask
+
+  // A trigger while nothing is armed must give an unexpected trigger record (sequencer, index 0,
+  // detail 0) and nothing else
+  task automatic check_stray_trigger();
+    bit [31:0] data;
+    longint deadline;
+    host_read(12'(R_FAULT_STATUS), data, 1'b0, 1'b0);
+    if (data[5:0] != 6'd0) error($sformatf("FAULT_STATUS %08h before the unexpected trigger", data));
+    u_trigger.stray();
+    add_detection("unexpected_trigger", 'h31, 'h31, 0, 0, core_cycle, 1'b1);
+    #1;
+    record_word0.push_back("314000xx");
+    record_word1.push_back("xxxx0000");
+    deadline = core_cycle + 400;
+    do host_read(12'(R_FAULT_STATUS), data, 1'b0, 1'b1);
+    while (data[5:0] == 6'd0 && core_cycle < deadline);
+    check_records();
+  endtask
+
+  // Replay host.txt
+  task automatic replay_host();
+    int writes;
+    writes = 0;
+    host_state = "host replaying host.txt";
+    foreach (actions[index]) begin
+      host_action_t action;
+      bit immediate;
+      bit [31:0] data;
+      action = actions[index];
+      immediate = index == 0;
+      case (action.command)
+        "W", "WE": begin
+          host_write(action, immediate);
+          writes++;
+          if (writes % 1000 == 0) $display("[%0d] host: %0d writes done", core_cycle, writes);
+        end
+        "R": begin
+          bit [1:0] response;
+          u_host.read(action.address[11:0], data, response, immediate);
+          if (action.address == R_FAULT_STATUS) note_fault_status(data[5:0], -1);
+          if (response != 2'b00)
+            error($sformatf("host.txt line %0d: read %03h got response %0d", action.line,
+                            action.address, response));
+          else if ((data & action.mask) != (action.data & action.mask))
+            error($sformatf("host.txt line %0d: read %03h returned %08h, expected %08h under mask %08h",
+                            action.line, action.address, data, action.data, action.mask));
+        end
+        "WAIT_VOLUME", "WAIT_STOPPED": host_wait(action);
+        "CHECK_RECORDS": check_records();
+        default: ;
+      endcase
+    end
+    host_state = "host done";
+  endtask
+
+  // Release both resets, the core one 1 ps after an edge together with the first host access
+  task automatic release_resets();
+    repeat (8) @(posedge lnk_clk);
+    /* verilator lint_off ZERODLY */
+    #($urandom_range(1, LINK_LOW));
+    /* verilator lint_on ZERODLY */
+    lnk_rst_tb_n = 1'b1;
+    repeat ($urandom_range(4, 12)) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // Wait for the point of the core reset in mid-traffic
+  task automatic wait_core_reset_point(int attempt, int frame);
+    longint deadline;
+    while (g_phy[0].u_phy.events_started < attempt) @(posedge clk);
+    repeat (128 * frame) @(posedge clk);
+    deadline = core_cycle + 4000;
+    while (u_mem.writes_open == 0 && core_cycle < deadline) @(posedge clk);
+  endtask
+
+  // Reset the core domain alone, asserted between clock edges
+  task automatic core_reset(int hold);
+    /* verilator lint_off ZERODLY */
+    #($urandom_range(1, CORE_LOW + CORE_HIGH - 1));
+    /* verilator lint_on ZERODLY */
+    rst_n = 1'b0;
+    $display("[%0d] core reset asserted in attempt %0d, %0d AXI writes and %0d reads open",
+             core_cycle, history.size(), u_mem.writes_open, u_mem.reads.size());
+    core_reset_state();
+    u_host.idle();
+    volumes_compared = 0;
+    records_checked = 0;
+    busy_done = 0;
+    shadow.delete();
+    working.delete();
+    repeat (hold) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    $display("[%0d] core reset released, first access in the next clock", core_cycle);
+  endtask
+
+  // Run one generated case
+  task automatic run_case();
+    string model_case;
+    int core_reset_attempt;
+    int core_reset_frame;
+    int core_reset_hold;
+    int backpressure;
+    int link_reset_attempt;
+
+    // Generate the case with the model when asked
+    if (!$value$plusargs("case=%s", case_dir)) fail_now("no +case=<folder> given");
+    if ($value$plusargs("model=%s", model_case)) begin
+      int status;
+      $display("case: generating %s into %s", model_case, case_dir);
+      status = $system($sformatf("mkdir -p %s && python3 dv/model/gbf_model.py gen %s %s > %s/gen.log 2>&1",
+                                 case_dir, model_case, case_dir, case_dir));
+      void'($system($sformatf("cat %s/gen.log", case_dir)));
+      if (status != 0) fail_now($sformatf("model gen of %s failed with status %0d", model_case, status));
+    end
+
+    read_config();
+    read_faults();
+    read_expected();
+    read_host();
+
+    // Knobs
+    u_trigger.delay = trig_delay;
+    backpressure = config_int("axi_backpressure", 0);
+    void'($value$plusargs("axi_backpressure=%d", backpressure));
+    u_mem.backpressure = backpressure;
+    max_cycles = 3 * longint'(config_int("cycles_estimate", 200000)) + 50000;
+    busy_measure = config_values.exists("busy_target");
+    if (busy_measure) void'($sscanf(config_values["busy_target"], "%f", busy_target));
+    busy_min = 1.0e9;
+    if ($value$plusargs("link_reset_attempt=%d", link_reset_attempt)) begin
+      link_reset_serial = link_reset_attempt;
+      if (!$value$plusargs("link_reset_frame=%d", link_reset_frame)) link_reset_frame = frames / 2;
+    end
+    if (!$value$plusargs("core_reset_attempt=%d", core_reset_attempt)) core_reset_attempt = 0;
+    if (!$value$plusargs("core_reset_frame=%d", core_reset_frame)) core_reset_frame = frames / 2;
+    if (!$value$plusargs("core_reset_cycles=%d", core_reset_hold)) core_reset_hold = 40;
+    if (core_reset_attempt > 0) max_cycles = 2 * max_cycles;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    $display("case: %0dx%0d, D %0d, %0d volumes of %0d passes x %0d events, %0d samples",
+             rows, cols, depth, volumes, passes, events, samples);
+    $display("case: AXI backpressure %0d%%, trigger delay %0d, watchdog %0d clocks", backpressure,
+             trig_delay, max_cycles);
+
+    running = 1'b1;
+    release_resets();
+
+    // First run cut short by a core reset
+    if (core_reset_attempt > 0) begin
+      fork
+        replay_host();
+        wait_core_reset_point(core_reset_attempt, core_reset_frame);
+      join_any
+      disable fork;
+      if (host_state == "host done") fail_now("the run ended before the core reset");
+      core_reset(core_reset_hold);
+    end
+
+    replay_host();
+    if ($test$plusargs("stray_trigger")) check_stray_trigger();
+
+    // Final checks
+    repeat (100) @(posedge clk);
+    if (volumes_compared < volume_first.size())
+      error($sformatf("%0d of %0d volumes written", volumes_compared, volume_first.size()));
+    if (records_checked < record_word0.size())
+      error($sformatf("%0d of %0d expected records seen, next %s %s", records_checked,
+                      record_word0.size(), record_word0[records_checked],
+                      record_word1[records_checked]));
+    foreach (detections[index]) begin
+      if (detections[index].required && !detections[index].matched)
+        error($sformatf("no record for the fault %s (detected at cycle %0d)", detections[index].name,
+                        detections[index].cycle));
+    end
+    if (link_reset_serial > 0 && g_phy[0].u_phy.gap_resets == 0)
+      error($sformatf("no link reset made in attempt %0d", link_reset_serial));
+    if (busy_measure) begin
+      if (busy_done < history.size()) read_busy();
+      $display("FIGURE busy_ratio %.4f target %.2f", busy_events > 0 ? busy_min : 0.0,
+               busy_target);
+      if (busy_events == 0 || busy_min < busy_target)
+        error($sformatf("busy ratio %.4f below the target %.2f", busy_events > 0 ? busy_min : 0.0,
+                        busy_target));
+    end
+    if ($test$plusargs("overrun_figure"))
+      $display("FIGURE overrun_records %0d target 0", overrun_records);
+    if (u_sink.valid_cycles == 0) $display("stream: m_axis_tvalid stayed low");
+    else $display("stream: m_axis_tvalid was high in %0d clocks, %0d transfers", u_sink.valid_cycles,
+                  u_sink.transfers);
+    $display("summary: %0d attempts, %0d volumes compared, %0d memory words differ, %0d records popped, %0d protocol violations, irq rose %0d times",
+             history.size(), volumes_compared, mem_mismatches, records_popped, u_mem.violations,
+             irq_rises);
+    finish();
+  endtask
+
+  // Self-test of the models, with the design held in reset
+  task automatic run_selftest();
+    max_cycles = 400000;
+    running = 1'b1;
+    u_selftest.run();
+    $display("self-test: %0d errors", errors);
+    finish();
+  endtask
+
+  initial begin
+    rst_n = 1'b1;
+    lnk_rst_tb_n = 1'b1;
+    running = 1'b0;
+    volumes_compared = 0;
+    mem_mismatches = 0;
+    records_checked = 0;
+    records_popped = 0;
+    overrun_records = 0;
+    busy_events = 0;
+    busy_done = 0;
+    errors = 0;
+    core_epoch = 0;
+    u_host.idle();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tb_top";
+    seed = plusarg_seed();
+    void'($urandom(seed));
+    core_period = real'(CORE_LOW + CORE_HIGH);
+    link_period = real'(LINK_LOW + LINK_HIGH);
+
+    // Assert both resets with a falling edge, whatever the random initial state
+    #1;
+    rst_n = 1'b0;
+    lnk_rst_tb_n = 1'b0;
+    $display("%s: seed %0d, core clock %0d ps, link clock %0d ps", test_name, seed,
+             CORE_LOW + CORE_HIGH, LINK_LOW + LINK_HIGH);
+
+    #1;
+    if (test_name == "tb_selftest") run_selftest();
+    else run_case();
+  end
+
+endmodule

@@ -1,0 +1,1177 @@
+// Link receiver testbench
+`timescale 1ns / 1ps
+`include "gbf_build.vh"
+
+module tb_lnk;
+
+  // Loop counters and packed fields are wider than the values they carry.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off WIDTHEXPAND */
+
+`include "gbf_params.vh"
+`include "gbf_formats.vh"
+`include "gbf_faults.vh"
+
+  localparam integer P = GBF_PORTS;
+  localparam real TCORE = 3.125;
+  localparam real TLNK = 2.942;
+  localparam integer LAT_MAX = 32;
+  localparam integer REC_BOUND = 64;
+  localparam integer FIFO_DEPTH = 32;
+  localparam integer MAX_SLOTS = 512;
+
+  // Frame kinds
+  localparam integer K_GOOD = 0;
+  localparam integer K_CRC = 1;
+  localparam integer K_INDEX = 2;
+  localparam integer K_DROP = 3;
+  localparam integer K_MALFORMED = 4;
+  localparam integer K_STALE = 5;
+  localparam integer K_SHORT = 6;
+  localparam integer K_LONG = 7;
+  localparam integer K_EMPTY = 8;
+  localparam integer K_BEYOND = 9;
+  localparam integer K_STOP = 10;
+
+  // Word roles on the link
+  localparam integer W_HEADER = 0;
+  localparam integer W_PAYLOAD = 1;
+  localparam integer W_TRAILER = 2;
+
+  // Slot outcomes
+  localparam integer O_NONE = 0;
+  localparam integer O_VERIFY = 1;
+  localparam integer O_ERASE = 2;
+
+  // Core-side frame events of the model
+  localparam integer C_OPEN = 0;
+  localparam integer C_CLOSE = 1;
+  localparam integer C_ABANDON = 2;
+  localparam integer C_STRAY = 3;
+
+  // Clocks and resets
+  reg clk = 1'b0;
+  reg lnk_clk = 1'b0;
+
+  // The monitors sample the core reset to know when outputs count.
+  /* verilator lint_off SYNCASYNCNET */
+  reg rst_n = 1'b1;
+  /* verilator lint_on SYNCASYNCNET */
+  reg lnk_rst_n = 1'b1;
+
+  // Assert both resets with an edge, before the first clock. The FIFO
+  // checker's level properties are not disabled by reset, and from a random
+  // state the levels are unknown until the first clock resets them, so
+  // assertions stay off until both resets are applied.
+  initial begin
+    $assertoff;
+    #0.1;
+    rst_n = 1'b0;
+    lnk_rst_n = 1'b0;
+  end
+
+  initial begin
+    #0.7;
+    forever begin
+      #1.562 clk = 1'b1;
+      #1.563 clk = 1'b0;
+    end
+  end
+
+  initial begin
+    #1.3;
+    forever begin
+      #1.471 lnk_clk = 1'b1;
+      #1.471 lnk_clk = 1'b0;
+    end
+  end
+
+  // DUT
+  wire [      P-1:0] lnk_valid;
+  wire [      P-1:0] lnk_ctrl;
+  wire [  P*112-1:0] lnk_data;
+  reg                seq_evt_start = 1'b0;
+  reg                seq_evt_active = 1'b0;
+  reg  [        7:0] seq_evt_id = 8'd0;
+  reg  [       13:0] cfg_samples = 14'd0;
+  reg  [        7:0] cfg_skew = 8'd0;
+  wire [      P-1:0] lnk_wr_valid;
+  wire [      P-1:0] lnk_wr_first;
+  wire [   P*14-1:0] lnk_wr_index;
+  wire [    P*3-1:0] lnk_wr_group;
+  wire [  P*112-1:0] lnk_wr_data;
+  wire [      P-1:0] lnk_slot_valid;
+  wire [      P-1:0] lnk_slot_erase;
+  wire [    P*9-1:0] lnk_slot_index;
+  wire               lnk_lost;
+  wire               lnk_rec_valid;
+  reg                lnk_rec_ready;
+  wire [       43:0] lnk_rec_data;
+  reg  [        3:0] reg_link_sel = 4'd0;
+  wire [       15:0] lnk_stat_good;
+  wire [       15:0] lnk_stat_erased;
+  wire [       15:0] lnk_stat_dropped;
+  wire [       15:0] lnk_stat_late;
+  wire [       15:0] lnk_stat_hwm;
+
+  gbf_lnk dut (
+      .lnk_clk         (lnk_clk),
+      .lnk_rst_n       (lnk_rst_n),
+      .lnk_valid       (lnk_valid),
+      .lnk_ctrl        (lnk_ctrl),
+      .lnk_data        (lnk_data),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_evt_start   (seq_evt_start),
+      .seq_evt_active  (seq_evt_active),
+      .seq_evt_id      (seq_evt_id),
+      .cfg_samples     (cfg_samples),
+      .cfg_skew        (cfg_skew),
+      .lnk_wr_valid    (lnk_wr_valid),
+      .lnk_wr_first    (lnk_wr_first),
+      .lnk_wr_index    (lnk_wr_index),
+      .lnk_wr_group    (lnk_wr_group),
+      .lnk_wr_data     (lnk_wr_data),
+      .lnk_slot_valid  (lnk_slot_valid),
+      .lnk_slot_erase  (lnk_slot_erase),
+      .lnk_slot_index  (lnk_slot_index),
+      .lnk_lost        (lnk_lost),
+      .lnk_rec_valid   (lnk_rec_valid),
+      .lnk_rec_ready   (lnk_rec_ready),
+      .lnk_rec_data    (lnk_rec_data),
+      .reg_link_sel    (reg_link_sel),
+      .lnk_stat_good   (lnk_stat_good),
+      .lnk_stat_erased (lnk_stat_erased),
+      .lnk_stat_dropped(lnk_stat_dropped),
+      .lnk_stat_late   (lnk_stat_late),
+      .lnk_stat_hwm    (lnk_stat_hwm)
+  );
+
+  // Test control
+  string test_name = "lnk";
+  int unsigned seed = 1;
+  int errors = 0;
+  string first_error = "";
+  int unsigned watchdog = 2000000;
+
+  task automatic fail(input string reason);
+    if (errors == 0) first_error = reason;
+    errors++;
+    $display("ERROR %s", reason);
+  endtask
+
+  task automatic finish();
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s (%0d errors)", test_name, first_error, errors);
+      $fatal(1, "%s", first_error);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if ($realtime > TCORE * watchdog) begin
+      $display("FAIL %s: watchdog expired after %0d clocks", test_name, watchdog);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Event time in core clocks, clock 1 of the event starting at tau 0
+  realtime t_e0 = 0.0;
+
+  function automatic real tau_at(input realtime t);
+    return (t - t_e0) / TCORE;
+  endfunction
+
+  function automatic int tau_now();
+    return int'(tau_at($realtime));
+  endfunction
+
+  // CRC-32 of zlib, a byte at a time, bits 7:0 of a word first
+  function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [111:0] word);
+    logic [31:0] state;
+    state = crc;
+    for (int b = 0; b < 14; b++) begin
+      state = state ^ {24'd0, word[8*b+:8]};
+      for (int i = 0; i < 8; i++) state = state[0] ? ((state >> 1) ^ 32'hEDB88320) : (state >> 1);
+    end
+    return state;
+  endfunction
+
+  function automatic logic [31:0] crc_bytes_check();
+    logic [31:0] state;
+    string text;
+    text = "123456789";
+    state = 32'hFFFFFFFF;
+    for (int b = 0; b < text.len(); b++) begin
+      state = state ^ {24'd0, text[b]};
+      for (int i = 0; i < 8; i++) state = state[0] ? ((state >> 1) ^ 32'hEDB88320) : (state >> 1);
+    end
+    return state ^ 32'hFFFFFFFF;
+  endfunction
+
+  // Payload of word k of a frame, from a hash of its place
+  function automatic logic [63:0] mix64(input logic [63:0] key);
+    logic [63:0] z;
+    z = key + 64'h9E3779B97F4A7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic logic [111:0] payload_word(input int ev, input int port, input int seq,
+                                                 input int k);
+    logic [63:0] key;
+    logic [63:0] lo;
+    logic [63:0] hi;
+    key = {8'(ev), 8'(port), 16'(seq), 16'(k), 16'(seed)};
+    lo = mix64(key);
+    hi = mix64(key ^ 64'h5555_0000_0000_0001);
+    return {hi[47:0], lo};
+  endfunction
+
+  // Frames sent on the link
+  typedef struct {
+    int  ev;
+    int  port;
+    int  seq;
+    int  kind;
+    int  index_field;
+    int  evt_field;
+    int  npay;
+    bit  hdr_bad;
+    bit  crc_bad;
+    int  flip_word;
+    int  flip_bit;
+    real t_hdr;
+    real t_pay1;
+    real t_trl;
+    bit  sent_hdr;
+    bit  sent_trl;
+  } frame_t;
+
+  frame_t frames[$];
+
+  typedef struct {
+    bit           ctrl;
+    logic [111:0] data;
+    real          not_before;
+    int           frame;
+    int           role;
+    int           k;
+  } word_t;
+
+  word_t phy_q[P][$];
+  bit phy_enable[P];
+
+  // Link resets of an event, as the first and last sampling edge lost
+  typedef struct {
+    int  ev;
+    real t_from;
+    real t_to;
+  } window_t;
+
+  window_t lnk_windows[$];
+
+  // Note when the link side samples the words that the model needs
+  function automatic void note_send(input word_t w, input real t_sample);
+    if (w.role == W_HEADER) begin
+      frames[w.frame].t_hdr = t_sample;
+      frames[w.frame].sent_hdr = 1'b1;
+    end
+    if (w.role == W_PAYLOAD && w.k == 1) frames[w.frame].t_pay1 = t_sample;
+    if (w.role == W_TRAILER) begin
+      frames[w.frame].t_trl = t_sample;
+      frames[w.frame].sent_trl = 1'b1;
+    end
+  endfunction
+
+  // Bus-functional link PHYs
+  reg [P-1:0] phy_valid = '0;
+  reg [P-1:0] phy_ctrl = '0;
+  reg [111:0] phy_data[P];
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < P; gp = gp + 1) begin : g_phy
+      assign lnk_valid[gp] = phy_valid[gp];
+      assign lnk_ctrl[gp] = phy_ctrl[gp];
+      assign lnk_data[gp*112+:112] = phy_data[gp];
+
+      always @(posedge lnk_clk) begin
+        real t_sample;
+        word_t w;
+        t_sample = tau_at($realtime + TLNK);
+        if (phy_enable[gp] && phy_q[gp].size() != 0 && t_sample >= phy_q[gp][0].not_before) begin
+          w = phy_q[gp].pop_front();
+          phy_valid[gp] <= 1'b1;
+          phy_ctrl[gp] <= w.ctrl;
+          phy_data[gp] <= w.data;
+          note_send(w, t_sample);
+        end else begin
+          phy_valid[gp] <= 1'b0;
+          phy_ctrl[gp] <= 1'($urandom);
+          phy_data[gp] <= {$urandom, $urandom, $urandom, $urandom};
+        end
+      end
+    end
+  endgenerate
+
+  // Build one frame and queue its words
+  task automatic send_frame(input int ev, input int p, input int j, input int evt, input int kind,
+                            input int slots, input real t_start, input bit burst);
+    frame_t f;
+    int fi;
+    logic [111:0] header;
+    logic [111:0] word;
+    logic [31:0] crc;
+    int index;
+    int length;
+    real step;
+    int total;
+    int n;
+
+    f = '{default: 0};
+    f.ev = ev;
+    f.port = p;
+    f.seq = j;
+    f.kind = kind;
+    f.flip_word = -1;
+    f.t_hdr = 1.0e9;
+    f.t_pay1 = 1.0e9;
+    f.t_trl = 1.0e9;
+    index = j * 16;
+    length = 128;
+    f.evt_field = evt;
+    f.npay = 128;
+    case (kind)
+      K_STALE: f.evt_field = (evt + 128) % 256;
+      K_MALFORMED: length = 127;
+      K_SHORT: f.npay = 100;
+      K_LONG: f.npay = 131;
+      K_EMPTY: f.npay = 0;
+      K_BEYOND: index = (slots + j % 4) * 16;
+      default: ;
+    endcase
+    if (kind == K_BEYOND) f.seq = index / 16;
+
+    header = '0;
+    header[GBF_HDR_TYPE_LSB+:4] = GBF_WT_HEADER;
+    header[GBF_HDR_SEQ_LSB+:16] = 16'(f.seq);
+    header[GBF_HDR_EVT_LSB+:8] = 8'(f.evt_field);
+    header[GBF_HDR_PORT_LSB+:8] = 8'(p);
+    header[GBF_HDR_INDEX_LSB+:16] = 16'(index);
+    header[GBF_HDR_LEN_LSB+:12] = 12'(length);
+
+    // CRC over the frame as built, before any corruption on the wire
+    crc = crc_word(32'hFFFFFFFF, header);
+    for (int k = 0; k < f.npay; k++) crc = crc_word(crc, payload_word(ev, p, f.seq, k));
+    crc = crc ^ 32'hFFFFFFFF;
+
+    if (kind == K_INDEX) begin
+      index = index ^ 256;
+      header[GBF_HDR_INDEX_LSB+:16] = 16'(index);
+    end
+    if (kind == K_CRC) begin
+      f.flip_word = $urandom_range(127, 0);
+      f.flip_bit = $urandom_range(111, 0);
+    end
+    f.index_field = index;
+
+    // Judge the frame as sent, by the rules of the specification
+    f.hdr_bad = (f.seq != index / 16) || (index % 16 != 0) || (index >= slots * 16) ||
+        (length != 128);
+    begin
+      logic [31:0] check;
+      check = crc_word(32'hFFFFFFFF, header);
+      for (int k = 0; k < f.npay; k++) begin
+        word = payload_word(ev, p, f.seq, k);
+        if (k == f.flip_word) word[f.flip_bit] = ~word[f.flip_bit];
+        check = crc_word(check, word);
+      end
+      f.crc_bad = ((check ^ 32'hFFFFFFFF) != crc);
+    end
+
+    frames.push_back(f);
+    fi = frames.size() - 1;
+
+    total = f.npay + 2;
+    step = burst ? 0.0 : 128.0 / 130.0;
+    phy_q[p].push_back('{1'b1, header, t_start, fi, W_HEADER, 0});
+    for (int k = 0; k < f.npay; k++) begin
+      word = payload_word(ev, p, f.seq, k);
+      if (k == f.flip_word) word[f.flip_bit] = ~word[f.flip_bit];
+      phy_q[p].push_back('{1'b0, word, t_start + step * (k + 1), fi, W_PAYLOAD, k});
+    end
+    word = '0;
+    word[GBF_HDR_TYPE_LSB+:4] = GBF_WT_TRAILER;
+    word[31:0] = crc;
+    n = total - 1;
+    phy_q[p].push_back('{1'b1, word, t_start + step * n, fi, W_TRAILER, 0});
+  endtask
+
+  // Event plan
+  int plan_ev = 0;
+  int plan_evt = 0;
+  int plan_slots = 64;
+  int plan_skew = 64;
+  int port_skew[P];
+  bit port_burst[P];
+  int fault_kind[P][MAX_SLOTS];
+
+  task automatic clear_plan(input int slots, input int skew);
+    plan_slots = slots;
+    plan_skew = skew;
+    for (int p = 0; p < P; p++) begin
+      port_skew[p] = 0;
+      port_burst[p] = 1'b1;
+      for (int j = 0; j < MAX_SLOTS; j++) fault_kind[p][j] = K_GOOD;
+    end
+  endtask
+
+  // Queue the frames of the plan for every port, up to last_frame
+  task automatic queue_plan(input int last_frame);
+    for (int p = 0; p < P; p++) begin
+      for (int j = 0; j < plan_slots && j <= last_frame; j++) begin
+        if (fault_kind[p][j] == K_STOP) break;
+        if (fault_kind[p][j] == K_DROP) continue;
+        send_frame(plan_ev, p, j, plan_evt, fault_kind[p][j], plan_slots,
+                   real'(j * 128 + port_skew[p]), port_burst[p]);
+      end
+    end
+  endtask
+
+  // Start an event in the next clock
+  task automatic start_event();
+    @(posedge clk);
+    start_event_now();
+  endtask
+
+  // Start an event in the clock that begins at this edge
+  task automatic start_event_now();
+    plan_ev++;
+    plan_evt = (plan_evt + 1 + $urandom_range(3, 0)) % 256;
+    seq_evt_start <= 1'b1;
+    seq_evt_active <= 1'b1;
+    seq_evt_id <= 8'(plan_evt);
+    cfg_samples <= 14'(plan_slots * 16);
+    cfg_skew <= 8'(plan_skew);
+    t_e0 = $realtime;
+    for (int p = 0; p < P; p++) phy_enable[p] = 1'b1;
+    @(posedge clk);
+    seq_evt_start <= 1'b0;
+  endtask
+
+  task automatic stop_event();
+    @(posedge clk);
+    seq_evt_active <= 1'b0;
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic wait_tau(input int t);
+    while (tau_now() < t) @(posedge clk);
+  endtask
+
+  function automatic int event_end();
+    return plan_slots * 128 + plan_skew + 4 * LAT_MAX;
+  endfunction
+
+  // Output monitors
+  typedef struct {
+    int index;
+    bit erase;
+    int t;
+  } slot_ev_t;
+
+  typedef struct {
+    int           index;
+    int           group;
+    bit           first;
+    logic [111:0] data;
+  } wr_ev_t;
+
+  typedef struct {
+    logic [43:0] data;
+    int          t;
+  } rec_ev_t;
+
+  slot_ev_t mon_slots[P][$];
+  wr_ev_t mon_writes[P][$];
+  rec_ev_t mon_recs[$];
+  int mon_lost[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < P; p++) begin
+        if (lnk_slot_valid[p])
+          mon_slots[p].push_back('{int'(lnk_slot_index[p*9+:9]), lnk_slot_erase[p], tau_now()});
+        if (lnk_wr_valid[p])
+          mon_writes[p].push_back('{int'(lnk_wr_index[p*14+:14]), int'(lnk_wr_group[p*3+:3]),
+                                    lnk_wr_first[p], lnk_wr_data[p*112+:112]});
+      end
+      if (lnk_rec_valid && lnk_rec_ready) mon_recs.push_back('{lnk_rec_data, tau_now()});
+      if (lnk_lost) mon_lost.push_back(tau_now());
+    end
+  end
+
+  task automatic clear_monitors();
+    for (int p = 0; p < P; p++) begin
+      mon_slots[p].delete();
+      mon_writes[p].delete();
+    end
+    mon_recs.delete();
+    mon_lost.delete();
+  endtask
+
+  // Expected results of the reference model
+  typedef struct {
+    int  rtype;
+    int  index;
+    int  evt;
+    int  detail;
+    real reveal;
+    bit  used;
+  } rec_exp_t;
+
+  typedef struct {
+    int frame;
+    int slot;
+    int nwords;
+    bit partial;
+  } wframe_t;
+
+  typedef struct {
+    int  kind;
+    real t;
+    int  frame;
+  } cev_t;
+
+  rec_exp_t exp_recs[$];
+  wframe_t exp_writes[P][$];
+  int exp_outcome[P][MAX_SLOTS];
+  bit exp_dl_erased[P][MAX_SLOTS];
+  int exp_good[P];
+  int exp_erased[P];
+  int exp_late[P];
+  int exp_dropped[P];
+  int exp_lost_slot = -1;
+  bit ambiguous = 1'b0;
+
+  task automatic clear_counts();
+    for (int p = 0; p < P; p++) begin
+      exp_good[p] = 0;
+      exp_erased[p] = 0;
+      exp_late[p] = 0;
+      exp_dropped[p] = 0;
+    end
+  endtask
+
+  function automatic bit in_window(input int ev, input real t);
+    foreach (lnk_windows[i])
+      if (lnk_windows[i].ev == ev && t >= lnk_windows[i].t_from && t <= lnk_windows[i].t_to)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit after_window(input int ev, input real t_from, input real t_to);
+    foreach (lnk_windows[i])
+      if (lnk_windows[i].ev == ev && t_from <= lnk_windows[i].t_to && t_to > lnk_windows[i].t_to)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int verdict_type(input frame_t f);
+    if (f.hdr_bad) return GBF_FT_MALFORMED;
+    if (f.npay != 128) return GBF_FT_LENGTH;
+    if (f.crc_bad) return GBF_FT_CRC;
+    return 0;
+  endfunction
+
+  // The frame handling rules of the specification, per port
+  task automatic model_port(input int ev, input int p, input int evt, input int slots,
+                            input int skew);
+    cev_t cev[$];
+    bit open_left;
+    int x;
+    int dl;
+    bit cur_open;
+    int cur_frame;
+    int cur_slot;
+    bit cur_written;
+    bit cur_evt_ok;
+    bit cur_bad;
+    int cur_write;
+
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      exp_outcome[p][s] = O_NONE;
+      exp_dl_erased[p][s] = 1'b0;
+    end
+    exp_writes[p].delete();
+
+    // What reaches the core side, frame by frame
+    open_left = 1'b0;
+    foreach (frames[i]) begin
+      frame_t f;
+      real t_open;
+      f = frames[i];
+      if (f.ev != ev || f.port != p || !f.sent_hdr) continue;
+      if (in_window(ev, f.t_hdr)) begin
+        if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
+        continue;
+      end
+      t_open = (f.npay >= 2) ? f.t_pay1 : f.t_trl;
+      if (in_window(ev, t_open) || (f.npay == 0 && in_window(ev, f.t_trl))) begin
+        if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
+        continue;
+      end
+      if (open_left) cev.push_back('{C_ABANDON, t_open, i});
+      cev.push_back('{C_OPEN, t_open, i});
+      if (in_window(ev, f.t_trl) || after_window(ev, f.t_hdr, f.t_trl)) begin
+        open_left = 1'b1;
+        if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
+      end else begin
+        open_left = 1'b0;
+        cev.push_back('{C_CLOSE, f.t_trl, i});
+      end
+    end
+
+    // Walk the core events with the deadlines in between
+    x = 0;
+    dl = 0;
+    cur_open = 1'b0;
+    cur_frame = -1;
+    cur_slot = 0;
+    cur_written = 1'b0;
+    cur_evt_ok = 1'b0;
+    cur_bad = 1'b0;
+    cur_write = -1;
+    for (int e = 0; e <= cev.size(); e++) begin
+      real t_ev;
+      t_ev = (e < cev.size()) ? cev[e].t : real'(event_end());
+
+      // Deadlines clearly before this event take effect first
+      while (dl < slots) begin
+        real t_dl;
+        t_dl = real'((dl + 1) * 128 + skew);
+        if (e < cev.size()) begin
+          if (t_dl >= t_ev) begin
+            if (t_dl < t_ev + LAT_MAX && x == dl && cev[e].kind != C_STRAY) begin
+              ambiguous = 1'b1;
+              fail($sformatf("ambiguous stimulus: port %0d deadline of slot %0d at %0.1f near event at %0.1f",
+                             p, dl, t_dl, t_ev));
+            end
+            break;
+          end
+        end else if (t_dl > t_ev) begin
+          break;
+        end
+        if (x == dl) begin
+          exp_outcome[p][x] = O_ERASE;
+          exp_dl_erased[p][x] = 1'b1;
+          exp_late[p]++;
+          exp_erased[p]++;
+          exp_recs.push_back('{GBF_FT_DEADLINE, p, evt, x, t_dl, 1'b0});
+          if (cur_open && cur_written && cur_slot == x && cur_write >= 0)
+            exp_writes[p][cur_write].partial = 1'b1;
+          x++;
+        end
+        dl++;
+      end
+      if (e == cev.size()) break;
+
+      case (cev[e].kind)
+        C_OPEN: begin
+          frame_t f;
+          f = frames[cev[e].frame];
+          cur_open = 1'b1;
+          cur_frame = cev[e].frame;
+          cur_slot = f.index_field / 16;
+          cur_evt_ok = (f.evt_field == evt);
+          cur_bad = f.hdr_bad;
+          cur_written = cur_evt_ok && !cur_bad && x < slots && cur_slot == x;
+          cur_write = -1;
+          if (cur_written && f.npay > 0) begin
+            exp_writes[p].push_back('{cur_frame, cur_slot, (f.npay > 128) ? 128 : f.npay, 1'b0});
+            cur_write = exp_writes[p].size() - 1;
+          end
+        end
+        C_CLOSE, C_ABANDON: begin
+          frame_t f;
+          int rtype;
+          f = frames[cur_frame];
+          rtype = (cev[e].kind == C_ABANDON) ? (cur_bad ? GBF_FT_MALFORMED : GBF_FT_LENGTH) :
+              verdict_type(f);
+          if (cev[e].kind == C_ABANDON && cur_write >= 0) exp_writes[p][cur_write].partial = 1'b1;
+          if (x >= slots) begin
+            exp_dropped[p]++;
+          end else if (rtype != 0) begin
+            exp_outcome[p][x] = O_ERASE;
+            exp_erased[p]++;
+            exp_recs.push_back('{rtype, p, evt, x, cev[e].t, 1'b0});
+            x++;
+          end else if (cur_written && cur_slot == x) begin
+            exp_outcome[p][x] = O_VERIFY;
+            exp_good[p]++;
+            x++;
+          end else if (cur_evt_ok && cur_slot >= x) begin
+            exp_recs.push_back('{GBF_FT_SEQ_GAP, p, evt, x, cev[e].t, 1'b0});
+            while (x <= cur_slot) begin
+              exp_outcome[p][x] = O_ERASE;
+              exp_erased[p]++;
+              x++;
+            end
+          end else begin
+            exp_dropped[p]++;
+          end
+          cur_open = 1'b0;
+        end
+        C_STRAY: exp_dropped[p]++;
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Expected results of one event
+  task automatic model_event(input int ev, input int evt, input int slots, input int skew);
+    exp_recs.delete();
+    exp_lost_slot = -1;
+    for (int p = 0; p < P; p++) model_port(ev, p, evt, slots, skew);
+    for (int s = 0; s < slots && exp_lost_slot < 0; s++) begin
+      bit all;
+      all = 1'b1;
+      for (int p = 0; p < P; p++) all &= exp_dl_erased[p][s];
+      if (all) begin
+        exp_lost_slot = s;
+        exp_recs.push_back('{GBF_FT_PORTS_LOST, 0, evt, s, real'((s + 1) * 128 + skew), 1'b0});
+      end
+    end
+  endtask
+
+  // Record latency per fault type
+  int lat_max[256];
+  int lat_count[256];
+
+  // Compare the outputs of an event with the model; a prefix only when cut by a core reset
+  task automatic check_event(input string label, input bit prefix, input bit check_latency);
+    int slots;
+    slots = plan_slots;
+
+    for (int p = 0; p < P; p++) begin
+      int wi;
+
+      // Slot events in order, each slot once, with the expected outcome
+      if (!prefix && mon_slots[p].size() != slots)
+        fail($sformatf("%s: port %0d gave %0d slot events for %0d slots", label, p,
+                       mon_slots[p].size(), slots));
+      foreach (mon_slots[p][i]) begin
+        int want;
+        if (i >= slots) break;
+        want = exp_outcome[p][i];
+        if (mon_slots[p][i].index != i) begin
+          fail($sformatf("%s: port %0d slot event %0d for slot %0d", label, p, i,
+                         mon_slots[p][i].index));
+          break;
+        end
+        if (want == O_NONE || (want == O_ERASE) != mon_slots[p][i].erase) begin
+          fail($sformatf("%s: port %0d slot %0d %s, model says %s", label, p, i,
+                         mon_slots[p][i].erase ? "erased" : "verified",
+                         want == O_VERIFY ? "verified" : (want == O_ERASE ? "erased" : "undecided")));
+          break;
+        end
+      end
+
+      // Written words against the frames that the model writes
+      wi = 0;
+      foreach (exp_writes[p][n]) begin
+        wframe_t e;
+        frame_t f;
+        int k;
+        e = exp_writes[p][n];
+        f = frames[e.frame];
+        k = 0;
+        while (k < e.nwords && wi < mon_writes[p].size()) begin
+          wr_ev_t w;
+          logic [111:0] data;
+          bit match;
+          w = mon_writes[p][wi];
+          data = payload_word(f.ev, f.port, f.seq, k);
+          if (k == f.flip_word) data[f.flip_bit] = ~data[f.flip_bit];
+          match = (w.index == e.slot * 16 + k / 8) && (w.group == k % 8) &&
+              (w.first == (k == 0)) && (w.data == data);
+          if (!match) begin
+            if (!e.partial)
+              fail($sformatf("%s: port %0d write %0d: index %0d group %0d first %0b, expected word %0d of slot %0d",
+                             label, p, wi, w.index, w.group, w.first, k, e.slot));
+            break;
+          end
+          k++;
+          wi++;
+        end
+        if (k < e.nwords && !e.partial && !(prefix && wi == mon_writes[p].size()))
+          fail($sformatf("%s: port %0d slot %0d got %0d of %0d words", label, p, e.slot, k,
+                         e.nwords));
+        if (errors != 0) break;
+      end
+      if (wi < mon_writes[p].size())
+        fail($sformatf("%s: port %0d wrote %0d words the model does not write (first at index %0d)",
+                       label, p, mon_writes[p].size() - wi, mon_writes[p][wi].index));
+    end
+
+    // Records as a set, each within its latency bound
+    foreach (mon_recs[i]) begin
+      int rtype;
+      int index;
+      int evt;
+      int detail;
+      bit found;
+      rtype = mon_recs[i].data[43:36];
+      index = mon_recs[i].data[35:24];
+      evt = mon_recs[i].data[23:16];
+      detail = mon_recs[i].data[15:0];
+      found = 1'b0;
+      foreach (exp_recs[j]) begin
+        if (!exp_recs[j].used && exp_recs[j].rtype == rtype && exp_recs[j].index == index &&
+            exp_recs[j].evt == evt && exp_recs[j].detail == detail) begin
+          int latency;
+          exp_recs[j].used = 1'b1;
+          found = 1'b1;
+          latency = mon_recs[i].t - int'($floor(exp_recs[j].reveal));
+          if (check_latency) begin
+            if (latency > lat_max[rtype]) lat_max[rtype] = latency;
+            lat_count[rtype]++;
+            if (latency > REC_BOUND)
+              fail($sformatf("%s: record %0h port %0d slot %0d took %0d clocks", label, rtype,
+                             index, detail, latency));
+          end
+          break;
+        end
+      end
+      if (!found)
+        fail($sformatf("%s: unexpected record type %0h index %0d event %0d detail %0d", label,
+                       rtype, index, evt, detail));
+    end
+    if (!prefix) begin
+      foreach (exp_recs[j]) begin
+        if (!exp_recs[j].used)
+          fail($sformatf("%s: missing record type %0h index %0d detail %0d", label,
+                         exp_recs[j].rtype, exp_recs[j].index, exp_recs[j].detail));
+      end
+      if (mon_lost.size() != (exp_lost_slot >= 0 ? 1 : 0))
+        fail($sformatf("%s: %0d ports-lost pulses, model expects %0d", label, mon_lost.size(),
+                       exp_lost_slot >= 0 ? 1 : 0));
+    end else if (mon_lost.size() > 1) begin
+      fail($sformatf("%s: %0d ports-lost pulses", label, mon_lost.size()));
+    end
+
+    $display("[%0t] %s: checked %0d records, lost %0d", $time, label, mon_recs.size(),
+             mon_lost.size());
+  endtask
+
+  // Read the counters of every port and compare them with the model
+  int hwm_max = 0;
+
+  task automatic check_counters(input string label);
+    for (int p = 0; p < P; p++) begin
+      @(posedge clk);
+      reg_link_sel <= 4'(p);
+      repeat (3) @(posedge clk);
+      if (lnk_stat_good != 16'(exp_good[p]) || lnk_stat_erased != 16'(exp_erased[p]) ||
+          lnk_stat_dropped != 16'(exp_dropped[p]) || lnk_stat_late != 16'(exp_late[p]))
+        fail($sformatf("%s: port %0d counters good %0d erased %0d dropped %0d late %0d, model %0d %0d %0d %0d",
+                       label, p, lnk_stat_good, lnk_stat_erased, lnk_stat_dropped, lnk_stat_late,
+                       exp_good[p], exp_erased[p], exp_dropped[p], exp_late[p]));
+      if (lnk_stat_hwm > FIFO_DEPTH) fail($sformatf("%s: port %0d FIFO high-water mark %0d", label, p,
+                                                    lnk_stat_hwm));
+      if (int'(lnk_stat_hwm) > hwm_max) hwm_max = lnk_stat_hwm;
+      $display("[%0t] %s: port %0d good %0d erased %0d dropped %0d late %0d hwm %0d", $time,
+               label, p, lnk_stat_good, lnk_stat_erased, lnk_stat_dropped, lnk_stat_late,
+               lnk_stat_hwm);
+    end
+    @(posedge clk);
+    reg_link_sel <= 4'd15;
+  endtask
+
+  // Random record backpressure
+  int ready_pct = 100;
+
+  always @(posedge clk) begin
+    lnk_rec_ready <= ($urandom_range(99, 0) < ready_pct);
+  end
+
+  // Run one planned event from start to check
+  task automatic run_event(input string label, input int last_frame);
+    clear_monitors();
+    start_event();
+    $display("[%0t] %s: event %0d ID %0d, %0d slots, SKEW %0d", $time, label, plan_ev, plan_evt,
+             plan_slots, plan_skew);
+    queue_plan(last_frame);
+    wait_tau(event_end());
+    stop_event();
+    model_event(plan_ev, plan_evt, plan_slots, plan_skew);
+    check_event(label, 1'b0, ready_pct == 100);
+    check_counters(label);
+  endtask
+
+  // Resets
+  task automatic reset_both();
+    rst_n = 1'b0;
+    lnk_rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    $asserton;
+    @(posedge lnk_clk);
+    lnk_rst_n <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (10) @(posedge clk);
+  endtask
+
+  // Hold the link reset from now until the link side samples its first
+  // word in the clock that the frame header of slot release_slot needs
+  task automatic link_reset_window(input int release_slot, input int skew_first);
+    real t_from;
+    real t_hdr;
+    window_t w;
+    t_from = tau_at($realtime);
+    lnk_rst_n <= 1'b0;
+    t_hdr = real'(release_slot * 128 + skew_first);
+    forever begin
+      @(posedge lnk_clk);
+      if (tau_at($realtime + 3.0 * TLNK) >= t_hdr) break;
+    end
+    lnk_rst_n <= 1'b1;
+    w.ev = plan_ev;
+    w.t_from = t_from;
+    w.t_to = tau_at($realtime + 2.0 * TLNK) + 0.01;
+    lnk_windows.push_back(w);
+    $display("[%0t] link reset from %0.1f to %0.1f", $time, w.t_from, w.t_to);
+  endtask
+
+  // Tests
+  task automatic test_full_rate();
+    clear_plan(487, 64);
+    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(20, 0);
+    run_event("full rate", MAX_SLOTS);
+    for (int p = 0; p < P; p++) begin
+      for (int s = 0; s < plan_slots; s++)
+        if (exp_outcome[p][s] != O_VERIFY) fail($sformatf("full rate: port %0d slot %0d not verified", p, s));
+    end
+    $display("FIGURE lnk_fifo_hwm %0d words", hwm_max);
+  endtask
+
+  task automatic test_stop();
+    clear_plan(160, 64);
+    for (int p = 0; p < P; p++) begin
+      port_skew[p] = $urandom_range(16, 0);
+      fault_kind[p][100] = K_STOP;
+    end
+    run_event("stop", MAX_SLOTS);
+    if (exp_lost_slot != 100) fail($sformatf("stop: model lost slot %0d", exp_lost_slot));
+  endtask
+
+  task automatic test_link_reset_stop();
+    clear_plan(128, 64);
+    for (int p = 0; p < P; p++) port_skew[p] = 2 * p;
+    clear_monitors();
+    start_event();
+    queue_plan(MAX_SLOTS);
+    wait_tau(40 * 128 + 60);
+    begin
+      window_t w;
+      lnk_rst_n <= 1'b0;
+      w.ev = plan_ev;
+      w.t_from = tau_at($realtime);
+      w.t_to = 1.0e9;
+      lnk_windows.push_back(w);
+      for (int p = 0; p < P; p++) phy_enable[p] = 1'b0;
+      repeat (300) @(posedge lnk_clk);
+      lnk_rst_n <= 1'b1;
+      for (int p = 0; p < P; p++) phy_q[p].delete();
+    end
+    wait_tau(event_end());
+    stop_event();
+    model_event(plan_ev, plan_evt, plan_slots, plan_skew);
+    if (exp_lost_slot != 40) fail($sformatf("link reset: model lost slot %0d", exp_lost_slot));
+    check_event("link reset, ports silent", 1'b0, 1'b1);
+    check_counters("link reset, ports silent");
+  endtask
+
+  task automatic test_resets();
+    // Link reset in mid-frame, released for a header in the first clock after it ends
+    clear_plan(64, 64);
+    for (int p = 0; p < P; p++) port_skew[p] = 4 * p;
+    clear_monitors();
+    start_event();
+    $display("[%0t] link reset event %0d", $time, plan_ev);
+    queue_plan(MAX_SLOTS);
+    wait_tau(20 * 128 + 60);
+    link_reset_window(23, 0);
+    wait_tau(event_end());
+    stop_event();
+    model_event(plan_ev, plan_evt, plan_slots, plan_skew);
+    check_event("link reset", 1'b0, 1'b1);
+    check_counters("link reset");
+    for (int p = 0; p < P; p++) begin
+      if (exp_outcome[p][23] != O_VERIFY)
+        fail($sformatf("link reset: port %0d frame after the reset not verified", p));
+    end
+
+    // Core reset in mid-frame, then an event and a frame in the first clock after it
+    clear_plan(64, 64);
+    clear_monitors();
+    start_event();
+    $display("[%0t] core reset event %0d", $time, plan_ev);
+    queue_plan(31);
+    wait_tau(30 * 128 + 60);
+    begin
+      int t_cut;
+      t_cut = tau_now();
+      rst_n = 1'b0;
+      model_event(plan_ev, plan_evt, plan_slots, plan_skew);
+      check_event("before core reset", 1'b1, 1'b0);
+      clear_counts();
+      wait_tau(33 * 128);
+      seq_evt_active <= 1'b0;
+    end
+    clear_plan(64, 64);
+    clear_monitors();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    start_event_now();
+    $display("[%0t] event %0d starts in the first clock after the core reset", $time, plan_ev);
+    queue_plan(MAX_SLOTS);
+    wait_tau(event_end());
+    stop_event();
+    model_event(plan_ev, plan_evt, plan_slots, plan_skew);
+    check_event("after core reset", 1'b0, 1'b1);
+    check_counters("after core reset");
+    for (int p = 0; p < P; p++) begin
+      for (int s = 0; s < plan_slots; s++)
+        if (exp_outcome[p][s] != O_VERIFY)
+          fail($sformatf("after core reset: port %0d slot %0d not verified", p, s));
+    end
+  endtask
+
+  task automatic test_bad_index();
+    int port;
+    port = (P > 1) ? 1 : 0;
+    clear_plan(64, 64);
+    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(20, 0);
+    fault_kind[port][20] = K_INDEX;
+    run_event("corrupted index", MAX_SLOTS);
+    if (exp_outcome[port][20] != O_ERASE) fail("corrupted index: model keeps the slot");
+  endtask
+
+  task automatic test_faults();
+    clear_plan(64, 64);
+    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(20, 0);
+    fault_kind[0][63] = K_CRC;
+    fault_kind[1 % P][10] = K_DROP;
+    fault_kind[2 % P][15] = K_STALE;
+    fault_kind[3 % P][25] = K_MALFORMED;
+    fault_kind[0][30] = K_SHORT;
+    fault_kind[1 % P][35] = K_LONG;
+    fault_kind[2 % P][40] = K_EMPTY;
+    fault_kind[3 % P][45] = K_CRC;
+    fault_kind[0][50] = K_BEYOND;
+    port_burst[0] = 1'b0;
+    run_event("faults", MAX_SLOTS);
+
+    // A late SKEW, so that a dropped frame shows as a gap at the next trailer
+    clear_plan(32, 200);
+    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(30, 0);
+    fault_kind[0][10] = K_DROP;
+    fault_kind[(P - 1)][20] = K_CRC;
+    run_event("gap", MAX_SLOTS);
+    if (exp_outcome[0][10] != O_ERASE || exp_outcome[0][11] != O_ERASE || exp_outcome[0][12] != O_VERIFY)
+      fail("gap: model outcome differs from the gap case");
+  endtask
+
+  task automatic test_late();
+    int port;
+    port = (P > 2) ? 2 : P - 1;
+    clear_plan(64, 64);
+    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(10, 0);
+    port_skew[port] = 20;
+    fault_kind[port][30] = K_DROP;
+    run_event("late port", MAX_SLOTS);
+    if (exp_outcome[port][30] != O_ERASE || exp_outcome[port][31] != O_ERASE ||
+        exp_outcome[port][32] != O_VERIFY)
+      fail("late port: model outcome differs from the review case");
+  endtask
+
+  task automatic test_random();
+    int events;
+    events = 3;
+    ready_pct = 60;
+    for (int n = 0; n < events; n++) begin
+      int skew;
+      int slots;
+      slots = $urandom_range(128, 32);
+      if ($urandom_range(1, 0) == 1) begin
+        skew = 200;
+        clear_plan(slots, skew);
+        for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(30, 0);
+      end else begin
+        skew = $urandom_range(110, 64);
+        clear_plan(slots, skew);
+        for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(skew - 40, 0);
+      end
+      for (int p = 0; p < P; p++) begin
+        port_burst[p] = $urandom_range(1, 0);
+        for (int j = 0; j < slots; j++) begin
+          if ($urandom_range(99, 0) < 6) fault_kind[p][j] = $urandom_range(K_BEYOND, K_CRC);
+        end
+      end
+      run_event($sformatf("random %0d", n), MAX_SLOTS);
+    end
+    ready_pct = 100;
+  endtask
+
+  // Main
+  initial begin
+    if ($value$plusargs("test=%s", test_name)) begin
+    end
+    if ($value$plusargs("seed=%d", seed)) begin
+    end
+    void'($urandom(seed));
+    for (int p = 0; p < P; p++) begin
+      phy_enable[p] = 1'b0;
+      phy_data[p] = '0;
+    end
+    for (int i = 0; i < 256; i++) begin
+      lat_max[i] = 0;
+      lat_count[i] = 0;
+    end
+    clear_counts();
+    $display("[%0t] %s: %0d ports, seed %0d", $time, test_name, P, seed);
+
+    if (crc_bytes_check() != 32'hCBF43926) fail("testbench CRC-32 does not match zlib");
+
+    reset_both();
+
+    if (test_name == "lnk_full_rate_1x64" || test_name == "lnk_full_rate_16x16") test_full_rate();
+    else if (test_name == "lnk_stop_1x64") test_stop();
+    else if (test_name == "lnk_link_reset_16x16") test_link_reset_stop();
+    else if (test_name == "lnk_resets_16x16" || test_name == "lnk_resets_1x64") test_resets();
+    else if (test_name == "lnk_bad_index_16x16") test_bad_index();
+    else if (test_name == "lnk_faults_16x16" || test_name == "lnk_faults_1x64") test_faults();
+    else if (test_name == "lnk_late_16x16") test_late();
+    else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
+    else fail($sformatf("unknown test %s", test_name));
+
+    if (lat_count[GBF_FT_CRC] != 0)
+      $display("FIGURE lnk_rec_latency_crc %0d clocks", lat_max[GBF_FT_CRC]);
+    if (lat_count[GBF_FT_SEQ_GAP] != 0)
+      $display("FIGURE lnk_rec_latency_gap %0d clocks", lat_max[GBF_FT_SEQ_GAP]);
+    if (lat_count[GBF_FT_DEADLINE] != 0)
+      $display("FIGURE lnk_rec_latency_deadline %0d clocks", lat_max[GBF_FT_DEADLINE]);
+    finish();
+  end
+
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/common/gbf_ram_1r1w.v
+rtl/common/gbf_ram_1r1w_macro.v
+rtl/common/macros/fakeregfile_32x46.v
+rtl/common/macros/fakeregfile_64x64.v
+rtl/common/macros/fakeregfile_128x64.v
+dv/checkers/gbf_ram_1r1w_checker.sv
+dv/unit/ram_1r1w/ram_1r1w_harness.sv
+dv/unit/ram_1r1w/tb_ram_1r1w.sv

@@ -1,0 +1,293 @@
+// Memory writer input stage
+`include "gbf_build.vh"
+
+module gbf_cmp_in (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [                7:0] cfg_lines,
+    input  wire [                9:0] cfg_nappes,
+    input  wire                       seq_vol_start,
+    input  wire                       seq_evt_start,
+    input  wire                       seq_evt_abort,
+    input  wire [                7:0] seq_evt_id,
+    input  wire [                7:0] seq_evt_brick,
+    input  wire [                4:0] seq_evt_pass,
+    input  wire                       env_vox_valid,
+    input  wire [                7:0] env_vox_data,
+    input  wire [                8:0] env_vox_nappe,
+    input  wire [                6:0] env_vox_line,
+    input  wire [                7:0] env_vox_evt_id,
+    input  wire                       env_vox_last,
+    input  wire                       cmp_in_vol_ending,
+    output wire [               10:0] cmp_room,
+    output wire [              255:0] cmp_in_aborted,
+    output wire                       cmp_in_pending,
+    output wire                       cmp_in_busy,
+    output wire                       cmp_in_head_valid,
+    input  wire                       cmp_in_pop,
+    output wire [                7:0] cmp_in_head_data,
+    output wire [                7:0] cmp_in_head_id,
+    output wire                       cmp_in_head_last,
+    output wire [                4:0] cmp_in_head_pass,
+    output wire [               15:0] cmp_in_head_block,
+    output wire [                7:0] cmp_in_head_byte
+);
+
+  `include "gbf_params.vh"
+
+  localparam integer RING = 4;
+  localparam integer RING_W = 2;
+  localparam integer DEPTH = GBF_CMP_FIFO_DEPTH;
+  localparam integer PTR_W = $clog2(DEPTH);
+  localparam integer CNT_W = PTR_W + 1;
+  localparam integer ENTRY_W = 46;
+  localparam integer BLOCKS_W = 9;
+  localparam integer OFFSET_W = 16;
+  localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
+  localparam integer WAIT_W = 12;
+
+  // Brick size in 256-byte blocks
+  reg  [               16:0] cmp_brick_bytes;
+  reg  [       BLOCKS_W-1:0] cmp_brick_blocks;
+
+  // Recent events
+  reg  [           RING-1:0] cmp_ring_used;
+  reg  [           RING-1:0] cmp_ring_pending;
+  reg  [           RING-1:0] cmp_ring_aborted;
+  reg  [   GBF_EVT_ID_W-1:0] cmp_ring_id      [0:RING-1];
+  reg  [                7:0] cmp_ring_brick   [0:RING-1];
+  reg  [                4:0] cmp_ring_pass    [0:RING-1];
+  reg  [               16:0] cmp_ring_base    [0:RING-1];
+  reg  [           RING-1:0] cmp_ring_base_due;
+  reg  [         RING_W-1:0] cmp_ring_wr;
+  reg  [         RING_W-1:0] cmp_ring_last;
+  reg  [              255:0] cmp_abort_map;
+  reg  [         WAIT_W-1:0] cmp_last_wait;
+
+  // Input pipeline
+  reg                        cmp_vox_valid_s1;
+  reg  [                7:0] cmp_vox_data_s1;
+  reg  [                8:0] cmp_vox_nappe_s1;
+  reg  [                6:0] cmp_vox_line_s1;
+  reg  [   GBF_EVT_ID_W-1:0] cmp_vox_id_s1;
+  reg                        cmp_vox_last_s1;
+  reg                        cmp_vox_valid_s2;
+  reg  [                7:0] cmp_vox_data_s2;
+  reg  [   GBF_EVT_ID_W-1:0] cmp_vox_id_s2;
+  reg                        cmp_vox_last_s2;
+  reg  [                4:0] cmp_vox_pass_s2;
+  reg  [               16:0] cmp_vox_base_s2;
+  reg  [       OFFSET_W-1:0] cmp_vox_offset_s2;
+
+  // FIFO
+  reg  [          PTR_W-1:0] cmp_fifo_wr;
+  reg  [          PTR_W-1:0] cmp_fifo_rd;
+  reg  [          CNT_W-1:0] cmp_fifo_count;
+  reg                        cmp_fifo_out_valid;
+  wire                       cmp_fifo_push;
+  wire                       cmp_fifo_read;
+  wire [        ENTRY_W-1:0] cmp_fifo_wr_data;
+  wire [        ENTRY_W-1:0] cmp_fifo_rd_data;
+  wire [          CNT_W-1:0] cmp_fifo_used;
+
+  // Ring look-up of the voxel's event
+  reg                        cmp_hit_s1;
+  reg  [         RING_W-1:0] cmp_hit_slot_s1;
+  wire [               16:0] cmp_offset_product_s1;
+  wire [       OFFSET_W-1:0] cmp_offset_s1;
+  wire [               16:0] cmp_block_s2;
+  integer                    slot;
+
+  // Derive the brick size from the working set
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_brick_bytes  <= 17'd0;
+      cmp_brick_blocks <= {BLOCKS_W{1'b0}};
+    end else begin
+      cmp_brick_bytes  <= cfg_lines * cfg_nappes;
+      cmp_brick_blocks <= cmp_brick_bytes[16:8] + {8'd0, |cmp_brick_bytes[7:0]};
+    end
+  end
+
+  // Find the voxel's event among the recent starts
+  always @(*) begin
+    cmp_hit_s1 = 1'b0;
+    cmp_hit_slot_s1 = {RING_W{1'b0}};
+    for (slot = 0; slot < RING; slot = slot + 1) begin
+      if (cmp_ring_used[slot] && cmp_ring_id[slot] == cmp_vox_id_s1) begin
+        cmp_hit_s1 = 1'b1;
+        cmp_hit_slot_s1 = slot[RING_W-1:0];
+      end
+    end
+  end
+
+  assign cmp_offset_product_s1 = cmp_vox_nappe_s1 * cfg_lines;
+  assign cmp_offset_s1 = cmp_offset_product_s1[OFFSET_W-1:0] + {9'd0, cmp_vox_line_s1};
+
+  // Track started, finished and aborted events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_ring_used <= {RING{1'b0}};
+      cmp_ring_pending <= {RING{1'b0}};
+      cmp_ring_aborted <= {RING{1'b0}};
+      cmp_ring_base_due <= {RING{1'b0}};
+      cmp_ring_wr <= {RING_W{1'b0}};
+      cmp_ring_last <= {RING_W{1'b0}};
+      cmp_abort_map <= 256'd0;
+      cmp_last_wait <= {WAIT_W{1'b0}};
+      for (slot = 0; slot < RING; slot = slot + 1) begin
+        cmp_ring_id[slot] <= {GBF_EVT_ID_W{1'b0}};
+        cmp_ring_brick[slot] <= 8'd0;
+        cmp_ring_pass[slot] <= 5'd0;
+        cmp_ring_base[slot] <= 17'd0;
+      end
+    end else begin
+      // Brick base one clock after the start
+      for (slot = 0; slot < RING; slot = slot + 1) begin
+        if (cmp_ring_base_due[slot]) begin
+          cmp_ring_base[slot] <= cmp_ring_brick[slot] * cmp_brick_blocks;
+        end
+      end
+      cmp_ring_base_due <= {RING{1'b0}};
+
+      // Close an event at its last voxel
+      if (cmp_vox_valid_s1 && cmp_vox_last_s1 && cmp_hit_s1) begin
+        cmp_ring_pending[cmp_hit_slot_s1] <= 1'b0;
+      end
+
+      // Bound the wait for last voxels once the upstream has gone quiet
+      if (!(|cmp_ring_pending) || env_vox_valid || !cmp_in_vol_ending) begin
+        cmp_last_wait <= {WAIT_W{1'b0}};
+      end else if (&cmp_last_wait) begin
+        cmp_ring_pending <= {RING{1'b0}};
+      end else begin
+        cmp_last_wait <= cmp_last_wait + 1'b1;
+      end
+
+      if (seq_evt_abort) begin
+        cmp_abort_map[seq_evt_id] <= 1'b1;
+        if (cmp_ring_id[cmp_ring_last] == seq_evt_id) begin
+          cmp_ring_aborted[cmp_ring_last] <= 1'b1;
+          cmp_ring_pending[cmp_ring_last] <= 1'b0;
+        end
+      end
+
+      if (seq_evt_start) begin
+        cmp_abort_map[seq_evt_id] <= 1'b0;
+        cmp_ring_used[cmp_ring_wr] <= 1'b1;
+        cmp_ring_pending[cmp_ring_wr] <= 1'b1;
+        cmp_ring_aborted[cmp_ring_wr] <= 1'b0;
+        cmp_ring_id[cmp_ring_wr] <= seq_evt_id;
+        cmp_ring_brick[cmp_ring_wr] <= seq_evt_brick;
+        cmp_ring_pass[cmp_ring_wr] <= seq_evt_pass;
+        cmp_ring_base_due[cmp_ring_wr] <= 1'b1;
+        cmp_ring_last <= cmp_ring_wr;
+        cmp_ring_wr <= cmp_ring_wr + 1'b1;
+      end
+
+      // A new volume forgets the last one's events
+      if (seq_vol_start) begin
+        cmp_ring_pending <= {RING{1'b0}};
+      end
+    end
+  end
+
+  // Register the voxel, then look up its event and place it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_vox_valid_s1  <= 1'b0;
+      cmp_vox_data_s1   <= 8'd0;
+      cmp_vox_nappe_s1  <= 9'd0;
+      cmp_vox_line_s1   <= 7'd0;
+      cmp_vox_id_s1     <= {GBF_EVT_ID_W{1'b0}};
+      cmp_vox_last_s1   <= 1'b0;
+      cmp_vox_valid_s2  <= 1'b0;
+      cmp_vox_data_s2   <= 8'd0;
+      cmp_vox_id_s2     <= {GBF_EVT_ID_W{1'b0}};
+      cmp_vox_last_s2   <= 1'b0;
+      cmp_vox_pass_s2   <= 5'd0;
+      cmp_vox_base_s2   <= 17'd0;
+      cmp_vox_offset_s2 <= {OFFSET_W{1'b0}};
+    end else begin
+      cmp_vox_valid_s1  <= env_vox_valid;
+      cmp_vox_data_s1   <= env_vox_data;
+      cmp_vox_nappe_s1  <= env_vox_nappe;
+      cmp_vox_line_s1   <= env_vox_line;
+      cmp_vox_id_s1     <= env_vox_evt_id;
+      cmp_vox_last_s1   <= env_vox_last;
+
+      cmp_vox_valid_s2  <= cmp_vox_valid_s1 && cmp_hit_s1 && !cmp_ring_aborted[cmp_hit_slot_s1] &&
+          !cmp_abort_map[cmp_vox_id_s1];
+      cmp_vox_data_s2   <= cmp_vox_data_s1;
+      cmp_vox_id_s2     <= cmp_vox_id_s1;
+      cmp_vox_last_s2   <= cmp_vox_last_s1;
+      cmp_vox_pass_s2   <= cmp_ring_pass[cmp_hit_slot_s1];
+      cmp_vox_base_s2   <= cmp_ring_base[cmp_hit_slot_s1];
+      cmp_vox_offset_s2 <= cmp_offset_s1;
+    end
+  end
+
+  assign cmp_block_s2 = cmp_vox_base_s2 + {9'd0, cmp_vox_offset_s2[15:8]};
+
+  // Push kept voxels, and lose none that the room count promised
+  assign cmp_fifo_push = cmp_vox_valid_s2 && (cmp_fifo_count != FULL);
+  assign cmp_fifo_wr_data = {
+    cmp_vox_data_s2,
+    cmp_vox_id_s2,
+    cmp_vox_last_s2,
+    cmp_vox_pass_s2,
+    cmp_block_s2[15:0],
+    cmp_vox_offset_s2[7:0]
+  };
+
+  // Read ahead into the output word whenever it is free or being taken
+  assign cmp_fifo_read = (cmp_fifo_count != {CNT_W{1'b0}}) && (!cmp_fifo_out_valid || cmp_in_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_fifo_wr <= {PTR_W{1'b0}};
+      cmp_fifo_rd <= {PTR_W{1'b0}};
+      cmp_fifo_count <= {CNT_W{1'b0}};
+      cmp_fifo_out_valid <= 1'b0;
+    end else begin
+      if (cmp_fifo_push) cmp_fifo_wr <= cmp_fifo_wr + 1'b1;
+      if (cmp_fifo_read) cmp_fifo_rd <= cmp_fifo_rd + 1'b1;
+      cmp_fifo_count <= cmp_fifo_count + {{(CNT_W - 1) {1'b0}}, cmp_fifo_push} -
+          {{(CNT_W - 1) {1'b0}}, cmp_fifo_read};
+      if (cmp_fifo_read) cmp_fifo_out_valid <= 1'b1;
+      else if (cmp_in_pop) cmp_fifo_out_valid <= 1'b0;
+    end
+  end
+
+  gbf_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(DEPTH)
+  ) u_fifo_ram (
+      .clk    (clk),
+      .wr_en  (cmp_fifo_push),
+      .wr_addr(cmp_fifo_wr),
+      .wr_data(cmp_fifo_wr_data),
+      .rd_en  (cmp_fifo_read),
+      .rd_addr(cmp_fifo_rd),
+      .rd_data(cmp_fifo_rd_data)
+  );
+
+  // Free entries, counting the voxels still in the input registers
+  assign cmp_fifo_used = cmp_fifo_count + {{(CNT_W - 1) {1'b0}}, cmp_vox_valid_s1} +
+      {{(CNT_W - 1) {1'b0}}, cmp_vox_valid_s2};
+  assign cmp_room = (cmp_fifo_used >= FULL) ? 11'd0 : (FULL - cmp_fifo_used);
+
+  assign cmp_in_aborted = cmp_abort_map;
+  assign cmp_in_pending = |cmp_ring_pending;
+  assign cmp_in_busy = cmp_vox_valid_s1 || cmp_vox_valid_s2 || cmp_fifo_out_valid ||
+      (cmp_fifo_count != {CNT_W{1'b0}});
+
+  assign cmp_in_head_valid = cmp_fifo_out_valid;
+  assign cmp_in_head_data = cmp_fifo_rd_data[45:38];
+  assign cmp_in_head_id = cmp_fifo_rd_data[37:30];
+  assign cmp_in_head_last = cmp_fifo_rd_data[29];
+  assign cmp_in_head_pass = cmp_fifo_rd_data[28:24];
+  assign cmp_in_head_block = cmp_fifo_rd_data[23:8];
+  assign cmp_in_head_byte = cmp_fifo_rd_data[7:0];
+
+endmodule

@@ -1,0 +1,206 @@
+// Memory writer burst assembly
+`include "gbf_build.vh"
+
+module gbf_cmp_wr (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         cmp_wr_enable,
+    input  wire         cmp_wr_drop,
+    input  wire [255:0] cmp_wr_aborted,
+    input  wire         cmp_in_head_valid,
+    output wire         cmp_in_pop,
+    input  wire [  7:0] cmp_in_head_data,
+    input  wire [  7:0] cmp_in_head_id,
+    input  wire         cmp_in_head_last,
+    input  wire [ 15:0] cmp_in_head_block,
+    input  wire [  7:0] cmp_in_head_byte,
+    input  wire         cmp_hdr_go,
+    input  wire [ 15:0] cmp_hdr_volume,
+    input  wire         cmp_hdr_complete,
+    input  wire [  1:0] cmp_hdr_mode,
+    input  wire [  8:0] cmp_hdr_events,
+    input  wire [  7:0] cmp_hdr_lines,
+    input  wire [  9:0] cmp_hdr_nappes,
+    input  wire [255:0] cmp_hdr_valid,
+    output wire         cmp_hdr_busy,
+    input  wire         cmp_slot_free,
+    input  wire [  1:0] cmp_slot_fill,
+    output wire         cmp_slot_open,
+    output wire         cmp_slot_close,
+    output wire         cmp_slot_header,
+    output wire [ 15:0] cmp_slot_block,
+    output wire [  7:0] cmp_slot_id,
+    output wire [ 15:0] cmp_slot_mask,
+    output wire         cmp_buf_wr_en,
+    output wire [  5:0] cmp_buf_wr_addr,
+    output wire [127:0] cmp_buf_wr_data
+);
+
+  localparam [31:0] MAGIC = 32'h47424656;
+  localparam integer BEAT_W = 128;
+
+  // Header beats
+  localparam [1:0] HDR_IDLE = 2'd0;
+  localparam [1:0] HDR_WORDS = 2'd1;
+  localparam [1:0] HDR_VALID_LOW = 2'd2;
+  localparam [1:0] HDR_VALID_HIGH = 2'd3;
+
+  // Open chunk
+  reg                cmp_open;
+  reg  [       15:0] cmp_open_block;
+  reg  [        7:0] cmp_open_id;
+  reg  [       15:0] cmp_open_mask;
+  reg  [ BEAT_W-1:0] cmp_beat;
+  reg  [        3:0] cmp_beat_index;
+  reg                cmp_beat_dirty;
+  reg  [        1:0] cmp_hdr_state;
+
+  // Decisions of this clock
+  wire               cmp_head_drop;
+  wire               cmp_open_dead;
+  wire               cmp_head_other;
+  wire               cmp_head_new_beat;
+  wire               cmp_head_take;
+  wire               cmp_head_ends;
+  wire               cmp_flush_only;
+  wire [        3:0] cmp_head_beat;
+  reg  [ BEAT_W-1:0] cmp_beat_merged;
+  wire               cmp_close_data;
+  reg                cmp_wr_en;
+  reg  [        3:0] cmp_wr_beat;
+  reg  [ BEAT_W-1:0] cmp_wr_data;
+  wire [       31:0] cmp_hdr_word2;
+  wire [       31:0] cmp_hdr_word3;
+
+  assign cmp_head_beat = cmp_in_head_byte[7:4];
+
+  // Voxels of an aborted event, or all voxels after an AXI error, are dropped
+  assign cmp_head_drop = cmp_in_head_valid && (cmp_wr_drop || cmp_wr_aborted[cmp_in_head_id]);
+  assign cmp_open_dead = cmp_open && (cmp_wr_drop || cmp_wr_aborted[cmp_open_id]);
+
+  assign cmp_head_other = cmp_open &&
+      (cmp_in_head_block != cmp_open_block || cmp_in_head_id != cmp_open_id);
+  assign cmp_head_new_beat = cmp_beat_dirty && cmp_head_beat != cmp_beat_index;
+
+  // A voxel lands when its chunk is open, or a slot is free to open it
+  assign cmp_head_take = cmp_wr_enable && cmp_in_head_valid && !cmp_head_drop && !cmp_open_dead &&
+      (cmp_hdr_state == HDR_IDLE) &&
+      (cmp_open ? (!cmp_head_other && !cmp_head_new_beat) : cmp_slot_free);
+  assign cmp_head_ends = cmp_in_head_last || (&cmp_in_head_byte);
+
+  // Close the chunk before a voxel of another chunk, and flush a beat before a skipped one
+  assign cmp_flush_only = cmp_wr_enable && cmp_in_head_valid && !cmp_head_drop && !cmp_open_dead &&
+      cmp_open && (cmp_head_other || cmp_head_new_beat);
+  assign cmp_close_data = (cmp_head_take && cmp_head_ends) ||
+      (cmp_flush_only && cmp_head_other);
+
+  // Merge the voxel into the current beat
+  always @(*) begin
+    cmp_beat_merged = cmp_beat_dirty ? cmp_beat : {BEAT_W{1'b0}};
+    cmp_beat_merged[cmp_in_head_byte[3:0]*8+:8] = cmp_in_head_data;
+  end
+
+  assign cmp_hdr_word2 = {7'd0, cmp_hdr_events, 6'd0, cmp_hdr_mode, 7'd0, cmp_hdr_complete};
+  assign cmp_hdr_word3 = {6'd0, cmp_hdr_nappes, 8'd0, cmp_hdr_lines};
+
+  // Beat written into the slot buffer
+  always @(*) begin
+    cmp_wr_en = 1'b0;
+    cmp_wr_beat = cmp_beat_index;
+    cmp_wr_data = cmp_beat;
+    case (cmp_hdr_state)
+      HDR_WORDS: begin
+        cmp_wr_en = 1'b1;
+        cmp_wr_beat = 4'd0;
+        cmp_wr_data = {cmp_hdr_word3, cmp_hdr_word2, cmp_hdr_volume[15:0] == 16'd0 ?
+                       32'd0 : {16'd0, cmp_hdr_volume}, MAGIC};
+      end
+      HDR_VALID_LOW: begin
+        cmp_wr_en = 1'b1;
+        cmp_wr_beat = 4'd2;
+        cmp_wr_data = cmp_hdr_valid[127:0];
+      end
+      HDR_VALID_HIGH: begin
+        cmp_wr_en = 1'b1;
+        cmp_wr_beat = 4'd3;
+        cmp_wr_data = cmp_hdr_valid[255:128];
+      end
+      default: begin
+        if (cmp_flush_only) begin
+          cmp_wr_en = cmp_beat_dirty;
+        end else if (cmp_head_take &&
+                     (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf)) begin
+          cmp_wr_en = 1'b1;
+          cmp_wr_beat = cmp_head_beat;
+          cmp_wr_data = cmp_beat_merged;
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_open <= 1'b0;
+      cmp_open_block <= 16'd0;
+      cmp_open_id <= 8'd0;
+      cmp_open_mask <= 16'd0;
+      cmp_beat <= {BEAT_W{1'b0}};
+      cmp_beat_index <= 4'd0;
+      cmp_beat_dirty <= 1'b0;
+      cmp_hdr_state <= HDR_IDLE;
+    end else begin
+      case (cmp_hdr_state)
+        HDR_WORDS: cmp_hdr_state <= HDR_VALID_LOW;
+        HDR_VALID_LOW: cmp_hdr_state <= HDR_VALID_HIGH;
+        HDR_VALID_HIGH: cmp_hdr_state <= HDR_IDLE;
+        default: begin
+          if (cmp_hdr_go && !cmp_open && cmp_slot_free) cmp_hdr_state <= HDR_WORDS;
+        end
+      endcase
+
+      if (cmp_open_dead) begin
+        // Forget a partial chunk of an aborted event
+        cmp_open <= 1'b0;
+        cmp_beat_dirty <= 1'b0;
+      end else if (cmp_flush_only) begin
+        cmp_beat_dirty <= 1'b0;
+        if (cmp_beat_dirty) cmp_open_mask[cmp_beat_index] <= 1'b1;
+        if (cmp_head_other) cmp_open <= 1'b0;
+      end else if (cmp_head_take) begin
+        if (!cmp_open) begin
+          cmp_open_block <= cmp_in_head_block;
+          cmp_open_id <= cmp_in_head_id;
+        end
+        cmp_open <= !cmp_head_ends;
+        if (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf) begin
+          cmp_beat_dirty <= 1'b0;
+        end else begin
+          cmp_beat_dirty <= 1'b1;
+          cmp_beat <= cmp_beat_merged;
+        end
+        cmp_beat_index <= cmp_head_beat;
+        cmp_open_mask <= (cmp_open ? cmp_open_mask : 16'd0) |
+            ((cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf) ? (16'd1 << cmp_head_beat) : 16'd0);
+      end
+    end
+  end
+
+  assign cmp_in_pop = cmp_head_take || cmp_head_drop;
+  assign cmp_hdr_busy = cmp_hdr_state != HDR_IDLE;
+
+  assign cmp_slot_open = cmp_open;
+  assign cmp_slot_close = cmp_close_data || (cmp_hdr_state == HDR_VALID_HIGH);
+  assign cmp_slot_header = cmp_hdr_state == HDR_VALID_HIGH;
+  assign cmp_slot_block = cmp_open ? cmp_open_block : cmp_in_head_block;
+  assign cmp_slot_id = cmp_open ? cmp_open_id : cmp_in_head_id;
+  assign cmp_slot_mask = (cmp_hdr_state == HDR_VALID_HIGH) ? 16'h000d :
+      (cmp_open ? cmp_open_mask : 16'd0) |
+      ((cmp_head_take && (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf)) ?
+       (16'd1 << cmp_head_beat) : 16'd0) |
+      ((cmp_flush_only && cmp_beat_dirty) ? (16'd1 << cmp_beat_index) : 16'd0);
+
+  assign cmp_buf_wr_en = cmp_wr_en;
+  assign cmp_buf_wr_addr = {cmp_slot_fill, cmp_wr_beat};
+  assign cmp_buf_wr_data = cmp_wr_data;
+
+endmodule

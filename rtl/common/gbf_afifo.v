@@ -1,0 +1,131 @@
+// Asynchronous FIFO
+
+module gbf_afifo #(
+    parameter WIDTH  = 8,
+    parameter ADDR_W = 4
+) (
+    input wr_clk,
+    input wr_rst_n,
+    input wr_en,
+    input [WIDTH-1:0] wr_data,
+    output wr_full,
+    output [ADDR_W:0] wr_level,
+    input rd_clk,
+    input rd_rst_n,
+    input rd_en,
+    output [WIDTH-1:0] rd_data,
+    output rd_empty,
+    output [ADDR_W:0] rd_level
+);
+
+  localparam DEPTH = 1 << ADDR_W;
+  localparam PTR_W = ADDR_W + 1;
+
+  wire both_rst_n = wr_rst_n && rd_rst_n;
+  wire rd_local_rst_n;
+  wire wr_local_rst_n;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  reg [PTR_W-1:0] wr_ptr;
+  reg [PTR_W-1:0] wr_gray;
+  reg [PTR_W-1:0] wr_level_q;
+  wire [PTR_W-1:0] rd_gray_wr;
+  wire [PTR_W-1:0] rd_ptr_wr = gray_to_binary(rd_gray_wr);
+  wire wr_push = wr_en && !wr_full;
+  wire [PTR_W-1:0] wr_ptr_next = wr_ptr + {{ADDR_W{1'b0}}, wr_push};
+  wire [PTR_W-1:0] wr_level_next = wr_ptr_next - rd_ptr_wr;
+
+  reg [PTR_W-1:0] rd_ptr;
+  reg [PTR_W-1:0] rd_gray;
+  reg [PTR_W-1:0] rd_level_q;
+  wire [PTR_W-1:0] wr_gray_rd;
+  wire [PTR_W-1:0] wr_ptr_rd = gray_to_binary(wr_gray_rd);
+  wire rd_pop = rd_en && !rd_empty;
+  wire [PTR_W-1:0] rd_ptr_next = rd_ptr + {{ADDR_W{1'b0}}, rd_pop};
+  wire [PTR_W-1:0] rd_level_next = wr_ptr_rd - rd_ptr_next;
+
+  function [PTR_W-1:0] gray_to_binary;
+    input [PTR_W-1:0] gray;
+    integer index;
+    begin
+      gray_to_binary[PTR_W-1] = gray[PTR_W-1];
+      for (index = PTR_W - 2; index >= 0; index = index - 1) begin
+        gray_to_binary[index] = gray_to_binary[index+1] ^ gray[index];
+      end
+    end
+  endfunction
+
+  // Reset both sides together
+  // The read side leaves reset first and the write side follows it, so no
+  // word can be written while the read side still ignores the write pointer.
+  gbf_rst_sync u_rd_rst_sync (
+      .clk(rd_clk),
+      .arst_n(both_rst_n),
+      .rst_n(rd_local_rst_n)
+  );
+
+  gbf_rst_sync u_wr_rst_sync (
+      .clk(wr_clk),
+      .arst_n(rd_local_rst_n),
+      .rst_n(wr_local_rst_n)
+  );
+
+  // Write side
+  always @(posedge wr_clk) begin
+    if (wr_push) mem[wr_ptr[ADDR_W-1:0]] <= wr_data;
+  end
+
+  always @(posedge wr_clk or negedge wr_local_rst_n) begin
+    if (!wr_local_rst_n) begin
+      wr_ptr     <= {PTR_W{1'b0}};
+      wr_gray    <= {PTR_W{1'b0}};
+      wr_level_q <= {PTR_W{1'b0}};
+    end else begin
+      wr_ptr     <= wr_ptr_next;
+      wr_gray    <= wr_ptr_next ^ (wr_ptr_next >> 1);
+      wr_level_q <= wr_level_next;
+    end
+  end
+
+  gbf_sync2 #(
+      .WIDTH(PTR_W),
+      .RESET_VALUE(0)
+  ) u_rd_gray_sync (
+      .clk(wr_clk),
+      .rst_n(wr_local_rst_n),
+      .d(rd_gray),
+      .q(rd_gray_wr)
+  );
+
+  assign wr_full  = wr_level_q[ADDR_W] || !wr_local_rst_n;
+  assign wr_level = wr_level_q;
+
+  // Read side
+  always @(posedge rd_clk or negedge rd_local_rst_n) begin
+    if (!rd_local_rst_n) begin
+      rd_ptr     <= {PTR_W{1'b0}};
+      rd_gray    <= {PTR_W{1'b0}};
+      rd_level_q <= {PTR_W{1'b0}};
+    end else begin
+      rd_ptr     <= rd_ptr_next;
+      rd_gray    <= rd_ptr_next ^ (rd_ptr_next >> 1);
+      rd_level_q <= rd_level_next;
+    end
+  end
+
+  gbf_sync2 #(
+      .WIDTH(PTR_W),
+      .RESET_VALUE(0)
+  ) u_wr_gray_sync (
+      .clk(rd_clk),
+      .rst_n(rd_local_rst_n),
+      .d(wr_gray),
+      .q(wr_gray_rd)
+  );
+
+  assign rd_data  = mem[rd_ptr[ADDR_W-1:0]];
+  assign rd_empty = (rd_level_q == {PTR_W{1'b0}}) || !rd_local_rst_n;
+  assign rd_level = rd_level_q;
+
+endmodule

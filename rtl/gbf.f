@@ -1,0 +1,43 @@
++incdir+rtl/include
+rtl/common/gbf_afifo.v
+rtl/common/gbf_ram_1p.v
+rtl/common/gbf_ram_1p_macro.v
+rtl/common/gbf_ram_1r1w.v
+rtl/common/gbf_ram_1r1w_macro.v
+rtl/common/gbf_ram_win.v
+rtl/common/gbf_rst_sync.v
+rtl/common/gbf_secded_dec.v
+rtl/common/gbf_secded_enc.v
+rtl/common/gbf_sync2.v
+rtl/common/gbf_tbl_ram.v
+rtl/lnk/gbf_lnk.v
+rtl/lnk/gbf_lnk_port.v
+rtl/lnk/gbf_lnk_rec.v
+rtl/lnk/gbf_lnk_rx.v
+rtl/wgt/gbf_wgt.v
+rtl/wgt/gbf_wgt_port.v
+rtl/win/gbf_win.v
+rtl/win/gbf_win_port.v
+rtl/txd/gbf_txd.v
+rtl/txd/gbf_txd_gen.v
+rtl/txd/gbf_txd_isqrt.v
+rtl/txd/gbf_txd_tbl.v
+rtl/rxd/gbf_rxd.v
+rtl/rxd/gbf_rxd_ap.v
+rtl/rxd/gbf_rxd_ref.v
+rtl/das/gbf_das.v
+rtl/das/gbf_das_norm.v
+rtl/das/gbf_das_rec.v
+rtl/das/gbf_das_recip.v
+rtl/das/gbf_das_tree.v
+rtl/env/gbf_env.v
+rtl/env/gbf_env_fir.v
+rtl/env/gbf_env_log.v
+rtl/env/gbf_env_log2.v
+rtl/seq/gbf_seq.v
+rtl/seq/gbf_seq_cfg.v
+rtl/reg/gbf_reg.v
+rtl/reg/gbf_reg_fault.v
+rtl/reg/gbf_reg_tbl.v
+rtl/cmp/gbf_cmp.v
+rtl/top/gbf_top.v

@@ -1,0 +1,264 @@
+// Link port receiver
+`include "gbf_build.vh"
+
+module gbf_lnk_rx #(
+    parameter integer PORT = 0
+) (
+    input  wire         lnk_clk,
+    input  wire         lnk_rst_n,
+    input  wire         lnk_valid,
+    input  wire         lnk_ctrl,
+    input  wire [111:0] lnk_data,
+    input  wire         lnk_data_full,
+    input  wire         lnk_hdr_full,
+    output wire         lnk_data_push,
+    output wire         lnk_hdr_push,
+    output reg  [111:0] lnk_out_data_s3,
+    output reg          lnk_out_has_data_s3,
+    output reg          lnk_out_first_s3,
+    output reg          lnk_out_last_s3,
+    output reg  [  8:0] lnk_out_slot_s3,
+    output reg  [  7:0] lnk_out_evt_s3,
+    output reg          lnk_out_hdr_bad_s3,
+    output reg          lnk_out_malformed_s3,
+    output reg          lnk_out_length_s3,
+    output reg          lnk_out_crc_s3
+);
+
+`include "gbf_params.vh"
+`include "gbf_formats.vh"
+
+  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
+  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam [7:0] FRAME_WORDS = GBF_FRAME_WORDS[7:0];
+  localparam [7:0] PORT_ID = PORT[7:0];
+  localparam integer HALF_W = GBF_LNK_W / 2;
+
+  // Shift data bits in, bit 0 first, from a zero state
+  function [31:0] crc_data_term;
+    input [111:0] data;
+    integer bit_index;
+    reg [31:0] state;
+    reg feedback;
+    begin
+      state = 32'h0;
+      for (bit_index = 0; bit_index < GBF_LNK_W; bit_index = bit_index + 1) begin
+        feedback = state[0] ^ data[bit_index];
+        state = {1'b0, state[31:1]} ^ (feedback ? CRC_POLY : 32'h0);
+      end
+      crc_data_term = state;
+    end
+  endfunction
+
+  // Advance a state over 112 zero bits
+  function [31:0] crc_state_term;
+    input [31:0] start;
+    integer bit_index;
+    reg [31:0] state;
+    begin
+      state = start;
+      for (bit_index = 0; bit_index < GBF_LNK_W; bit_index = bit_index + 1) begin
+        state = {1'b0, state[31:1]} ^ (state[0] ? CRC_POLY : 32'h0);
+      end
+      crc_state_term = state;
+    end
+  endfunction
+
+  // Input register
+  reg         lnk_valid_s1;
+  reg         lnk_ctrl_s1;
+  reg [111:0] lnk_data_s1;
+
+  always @(posedge lnk_clk or negedge lnk_rst_n) begin
+    if (!lnk_rst_n) begin
+      lnk_valid_s1 <= 1'b0;
+      lnk_ctrl_s1  <= 1'b0;
+    end else begin
+      lnk_valid_s1 <= lnk_valid;
+      lnk_ctrl_s1  <= lnk_ctrl;
+    end
+  end
+
+  always @(posedge lnk_clk) begin
+    lnk_data_s1 <= lnk_data;
+  end
+
+  // Classify the word and check the header fields
+  wire [ 3:0] lnk_type_s1 = lnk_data_s1[GBF_HDR_TYPE_LSB+:4];
+  wire [15:0] lnk_seq_s1 = lnk_data_s1[GBF_HDR_SEQ_LSB+:16];
+  wire [ 7:0] lnk_port_s1 = lnk_data_s1[GBF_HDR_PORT_LSB+:8];
+  wire [15:0] lnk_index_s1 = lnk_data_s1[GBF_HDR_INDEX_LSB+:16];
+  wire [11:0] lnk_length_s1 = lnk_data_s1[GBF_HDR_LEN_LSB+:12];
+
+  wire lnk_header_s1 = lnk_valid_s1 && lnk_ctrl_s1 && (lnk_type_s1 == GBF_WT_HEADER);
+  wire lnk_trailer_s1 = lnk_valid_s1 && lnk_ctrl_s1 && (lnk_type_s1 == GBF_WT_TRAILER);
+  wire lnk_other_s1 = lnk_valid_s1 && lnk_ctrl_s1 && !lnk_header_s1 && !lnk_trailer_s1;
+  wire lnk_payload_s1 = lnk_valid_s1 && !lnk_ctrl_s1;
+
+  wire lnk_hdr_bad_s1 = (lnk_seq_s1 != {4'h0, lnk_index_s1[15:4]}) ||
+      (lnk_port_s1 != PORT_ID) || (lnk_index_s1[3:0] != 4'h0) ||
+      (lnk_index_s1[15:13] != 3'h0) || (lnk_length_s1 != {4'h0, FRAME_WORDS}) ||
+      (lnk_data_s1[GBF_HDR_LEN_LSB-1:0] != {GBF_HDR_LEN_LSB{1'b0}});
+  wire lnk_trl_bad_s1 = (lnk_data_s1[GBF_HDR_TYPE_LSB-1:32] != {(GBF_HDR_TYPE_LSB - 32) {1'b0}});
+
+  // CRC terms of the two word halves
+  reg         lnk_header_s2;
+  reg         lnk_trailer_s2;
+  reg         lnk_other_s2;
+  reg         lnk_payload_s2;
+  reg [111:0] lnk_data_s2;
+  reg         lnk_hdr_bad_s2;
+  reg         lnk_trl_bad_s2;
+  reg [ 31:0] lnk_term_lo_s2;
+  reg [ 31:0] lnk_term_hi_s2;
+
+  always @(posedge lnk_clk or negedge lnk_rst_n) begin
+    if (!lnk_rst_n) begin
+      lnk_header_s2  <= 1'b0;
+      lnk_trailer_s2 <= 1'b0;
+      lnk_other_s2   <= 1'b0;
+      lnk_payload_s2 <= 1'b0;
+    end else begin
+      lnk_header_s2  <= lnk_header_s1;
+      lnk_trailer_s2 <= lnk_trailer_s1;
+      lnk_other_s2   <= lnk_other_s1;
+      lnk_payload_s2 <= lnk_payload_s1;
+    end
+  end
+
+  always @(posedge lnk_clk) begin
+    lnk_data_s2    <= lnk_data_s1;
+    lnk_hdr_bad_s2 <= lnk_hdr_bad_s1;
+    lnk_trl_bad_s2 <= lnk_trl_bad_s1;
+    lnk_term_lo_s2 <= crc_data_term({{HALF_W{1'b0}}, lnk_data_s1[HALF_W-1:0]});
+    lnk_term_hi_s2 <= crc_data_term({lnk_data_s1[GBF_LNK_W-1:HALF_W], {HALF_W{1'b0}}});
+  end
+
+  // Frame state
+  reg         lnk_in_frame;
+  reg         lnk_stray;
+  reg [  7:0] lnk_count;
+  reg         lnk_long;
+  reg         lnk_damaged;
+  reg         lnk_first_pending;
+  reg         lnk_held_valid;
+  reg [111:0] lnk_held_data;
+  reg [  8:0] lnk_frame_slot;
+  reg [  7:0] lnk_frame_evt;
+  reg         lnk_frame_bad;
+  reg [ 31:0] lnk_crc;
+
+  wire lnk_room = (lnk_count != FRAME_WORDS);
+  wire lnk_take = lnk_payload_s2 && lnk_in_frame && lnk_room;
+
+  // Running CRC
+  wire [31:0] lnk_crc_base = lnk_header_s2 ? CRC_INIT : lnk_crc;
+  wire [31:0] lnk_crc_next = crc_state_term(lnk_crc_base) ^ lnk_term_lo_s2 ^ lnk_term_hi_s2;
+  wire lnk_crc_ok = ((lnk_crc ^ CRC_INIT) == lnk_data_s2[31:0]);
+
+  // A first entry and its header go into the two FIFOs together or not at
+  // all, and a frame entry that finds no room damages the frame.
+  reg lnk_push_s3;
+  wire lnk_push_blocked = lnk_data_full || (lnk_out_first_s3 && lnk_hdr_full);
+  wire lnk_push_lost = lnk_push_s3 && lnk_push_blocked && lnk_out_has_data_s3 &&
+      !lnk_out_last_s3;
+  wire lnk_damaged_now = lnk_damaged || lnk_push_lost;
+
+  // Verdict of a frame closed by this word
+  wire lnk_close = lnk_in_frame && (lnk_header_s2 || lnk_trailer_s2 || lnk_other_s2);
+  wire lnk_close_malformed = lnk_frame_bad || lnk_other_s2 || (lnk_trailer_s2 && lnk_trl_bad_s2);
+  wire lnk_close_length = !lnk_close_malformed &&
+      (lnk_header_s2 || lnk_room || lnk_long || lnk_damaged_now);
+  wire lnk_close_crc = !lnk_close_malformed && !lnk_close_length && !lnk_crc_ok;
+
+  // Entries
+  wire lnk_push_word = lnk_take && lnk_held_valid;
+  wire lnk_push_stray = !lnk_in_frame && !lnk_stray &&
+      (lnk_payload_s2 || lnk_trailer_s2 || lnk_other_s2);
+  wire lnk_push_next = lnk_push_word || lnk_close || lnk_push_stray;
+
+  always @(posedge lnk_clk or negedge lnk_rst_n) begin
+    if (!lnk_rst_n) begin
+      lnk_push_s3 <= 1'b0;
+      lnk_out_has_data_s3 <= 1'b0;
+      lnk_out_first_s3 <= 1'b0;
+      lnk_out_last_s3 <= 1'b0;
+    end else begin
+      lnk_push_s3 <= lnk_push_next;
+      lnk_out_has_data_s3 <= (lnk_push_word || lnk_close) && lnk_held_valid;
+      lnk_out_first_s3 <= (lnk_push_word || lnk_close) && lnk_first_pending;
+      lnk_out_last_s3 <= lnk_close;
+    end
+  end
+
+  always @(posedge lnk_clk) begin
+    lnk_out_data_s3      <= lnk_held_data;
+    lnk_out_slot_s3      <= lnk_frame_slot;
+    lnk_out_evt_s3       <= lnk_frame_evt;
+    lnk_out_hdr_bad_s3   <= lnk_frame_bad;
+    lnk_out_malformed_s3 <= lnk_close_malformed;
+    lnk_out_length_s3    <= lnk_close_length;
+    lnk_out_crc_s3       <= lnk_close_crc;
+  end
+
+  assign lnk_data_push = lnk_push_s3 && !lnk_push_blocked;
+  assign lnk_hdr_push = lnk_push_s3 && lnk_out_first_s3 && !lnk_push_blocked;
+
+  // Frame tracking
+  always @(posedge lnk_clk or negedge lnk_rst_n) begin
+    if (!lnk_rst_n) begin
+      lnk_in_frame <= 1'b0;
+      lnk_stray <= 1'b0;
+      lnk_count <= 8'd0;
+      lnk_long <= 1'b0;
+      lnk_damaged <= 1'b0;
+      lnk_first_pending <= 1'b0;
+      lnk_held_valid <= 1'b0;
+      lnk_frame_slot <= 9'd0;
+      lnk_frame_evt <= 8'd0;
+      lnk_frame_bad <= 1'b0;
+    end else if (lnk_header_s2) begin
+      lnk_in_frame <= 1'b1;
+      lnk_stray <= 1'b0;
+      lnk_count <= 8'd0;
+      lnk_long <= 1'b0;
+      lnk_damaged <= 1'b0;
+      lnk_first_pending <= 1'b1;
+      lnk_held_valid <= 1'b0;
+      lnk_frame_slot <= lnk_data_s2[GBF_HDR_INDEX_LSB+4+:9];
+      lnk_frame_evt <= lnk_data_s2[GBF_HDR_EVT_LSB+:8];
+      lnk_frame_bad <= lnk_hdr_bad_s2;
+    end else begin
+      lnk_damaged <= lnk_damaged_now;
+
+      // Hold each payload word until the next word shows whether it is the last
+      if (lnk_take) begin
+        lnk_count <= lnk_count + 8'd1;
+        lnk_held_valid <= 1'b1;
+        if (lnk_held_valid) lnk_first_pending <= 1'b0;
+      end else if (lnk_payload_s2 && lnk_in_frame) begin
+        lnk_long <= 1'b1;
+      end
+
+      if (lnk_close) begin
+        lnk_in_frame <= 1'b0;
+        lnk_held_valid <= 1'b0;
+      end
+
+      if (lnk_push_stray) lnk_stray <= 1'b1;
+    end
+  end
+
+  always @(posedge lnk_clk) begin
+    if (lnk_take) lnk_held_data <= lnk_data_s2;
+  end
+
+  always @(posedge lnk_clk or negedge lnk_rst_n) begin
+    if (!lnk_rst_n) begin
+      lnk_crc <= CRC_INIT;
+    end else if (lnk_header_s2 || lnk_take) begin
+      lnk_crc <= lnk_crc_next;
+    end
+  end
+
+endmodule

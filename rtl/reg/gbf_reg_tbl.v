@@ -1,0 +1,127 @@
+// Table load port
+`include "gbf_build.vh"
+
+module gbf_reg_tbl (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        reg_sel_wr,
+    input  wire [ 3:0] reg_sel_value,
+    input  wire        reg_addr_wr,
+    input  wire [17:0] reg_addr_value,
+    input  wire        reg_data_wr,
+    input  wire [31:0] reg_data_value,
+    input  wire        reg_crc_wr,
+    input  wire [31:0] reg_crc_value,
+    output reg  [ 3:0] reg_tbl_sel,
+    output reg  [17:0] reg_tbl_addr,
+    output wire        reg_tbl_in_range,
+    output reg  [ 7:0] reg_tbl_valid_flags,
+    output reg         reg_crc_fail,
+    output reg  [ 3:0] reg_crc_table,
+    output reg         tbl_ld_en,
+    output reg  [ 3:0] tbl_ld_sel,
+    output reg  [17:0] tbl_ld_addr,
+    output reg  [31:0] tbl_ld_data
+);
+
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+
+  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
+  localparam [18:0] SIZE_APOD = GBF_N_CH[18:0];
+  localparam [18:0] SIZE_TGC = 19'd512;
+  localparam integer REF_WORDS = 512 * GBF_QUAD;
+  localparam [18:0] SIZE_REF = REF_WORDS[18:0];
+  localparam [18:0] SIZE_ORIGIN = 19'd256;
+  localparam [18:0] SIZE_AZ = 19'd64;
+  localparam [18:0] SIZE_EL = 19'd64;
+  localparam [18:0] SIZE_GROUP = 19'd256;
+  localparam [18:0] SIZE_EVENT = 19'd256;
+
+  reg [31:0] reg_crc;
+  reg [18:0] reg_tbl_size;
+
+  // Advance the reflected CRC-32 by one word, least significant byte first
+  function [31:0] crc_word;
+    input [31:0] crc;
+    input [31:0] data;
+    integer bit_index;
+    reg [31:0] state;
+    begin
+      state = crc ^ data;
+      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+        state = state[0] ? ((state >> 1) ^ CRC_POLY) : (state >> 1);
+      end
+      crc_word = state;
+    end
+  endfunction
+
+  // Size of the selected table
+  always @(*) begin
+    case (reg_tbl_sel)
+      GBF_TBL_APOD:   reg_tbl_size = SIZE_APOD;
+      GBF_TBL_TGC:    reg_tbl_size = SIZE_TGC;
+      GBF_TBL_REF:    reg_tbl_size = SIZE_REF;
+      GBF_TBL_ORIGIN: reg_tbl_size = SIZE_ORIGIN;
+      GBF_TBL_AZ:     reg_tbl_size = SIZE_AZ;
+      GBF_TBL_EL:     reg_tbl_size = SIZE_EL;
+      GBF_TBL_GROUP:  reg_tbl_size = SIZE_GROUP;
+      GBF_TBL_EVENT:  reg_tbl_size = SIZE_EVENT;
+      default:        reg_tbl_size = 19'd0;
+    endcase
+  end
+
+  assign reg_tbl_in_range = {1'b0, reg_tbl_addr} < reg_tbl_size;
+
+  // Select, address and CRC
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_tbl_sel <= 4'd0;
+      reg_tbl_addr <= 18'd0;
+      reg_crc <= CRC_INIT;
+      reg_tbl_valid_flags <= 8'd0;
+      reg_crc_fail <= 1'b0;
+      reg_crc_table <= 4'd0;
+    end else begin
+      reg_crc_fail <= 1'b0;
+      if (reg_sel_wr) begin
+        reg_tbl_sel <= reg_sel_value;
+        reg_tbl_addr <= 18'd0;
+        reg_crc <= CRC_INIT;
+        reg_tbl_valid_flags[reg_sel_value[2:0]] <= 1'b0;
+      end else if (reg_addr_wr) begin
+        reg_tbl_addr <= reg_addr_value;
+      end else if (reg_data_wr) begin
+        reg_tbl_addr <= reg_tbl_addr + 18'd1;
+        reg_crc <= crc_word(reg_crc, reg_data_value);
+        reg_tbl_valid_flags[reg_tbl_sel[2:0]] <= 1'b0;
+      end else if (reg_crc_wr) begin
+        if ((reg_crc ^ CRC_INIT) == reg_crc_value) begin
+          reg_tbl_valid_flags[reg_tbl_sel[2:0]] <= 1'b1;
+        end else begin
+          reg_crc_fail  <= 1'b1;
+          reg_crc_table <= reg_tbl_sel;
+        end
+      end
+    end
+  end
+
+  // Drive the load port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_ld_en   <= 1'b0;
+      tbl_ld_sel  <= 4'd0;
+      tbl_ld_addr <= 18'd0;
+      tbl_ld_data <= 32'd0;
+    end else begin
+      tbl_ld_en <= reg_data_wr;
+      if (reg_data_wr) begin
+        tbl_ld_sel  <= reg_tbl_sel;
+        tbl_ld_addr <= reg_tbl_addr;
+        tbl_ld_data <= reg_data_value;
+      end
+    end
+  end
+
+endmodule

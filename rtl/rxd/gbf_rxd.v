@@ -1,0 +1,389 @@
+// Receive delay indices
+`include "gbf_build.vh"
+
+module gbf_rxd (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              tbl_ld_en,
+    input  wire [                       3:0] tbl_ld_sel,
+    input  wire [                      17:0] tbl_ld_addr,
+    input  wire [                      31:0] tbl_ld_data,
+    input  wire                              seq_evt_start,
+    input  wire                              seq_evt_abort,
+    input  wire [                       9:0] cfg_nappes,
+    input  wire [                      10:0] cfg_span,
+    input  wire [                      13:0] cfg_samples,
+    input  wire [                      15:0] cfg_pitch,
+    input  wire [                       7:0] cfg_fnum,
+    input  wire                              txd_fp_valid,
+    input  wire [                       8:0] txd_fp_nappe,
+    input  wire [                       6:0] txd_fp_line,
+    input  wire [                       7:0] txd_fp_evt_id,
+    input  wire                              txd_fp_first,
+    input  wire                              txd_fp_last,
+    input  wire [                      17:0] txd_fp_tx,
+    input  wire [                      13:0] txd_fp_lo,
+    input  wire [                      15:0] txd_fp_kt,
+    input  wire [                      15:0] txd_fp_kp,
+    input  wire [                      15:0] txd_fp_r,
+    input  wire [                       8:0] txd_next_nappe,
+    output wire                              rxd_row_ready,
+    output wire                              rxd_rd_valid,
+    output wire [`GBF_N_CH*(`GBF_D_W+1)-1:0] rxd_rd_index,
+    output wire [             `GBF_N_CH-1:0] rxd_rd_outwin,
+    output wire [             `GBF_N_CH-1:0] rxd_rd_outap,
+    output wire [                       8:0] rxd_fp_nappe,
+    output wire [                       6:0] rxd_fp_line,
+    output wire [                       7:0] rxd_fp_evt_id,
+    output wire                              rxd_fp_first,
+    output wire                              rxd_fp_last,
+    output wire [                      15:0] rxd_tbl_sbe,
+    output wire [                      15:0] rxd_tbl_dbe,
+    output wire [                      15:0] rxd_tbl_err_addr
+);
+
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+
+  localparam integer IW = GBF_D_W + 1;
+  localparam integer SUM_W = GBF_D_W + 5;
+  localparam integer SB_W = 26;
+  localparam integer PROD_W = 22;
+  localparam integer T_W = 14;
+  localparam integer LIM_W = 18;
+  localparam integer CHK_W = 19;
+
+  // Point pipeline
+  reg                                 rxd_v_s1;
+  reg                                 rxd_v_s2;
+  reg                                 rxd_v_s3;
+  reg                                 rxd_v_s4;
+  reg                                 rxd_v_s5;
+  reg                                 rxd_v_s6;
+  reg                                 rxd_v_s7;
+  reg                                 rxd_v_s8;
+  reg        [              SB_W-1:0] rxd_sb_s1;
+  reg        [              SB_W-1:0] rxd_sb_s2;
+  reg        [              SB_W-1:0] rxd_sb_s3;
+  reg        [              SB_W-1:0] rxd_sb_s4;
+  reg        [              SB_W-1:0] rxd_sb_s5;
+  reg        [              SB_W-1:0] rxd_sb_s6;
+  reg        [              SB_W-1:0] rxd_sb_s7;
+  reg        [              SB_W-1:0] rxd_sb_s8;
+  reg        [                   1:0] rxd_slot_s1;
+  reg        [                   1:0] rxd_slot_s2;
+  reg        [                   1:0] rxd_slot_s3;
+  reg        [                   1:0] rxd_slot_s4;
+  reg        [                   1:0] rxd_slot_s5;
+  reg        [                   1:0] rxd_slot_s6;
+  reg        [                   1:0] rxd_slot_s7;
+  reg signed [                  17:0] rxd_tx_s1;
+  reg        [                  13:0] rxd_lo_s1;
+  reg signed [                  15:0] rxd_kt_s1;
+  reg signed [                  15:0] rxd_kt_s2;
+  reg signed [                  15:0] rxd_kt_s3;
+  reg signed [                  15:0] rxd_kt_s4;
+  reg signed [                  15:0] rxd_kp_s1;
+  reg signed [                  15:0] rxd_kp_s2;
+  reg signed [                  15:0] rxd_kp_s3;
+  reg signed [                  15:0] rxd_kp_s4;
+  reg        [                  15:0] rxd_r_s1;
+  reg        [                  15:0] rxd_r_s2;
+  reg        [                  15:0] rxd_r_s3;
+  reg signed [                  18:0] rxd_tx8_s2;
+  reg signed [                  18:0] rxd_tx8_s3;
+  reg signed [                  18:0] rxd_tx8_s4;
+  reg signed [                  18:0] rxd_tx8_s5;
+  reg signed [                  18:0] rxd_tx8_s6;
+  reg signed [                  19:0] rxd_bl_s2;
+  reg signed [                  19:0] rxd_bl_s3;
+  reg signed [                  19:0] rxd_bl_s4;
+  reg signed [                  19:0] rxd_bl_s5;
+  reg signed [                  19:0] rxd_bl_s6;
+  reg        [                  14:0] rxd_hsum_s2;
+  reg        [                  14:0] rxd_hlim_s3;
+  reg signed [                  19:0] rxd_bu_s4;
+  reg signed [                  19:0] rxd_bu_s5;
+  reg signed [                  19:0] rxd_bu_s6;
+
+  // Column, row and element terms
+  wire       [    GBF_COLS*SUM_W-1:0] rxd_ccol_s7;
+  wire       [    GBF_COLS*LIM_W-1:0] rxd_lcol_s7;
+  wire       [    GBF_COLS*LIM_W-1:0] rxd_ucol_s7;
+  wire       [      GBF_ROWS*T_W-1:0] rxd_brow_s7;
+  wire       [GBF_QUAD*GBF_REF_W-1:0] rxd_ref_row;
+  wire       [          GBF_QUAD-1:0] rxd_inside_s8;
+  wire       [       GBF_N_CH*IW-1:0] rxd_index_s8;
+  wire       [          GBF_N_CH-1:0] rxd_outwin_s8;
+
+  // Row and aperture control
+  wire                                rxd_ap_valid;
+  wire       [                   1:0] rxd_fp_slot;
+
+  // Reference rows
+  gbf_rxd_ref #(
+      .QUAD(GBF_QUAD)
+  ) u_ref (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tbl_ld_en     (tbl_ld_en),
+      .tbl_ld_sel    (tbl_ld_sel),
+      .tbl_ld_addr   (tbl_ld_addr),
+      .tbl_ld_data   (tbl_ld_data),
+      .seq_evt_start (seq_evt_start),
+      .seq_evt_abort (seq_evt_abort),
+      .cfg_nappes    (cfg_nappes),
+      .txd_next_nappe(txd_next_nappe),
+      .txd_fp_valid  (txd_fp_valid),
+      .txd_fp_last   (txd_fp_last),
+      .txd_fp_nappe  (txd_fp_nappe),
+      .ap_valid      (rxd_ap_valid),
+      .row_ready     (rxd_row_ready),
+      .fp_slot       (rxd_fp_slot),
+      .use_slot      (rxd_slot_s7),
+      .use_row       (rxd_ref_row),
+      .tbl_sbe       (rxd_tbl_sbe),
+      .tbl_dbe       (rxd_tbl_dbe),
+      .tbl_err_addr  (rxd_tbl_err_addr)
+  );
+
+  // Aperture mask
+  gbf_rxd_ap #(
+      .QUAD (GBF_QUAD),
+      .QCOLS(GBF_QCOLS),
+      .QROWS(GBF_QROWS)
+  ) u_ap (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg_pitch(cfg_pitch),
+      .cfg_fnum (cfg_fnum),
+      .r_s3     (rxd_r_s3),
+      .ap_valid (rxd_ap_valid),
+      .inside_s8(rxd_inside_s8)
+  );
+
+  // Valid flags
+  // Issued points always run to the end, an abort only stops the fetch.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxd_v_s1 <= 1'b0;
+      rxd_v_s2 <= 1'b0;
+      rxd_v_s3 <= 1'b0;
+      rxd_v_s4 <= 1'b0;
+      rxd_v_s5 <= 1'b0;
+      rxd_v_s6 <= 1'b0;
+      rxd_v_s7 <= 1'b0;
+      rxd_v_s8 <= 1'b0;
+    end else begin
+      rxd_v_s1 <= txd_fp_valid;
+      rxd_v_s2 <= rxd_v_s1;
+      rxd_v_s3 <= rxd_v_s2;
+      rxd_v_s4 <= rxd_v_s3;
+      rxd_v_s5 <= rxd_v_s4;
+      rxd_v_s6 <= rxd_v_s5;
+      rxd_v_s7 <= rxd_v_s6;
+      rxd_v_s8 <= rxd_v_s7;
+    end
+  end
+
+  // Sideband and row slot
+  always @(posedge clk) begin
+    rxd_sb_s1   <= {txd_fp_nappe, txd_fp_line, txd_fp_evt_id, txd_fp_first, txd_fp_last};
+    rxd_sb_s2   <= rxd_sb_s1;
+    rxd_sb_s3   <= rxd_sb_s2;
+    rxd_sb_s4   <= rxd_sb_s3;
+    rxd_sb_s5   <= rxd_sb_s4;
+    rxd_sb_s6   <= rxd_sb_s5;
+    rxd_sb_s7   <= rxd_sb_s6;
+    rxd_sb_s8   <= rxd_sb_s7;
+    rxd_slot_s1 <= rxd_fp_slot;
+    rxd_slot_s2 <= rxd_slot_s1;
+    rxd_slot_s3 <= rxd_slot_s2;
+    rxd_slot_s4 <= rxd_slot_s3;
+    rxd_slot_s5 <= rxd_slot_s4;
+    rxd_slot_s6 <= rxd_slot_s5;
+    rxd_slot_s7 <= rxd_slot_s6;
+  end
+
+  // Capture the point
+  always @(posedge clk) begin
+    rxd_tx_s1 <= txd_fp_tx;
+    rxd_lo_s1 <= txd_fp_lo;
+    rxd_kt_s1 <= txd_fp_kt;
+    rxd_kp_s1 <= txd_fp_kp;
+    rxd_r_s1  <= txd_fp_r;
+    rxd_kt_s2 <= rxd_kt_s1;
+    rxd_kp_s2 <= rxd_kp_s1;
+    rxd_r_s2  <= rxd_r_s1;
+    rxd_kt_s3 <= rxd_kt_s2;
+    rxd_kp_s3 <= rxd_kp_s2;
+    rxd_r_s3  <= rxd_r_s2;
+    rxd_kt_s4 <= rxd_kt_s3;
+    rxd_kp_s4 <= rxd_kp_s3;
+  end
+
+  // Window bounds of the point, Q.4 against the sum before rounding
+  // In window means lo <= idx < min(lo + SPAN, SAMPLES), which becomes two
+  // sign tests on REF + A + B + 8 with the bounds folded into the column term.
+  always @(posedge clk) begin
+    rxd_tx8_s2  <= {rxd_tx_s1[17], rxd_tx_s1} + 19'sd8;
+    rxd_bl_s2   <= {{2{rxd_tx_s1[17]}}, rxd_tx_s1} + 20'sd8 - $signed({2'b00, rxd_lo_s1, 4'd0});
+    rxd_hsum_s2 <= {1'b0, rxd_lo_s1} + {4'd0, cfg_span};
+    rxd_tx8_s3  <= rxd_tx8_s2;
+    rxd_bl_s3   <= rxd_bl_s2;
+    rxd_hlim_s3 <= (rxd_hsum_s2 < {1'b0, cfg_samples}) ? rxd_hsum_s2 : {1'b0, cfg_samples};
+    rxd_tx8_s4  <= rxd_tx8_s3;
+    rxd_bl_s4   <= rxd_bl_s3;
+    rxd_bu_s4   <= {rxd_tx8_s3[18], rxd_tx8_s3} - $signed({1'b0, rxd_hlim_s3, 4'd0});
+    rxd_tx8_s5  <= rxd_tx8_s4;
+    rxd_bl_s5   <= rxd_bl_s4;
+    rxd_bu_s5   <= rxd_bu_s4;
+    rxd_tx8_s6  <= rxd_tx8_s5;
+    rxd_bl_s6   <= rxd_bl_s5;
+    rxd_bu_s6   <= rxd_bu_s5;
+  end
+
+  // Column terms: x kt by a constant multiply, rounded, then the three bounds
+  genvar col;
+  generate
+    for (col = 0; col < GBF_COLS; col = col + 1) begin : g_col
+      localparam integer CX_VALUE = 2 * col - (GBF_COLS - 1);
+      localparam signed [7:0] CX = CX_VALUE[7:0];
+
+      reg signed  [PROD_W-1:0] prod_s5;
+      reg signed  [   T_W-1:0] term_s6;
+      reg         [ SUM_W-1:0] index_s7;
+      reg         [ LIM_W-1:0] lower_s7;
+      reg         [ LIM_W-1:0] upper_s7;
+
+      // The rounding drops the fraction bits, and the index keeps only its
+      // low bits, modulo 2D.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [PROD_W-1:0] round;
+      wire signed [      20:0] index_full;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      wire signed [      20:0] lower_full;
+      wire signed [      20:0] upper_full;
+
+      assign round = prod_s5 + 22'sd128;
+      assign index_full = {{2{rxd_tx8_s6[18]}}, rxd_tx8_s6} - {{7{term_s6[T_W-1]}}, term_s6};
+      assign lower_full = {rxd_bl_s6[19], rxd_bl_s6} - {{7{term_s6[T_W-1]}}, term_s6};
+      assign upper_full = {rxd_bu_s6[19], rxd_bu_s6} - {{7{term_s6[T_W-1]}}, term_s6};
+
+      always @(posedge clk) begin
+        prod_s5  <= CX * rxd_kt_s4;
+        term_s6  <= round[PROD_W-1:8];
+        index_s7 <= index_full[SUM_W-1:0];
+        lower_s7 <= sat_lim(lower_full);
+        upper_s7 <= sat_lim(upper_full);
+      end
+
+      assign rxd_ccol_s7[col*SUM_W+:SUM_W] = index_s7;
+      assign rxd_lcol_s7[col*LIM_W+:LIM_W] = lower_s7;
+      assign rxd_ucol_s7[col*LIM_W+:LIM_W] = upper_s7;
+    end
+  endgenerate
+
+  // Row terms: B = -round(y kp), formed as (~p + 128) >> 8
+  genvar row;
+  generate
+    for (row = 0; row < GBF_ROWS; row = row + 1) begin : g_row
+      localparam integer CY_VALUE = 2 * row - (GBF_ROWS - 1);
+      localparam signed [7:0] CY = CY_VALUE[7:0];
+
+      reg signed [PROD_W-1:0] prod_s5;
+      reg signed [   T_W-1:0] term_s6;
+      reg signed [   T_W-1:0] term_s7;
+
+      // The rounding drops the fraction bits.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [PROD_W-1:0] round;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign round = ~prod_s5 + 22'sd128;
+
+      always @(posedge clk) begin
+        prod_s5 <= CY * rxd_kp_s4;
+        term_s6 <= round[PROD_W-1:8];
+        term_s7 <= term_s6;
+      end
+
+      assign rxd_brow_s7[row*T_W+:T_W] = term_s7;
+    end
+  endgenerate
+
+  // Element sums, from the point's row of the reference table
+  genvar element;
+  generate
+    for (element = 0; element < GBF_N_CH; element = element + 1) begin : g_element
+      localparam integer I = element % GBF_COLS;
+      localparam integer J = element / GBF_COLS;
+      localparam integer QI = (I >= GBF_COLS / 2) ? I - GBF_COLS / 2 : GBF_COLS / 2 - 1 - I;
+      localparam integer QJ = (GBF_ROWS == 1) ? 0 :
+          ((J >= GBF_ROWS / 2) ? J - GBF_ROWS / 2 : GBF_ROWS / 2 - 1 - J);
+      localparam integer Q = QJ * GBF_QCOLS + QI;
+
+      wire        [GBF_REF_W-1:0] ref_value;
+      wire signed [      T_W-1:0] row_term;
+
+      // The fraction bits of the index are dropped.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire        [    SUM_W-1:0] index_sum;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      wire signed [    CHK_W-1:0] lower_sum;
+      wire signed [    CHK_W-1:0] upper_sum;
+      wire signed [    CHK_W-1:0] row_wide;
+      reg         [       IW-1:0] index_s8;
+      reg                         outwin_s8;
+
+      assign ref_value = rxd_ref_row[Q*GBF_REF_W+:GBF_REF_W];
+      assign row_term = rxd_brow_s7[J*T_W+:T_W];
+      assign row_wide = {{(CHK_W - T_W) {row_term[T_W-1]}}, row_term};
+      assign index_sum = ref_value[SUM_W-1:0] + rxd_ccol_s7[I*SUM_W+:SUM_W] + row_wide[SUM_W-1:0];
+      assign lower_sum = $signed(
+          {3'b000, ref_value}
+      ) + $signed(
+          {rxd_lcol_s7[I*LIM_W+LIM_W-1], rxd_lcol_s7[I*LIM_W+:LIM_W]}
+      ) + row_wide;
+      assign upper_sum = $signed(
+          {3'b000, ref_value}
+      ) + $signed(
+          {rxd_ucol_s7[I*LIM_W+LIM_W-1], rxd_ucol_s7[I*LIM_W+:LIM_W]}
+      ) + row_wide;
+
+      always @(posedge clk) begin
+        index_s8  <= index_sum[SUM_W-1:4];
+        outwin_s8 <= lower_sum[CHK_W-1] || !upper_sum[CHK_W-1];
+      end
+
+      assign rxd_index_s8[element*IW+:IW] = index_s8;
+      assign rxd_outwin_s8[element] = outwin_s8;
+      assign rxd_rd_outap[element] = !rxd_inside_s8[Q];
+    end
+  endgenerate
+
+  // Outputs
+  assign rxd_rd_valid  = rxd_v_s8;
+  assign rxd_rd_index  = rxd_index_s8;
+  assign rxd_rd_outwin = rxd_outwin_s8;
+  assign rxd_fp_nappe  = rxd_sb_s8[25:17];
+  assign rxd_fp_line   = rxd_sb_s8[16:10];
+  assign rxd_fp_evt_id = rxd_sb_s8[9:2];
+  assign rxd_fp_first  = rxd_sb_s8[1];
+  assign rxd_fp_last   = rxd_sb_s8[0];
+
+  // Saturate a bound term to 18 bits
+  // A clamped term keeps the sign of REF + term + B, because REF + B lies
+  // within [-2^12, 2^16 + 2^12].
+  function automatic [LIM_W-1:0] sat_lim;
+    input signed [20:0] value;
+    begin
+      if (value > 21'sd131071) sat_lim = 18'h1ffff;
+      else if (value < -21'sd131072) sat_lim = 18'h20000;
+      else sat_lim = value[LIM_W-1:0];
+    end
+  endfunction
+
+endmodule

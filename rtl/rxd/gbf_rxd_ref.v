@@ -1,0 +1,317 @@
+// Reference table and row buffers
+`include "gbf_build.vh"
+
+module gbf_rxd_ref #(
+    parameter QUAD = 256
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               tbl_ld_en,
+    input  wire [        3:0] tbl_ld_sel,
+    input  wire [       17:0] tbl_ld_addr,
+    // An entry is the low half of a loaded word.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [       31:0] tbl_ld_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire               seq_evt_start,
+    input  wire               seq_evt_abort,
+    input  wire [        9:0] cfg_nappes,
+    input  wire [        8:0] txd_next_nappe,
+    input  wire               txd_fp_valid,
+    input  wire               txd_fp_last,
+    input  wire [        8:0] txd_fp_nappe,
+    input  wire               ap_valid,
+    output wire               row_ready,
+    output reg  [        1:0] fp_slot,
+    input  wire [        1:0] use_slot,
+    output reg  [QUAD*16-1:0] use_row,
+    output reg  [       15:0] tbl_sbe,
+    output reg  [       15:0] tbl_dbe,
+    output reg  [       15:0] tbl_err_addr
+);
+
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+
+  localparam integer LANES = 16;
+  localparam integer GROUPS = QUAD / LANES;
+  localparam integer GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam integer LANE_DEPTH = GBF_MAX_NAPPES * GROUPS;
+  localparam integer LANE_AW = $clog2(LANE_DEPTH);
+  localparam integer SLOTS = 3;
+  localparam integer ROW_W = QUAD * GBF_REF_W;
+  localparam integer GROUP_BITS = LANES * GBF_REF_W;
+  localparam integer TABLE_LATENCY = 2;
+  localparam integer RETIRE_DELAY = GBF_RXD_LATENCY - 1 - TABLE_LATENCY;
+  localparam integer LAST_GROUP_VALUE = GROUPS - 1;
+  localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_VALUE[GROUP_W-1:0];
+
+  // Load decode
+  wire                         rxd_ref_ld;
+  wire    [         LANES-1:0] rxd_lane_ld;
+
+  // Fetch engine
+  reg                          rxd_fetch_active;
+  reg                          rxd_fetch_busy;
+  reg     [               9:0] rxd_fetch_row;
+  reg     [       GROUP_W-1:0] rxd_fetch_group;
+  reg     [               1:0] rxd_fetch_slot;
+  reg     [         SLOTS-1:0] rxd_slot_used;
+  reg     [         SLOTS-1:0] rxd_slot_ready;
+  reg     [       9*SLOTS-1:0] rxd_slot_nappe;
+  reg     [9*RETIRE_DELAY-1:0] rxd_next_pipe;
+  wire    [               8:0] rxd_retired;
+  wire    [               8:0] rxd_fetch_old;
+  wire                         rxd_slot_free;
+  wire                         rxd_fetch_start;
+  wire                         rxd_rd_go;
+  wire    [       GROUP_W-1:0] rxd_rd_group;
+  wire    [       LANE_AW-1:0] rxd_rd_addr;
+  wire                         rxd_rd_last;
+  wire    [               1:0] rxd_slot_after;
+
+  // Read returns
+  reg                          rxd_ret_valid_s1;
+  reg     [               1:0] rxd_ret_slot_s1;
+  reg     [       GROUP_W-1:0] rxd_ret_group_s1;
+  reg                          rxd_ret_last_s1;
+  reg     [               8:0] rxd_ret_row_s1;
+  reg                          rxd_ret_valid_s2;
+  reg     [               1:0] rxd_ret_slot_s2;
+  reg     [       GROUP_W-1:0] rxd_ret_group_s2;
+  reg                          rxd_ret_last_s2;
+  reg     [               8:0] rxd_ret_row_s2;
+  wire    [    GROUP_BITS-1:0] rxd_lane_data;
+  wire    [         LANES-1:0] rxd_lane_sbe;
+  wire    [         LANES-1:0] rxd_lane_dbe;
+  reg     [               3:0] rxd_err_lane;
+  reg                          rxd_err_any;
+
+  // Every lane answers in the same clock as the fetch engine expects, which
+  // the checker compares. Write-back pulses are not counted here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [         LANES-1:0] rxd_lane_valid;
+  wire    [         LANES-1:0] rxd_lane_wb;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Row buffers
+  reg     [         ROW_W-1:0] rxd_row0;
+  reg     [         ROW_W-1:0] rxd_row1;
+  reg     [         ROW_W-1:0] rxd_row2;
+  reg     [         SLOTS-1:0] rxd_next_hit;
+
+  // Slot 0 is the default when no other slot matches.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [         SLOTS-1:0] rxd_fp_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer                      slot;
+
+  // Load one entry into its lane
+  assign rxd_ref_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_REF &&
+      tbl_ld_addr[17:LANE_AW+4] == {(14 - LANE_AW) {1'b0}};
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      assign rxd_lane_ld[lane] = rxd_ref_ld && tbl_ld_addr[3:0] == lane;
+
+      gbf_tbl_ram #(
+          .DATA_W(GBF_REF_W),
+          .DEPTH (LANE_DEPTH)
+      ) u_lane (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .ld_en   (rxd_lane_ld[lane]),
+          .ld_addr (tbl_ld_addr[4+:LANE_AW]),
+          .ld_data (tbl_ld_data[GBF_REF_W-1:0]),
+          .rd_en   (rxd_rd_go),
+          .rd_addr (rxd_rd_addr),
+          .rd_valid(rxd_lane_valid[lane]),
+          .rd_data (rxd_lane_data[lane*GBF_REF_W+:GBF_REF_W]),
+          .rd_sbe  (rxd_lane_sbe[lane]),
+          .rd_dbe  (rxd_lane_dbe[lane]),
+          .wb_done (rxd_lane_wb[lane])
+      );
+    end
+  endgenerate
+
+  // Retire a nappe in time for its last point's row read
+  // The last point of a nappe reads its row at stage 7. With the next nappe
+  // delayed five clocks, the first group of the slot's new row is written at
+  // the end of that clock, so the read still sees the old row.
+  assign rxd_retired = rxd_next_pipe[9*RETIRE_DELAY-1-:9];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rxd_next_pipe <= {(9 * RETIRE_DELAY) {1'b0}};
+    else if (seq_evt_start) rxd_next_pipe <= {(9 * RETIRE_DELAY) {1'b0}};
+    else rxd_next_pipe <= {rxd_next_pipe[9*(RETIRE_DELAY-1)-1:0], txd_next_nappe};
+  end
+
+  // Start a row when its slot is free
+  // Fetching stops at the event's last point, so a new working set between
+  // events never starts a read of rows that are not loaded.
+  assign rxd_fetch_old = rxd_slot_nappe[9*rxd_fetch_slot+:9];
+  assign rxd_slot_free = !rxd_slot_used[rxd_fetch_slot] || rxd_retired > rxd_fetch_old;
+  assign rxd_fetch_start = rxd_fetch_active && !rxd_fetch_busy &&
+      rxd_fetch_row < cfg_nappes && rxd_slot_free;
+  assign rxd_rd_go = rxd_fetch_start || rxd_fetch_busy;
+  assign rxd_rd_group = rxd_fetch_busy ? rxd_fetch_group : {GROUP_W{1'b0}};
+  assign rxd_rd_last = rxd_rd_group == LAST_GROUP;
+  assign rxd_slot_after = (rxd_fetch_slot == 2'd2) ? 2'd0 : rxd_fetch_slot + 2'd1;
+
+  generate
+    if (GROUPS > 1) begin : g_groups
+      assign rxd_rd_addr = {rxd_fetch_row[8:0], rxd_rd_group};
+    end else begin : g_one_group
+      assign rxd_rd_addr = rxd_fetch_row[8:0];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxd_fetch_active <= 1'b0;
+      rxd_fetch_busy   <= 1'b0;
+      rxd_fetch_row    <= 10'd0;
+      rxd_fetch_group  <= {GROUP_W{1'b0}};
+      rxd_fetch_slot   <= 2'd0;
+      rxd_slot_used    <= {SLOTS{1'b0}};
+      rxd_slot_nappe   <= {(9 * SLOTS) {1'b0}};
+    end else if (seq_evt_start) begin
+      rxd_fetch_active <= 1'b1;
+      rxd_fetch_busy   <= 1'b0;
+      rxd_fetch_row    <= 10'd0;
+      rxd_fetch_group  <= {GROUP_W{1'b0}};
+      rxd_fetch_slot   <= 2'd0;
+      rxd_slot_used    <= {SLOTS{1'b0}};
+    end else if (seq_evt_abort) begin
+      rxd_fetch_active <= 1'b0;
+      rxd_fetch_busy   <= 1'b0;
+    end else if (txd_fp_valid && txd_fp_last) begin
+      rxd_fetch_active <= 1'b0;
+      rxd_fetch_busy   <= 1'b0;
+    end else if (rxd_rd_go) begin
+      if (rxd_fetch_start) begin
+        rxd_slot_used[rxd_fetch_slot] <= 1'b1;
+        rxd_slot_nappe[9*rxd_fetch_slot+:9] <= rxd_fetch_row[8:0];
+      end
+      if (rxd_rd_last) begin
+        rxd_fetch_busy  <= 1'b0;
+        rxd_fetch_row   <= rxd_fetch_row + 10'd1;
+        rxd_fetch_slot  <= rxd_slot_after;
+        rxd_fetch_group <= {GROUP_W{1'b0}};
+      end else begin
+        rxd_fetch_busy  <= 1'b1;
+        rxd_fetch_group <= rxd_rd_group + 1'b1;
+      end
+    end
+  end
+
+  // Follow each read to its data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxd_ret_valid_s1 <= 1'b0;
+      rxd_ret_valid_s2 <= 1'b0;
+    end else begin
+      rxd_ret_valid_s1 <= rxd_rd_go && !seq_evt_start && !seq_evt_abort;
+      rxd_ret_valid_s2 <= rxd_ret_valid_s1 && !seq_evt_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    rxd_ret_slot_s1  <= rxd_fetch_slot;
+    rxd_ret_group_s1 <= rxd_rd_group;
+    rxd_ret_last_s1  <= rxd_rd_last;
+    rxd_ret_row_s1   <= rxd_fetch_row[8:0];
+    rxd_ret_slot_s2  <= rxd_ret_slot_s1;
+    rxd_ret_group_s2 <= rxd_ret_group_s1;
+    rxd_ret_last_s2  <= rxd_ret_last_s1;
+    rxd_ret_row_s2   <= rxd_ret_row_s1;
+  end
+
+  // Mark a row ready when its last group is written
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxd_slot_ready <= {SLOTS{1'b0}};
+    end else if (seq_evt_start) begin
+      rxd_slot_ready <= {SLOTS{1'b0}};
+    end else begin
+      if (rxd_fetch_start && !seq_evt_abort) rxd_slot_ready[rxd_fetch_slot] <= 1'b0;
+      if (rxd_ret_valid_s2 && rxd_ret_last_s2) rxd_slot_ready[rxd_ret_slot_s2] <= 1'b1;
+    end
+  end
+
+  // Write the returned group into its slot
+  always @(posedge clk) begin
+    if (rxd_ret_valid_s2 && rxd_ret_slot_s2 == 2'd0)
+      rxd_row0[rxd_ret_group_s2*GROUP_BITS+:GROUP_BITS] <= rxd_lane_data;
+    if (rxd_ret_valid_s2 && rxd_ret_slot_s2 == 2'd1)
+      rxd_row1[rxd_ret_group_s2*GROUP_BITS+:GROUP_BITS] <= rxd_lane_data;
+    if (rxd_ret_valid_s2 && rxd_ret_slot_s2 == 2'd2)
+      rxd_row2[rxd_ret_group_s2*GROUP_BITS+:GROUP_BITS] <= rxd_lane_data;
+  end
+
+  // Find the rows of the next nappe and of the issued point
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      rxd_next_hit[slot] = rxd_slot_ready[slot] && rxd_slot_nappe[9*slot+:9] == txd_next_nappe;
+      rxd_fp_hit[slot]   = rxd_slot_ready[slot] && rxd_slot_nappe[9*slot+:9] == txd_fp_nappe;
+    end
+    if (rxd_fp_hit[1]) fp_slot = 2'd1;
+    else if (rxd_fp_hit[2]) fp_slot = 2'd2;
+    else fp_slot = 2'd0;
+  end
+
+  assign row_ready = ap_valid && rxd_next_hit != {SLOTS{1'b0}};
+
+  // Select the row read by the point at stage 7
+  always @(*) begin
+    case (use_slot)
+      2'd1: use_row = rxd_row1;
+      2'd2: use_row = rxd_row2;
+      default: use_row = rxd_row0;
+    endcase
+  end
+
+  // Report table errors of a returned group, the lowest lane first
+  always @(*) begin
+    rxd_err_any  = 1'b0;
+    rxd_err_lane = 4'd0;
+    for (slot = LANES - 1; slot >= 0; slot = slot - 1) begin
+      if (rxd_lane_sbe[slot] || rxd_lane_dbe[slot]) begin
+        rxd_err_any  = 1'b1;
+        rxd_err_lane = slot[3:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_sbe      <= 16'd0;
+      tbl_dbe      <= 16'd0;
+      tbl_err_addr <= 16'd0;
+    end else begin
+      tbl_sbe <= 16'd0;
+      tbl_dbe <= 16'd0;
+      tbl_sbe[GBF_TBL_REF] <= rxd_ret_valid_s2 && rxd_lane_sbe != {LANES{1'b0}};
+      tbl_dbe[GBF_TBL_REF] <= rxd_ret_valid_s2 && rxd_lane_dbe != {LANES{1'b0}};
+      if (rxd_ret_valid_s2 && rxd_err_any)
+        tbl_err_addr <= word_address(rxd_ret_row_s2, rxd_ret_group_s2, rxd_err_lane);
+      else tbl_err_addr <= 16'd0;
+    end
+  end
+
+  // Word address of a lane entry, bits 15:0
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [15:0] word_address;
+    input [8:0] row;
+    input [GROUP_W-1:0] group;
+    input [3:0] lane_index;
+    reg [31:0] full;
+    begin
+      full = row * QUAD + group * LANES + {28'd0, lane_index};
+      word_address = full[15:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

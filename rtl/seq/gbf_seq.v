@@ -1,0 +1,678 @@
+// Volume and event sequencer
+`include "gbf_build.vh"
+
+module gbf_seq (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          tbl_ld_en,
+    input  wire [   3:0] tbl_ld_sel,
+    input  wire [  17:0] tbl_ld_addr,
+    input  wire [  31:0] tbl_ld_data,
+    input  wire          reg_start,
+    input  wire          reg_stop,
+    input  wire          reg_commit,
+    input  wire [   7:0] reg_tbl_valid,
+    input  wire          reg_tbl_dbe,
+    output wire          seq_swap,
+    input  wire [   1:0] cfg_mode,
+    input  wire [   1:0] cfg_zone,
+    input  wire [   4:0] cfg_passes,
+    input  wire [   8:0] cfg_events,
+    input  wire [   7:0] cfg_lines,
+    input  wire [   9:0] cfg_nappes,
+    input  wire [  13:0] cfg_samples,
+    input  wire [  12:0] cfg_step,
+    input  wire [  10:0] cfg_span,
+    input  wire [  15:0] cfg_r0,
+    input  wire [  11:0] cfg_dr,
+    input  wire [   7:0] cfg_skew,
+    input  wire [   2:0] cfg_vol_ring,
+    input  wire [  23:0] cfg_trig_timeout,
+    input  wire [  31:0] cfg_evt_timeout,
+    input  wire [  13:0] cfg_grid,
+    input  wire          tx_trigger,
+    output wire          txr_valid,
+    input  wire          txr_ready,
+    output wire [   7:0] txr_event_id,
+    output wire [   5:0] txr_origin,
+    input  wire          txd_reads_done,
+    input  wire          lnk_lost,
+    input  wire          win_overrun,
+    input  wire          cmp_axi_err,
+    input  wire          cmp_vol_done,
+    output wire          seq_evt_start,
+    output wire          seq_evt_active,
+    output wire          seq_evt_abort,
+    output wire [   7:0] seq_evt_id,
+    output wire [   5:0] seq_evt_origin,
+    output wire [   5:0] seq_evt_az0,
+    output wire [   5:0] seq_evt_el0,
+    output wire [   6:0] seq_evt_width,
+    output wire [   6:0] seq_evt_height,
+    output wire [   7:0] seq_evt_brick,
+    output wire [   4:0] seq_evt_pass,
+    output wire [   7:0] seq_evt_index,
+    output wire          seq_vol_start,
+    output wire [  15:0] seq_vol_number,
+    output wire          seq_vol_end,
+    output wire          seq_vol_aborted,
+    output wire [ 255:0] seq_group_valid,
+    output wire          seq_running,
+    output wire          seq_stopping,
+    output wire          seq_cfg_error,
+    output wire          seq_table_fault,
+    output wire [  15:0] seq_vol_count,
+    output wire          seq_irq_vol_done,
+    output wire          seq_irq_stopped,
+    output wire          seq_rec_valid,
+    input  wire          seq_rec_ready,
+    output wire [44-1:0] seq_rec_data,
+    output wire [  15:0] seq_tbl_sbe,
+    output wire [  15:0] seq_tbl_dbe,
+    output wire [  15:0] seq_tbl_err_addr
+);
+
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_faults.vh"
+  `include "gbf_regs.vh"
+
+  localparam integer EVT_W = 14;
+  localparam integer GRP_W = 27;
+  localparam [1:0] LAST_ATTEMPT = 2'd2;
+
+  // Engine states
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_SWAP = 4'd1;
+  localparam [3:0] ST_CHECK = 4'd2;
+  localparam [3:0] ST_VSTART = 4'd3;
+  localparam [3:0] ST_FETCH = 4'd4;
+  localparam [3:0] ST_REQ = 4'd5;
+  localparam [3:0] ST_ARMED = 4'd6;
+  localparam [3:0] ST_RUN = 4'd7;
+  localparam [3:0] ST_RESOLVE = 4'd8;
+  localparam [3:0] ST_VEND = 4'd9;
+  localparam [3:0] ST_VWAIT = 4'd10;
+
+  reg [3:0] seq_state;
+
+  // Event list and line group tables
+  // The group entry is padded to 27 bits, because at the perfect Hamming
+  // length of 26 the decoder's range compare is constant and fails lint.
+  wire seq_evt_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_EVENT && tbl_ld_addr[17:8] == 10'd0;
+  wire seq_grp_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_GROUP && tbl_ld_addr[17:8] == 10'd0;
+  wire seq_chk_evt_rd;
+  wire [7:0] seq_chk_evt_addr;
+  wire seq_chk_grp_rd;
+  wire [7:0] seq_chk_grp_addr;
+  reg seq_fetch_evt_rd;
+  reg [7:0] seq_event;
+  reg [2:0] seq_fetch_step;
+  wire seq_fetch_grp_rd;
+  wire seq_checking = seq_state == ST_CHECK;
+  wire seq_evt_rd = seq_checking ? seq_chk_evt_rd : seq_fetch_evt_rd;
+  wire [7:0] seq_evt_addr = seq_checking ? seq_chk_evt_addr : seq_event;
+  wire seq_grp_rd = seq_checking ? seq_chk_grp_rd : seq_fetch_grp_rd;
+  wire [7:0] seq_grp_addr;
+  wire seq_evt_rd_valid;
+  wire [EVT_W-1:0] seq_evt_rd_data;
+  wire seq_evt_rd_sbe;
+  wire seq_evt_rd_dbe;
+  wire seq_grp_rd_valid;
+  wire [GRP_W-1:0] seq_grp_rd_data;
+  wire seq_grp_rd_sbe;
+  wire seq_grp_rd_dbe;
+
+  // Corrected words are written back inside the wrapper and counted by gbf_reg.
+  /* verilator lint_off PINCONNECTEMPTY */
+  gbf_tbl_ram #(
+      .DATA_W(EVT_W),
+      .DEPTH (GBF_MAX_EVENTS)
+  ) u_event (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ld_en   (seq_evt_ld),
+      .ld_addr (tbl_ld_addr[7:0]),
+      .ld_data (tbl_ld_data[EVT_W-1:0]),
+      .rd_en   (seq_evt_rd),
+      .rd_addr (seq_evt_addr),
+      .rd_valid(seq_evt_rd_valid),
+      .rd_data (seq_evt_rd_data),
+      .rd_sbe  (seq_evt_rd_sbe),
+      .rd_dbe  (seq_evt_rd_dbe),
+      .wb_done ()
+  );
+
+  gbf_tbl_ram #(
+      .DATA_W(GRP_W),
+      .DEPTH (GBF_MAX_GROUPS)
+  ) u_group (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ld_en(seq_grp_ld),
+      .ld_addr(tbl_ld_addr[7:0]),
+      .ld_data({1'b0, tbl_ld_data[30:24], tbl_ld_data[22:16], tbl_ld_data[13:8], tbl_ld_data[5:0]}),
+      .rd_en(seq_grp_rd),
+      .rd_addr(seq_grp_addr),
+      .rd_valid(seq_grp_rd_valid),
+      .rd_data(seq_grp_rd_data),
+      .rd_sbe(seq_grp_rd_sbe),
+      .rd_dbe(seq_grp_rd_dbe),
+      .wb_done()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Report table errors with the failing address
+  reg [7:0] seq_evt_addr_s1;
+  reg [7:0] seq_evt_addr_s2;
+  reg [7:0] seq_grp_addr_s1;
+  reg [7:0] seq_grp_addr_s2;
+  reg [15:0] seq_tbl_sbe_r;
+  reg [15:0] seq_tbl_dbe_r;
+  reg [15:0] seq_tbl_err_addr_r;
+  wire seq_evt_err = seq_evt_rd_valid && (seq_evt_rd_sbe || seq_evt_rd_dbe);
+  wire seq_grp_err = seq_grp_rd_valid && (seq_grp_rd_sbe || seq_grp_rd_dbe);
+  wire seq_own_dbe = (seq_evt_rd_valid && seq_evt_rd_dbe) || (seq_grp_rd_valid && seq_grp_rd_dbe);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_evt_addr_s1 <= 8'd0;
+      seq_evt_addr_s2 <= 8'd0;
+      seq_grp_addr_s1 <= 8'd0;
+      seq_grp_addr_s2 <= 8'd0;
+      seq_tbl_sbe_r <= 16'd0;
+      seq_tbl_dbe_r <= 16'd0;
+      seq_tbl_err_addr_r <= 16'd0;
+    end else begin
+      seq_evt_addr_s1 <= seq_evt_addr;
+      seq_evt_addr_s2 <= seq_evt_addr_s1;
+      seq_grp_addr_s1 <= seq_grp_addr;
+      seq_grp_addr_s2 <= seq_grp_addr_s1;
+      seq_tbl_sbe_r <= 16'd0;
+      seq_tbl_dbe_r <= 16'd0;
+      seq_tbl_sbe_r[GBF_TBL_EVENT] <= seq_evt_rd_valid && seq_evt_rd_sbe;
+      seq_tbl_dbe_r[GBF_TBL_EVENT] <= seq_evt_rd_valid && seq_evt_rd_dbe;
+      seq_tbl_sbe_r[GBF_TBL_GROUP] <= seq_grp_rd_valid && seq_grp_rd_sbe;
+      seq_tbl_dbe_r[GBF_TBL_GROUP] <= seq_grp_rd_valid && seq_grp_rd_dbe;
+      if (seq_evt_err) seq_tbl_err_addr_r <= {8'd0, seq_evt_addr_s2};
+      else if (seq_grp_err) seq_tbl_err_addr_r <= {8'd0, seq_grp_addr_s2};
+      else seq_tbl_err_addr_r <= 16'd0;
+    end
+  end
+
+  assign seq_tbl_sbe      = seq_tbl_sbe_r;
+  assign seq_tbl_dbe      = seq_tbl_dbe_r;
+  assign seq_tbl_err_addr = seq_tbl_err_addr_r;
+
+  // Configuration check
+  reg        seq_chk_start;
+  wire       seq_chk_done;
+  wire [4:0] seq_chk_detail;
+  wire       seq_chk_dbe;
+
+  gbf_seq_cfg u_cfg (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_chk_start   (seq_chk_start),
+      .cfg_mode        (cfg_mode),
+      .cfg_zone        (cfg_zone),
+      .cfg_passes      (cfg_passes),
+      .cfg_events      (cfg_events),
+      .cfg_lines       (cfg_lines),
+      .cfg_nappes      (cfg_nappes),
+      .cfg_samples     (cfg_samples),
+      .cfg_step        (cfg_step),
+      .cfg_span        (cfg_span),
+      .cfg_r0          (cfg_r0),
+      .cfg_dr          (cfg_dr),
+      .cfg_skew        (cfg_skew),
+      .cfg_vol_ring    (cfg_vol_ring),
+      .cfg_grid        (cfg_grid),
+      .reg_tbl_valid   (reg_tbl_valid),
+      .seq_chk_evt_rd  (seq_chk_evt_rd),
+      .seq_chk_evt_addr(seq_chk_evt_addr),
+      .seq_evt_rd_data (seq_evt_rd_data[7:0]),
+      .seq_evt_rd_dbe  (seq_evt_rd_dbe),
+      .seq_chk_grp_rd  (seq_chk_grp_rd),
+      .seq_chk_grp_addr(seq_chk_grp_addr),
+      .seq_grp_rd_data (seq_grp_rd_data[25:0]),
+      .seq_grp_rd_dbe  (seq_grp_rd_dbe),
+      .seq_chk_done    (seq_chk_done),
+      .seq_chk_detail  (seq_chk_detail),
+      .seq_chk_dbe     (seq_chk_dbe)
+  );
+
+  // Fetch the entry of the next event
+  assign seq_fetch_grp_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd2;
+  assign seq_grp_addr     = seq_checking ? seq_chk_grp_addr : seq_evt_rd_data[7:0];
+
+  // Fault records, at most two new ones per clock
+  localparam integer REC_DEPTH = 4;
+  reg [GBF_REC_W-1:0] seq_rec_mem[0:REC_DEPTH-1];
+  reg [1:0] seq_rec_wr;
+  reg [1:0] seq_rec_rd;
+  reg [2:0] seq_rec_count;
+  reg seq_fsm_rec;
+  reg [GBF_REC_W-1:0] seq_fsm_rec_data;
+  reg seq_trig_rec;
+  reg [GBF_REC_W-1:0] seq_trig_rec_data;
+  reg seq_rec_valid_r;
+  reg [GBF_REC_W-1:0] seq_rec_data_r;
+  wire [2:0] seq_rec_room = 3'd4 - seq_rec_count;
+  wire seq_rec_pop = seq_rec_count != 3'd0;
+  wire seq_fsm_push = seq_fsm_rec && (seq_rec_room != 3'd0 || seq_rec_pop);
+  wire       seq_trig_push = seq_trig_rec &&
+      ({1'b0, seq_rec_room} + {3'd0, seq_rec_pop} > {3'd0, seq_fsm_push});
+  wire [1:0] seq_trig_slot = seq_rec_wr + {1'b0, seq_fsm_push};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_rec_wr <= 2'd0;
+      seq_rec_rd <= 2'd0;
+      seq_rec_count <= 3'd0;
+      seq_rec_valid_r <= 1'b0;
+      seq_rec_data_r <= {GBF_REC_W{1'b0}};
+    end else begin
+      seq_rec_wr <= seq_rec_wr + {1'b0, seq_fsm_push} + {1'b0, seq_trig_push};
+      if (seq_rec_pop) seq_rec_rd <= seq_rec_rd + 2'd1;
+      seq_rec_count <= seq_rec_count + {2'd0, seq_fsm_push} + {2'd0, seq_trig_push} - {2'd0, seq_rec_pop};
+      seq_rec_valid_r <= seq_rec_pop;
+      if (seq_rec_pop) seq_rec_data_r <= seq_rec_mem[seq_rec_rd];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_fsm_push) seq_rec_mem[seq_rec_wr] <= seq_fsm_rec_data;
+    if (seq_trig_push) seq_rec_mem[seq_trig_slot] <= seq_trig_rec_data;
+  end
+
+  assign seq_rec_valid = seq_rec_valid_r;
+  assign seq_rec_data  = seq_rec_data_r;
+
+  // Engine state and event fields
+  reg          seq_swap_r;
+  reg          seq_running_r;
+  reg          seq_stop_req;
+  reg          seq_cfg_error_r;
+  reg          seq_table_fault_r;
+  reg          seq_abort_req;
+  reg          seq_dbe_stop;
+  reg  [  4:0] seq_pass;
+  reg  [  1:0] seq_attempt;
+  reg          seq_failed;
+  reg  [  7:0] seq_next_id;
+  reg  [  7:0] seq_att_id;
+  reg  [ 31:0] seq_timer;
+  reg          seq_txr_valid_r;
+  reg  [  7:0] seq_nxt_group;
+  reg  [  5:0] seq_nxt_origin;
+  reg  [  5:0] seq_nxt_az0;
+  reg  [  5:0] seq_nxt_el0;
+  reg  [  6:0] seq_nxt_width;
+  reg  [  6:0] seq_nxt_height;
+  reg          seq_evt_start_r;
+  reg          seq_evt_active_r;
+  reg          seq_evt_abort_r;
+  reg  [  7:0] seq_evt_id_r;
+  reg  [  5:0] seq_evt_origin_r;
+  reg  [  5:0] seq_evt_az0_r;
+  reg  [  5:0] seq_evt_el0_r;
+  reg  [  6:0] seq_evt_width_r;
+  reg  [  6:0] seq_evt_height_r;
+  reg  [  7:0] seq_evt_brick_r;
+  reg  [  4:0] seq_evt_pass_r;
+  reg  [  7:0] seq_evt_index_r;
+  reg          seq_vol_start_r;
+  reg  [ 15:0] seq_vol_number_r;
+  reg  [ 15:0] seq_vol_next;
+  reg          seq_vol_end_r;
+  reg          seq_vol_aborted_r;
+  reg  [255:0] seq_valid_groups;
+  reg  [255:0] seq_failed_groups;
+  reg  [ 15:0] seq_vol_count_r;
+  reg          seq_irq_vol_done_r;
+  reg          seq_irq_stopped_r;
+  wire         seq_armed = seq_state == ST_ARMED;
+  wire         seq_trig_ok = seq_armed && tx_trigger && seq_timer != 32'd0;
+  wire         seq_volume_open = seq_state >= ST_VSTART && seq_state <= ST_RESOLVE;
+  wire         seq_last_event = {1'b0, seq_event} + 9'd1 >= cfg_events;
+  wire         seq_last_pass = seq_pass + 5'd1 >= cfg_passes;
+  wire         seq_fail_now = lnk_lost || win_overrun || (seq_timer == 32'd0 && !txd_reads_done);
+  wire [  5:0] seq_pass_origin = {1'b0, seq_pass};
+  wire [  5:0] seq_entry_origin = seq_evt_rd_data[13:8];
+
+  // Fetch the event entry
+  always @(*) begin
+    seq_fetch_evt_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd0;
+  end
+
+  // Queue a trigger that nothing armed, or that came after the timeout
+  always @(*) begin
+    seq_trig_rec = tx_trigger && !seq_trig_ok;
+    seq_trig_rec_data = {GBF_FT_TRIG_UNEXP, 12'd0, seq_evt_id_r, 16'd0};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state <= ST_IDLE;
+      seq_swap_r <= 1'b0;
+      seq_chk_start <= 1'b0;
+      seq_running_r <= 1'b0;
+      seq_stop_req <= 1'b0;
+      seq_cfg_error_r <= 1'b0;
+      seq_table_fault_r <= 1'b0;
+      seq_abort_req <= 1'b0;
+      seq_dbe_stop <= 1'b0;
+      seq_pass <= 5'd0;
+      seq_event <= 8'd0;
+      seq_fetch_step <= 3'd0;
+      seq_attempt <= 2'd0;
+      seq_failed <= 1'b0;
+      seq_next_id <= 8'd0;
+      seq_att_id <= 8'd0;
+      seq_timer <= 32'd0;
+      seq_txr_valid_r <= 1'b0;
+      seq_nxt_group <= 8'd0;
+      seq_nxt_origin <= 6'd0;
+      seq_nxt_az0 <= 6'd0;
+      seq_nxt_el0 <= 6'd0;
+      seq_nxt_width <= 7'd0;
+      seq_nxt_height <= 7'd0;
+      seq_evt_start_r <= 1'b0;
+      seq_evt_active_r <= 1'b0;
+      seq_evt_abort_r <= 1'b0;
+      seq_evt_id_r <= 8'd0;
+      seq_evt_origin_r <= 6'd0;
+      seq_evt_az0_r <= 6'd0;
+      seq_evt_el0_r <= 6'd0;
+      seq_evt_width_r <= 7'd0;
+      seq_evt_height_r <= 7'd0;
+      seq_evt_brick_r <= 8'd0;
+      seq_evt_pass_r <= 5'd0;
+      seq_evt_index_r <= 8'd0;
+      seq_vol_start_r <= 1'b0;
+      seq_vol_number_r <= 16'd0;
+      seq_vol_next <= 16'd0;
+      seq_vol_end_r <= 1'b0;
+      seq_vol_aborted_r <= 1'b0;
+      seq_valid_groups <= 256'd0;
+      seq_failed_groups <= 256'd0;
+      seq_vol_count_r <= 16'd0;
+      seq_irq_vol_done_r <= 1'b0;
+      seq_irq_stopped_r <= 1'b0;
+      seq_fsm_rec <= 1'b0;
+      seq_fsm_rec_data <= {GBF_REC_W{1'b0}};
+    end else begin
+      seq_swap_r <= 1'b0;
+      seq_chk_start <= 1'b0;
+      seq_evt_start_r <= 1'b0;
+      seq_evt_abort_r <= 1'b0;
+      seq_vol_start_r <= 1'b0;
+      seq_vol_end_r <= 1'b0;
+      seq_irq_vol_done_r <= 1'b0;
+      seq_irq_stopped_r <= 1'b0;
+      seq_fsm_rec <= 1'b0;
+
+      // Take stop and abort requests
+      if (reg_stop && seq_state != ST_IDLE) seq_stop_req <= 1'b1;
+      if (seq_volume_open && cmp_axi_err) seq_abort_req <= 1'b1;
+      if (seq_volume_open && (reg_tbl_dbe || seq_own_dbe)) begin
+        seq_abort_req <= 1'b1;
+        seq_dbe_stop  <= 1'b1;
+      end
+      if ((seq_state == ST_VEND || seq_state == ST_VWAIT) && reg_tbl_dbe) seq_dbe_stop <= 1'b1;
+
+      case (seq_state)
+        ST_IDLE: begin
+          if (reg_start) begin
+            seq_state <= ST_SWAP;
+            seq_swap_r <= 1'b1;
+            seq_running_r <= 1'b1;
+            seq_stop_req <= 1'b0;
+            seq_cfg_error_r <= 1'b0;
+            seq_table_fault_r <= 1'b0;
+            seq_abort_req <= 1'b0;
+            seq_dbe_stop <= 1'b0;
+          end
+        end
+
+        // Check the working set in the clock after the copy
+        ST_SWAP: begin
+          seq_state <= ST_CHECK;
+          seq_chk_start <= 1'b1;
+        end
+
+        ST_CHECK: begin
+          if (seq_chk_done) begin
+            if (seq_chk_dbe) begin
+              seq_table_fault_r <= 1'b1;
+              seq_state <= ST_IDLE;
+              seq_running_r <= 1'b0;
+              seq_irq_stopped_r <= 1'b1;
+            end else if (seq_chk_detail != 5'd0) begin
+              seq_cfg_error_r <= 1'b1;
+              seq_fsm_rec <= 1'b1;
+              seq_fsm_rec_data <= {GBF_FT_CONFIG, 12'd0, seq_evt_id_r, 11'd0, seq_chk_detail};
+              seq_state <= ST_IDLE;
+              seq_running_r <= 1'b0;
+              seq_irq_stopped_r <= 1'b1;
+            end else begin
+              seq_cfg_error_r <= 1'b0;
+              seq_state <= ST_VSTART;
+            end
+          end
+        end
+
+        ST_VSTART: begin
+          seq_vol_start_r <= 1'b1;
+          seq_vol_number_r <= seq_vol_next;
+          seq_vol_next <= seq_vol_next + 16'd1;
+          seq_vol_aborted_r <= 1'b0;
+          seq_valid_groups <= 256'd0;
+          seq_failed_groups <= 256'd0;
+          seq_pass <= 5'd0;
+          seq_event <= 8'd0;
+          seq_fetch_step <= 3'd0;
+          seq_state <= ST_FETCH;
+        end
+
+        // Read the event entry, then its line group
+        ST_FETCH: begin
+          seq_fetch_step <= seq_fetch_step + 3'd1;
+          if (seq_abort_req || seq_own_dbe) begin
+            seq_state <= ST_VEND;
+          end else if (seq_fetch_step == 3'd2) begin
+            seq_nxt_group <= seq_evt_rd_data[7:0];
+            case (cfg_mode)
+              GBF_MODE_ZONE: seq_nxt_origin <= seq_entry_origin;
+              GBF_MODE_COMPOUND: seq_nxt_origin <= seq_pass_origin;
+              default: seq_nxt_origin <= 6'd0;
+            endcase
+          end else if (seq_fetch_step == 3'd4) begin
+            seq_nxt_az0 <= seq_grp_rd_data[5:0];
+            seq_nxt_el0 <= seq_grp_rd_data[11:6];
+            seq_nxt_width <= seq_grp_rd_data[18:12];
+            seq_nxt_height <= seq_grp_rd_data[25:19];
+            seq_attempt <= 2'd0;
+            seq_att_id <= seq_next_id;
+            seq_txr_valid_r <= 1'b1;
+            seq_state <= ST_REQ;
+          end
+        end
+
+        // Request the transmit, and hold the request until it is taken
+        ST_REQ: begin
+          if (txr_ready) begin
+            seq_txr_valid_r <= 1'b0;
+            seq_next_id <= seq_next_id + 8'd1;
+            seq_timer <= {8'd0, cfg_trig_timeout};
+            seq_state <= ST_ARMED;
+          end
+        end
+
+        // Wait for the trigger, and drop it silently when the volume is ending
+        ST_ARMED: begin
+          if (seq_trig_ok) begin
+            if (seq_abort_req) begin
+              seq_state <= ST_VEND;
+            end else begin
+              seq_evt_start_r <= 1'b1;
+              seq_evt_active_r <= 1'b1;
+              seq_evt_id_r <= seq_att_id;
+              seq_evt_origin_r <= seq_nxt_origin;
+              seq_evt_az0_r <= seq_nxt_az0;
+              seq_evt_el0_r <= seq_nxt_el0;
+              seq_evt_width_r <= seq_nxt_width;
+              seq_evt_height_r <= seq_nxt_height;
+              seq_evt_brick_r <= seq_nxt_group;
+              seq_evt_pass_r <= seq_pass;
+              seq_evt_index_r <= seq_event;
+              seq_timer <= cfg_evt_timeout;
+              seq_state <= ST_RUN;
+            end
+          end else if (seq_timer <= 32'd1) begin
+            seq_fsm_rec <= 1'b1;
+            seq_fsm_rec_data <= {GBF_FT_TRIG_LOST, 12'd0, seq_att_id, 8'd0, seq_event};
+            seq_failed <= 1'b1;
+            seq_state <= seq_abort_req ? ST_VEND : ST_RESOLVE;
+          end else begin
+            seq_timer <= seq_timer - 32'd1;
+          end
+        end
+
+        // Run the event until its last window read or a failure
+        ST_RUN: begin
+          seq_timer <= seq_timer - 32'd1;
+          if (seq_abort_req) begin
+            seq_evt_abort_r <= 1'b1;
+            seq_evt_active_r <= 1'b0;
+            seq_state <= ST_VEND;
+          end else if (seq_fail_now) begin
+            seq_evt_abort_r <= 1'b1;
+            seq_evt_active_r <= 1'b0;
+            seq_failed <= 1'b1;
+            seq_state <= ST_RESOLVE;
+            if (!lnk_lost && !win_overrun) begin
+              seq_fsm_rec <= 1'b1;
+              seq_fsm_rec_data <= {
+                GBF_FT_EVT_WDOG, 4'd0, seq_nxt_group, seq_att_id, 8'd0, seq_event
+              };
+            end
+          end else if (txd_reads_done) begin
+            seq_evt_active_r <= 1'b0;
+            seq_failed <= 1'b0;
+            seq_state <= ST_RESOLVE;
+          end
+        end
+
+        // Retry a failed event, or go on to the next one
+        ST_RESOLVE: begin
+          if (seq_abort_req) begin
+            seq_state <= ST_VEND;
+          end else if (seq_failed && seq_attempt != LAST_ATTEMPT) begin
+            seq_attempt <= seq_attempt + 2'd1;
+            seq_att_id <= seq_next_id;
+            seq_txr_valid_r <= 1'b1;
+            seq_state <= ST_REQ;
+          end else begin
+            if (seq_failed) begin
+              seq_fsm_rec <= 1'b1;
+              seq_fsm_rec_data <= {
+                GBF_FT_EVT_FAILED, 4'd0, seq_nxt_group, seq_att_id, 8'd0, seq_event
+              };
+              seq_failed_groups[seq_nxt_group] <= 1'b1;
+              seq_valid_groups[seq_nxt_group] <= 1'b0;
+            end else if (seq_last_pass) begin
+              seq_valid_groups[seq_nxt_group] <= !seq_failed_groups[seq_nxt_group];
+            end
+            seq_fetch_step <= 3'd0;
+            if (!seq_last_event) begin
+              seq_event <= seq_event + 8'd1;
+              seq_state <= ST_FETCH;
+            end else if (!seq_last_pass) begin
+              seq_event <= 8'd0;
+              seq_pass  <= seq_pass + 5'd1;
+              seq_state <= ST_FETCH;
+            end else begin
+              seq_state <= ST_VEND;
+            end
+          end
+        end
+
+        ST_VEND: begin
+          seq_vol_end_r <= 1'b1;
+          seq_vol_aborted_r <= seq_abort_req;
+          seq_state <= ST_VWAIT;
+        end
+
+        // Wait for the header, then stop or start the next volume
+        ST_VWAIT: begin
+          if (cmp_vol_done) begin
+            seq_abort_req <= 1'b0;
+            seq_dbe_stop <= 1'b0;
+            seq_vol_count_r <= seq_vol_count_r + 16'd1;
+            seq_irq_vol_done_r <= 1'b1;
+            if (seq_stop_req || seq_dbe_stop || reg_tbl_dbe) begin
+              seq_table_fault_r <= seq_dbe_stop || reg_tbl_dbe;
+              seq_state <= ST_IDLE;
+              seq_running_r <= 1'b0;
+              seq_stop_req <= 1'b0;
+              seq_irq_stopped_r <= 1'b1;
+            end else if (reg_commit) begin
+              seq_swap_r <= 1'b1;
+              seq_state  <= ST_SWAP;
+            end else begin
+              seq_chk_start <= 1'b1;
+              seq_state <= ST_CHECK;
+            end
+          end
+        end
+
+        default: seq_state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign seq_swap         = seq_swap_r;
+  assign txr_valid        = seq_txr_valid_r;
+  assign txr_event_id     = seq_att_id;
+  assign txr_origin       = seq_nxt_origin;
+  assign seq_evt_start    = seq_evt_start_r;
+  assign seq_evt_active   = seq_evt_active_r;
+  assign seq_evt_abort    = seq_evt_abort_r;
+  assign seq_evt_id       = seq_evt_id_r;
+  assign seq_evt_origin   = seq_evt_origin_r;
+  assign seq_evt_az0      = seq_evt_az0_r;
+  assign seq_evt_el0      = seq_evt_el0_r;
+  assign seq_evt_width    = seq_evt_width_r;
+  assign seq_evt_height   = seq_evt_height_r;
+  assign seq_evt_brick    = seq_evt_brick_r;
+  assign seq_evt_pass     = seq_evt_pass_r;
+  assign seq_evt_index    = seq_evt_index_r;
+  assign seq_vol_start    = seq_vol_start_r;
+  assign seq_vol_number   = seq_vol_number_r;
+  assign seq_vol_end      = seq_vol_end_r;
+  assign seq_vol_aborted  = seq_vol_aborted_r;
+  assign seq_group_valid  = seq_valid_groups;
+  assign seq_running      = seq_running_r;
+  assign seq_stopping     = seq_stop_req;
+  assign seq_cfg_error    = seq_cfg_error_r;
+  assign seq_table_fault  = seq_table_fault_r;
+  assign seq_vol_count    = seq_vol_count_r;
+  assign seq_irq_vol_done = seq_irq_vol_done_r;
+  assign seq_irq_stopped  = seq_irq_stopped_r;
+
+  // Records are strobes that gbf_reg always takes, so the ready is not used,
+  // and the table words have spare bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire seq_unused = &{
+    1'b0,
+    seq_rec_ready,
+    tbl_ld_data[31],
+    tbl_ld_data[23],
+    tbl_ld_data[15:14],
+    seq_grp_rd_data[GRP_W-1]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

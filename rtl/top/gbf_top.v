@@ -1,0 +1,761 @@
+// Gabardine-BF top level
+`include "gbf_build.vh"
+
+module gbf_top (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       lnk_clk,
+    input  wire                       lnk_rst_n,
+    input  wire [     `GBF_PORTS-1:0] lnk_valid,
+    input  wire [     `GBF_PORTS-1:0] lnk_ctrl,
+    input  wire [ `GBF_PORTS*112-1:0] lnk_data,
+    output wire                       txr_valid,
+    input  wire                       txr_ready,
+    output wire [                7:0] txr_event_id,
+    output wire [                5:0] txr_origin,
+    input  wire                       tx_trigger,
+    input  wire                       s_axil_awvalid,
+    output wire                       s_axil_awready,
+    input  wire [               11:0] s_axil_awaddr,
+    input  wire [                2:0] s_axil_awprot,
+    input  wire                       s_axil_wvalid,
+    output wire                       s_axil_wready,
+    input  wire [               31:0] s_axil_wdata,
+    input  wire [                3:0] s_axil_wstrb,
+    output wire                       s_axil_bvalid,
+    input  wire                       s_axil_bready,
+    output wire [                1:0] s_axil_bresp,
+    input  wire                       s_axil_arvalid,
+    output wire                       s_axil_arready,
+    input  wire [               11:0] s_axil_araddr,
+    input  wire [                2:0] s_axil_arprot,
+    output wire                       s_axil_rvalid,
+    input  wire                       s_axil_rready,
+    output wire [               31:0] s_axil_rdata,
+    output wire [                1:0] s_axil_rresp,
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [                3:0] m_axi_awid,
+    output wire [               31:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire [                3:0] m_axi_awcache,
+    output wire [                2:0] m_axi_awprot,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    output wire [              127:0] m_axi_wdata,
+    output wire [               15:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    input  wire [                3:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    output wire [                3:0] m_axi_arid,
+    output wire [               31:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    output wire [                3:0] m_axi_arcache,
+    output wire [                2:0] m_axi_arprot,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+    input  wire [                3:0] m_axi_rid,
+    input  wire [              127:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+    output wire [                7:0] m_axis_tdata,
+    output wire                       m_axis_tvalid,
+    input  wire                       m_axis_tready,
+    output wire                       m_axis_tlast,
+    output wire                       m_axis_tuser,
+    output wire                       m_axis_tid,
+    output wire                       irq
+);
+
+`include "gbf_params.vh"
+`include "gbf_formats.vh"
+
+  localparam integer P = GBF_PORTS;
+  localparam integer NCH = GBF_N_CH;
+  localparam integer IW = GBF_D_W + 1;
+
+  // Working configuration
+  wire [               1:0] cfg_mode;
+  wire [               1:0] cfg_op;
+  wire [               1:0] cfg_zone;
+  wire [               4:0] cfg_passes;
+  wire [               8:0] cfg_events;
+  wire [               7:0] cfg_lines;
+  wire [               9:0] cfg_nappes;
+  wire [              13:0] cfg_samples;
+  wire [              12:0] cfg_step;
+  wire [              10:0] cfg_span;
+  wire [              15:0] cfg_r0;
+  wire [              11:0] cfg_dr;
+  wire [              15:0] cfg_pitch;
+  wire [               7:0] cfg_fnum;
+  wire [               7:0] cfg_skew;
+  wire [               3:0] cfg_env_shift;
+  wire [              15:0] cfg_log_gain;
+  wire [              31:0] cfg_log_offset;
+  wire [              31:0] cfg_vol_base;
+  wire [              31:0] cfg_vol_stride;
+  wire [               2:0] cfg_vol_ring;
+  wire [              23:0] cfg_trig_timeout;
+  wire [              31:0] cfg_evt_timeout;
+  wire [              13:0] cfg_grid;
+  wire [              13:0] cfg_planes;
+  wire [             127:0] cfg_fir_i;
+  wire [             127:0] cfg_fir_q;
+  wire [           NCH-1:0] cfg_chmask;
+
+  // Table load port
+  wire                      tbl_ld_en;
+  wire [               3:0] tbl_ld_sel;
+  wire [              17:0] tbl_ld_addr;
+  wire [              31:0] tbl_ld_data;
+
+  // Register and sequencer control
+  wire                      reg_start;
+  wire                      reg_stop;
+  wire                      reg_commit;
+  wire [               7:0] reg_tbl_valid;
+  wire                      reg_tbl_dbe;
+  wire [               3:0] reg_link_sel;
+  wire                      seq_swap;
+
+  // Event and volume control
+  wire                      seq_evt_start;
+  wire                      seq_evt_active;
+  wire                      seq_evt_abort;
+  wire [               7:0] seq_evt_id;
+  wire [               5:0] seq_evt_origin;
+  wire [               5:0] seq_evt_az0;
+  wire [               5:0] seq_evt_el0;
+  wire [               6:0] seq_evt_width;
+  wire [               6:0] seq_evt_height;
+  wire [               7:0] seq_evt_brick;
+  wire [               4:0] seq_evt_pass;
+  wire [               7:0] seq_evt_index;
+  wire                      seq_vol_start;
+  wire [              15:0] seq_vol_number;
+  wire                      seq_vol_end;
+  wire                      seq_vol_aborted;
+  wire [             255:0] seq_group_valid;
+  wire                      seq_running;
+  wire                      seq_stopping;
+  wire                      seq_cfg_error;
+  wire                      seq_table_fault;
+  wire [              15:0] seq_vol_count;
+  wire                      seq_irq_vol_done;
+  wire                      seq_irq_stopped;
+
+  // Link to weighting
+  wire [             P-1:0] lnk_wr_valid;
+  wire [             P-1:0] lnk_wr_first;
+  wire [          P*14-1:0] lnk_wr_index;
+  wire [           P*3-1:0] lnk_wr_group;
+  wire [         P*112-1:0] lnk_wr_data;
+  wire [             P-1:0] lnk_slot_valid;
+  wire [             P-1:0] lnk_slot_erase;
+  wire [           P*9-1:0] lnk_slot_index;
+  wire                      lnk_lost;
+  wire [              15:0] lnk_stat_good;
+  wire [              15:0] lnk_stat_erased;
+  wire [              15:0] lnk_stat_dropped;
+  wire [              15:0] lnk_stat_late;
+  wire [              15:0] lnk_stat_hwm;
+
+  // Weighting to window
+  wire [             P-1:0] wgt_wr_valid;
+  wire [             P-1:0] wgt_wr_first;
+  wire [          P*14-1:0] wgt_wr_index;
+  wire [           P*3-1:0] wgt_wr_group;
+  wire [      P*8*18-1:0]   wgt_wr_data;
+
+  // Window
+  wire [        NCH*24-1:0] win_rd_data;
+  wire [           NCH-1:0] win_rd_erased;
+  wire [              14:0] win_commit;
+  wire                      win_overrun;
+
+  // Focal point stream from the transmit unit
+  wire                      txd_fp_valid;
+  wire [               8:0] txd_fp_nappe;
+  wire [               6:0] txd_fp_line;
+  wire [               7:0] txd_fp_evt_id;
+  wire                      txd_fp_first;
+  wire                      txd_fp_last;
+  wire [              17:0] txd_fp_tx;
+  wire [              13:0] txd_fp_lo;
+  wire [              15:0] txd_fp_kt;
+  wire [              15:0] txd_fp_kp;
+  wire [              15:0] txd_fp_r;
+  wire [               8:0] txd_next_nappe;
+  wire [              13:0] txd_lo_pending;
+  wire                      txd_reads_done;
+  wire [              31:0] txd_busy_cycles;
+  wire [              31:0] txd_budget_cycles;
+
+  // Receive delays
+  wire                      rxd_row_ready;
+  wire                      rxd_rd_valid;
+  wire [        NCH*IW-1:0] rxd_rd_index;
+  wire [           NCH-1:0] rxd_rd_outwin;
+  wire [           NCH-1:0] rxd_rd_outap;
+  wire [               8:0] rxd_fp_nappe;
+  wire [               6:0] rxd_fp_line;
+  wire [               7:0] rxd_fp_evt_id;
+  wire                      rxd_fp_first;
+  wire                      rxd_fp_last;
+
+  // Beamformed focal points
+  wire                      das_fp_valid;
+  wire [              27:0] das_fp_value;
+  wire                      das_fp_empty;
+  wire [              10:0] das_fp_ninc;
+  wire [               8:0] das_fp_nappe;
+  wire [               6:0] das_fp_line;
+  wire [               7:0] das_fp_evt_id;
+  wire                      das_fp_first;
+  wire                      das_fp_last;
+  wire [              31:0] das_win_sbe_count;
+  wire [              31:0] das_win_dbe_count;
+  wire [              31:0] das_empty_count;
+
+  // Voxels
+  wire                      env_vox_valid;
+  wire [               7:0] env_vox_data;
+  wire [               8:0] env_vox_nappe;
+  wire [               6:0] env_vox_line;
+  wire [               7:0] env_vox_evt_id;
+  wire                      env_vox_last;
+
+  // Memory writer
+  wire [GBF_CMP_ROOM_W-1:0] cmp_room;
+  wire                      cmp_axi_err;
+  wire                      cmp_vol_done;
+
+  // Fault records
+  wire                      lnk_rec_valid;
+  wire                      lnk_rec_ready;
+  wire [     GBF_REC_W-1:0] lnk_rec_data;
+  wire                      win_rec_valid;
+  wire                      win_rec_ready;
+  wire [     GBF_REC_W-1:0] win_rec_data;
+  wire                      das_rec_valid;
+  wire                      das_rec_ready;
+  wire [     GBF_REC_W-1:0] das_rec_data;
+  wire                      seq_rec_valid;
+  wire                      seq_rec_ready;
+  wire [     GBF_REC_W-1:0] seq_rec_data;
+  wire                      cmp_rec_valid;
+  wire                      cmp_rec_ready;
+  wire [     GBF_REC_W-1:0] cmp_rec_data;
+
+  // Table errors, one bit per table
+  wire [              15:0] wgt_tbl_sbe;
+  wire [              15:0] wgt_tbl_dbe;
+  wire [              15:0] wgt_tbl_err_addr;
+  wire [              15:0] txd_tbl_sbe;
+  wire [              15:0] txd_tbl_dbe;
+  wire [              15:0] txd_tbl_err_addr;
+  wire [              15:0] rxd_tbl_sbe;
+  wire [              15:0] rxd_tbl_dbe;
+  wire [              15:0] rxd_tbl_err_addr;
+  wire [              15:0] seq_tbl_sbe;
+  wire [              15:0] seq_tbl_dbe;
+  wire [              15:0] seq_tbl_err_addr;
+
+  // Health mask and live view, not built yet
+  wire [           NCH-1:0] hlth_mask;
+
+  assign hlth_mask     = {NCH{1'b0}};
+  assign m_axis_tdata  = 8'd0;
+  assign m_axis_tvalid = 1'b0;
+  assign m_axis_tlast  = 1'b0;
+  assign m_axis_tuser  = 1'b0;
+  assign m_axis_tid    = 1'b0;
+
+  gbf_reg u_reg (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .irq              (irq),
+      .cfg_mode         (cfg_mode),
+      .cfg_op           (cfg_op),
+      .cfg_zone         (cfg_zone),
+      .cfg_passes       (cfg_passes),
+      .cfg_events       (cfg_events),
+      .cfg_lines        (cfg_lines),
+      .cfg_nappes       (cfg_nappes),
+      .cfg_samples      (cfg_samples),
+      .cfg_step         (cfg_step),
+      .cfg_span         (cfg_span),
+      .cfg_r0           (cfg_r0),
+      .cfg_dr           (cfg_dr),
+      .cfg_pitch        (cfg_pitch),
+      .cfg_fnum         (cfg_fnum),
+      .cfg_skew         (cfg_skew),
+      .cfg_env_shift    (cfg_env_shift),
+      .cfg_log_gain     (cfg_log_gain),
+      .cfg_log_offset   (cfg_log_offset),
+      .cfg_vol_base     (cfg_vol_base),
+      .cfg_vol_stride   (cfg_vol_stride),
+      .cfg_vol_ring     (cfg_vol_ring),
+      .cfg_trig_timeout (cfg_trig_timeout),
+      .cfg_evt_timeout  (cfg_evt_timeout),
+      .cfg_grid         (cfg_grid),
+      .cfg_planes       (cfg_planes),
+      .cfg_fir_i        (cfg_fir_i),
+      .cfg_fir_q        (cfg_fir_q),
+      .cfg_chmask       (cfg_chmask),
+      .tbl_ld_en        (tbl_ld_en),
+      .tbl_ld_sel       (tbl_ld_sel),
+      .tbl_ld_addr      (tbl_ld_addr),
+      .tbl_ld_data      (tbl_ld_data),
+      .reg_start        (reg_start),
+      .reg_stop         (reg_stop),
+      .reg_commit       (reg_commit),
+      .reg_tbl_valid    (reg_tbl_valid),
+      .reg_tbl_dbe      (reg_tbl_dbe),
+      .reg_link_sel     (reg_link_sel),
+      .seq_swap         (seq_swap),
+      .seq_running      (seq_running),
+      .seq_stopping     (seq_stopping),
+      .seq_cfg_error    (seq_cfg_error),
+      .seq_table_fault  (seq_table_fault),
+      .seq_vol_count    (seq_vol_count),
+      .seq_vol_number   (seq_vol_number),
+      .seq_vol_aborted  (seq_vol_aborted),
+      .seq_evt_id       (seq_evt_id),
+      .seq_evt_index    (seq_evt_index),
+      .seq_evt_pass     (seq_evt_pass),
+      .seq_irq_vol_done (seq_irq_vol_done),
+      .seq_irq_stopped  (seq_irq_stopped),
+      .lnk_rec_valid    (lnk_rec_valid),
+      .lnk_rec_ready    (lnk_rec_ready),
+      .lnk_rec_data     (lnk_rec_data),
+      .win_rec_valid    (win_rec_valid),
+      .win_rec_ready    (win_rec_ready),
+      .win_rec_data     (win_rec_data),
+      .das_rec_valid    (das_rec_valid),
+      .das_rec_ready    (das_rec_ready),
+      .das_rec_data     (das_rec_data),
+      .seq_rec_valid    (seq_rec_valid),
+      .seq_rec_ready    (seq_rec_ready),
+      .seq_rec_data     (seq_rec_data),
+      .cmp_rec_valid    (cmp_rec_valid),
+      .cmp_rec_ready    (cmp_rec_ready),
+      .cmp_rec_data     (cmp_rec_data),
+      .tbl_sbe          (wgt_tbl_sbe | txd_tbl_sbe | rxd_tbl_sbe | seq_tbl_sbe),
+      .tbl_dbe          (wgt_tbl_dbe | txd_tbl_dbe | rxd_tbl_dbe | seq_tbl_dbe),
+      .tbl_err_addr     (wgt_tbl_err_addr | txd_tbl_err_addr | rxd_tbl_err_addr | seq_tbl_err_addr),
+      .lnk_stat_good    (lnk_stat_good),
+      .lnk_stat_erased  (lnk_stat_erased),
+      .lnk_stat_dropped (lnk_stat_dropped),
+      .lnk_stat_late    (lnk_stat_late),
+      .lnk_stat_hwm     (lnk_stat_hwm),
+      .win_sbe_count    (das_win_sbe_count),
+      .win_dbe_count    (das_win_dbe_count),
+      .empty_count      (das_empty_count),
+      .busy_cycles      (txd_busy_cycles),
+      .budget_cycles    (txd_budget_cycles)
+  );
+
+  gbf_seq u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tbl_ld_en        (tbl_ld_en),
+      .tbl_ld_sel       (tbl_ld_sel),
+      .tbl_ld_addr      (tbl_ld_addr),
+      .tbl_ld_data      (tbl_ld_data),
+      .reg_start        (reg_start),
+      .reg_stop         (reg_stop),
+      .reg_commit       (reg_commit),
+      .reg_tbl_valid    (reg_tbl_valid),
+      .reg_tbl_dbe      (reg_tbl_dbe),
+      .seq_swap         (seq_swap),
+      .cfg_mode         (cfg_mode),
+      .cfg_zone         (cfg_zone),
+      .cfg_passes       (cfg_passes),
+      .cfg_events       (cfg_events),
+      .cfg_lines        (cfg_lines),
+      .cfg_nappes       (cfg_nappes),
+      .cfg_samples      (cfg_samples),
+      .cfg_step         (cfg_step),
+      .cfg_span         (cfg_span),
+      .cfg_r0           (cfg_r0),
+      .cfg_dr           (cfg_dr),
+      .cfg_skew         (cfg_skew),
+      .cfg_vol_ring     (cfg_vol_ring),
+      .cfg_trig_timeout (cfg_trig_timeout),
+      .cfg_evt_timeout  (cfg_evt_timeout),
+      .cfg_grid         (cfg_grid),
+      .tx_trigger       (tx_trigger),
+      .txr_valid        (txr_valid),
+      .txr_ready        (txr_ready),
+      .txr_event_id     (txr_event_id),
+      .txr_origin       (txr_origin),
+      .txd_reads_done   (txd_reads_done),
+      .lnk_lost         (lnk_lost),
+      .win_overrun      (win_overrun),
+      .cmp_axi_err      (cmp_axi_err),
+      .cmp_vol_done     (cmp_vol_done),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_active   (seq_evt_active),
+      .seq_evt_abort    (seq_evt_abort),
+      .seq_evt_id       (seq_evt_id),
+      .seq_evt_origin   (seq_evt_origin),
+      .seq_evt_az0      (seq_evt_az0),
+      .seq_evt_el0      (seq_evt_el0),
+      .seq_evt_width    (seq_evt_width),
+      .seq_evt_height   (seq_evt_height),
+      .seq_evt_brick    (seq_evt_brick),
+      .seq_evt_pass     (seq_evt_pass),
+      .seq_evt_index    (seq_evt_index),
+      .seq_vol_start    (seq_vol_start),
+      .seq_vol_number   (seq_vol_number),
+      .seq_vol_end      (seq_vol_end),
+      .seq_vol_aborted  (seq_vol_aborted),
+      .seq_group_valid  (seq_group_valid),
+      .seq_running      (seq_running),
+      .seq_stopping     (seq_stopping),
+      .seq_cfg_error    (seq_cfg_error),
+      .seq_table_fault  (seq_table_fault),
+      .seq_vol_count    (seq_vol_count),
+      .seq_irq_vol_done (seq_irq_vol_done),
+      .seq_irq_stopped  (seq_irq_stopped),
+      .seq_rec_valid    (seq_rec_valid),
+      .seq_rec_ready    (seq_rec_ready),
+      .seq_rec_data     (seq_rec_data),
+      .seq_tbl_sbe      (seq_tbl_sbe),
+      .seq_tbl_dbe      (seq_tbl_dbe),
+      .seq_tbl_err_addr (seq_tbl_err_addr)
+  );
+
+  gbf_lnk u_lnk (
+      .lnk_clk          (lnk_clk),
+      .lnk_rst_n        (lnk_rst_n),
+      .lnk_valid        (lnk_valid),
+      .lnk_ctrl         (lnk_ctrl),
+      .lnk_data         (lnk_data),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_active   (seq_evt_active),
+      .seq_evt_id       (seq_evt_id),
+      .cfg_samples      (cfg_samples),
+      .cfg_skew         (cfg_skew),
+      .lnk_wr_valid     (lnk_wr_valid),
+      .lnk_wr_first     (lnk_wr_first),
+      .lnk_wr_index     (lnk_wr_index),
+      .lnk_wr_group     (lnk_wr_group),
+      .lnk_wr_data      (lnk_wr_data),
+      .lnk_slot_valid   (lnk_slot_valid),
+      .lnk_slot_erase   (lnk_slot_erase),
+      .lnk_slot_index   (lnk_slot_index),
+      .lnk_lost         (lnk_lost),
+      .lnk_rec_valid    (lnk_rec_valid),
+      .lnk_rec_ready    (lnk_rec_ready),
+      .lnk_rec_data     (lnk_rec_data),
+      .reg_link_sel     (reg_link_sel),
+      .lnk_stat_good    (lnk_stat_good),
+      .lnk_stat_erased  (lnk_stat_erased),
+      .lnk_stat_dropped (lnk_stat_dropped),
+      .lnk_stat_late    (lnk_stat_late),
+      .lnk_stat_hwm     (lnk_stat_hwm)
+  );
+
+  gbf_wgt u_wgt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tbl_ld_en        (tbl_ld_en),
+      .tbl_ld_sel       (tbl_ld_sel),
+      .tbl_ld_addr      (tbl_ld_addr),
+      .tbl_ld_data      (tbl_ld_data),
+      .lnk_wr_valid     (lnk_wr_valid),
+      .lnk_wr_first     (lnk_wr_first),
+      .lnk_wr_index     (lnk_wr_index),
+      .lnk_wr_group     (lnk_wr_group),
+      .lnk_wr_data      (lnk_wr_data),
+      .wgt_wr_valid     (wgt_wr_valid),
+      .wgt_wr_first     (wgt_wr_first),
+      .wgt_wr_index     (wgt_wr_index),
+      .wgt_wr_group     (wgt_wr_group),
+      .wgt_wr_data      (wgt_wr_data),
+      .wgt_tbl_sbe      (wgt_tbl_sbe),
+      .wgt_tbl_dbe      (wgt_tbl_dbe),
+      .wgt_tbl_err_addr (wgt_tbl_err_addr)
+  );
+
+  gbf_win u_win (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_id       (seq_evt_id),
+      .cfg_samples      (cfg_samples),
+      .wgt_wr_valid     (wgt_wr_valid),
+      .wgt_wr_first     (wgt_wr_first),
+      .wgt_wr_index     (wgt_wr_index),
+      .wgt_wr_group     (wgt_wr_group),
+      .wgt_wr_data      (wgt_wr_data),
+      .lnk_slot_valid   (lnk_slot_valid),
+      .lnk_slot_erase   (lnk_slot_erase),
+      .lnk_slot_index   (lnk_slot_index),
+      .txd_lo_pending   (txd_lo_pending),
+      .rxd_rd_valid     (rxd_rd_valid),
+      .rxd_rd_index     (rxd_rd_index),
+      .win_rd_data      (win_rd_data),
+      .win_rd_erased    (win_rd_erased),
+      .win_commit       (win_commit),
+      .win_overrun      (win_overrun),
+      .win_rec_valid    (win_rec_valid),
+      .win_rec_ready    (win_rec_ready),
+      .win_rec_data     (win_rec_data)
+  );
+
+  gbf_txd u_txd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tbl_ld_en        (tbl_ld_en),
+      .tbl_ld_sel       (tbl_ld_sel),
+      .tbl_ld_addr      (tbl_ld_addr),
+      .tbl_ld_data      (tbl_ld_data),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_abort    (seq_evt_abort),
+      .seq_evt_id       (seq_evt_id),
+      .seq_evt_origin   (seq_evt_origin),
+      .seq_evt_az0      (seq_evt_az0),
+      .seq_evt_el0      (seq_evt_el0),
+      .seq_evt_width    (seq_evt_width),
+      .seq_evt_height   (seq_evt_height),
+      .cfg_lines        (cfg_lines),
+      .cfg_nappes       (cfg_nappes),
+      .cfg_samples      (cfg_samples),
+      .cfg_step         (cfg_step),
+      .cfg_span         (cfg_span),
+      .cfg_r0           (cfg_r0),
+      .cfg_dr           (cfg_dr),
+      .cfg_pitch        (cfg_pitch),
+      .win_commit       (win_commit),
+      .rxd_row_ready    (rxd_row_ready),
+      .cmp_room         (cmp_room),
+      .txd_fp_valid     (txd_fp_valid),
+      .txd_fp_nappe     (txd_fp_nappe),
+      .txd_fp_line      (txd_fp_line),
+      .txd_fp_evt_id    (txd_fp_evt_id),
+      .txd_fp_first     (txd_fp_first),
+      .txd_fp_last      (txd_fp_last),
+      .txd_fp_tx        (txd_fp_tx),
+      .txd_fp_lo        (txd_fp_lo),
+      .txd_fp_kt        (txd_fp_kt),
+      .txd_fp_kp        (txd_fp_kp),
+      .txd_fp_r         (txd_fp_r),
+      .txd_next_nappe   (txd_next_nappe),
+      .txd_lo_pending   (txd_lo_pending),
+      .txd_reads_done   (txd_reads_done),
+      .txd_busy_cycles  (txd_busy_cycles),
+      .txd_budget_cycles(txd_budget_cycles),
+      .txd_tbl_sbe      (txd_tbl_sbe),
+      .txd_tbl_dbe      (txd_tbl_dbe),
+      .txd_tbl_err_addr (txd_tbl_err_addr)
+  );
+
+  gbf_rxd u_rxd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tbl_ld_en        (tbl_ld_en),
+      .tbl_ld_sel       (tbl_ld_sel),
+      .tbl_ld_addr      (tbl_ld_addr),
+      .tbl_ld_data      (tbl_ld_data),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_abort    (seq_evt_abort),
+      .cfg_nappes       (cfg_nappes),
+      .cfg_span         (cfg_span),
+      .cfg_samples      (cfg_samples),
+      .cfg_pitch        (cfg_pitch),
+      .cfg_fnum         (cfg_fnum),
+      .txd_fp_valid     (txd_fp_valid),
+      .txd_fp_nappe     (txd_fp_nappe),
+      .txd_fp_line      (txd_fp_line),
+      .txd_fp_evt_id    (txd_fp_evt_id),
+      .txd_fp_first     (txd_fp_first),
+      .txd_fp_last      (txd_fp_last),
+      .txd_fp_tx        (txd_fp_tx),
+      .txd_fp_lo        (txd_fp_lo),
+      .txd_fp_kt        (txd_fp_kt),
+      .txd_fp_kp        (txd_fp_kp),
+      .txd_fp_r         (txd_fp_r),
+      .txd_next_nappe   (txd_next_nappe),
+      .rxd_row_ready    (rxd_row_ready),
+      .rxd_rd_valid     (rxd_rd_valid),
+      .rxd_rd_index     (rxd_rd_index),
+      .rxd_rd_outwin    (rxd_rd_outwin),
+      .rxd_rd_outap     (rxd_rd_outap),
+      .rxd_fp_nappe     (rxd_fp_nappe),
+      .rxd_fp_line      (rxd_fp_line),
+      .rxd_fp_evt_id    (rxd_fp_evt_id),
+      .rxd_fp_first     (rxd_fp_first),
+      .rxd_fp_last      (rxd_fp_last),
+      .rxd_tbl_sbe      (rxd_tbl_sbe),
+      .rxd_tbl_dbe      (rxd_tbl_dbe),
+      .rxd_tbl_err_addr (rxd_tbl_err_addr)
+  );
+
+  gbf_das u_das (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tbl_ld_en        (tbl_ld_en),
+      .tbl_ld_sel       (tbl_ld_sel),
+      .tbl_ld_addr      (tbl_ld_addr),
+      .tbl_ld_data      (tbl_ld_data),
+      .seq_evt_start    (seq_evt_start),
+      .cfg_chmask       (cfg_chmask),
+      .hlth_mask        (hlth_mask),
+      .rxd_rd_valid     (rxd_rd_valid),
+      .rxd_rd_outwin    (rxd_rd_outwin),
+      .rxd_rd_outap     (rxd_rd_outap),
+      .rxd_fp_nappe     (rxd_fp_nappe),
+      .rxd_fp_line      (rxd_fp_line),
+      .rxd_fp_evt_id    (rxd_fp_evt_id),
+      .rxd_fp_first     (rxd_fp_first),
+      .rxd_fp_last      (rxd_fp_last),
+      .win_rd_data      (win_rd_data),
+      .win_rd_erased    (win_rd_erased),
+      .das_fp_valid     (das_fp_valid),
+      .das_fp_value     (das_fp_value),
+      .das_fp_empty     (das_fp_empty),
+      .das_fp_ninc      (das_fp_ninc),
+      .das_fp_nappe     (das_fp_nappe),
+      .das_fp_line      (das_fp_line),
+      .das_fp_evt_id    (das_fp_evt_id),
+      .das_fp_first     (das_fp_first),
+      .das_fp_last      (das_fp_last),
+      .das_rec_valid    (das_rec_valid),
+      .das_rec_ready    (das_rec_ready),
+      .das_rec_data     (das_rec_data),
+      .das_win_sbe_count(das_win_sbe_count),
+      .das_win_dbe_count(das_win_dbe_count),
+      .das_empty_count  (das_empty_count)
+  );
+
+  gbf_env u_env (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_lines        (cfg_lines),
+      .cfg_nappes       (cfg_nappes),
+      .cfg_env_shift    (cfg_env_shift),
+      .cfg_fir_i        (cfg_fir_i),
+      .cfg_fir_q        (cfg_fir_q),
+      .cfg_log_gain     (cfg_log_gain),
+      .cfg_log_offset   (cfg_log_offset),
+      .seq_evt_abort    (seq_evt_abort),
+      .seq_evt_id       (seq_evt_id),
+      .das_fp_valid     (das_fp_valid),
+      .das_fp_value     (das_fp_value),
+      .das_fp_empty     (das_fp_empty),
+      .das_fp_nappe     (das_fp_nappe),
+      .das_fp_line      (das_fp_line),
+      .das_fp_evt_id    (das_fp_evt_id),
+      .das_fp_first     (das_fp_first),
+      .das_fp_last      (das_fp_last),
+      .env_vox_valid    (env_vox_valid),
+      .env_vox_data     (env_vox_data),
+      .env_vox_nappe    (env_vox_nappe),
+      .env_vox_line     (env_vox_line),
+      .env_vox_evt_id   (env_vox_evt_id),
+      .env_vox_last     (env_vox_last)
+  );
+
+  gbf_cmp u_cmp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_mode         (cfg_mode),
+      .cfg_op           (cfg_op),
+      .cfg_passes       (cfg_passes),
+      .cfg_events       (cfg_events),
+      .cfg_lines        (cfg_lines),
+      .cfg_nappes       (cfg_nappes),
+      .cfg_vol_base     (cfg_vol_base),
+      .cfg_vol_stride   (cfg_vol_stride),
+      .cfg_vol_ring     (cfg_vol_ring),
+      .seq_vol_start    (seq_vol_start),
+      .seq_vol_number   (seq_vol_number),
+      .seq_vol_end      (seq_vol_end),
+      .seq_vol_aborted  (seq_vol_aborted),
+      .seq_group_valid  (seq_group_valid),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_abort    (seq_evt_abort),
+      .seq_evt_id       (seq_evt_id),
+      .seq_evt_brick    (seq_evt_brick),
+      .seq_evt_pass     (seq_evt_pass),
+      .env_vox_valid    (env_vox_valid),
+      .env_vox_data     (env_vox_data),
+      .env_vox_nappe    (env_vox_nappe),
+      .env_vox_line     (env_vox_line),
+      .env_vox_evt_id   (env_vox_evt_id),
+      .env_vox_last     (env_vox_last),
+      .cmp_room         (cmp_room),
+      .cmp_axi_err      (cmp_axi_err),
+      .cmp_vol_done     (cmp_vol_done),
+      .cmp_rec_valid    (cmp_rec_valid),
+      .cmp_rec_ready    (cmp_rec_ready),
+      .cmp_rec_data     (cmp_rec_data),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arcache    (m_axi_arcache),
+      .m_axi_arprot     (m_axi_arprot),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast)
+  );
+
+endmodule

@@ -1,0 +1,152 @@
+// Apodization and time-gain weighting
+`include "gbf_build.vh"
+
+module gbf_wgt (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              tbl_ld_en,
+    input  wire [3:0]                        tbl_ld_sel,
+    input  wire [17:0]                       tbl_ld_addr,
+    input  wire [31:0]                       tbl_ld_data,
+    input  wire [`GBF_PORTS-1:0]             lnk_wr_valid,
+    input  wire [`GBF_PORTS-1:0]             lnk_wr_first,
+    input  wire [`GBF_PORTS*14-1:0]          lnk_wr_index,
+    input  wire [`GBF_PORTS*3-1:0]           lnk_wr_group,
+    input  wire [`GBF_PORTS*112-1:0]         lnk_wr_data,
+    output wire [`GBF_PORTS-1:0]             wgt_wr_valid,
+    output wire [`GBF_PORTS-1:0]             wgt_wr_first,
+    output wire [`GBF_PORTS*14-1:0]          wgt_wr_index,
+    output wire [`GBF_PORTS*3-1:0]           wgt_wr_group,
+    output wire [`GBF_PORTS*8*18-1:0]        wgt_wr_data,
+    output wire [15:0]                       wgt_tbl_sbe,
+    output wire [15:0]                       wgt_tbl_dbe,
+    output wire [15:0]                       wgt_tbl_err_addr
+);
+
+`include "gbf_params.vh"
+`include "gbf_formats.vh"
+
+  localparam integer P = GBF_PORTS;
+  localparam [17:0] APOD_WORDS = GBF_N_CH[17:0];
+  localparam [17:0] TGC_WORDS = 18'd512;
+
+  // Registered load port
+  reg        wgt_ld_apod;
+  reg        wgt_ld_tgc;
+  reg [17:0] wgt_ld_addr;
+  reg [15:0] wgt_ld_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wgt_ld_apod <= 1'b0;
+      wgt_ld_tgc <= 1'b0;
+    end else begin
+      wgt_ld_apod <= tbl_ld_en && (tbl_ld_sel == GBF_TBL_APOD) && (tbl_ld_addr < APOD_WORDS);
+      wgt_ld_tgc <= tbl_ld_en && (tbl_ld_sel == GBF_TBL_TGC) && (tbl_ld_addr < TGC_WORDS);
+    end
+  end
+
+  always @(posedge clk) begin
+    wgt_ld_addr <= tbl_ld_addr;
+    wgt_ld_data <= tbl_ld_data[15:0];
+  end
+
+  // Only the low half of a table word carries a weight.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire wgt_ld_unused = &{1'b0, tbl_ld_data[31:16]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Per-port errors
+  wire [P-1:0]   wgt_apod_sbe;
+  wire [P-1:0]   wgt_apod_dbe;
+  wire [P*6-1:0] wgt_apod_addr;
+  wire [P-1:0]   wgt_tgc_sbe;
+  wire [P-1:0]   wgt_tgc_dbe;
+  wire [P*9-1:0] wgt_tgc_addr;
+
+  // Port datapaths
+  genvar p;
+  generate
+    for (p = 0; p < P; p = p + 1) begin : g_port
+      gbf_wgt_port u_port (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .ld_apod_en   (wgt_ld_apod && (wgt_ld_addr[17:6] == p)),
+          .ld_apod_addr (wgt_ld_addr[5:0]),
+          .ld_tgc_en    (wgt_ld_tgc),
+          .ld_tgc_addr  (wgt_ld_addr[8:0]),
+          .ld_data      (wgt_ld_data),
+          .in_valid     (lnk_wr_valid[p]),
+          .in_first     (lnk_wr_first[p]),
+          .in_index     (lnk_wr_index[p*14+:14]),
+          .in_group     (lnk_wr_group[p*3+:3]),
+          .in_data      (lnk_wr_data[p*112+:112]),
+          .out_valid    (wgt_wr_valid[p]),
+          .out_first    (wgt_wr_first[p]),
+          .out_index    (wgt_wr_index[p*14+:14]),
+          .out_group    (wgt_wr_group[p*3+:3]),
+          .out_data     (wgt_wr_data[p*144+:144]),
+          .apod_sbe     (wgt_apod_sbe[p]),
+          .apod_dbe     (wgt_apod_dbe[p]),
+          .apod_err_addr(wgt_apod_addr[p*6+:6]),
+          .tgc_sbe      (wgt_tgc_sbe[p]),
+          .tgc_dbe      (wgt_tgc_dbe[p]),
+          .tgc_err_addr (wgt_tgc_addr[p*9+:9])
+      );
+    end
+  endgenerate
+
+  // Pick one failing word per clock, double-bit errors and the lowest port first
+  reg [15:0] wgt_apod_sel;
+  reg [15:0] wgt_tgc_sel;
+  integer    q;
+
+  always @(*) begin
+    wgt_apod_sel = 16'd0;
+    wgt_tgc_sel = 16'd0;
+    for (q = P - 1; q >= 0; q = q - 1) begin
+      if (wgt_apod_sbe[q] && !(|wgt_apod_dbe)) wgt_apod_sel = {q[9:0], wgt_apod_addr[q*6+:6]};
+      if (wgt_tgc_sbe[q] && !(|wgt_tgc_dbe)) wgt_tgc_sel = {7'd0, wgt_tgc_addr[q*9+:9]};
+    end
+    for (q = P - 1; q >= 0; q = q - 1) begin
+      if (wgt_apod_dbe[q]) wgt_apod_sel = {q[9:0], wgt_apod_addr[q*6+:6]};
+      if (wgt_tgc_dbe[q]) wgt_tgc_sel = {7'd0, wgt_tgc_addr[q*9+:9]};
+    end
+  end
+
+  // Drive the error buses, zero when idle
+  reg [15:0] wgt_sbe_r;
+  reg [15:0] wgt_dbe_r;
+  reg [15:0] wgt_addr_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wgt_sbe_r <= 16'd0;
+      wgt_dbe_r <= 16'd0;
+      wgt_addr_r <= 16'd0;
+    end else begin
+      wgt_sbe_r <= 16'd0;
+      wgt_dbe_r <= 16'd0;
+      wgt_sbe_r[GBF_TBL_APOD] <= |wgt_apod_sbe;
+      wgt_sbe_r[GBF_TBL_TGC] <= |wgt_tgc_sbe;
+      wgt_dbe_r[GBF_TBL_APOD] <= |wgt_apod_dbe;
+      wgt_dbe_r[GBF_TBL_TGC] <= |wgt_tgc_dbe;
+      if (|wgt_apod_dbe) begin
+        wgt_addr_r <= wgt_apod_sel;
+      end else if (|wgt_tgc_dbe) begin
+        wgt_addr_r <= wgt_tgc_sel;
+      end else if (|wgt_apod_sbe) begin
+        wgt_addr_r <= wgt_apod_sel;
+      end else if (|wgt_tgc_sbe) begin
+        wgt_addr_r <= wgt_tgc_sel;
+      end else begin
+        wgt_addr_r <= 16'd0;
+      end
+    end
+  end
+
+  assign wgt_tbl_sbe = wgt_sbe_r;
+  assign wgt_tbl_dbe = wgt_dbe_r;
+  assign wgt_tbl_err_addr = wgt_addr_r;
+
+endmodule

@@ -1,0 +1,191 @@
+// Sample window, erasure map and commit pointer
+`include "gbf_build.vh"
+
+module gbf_win (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              seq_evt_start,
+    input  wire [7:0]                        seq_evt_id,
+    input  wire [13:0]                       cfg_samples,
+    input  wire [`GBF_PORTS-1:0]             wgt_wr_valid,
+    input  wire [`GBF_PORTS-1:0]             wgt_wr_first,
+    input  wire [`GBF_PORTS*14-1:0]          wgt_wr_index,
+    input  wire [`GBF_PORTS*3-1:0]           wgt_wr_group,
+    input  wire [`GBF_PORTS*8*18-1:0]        wgt_wr_data,
+    input  wire [`GBF_PORTS-1:0]             lnk_slot_valid,
+    input  wire [`GBF_PORTS-1:0]             lnk_slot_erase,
+    input  wire [`GBF_PORTS*9-1:0]           lnk_slot_index,
+    input  wire [13:0]                       txd_lo_pending,
+    input  wire                              rxd_rd_valid,
+    input  wire [`GBF_N_CH*(`GBF_D_W+1)-1:0] rxd_rd_index,
+    output wire [`GBF_N_CH*24-1:0]           win_rd_data,
+    output wire [`GBF_N_CH-1:0]              win_rd_erased,
+    output wire [14:0]                       win_commit,
+    output wire                              win_overrun,
+    output wire                              win_rec_valid,
+    input  wire                              win_rec_ready,
+    output wire [44-1:0]                     win_rec_data
+);
+
+`include "gbf_params.vh"
+`include "gbf_formats.vh"
+`include "gbf_faults.vh"
+
+  localparam integer P = GBF_PORTS;
+  localparam integer IW = GBF_D_W + 1;
+  localparam integer MIN_IN = 16;
+  localparam [14:0] DEPTH = GBF_D[14:0];
+  localparam [3:0] GUARD_CLOCKS = GBF_WGT_LATENCY[3:0];
+  localparam [13:0] NONE = 14'h3FFF;
+
+  // Drop words already inside gbf_wgt when an event starts, because they belong to the
+  // previous event and would be checked against the new window.
+  reg [3:0] win_guard_count;
+  wire      win_guard = seq_evt_start || (win_guard_count != 4'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_guard_count <= 4'd0;
+    end else if (seq_evt_start) begin
+      win_guard_count <= GUARD_CLOCKS;
+    end else if (win_guard_count != 4'd0) begin
+      win_guard_count <= win_guard_count - 4'd1;
+    end
+  end
+
+  // Register the write limit
+  reg [14:0] win_limit_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_limit_s1 <= 15'd0;
+    end else begin
+      win_limit_s1 <= {1'b0, txd_lo_pending} + DEPTH;
+    end
+  end
+
+  // Port slices
+  wire [P*14-1:0] win_pointer;
+  wire [P-1:0]    win_over_s2;
+  wire [P*10-1:0] win_over_slot_s2;
+
+  genvar p;
+  generate
+    for (p = 0; p < P; p = p + 1) begin : g_port
+      gbf_win_port u_port (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .evt_start (seq_evt_start),
+          .guard     (win_guard),
+          .samples   (cfg_samples),
+          .limit     (win_limit_s1),
+          .wr_valid  (wgt_wr_valid[p]),
+          .wr_first  (wgt_wr_first[p]),
+          .wr_index  (wgt_wr_index[p*14+:14]),
+          .wr_group  (wgt_wr_group[p*3+:3]),
+          .wr_data   (wgt_wr_data[p*144+:144]),
+          .slot_valid(lnk_slot_valid[p]),
+          .slot_erase(lnk_slot_erase[p]),
+          .slot_index(lnk_slot_index[p*9+:9]),
+          .rd_valid  (rxd_rd_valid),
+          .rd_index  (rxd_rd_index[p*64*IW+:64*IW]),
+          .rd_data   (win_rd_data[p*64*24+:64*24]),
+          .rd_erased (win_rd_erased[p*64+:64]),
+          .pointer   (win_pointer[p*14+:14]),
+          .over      (win_over_s2[p]),
+          .over_slot (win_over_slot_s2[p*10+:10])
+      );
+    end
+  endgenerate
+
+  // Smaller of two pointers
+  function [13:0] min2;
+    input [13:0] a;
+    input [13:0] b;
+    begin
+      min2 = (a < b) ? a : b;
+    end
+  endfunction
+
+  // Minimum over the ports, four at a time, restarted with the event
+  reg [MIN_IN*14-1:0] win_min_in;
+  reg [4*14-1:0]      win_min_s1;
+  reg [13:0]          win_commit_s2;
+  integer             i;
+
+  always @(*) begin
+    for (i = 0; i < MIN_IN; i = i + 1) begin
+      win_min_in[i*14+:14] = (i < P) ? win_pointer[(i%P)*14+:14] : NONE;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_min_s1 <= {4 * 14{1'b0}};
+      win_commit_s2 <= 14'd0;
+    end else if (seq_evt_start) begin
+      win_min_s1 <= {4 * 14{1'b0}};
+      win_commit_s2 <= 14'd0;
+    end else begin
+      for (i = 0; i < 4; i = i + 1) begin
+        win_min_s1[i*14+:14] <= min2(min2(win_min_in[(4*i)*14+:14], win_min_in[(4*i+1)*14+:14]),
+                                     min2(win_min_in[(4*i+2)*14+:14], win_min_in[(4*i+3)*14+:14]));
+      end
+      win_commit_s2 <= min2(min2(win_min_s1[0+:14], win_min_s1[14+:14]),
+                            min2(win_min_s1[28+:14], win_min_s1[42+:14]));
+    end
+  end
+
+  assign win_commit = {1'b0, win_commit_s2};
+
+  // Lowest port with an overrun
+  reg [11:0] win_over_port;
+  reg [9:0]  win_over_slot;
+  integer    q;
+
+  always @(*) begin
+    win_over_port = 12'd0;
+    win_over_slot = 10'd0;
+    for (q = P - 1; q >= 0; q = q - 1) begin
+      if (win_over_s2[q]) begin
+        win_over_port = q[11:0];
+        win_over_slot = win_over_slot_s2[q*10+:10];
+      end
+    end
+  end
+
+  // Flag the first overrun of the event and queue its record
+  wire win_over_any = |win_over_s2;
+  reg  win_over_seen;
+  reg  win_overrun_s3;
+  reg  win_rec_valid_r;
+  reg  [GBF_REC_W-1:0] win_rec_data_r;
+  wire win_over_new = win_over_any && !win_over_seen && !seq_evt_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_over_seen <= 1'b0;
+      win_overrun_s3 <= 1'b0;
+      win_rec_valid_r <= 1'b0;
+      win_rec_data_r <= {GBF_REC_W{1'b0}};
+    end else begin
+      win_overrun_s3 <= win_over_new;
+      if (seq_evt_start) begin
+        win_over_seen <= 1'b0;
+      end else if (win_over_any) begin
+        win_over_seen <= 1'b1;
+      end
+      if (win_over_new && (!win_rec_valid_r || win_rec_ready)) begin
+        win_rec_valid_r <= 1'b1;
+        win_rec_data_r <= {GBF_FT_OVERRUN, win_over_port, seq_evt_id, 6'd0, win_over_slot};
+      end else if (win_rec_ready) begin
+        win_rec_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign win_overrun = win_overrun_s3;
+  assign win_rec_valid = win_rec_valid_r;
+  assign win_rec_data = win_rec_data_r;
+
+endmodule

@@ -1,0 +1,86 @@
+#!/usr/bin/env bash
+# Elaboration check in Yosys
+set -euo pipefail
+export TMPDIR=/tmp
+
+out=build/elab
+top=gbf_top
+filelist=rtl/gbf.f
+shipped=()
+for define in ${DEFINES-GBF_ASAP7_MACROS}; do
+  shipped+=(-D "$define")
+done
+small=("${shipped[@]}" -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64)
+jobs=${JOBS:-$(nproc)}
+latches='t:$dlatch t:$adlatch %u t:$dlatchsr %u t:$sr %u'
+
+# Remove unused logic before the net check, because a loop variable or function
+# variable shared by several processes is otherwise reported as multiply driven.
+checks="tee -q -o $out/NAME.latches select -list $latches %x:+[Q]; select -assert-none $latches;
+  opt_clean; check -assert"
+shopt -s nullglob
+macros=(rtl/common/macros/*.v)
+read_macros=""
+[ ${#macros[@]} -gt 0 ] && read_macros="read_verilog -lib -I rtl/include ${macros[*]};"
+
+# Run one Yosys script and print what it found
+check_design() {
+  local name=$1 script=$2
+  if yosys -q -l "$out/$name.log" -p "$script" >/dev/null 2>&1; then
+    return 0
+  fi
+  echo "FAIL elab $name (log in $out/$name.log):"
+  if [ -s "$out/$name.latches" ]; then
+    echo "  latch cells and their outputs:"
+    sed 's/^/    /' "$out/$name.latches"
+  fi
+  grep -E -A3 '^(Warning|ERROR):' "$out/$name.log" | sed 's/^/  /' | head -40
+  return 1
+}
+
+# Check one module of the full-size build with its children as black boxes
+check_module() {
+  local module=$1 others=()
+  while read -r other; do
+    [ "$other" != "$module" ] && others+=(--blackboxed-module "$other")
+  done <"$out/modules.txt"
+  check_design "1024.$module" "$read_macros read_slang -f $filelist ${shipped[*]} --top $module ${others[*]};
+    hierarchy -top $module; proc; ${checks//NAME/1024.$module}"
+}
+
+case "${1:-}" in
+  --module) check_module "$2"; exit $? ;;
+esac
+
+rm -rf "$out"
+mkdir -p "$out"
+[ -f "$filelist" ] || { echo "FAIL elab: $filelist not found"; exit 1; }
+
+# Elaborate the whole 64-channel design, which read_slang flattens
+echo "elab: 64-channel build, whole design"
+status=0
+check_design 64 "$read_macros read_slang -f $filelist --top $top ${small[*]};
+  hierarchy -top $top; proc; ${checks//NAME/64}; tee -q -o $out/64.stat stat" || status=1
+if [ $status -eq 0 ]; then
+  echo "elab: 64-channel build has $(awk '/cells$/ { n = $1 } END { print n + 0 }' "$out/64.stat") cells"
+fi
+
+# List the modules under the top level, one per file
+libraries=()
+for macro in "${macros[@]}"; do
+  libraries+=(-v "$macro")
+done
+slang -q -f "$filelist" "${shipped[@]}" "${libraries[@]}" --top "$top" --parse-only \
+  --Mmodule "$out/files.txt" --depfile-trim >"$out/slang.log" 2>&1 ||
+  { echo "FAIL elab: slang could not list the design files"; cat "$out/slang.log"; exit 1; }
+grep -v '^rtl/common/macros/' "$out/files.txt" | xargs grep -h -o -E '^[[:space:]]*module[[:space:]]+[A-Za-z_][A-Za-z0-9_]*' |
+  awk '{ print $2 }' | sort -u >"$out/modules.txt"
+
+# Check every module of the 1024-channel build on its own
+echo "elab: 1024-channel build, $(wc -l <"$out/modules.txt") modules without flattening"
+xargs -P "$jobs" -n 1 bash "$0" --module <"$out/modules.txt" || status=1
+
+if [ $status -eq 0 ]; then
+  echo "elab: no latch, combinational loop, undriven or multiply driven net"
+fi
+exit $status
