@@ -37,7 +37,11 @@ rtl/env/gbf_env_log2.v
 rtl/seq/gbf_seq.v
 rtl/seq/gbf_seq_cfg.v
 rtl/reg/gbf_reg.v
+rtl/reg/gbf_reg_cfg.v
 rtl/reg/gbf_reg_fault.v
 rtl/reg/gbf_reg_tbl.v
 rtl/cmp/gbf_cmp.v
+rtl/cmp/gbf_cmp_axi.v
+rtl/cmp/gbf_cmp_in.v
+rtl/cmp/gbf_cmp_wr.v
 rtl/top/gbf_top.v

@@ -97,8 +97,6 @@ module gbf_seq (
   reg [3:0] seq_state;
 
   // Event list and line group tables
-  // The group entry is padded to 27 bits, because at the perfect Hamming
-  // length of 26 the decoder's range compare is constant and fails lint.
   wire seq_evt_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_EVENT && tbl_ld_addr[17:8] == 10'd0;
   wire seq_grp_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_GROUP && tbl_ld_addr[17:8] == 10'd0;
   wire seq_chk_evt_rd;
@@ -143,6 +141,8 @@ module gbf_seq (
       .wb_done ()
   );
 
+  // Pad the group entry to 27 bits, because at the perfect Hamming length of
+  // 26 the decoder's range compare is constant and fails lint.
   gbf_tbl_ram #(
       .DATA_W(GRP_W),
       .DEPTH (GBF_MAX_GROUPS)
@@ -341,6 +341,21 @@ module gbf_seq (
   wire [  5:0] seq_pass_origin = {1'b0, seq_pass};
   wire [  5:0] seq_entry_origin = seq_evt_rd_data[13:8];
 
+  // Hold the next request until the echoes of the last transmit are in,
+  // which is the deadline of its last frame. An aborted event ends early,
+  // and the probe must not fire again while it still receives.
+  reg  [ 17:0] seq_quiet;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_quiet <= 18'd0;
+    end else if (seq_trig_ok) begin
+      seq_quiet <= {1'b0, cfg_samples, 3'd0} + {10'd0, cfg_skew};
+    end else if (seq_quiet != 18'd0) begin
+      seq_quiet <= seq_quiet - 18'd1;
+    end
+  end
+
   // Fetch the event entry
   always @(*) begin
     seq_fetch_evt_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd0;
@@ -495,14 +510,16 @@ module gbf_seq (
             seq_nxt_height <= seq_grp_rd_data[25:19];
             seq_attempt <= 2'd0;
             seq_att_id <= seq_next_id;
-            seq_txr_valid_r <= 1'b1;
             seq_state <= ST_REQ;
           end
         end
 
         // Request the transmit, and hold the request until it is taken
         ST_REQ: begin
-          if (txr_ready) begin
+          if (!seq_txr_valid_r) begin
+            if (seq_abort_req) seq_state <= ST_VEND;
+            else if (seq_quiet == 18'd0) seq_txr_valid_r <= 1'b1;
+          end else if (txr_ready) begin
             seq_txr_valid_r <= 1'b0;
             seq_next_id <= seq_next_id + 8'd1;
             seq_timer <= {8'd0, cfg_trig_timeout};
@@ -571,9 +588,8 @@ module gbf_seq (
             seq_state <= ST_VEND;
           end else if (seq_failed && seq_attempt != LAST_ATTEMPT) begin
             seq_attempt <= seq_attempt + 2'd1;
-            seq_att_id <= seq_next_id;
-            seq_txr_valid_r <= 1'b1;
-            seq_state <= ST_REQ;
+            seq_att_id  <= seq_next_id;
+            seq_state   <= ST_REQ;
           end else begin
             if (seq_failed) begin
               seq_fsm_rec <= 1'b1;

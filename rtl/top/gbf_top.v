@@ -270,6 +270,18 @@ module gbf_top (
   wire [              15:0] seq_tbl_dbe;
   wire [              15:0] seq_tbl_err_addr;
 
+  // Core reset, released synchronously
+  wire                      core_rst_n;
+
+  gbf_rst_sync u_core_rst_sync (
+      .clk   (clk),
+      .arst_n(rst_n),
+      .rst_n (core_rst_n)
+  );
+
+  // Sequencer records are one-clock strobes that gbf_reg always buffers
+  assign seq_rec_ready = 1'b1;
+
   // Health mask and live view, not built yet
   wire [           NCH-1:0] hlth_mask;
 
@@ -280,9 +292,14 @@ module gbf_top (
   assign m_axis_tuser  = 1'b0;
   assign m_axis_tid    = 1'b0;
 
+  // Inputs of the scan converter, and the included count kept for probing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire top_unused = &{1'b0, m_axis_tready, cfg_planes, das_fp_ninc};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   gbf_reg u_reg (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .s_axil_awvalid   (s_axil_awvalid),
       .s_axil_awready   (s_axil_awready),
       .s_axil_awaddr    (s_axil_awaddr),
@@ -386,7 +403,7 @@ module gbf_top (
 
   gbf_seq u_seq (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .tbl_ld_en        (tbl_ld_en),
       .tbl_ld_sel       (tbl_ld_sel),
       .tbl_ld_addr      (tbl_ld_addr),
@@ -462,7 +479,7 @@ module gbf_top (
       .lnk_ctrl         (lnk_ctrl),
       .lnk_data         (lnk_data),
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .seq_evt_start    (seq_evt_start),
       .seq_evt_active   (seq_evt_active),
       .seq_evt_id       (seq_evt_id),
@@ -490,7 +507,7 @@ module gbf_top (
 
   gbf_wgt u_wgt (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .tbl_ld_en        (tbl_ld_en),
       .tbl_ld_sel       (tbl_ld_sel),
       .tbl_ld_addr      (tbl_ld_addr),
@@ -512,7 +529,7 @@ module gbf_top (
 
   gbf_win u_win (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .seq_evt_start    (seq_evt_start),
       .seq_evt_id       (seq_evt_id),
       .cfg_samples      (cfg_samples),
@@ -538,7 +555,7 @@ module gbf_top (
 
   gbf_txd u_txd (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .tbl_ld_en        (tbl_ld_en),
       .tbl_ld_sel       (tbl_ld_sel),
       .tbl_ld_addr      (tbl_ld_addr),
@@ -585,7 +602,7 @@ module gbf_top (
 
   gbf_rxd u_rxd (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .tbl_ld_en        (tbl_ld_en),
       .tbl_ld_sel       (tbl_ld_sel),
       .tbl_ld_addr      (tbl_ld_addr),
@@ -626,7 +643,7 @@ module gbf_top (
 
   gbf_das u_das (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .tbl_ld_en        (tbl_ld_en),
       .tbl_ld_sel       (tbl_ld_sel),
       .tbl_ld_addr      (tbl_ld_addr),
@@ -663,7 +680,7 @@ module gbf_top (
 
   gbf_env u_env (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .cfg_lines        (cfg_lines),
       .cfg_nappes       (cfg_nappes),
       .cfg_env_shift    (cfg_env_shift),
@@ -691,7 +708,7 @@ module gbf_top (
 
   gbf_cmp u_cmp (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .cfg_mode         (cfg_mode),
       .cfg_op           (cfg_op),
       .cfg_passes       (cfg_passes),

@@ -332,7 +332,7 @@ module tb_seq;
     shadow.events = events;
     shadow.lines = width * height;
     shadow.nappes = 16;
-    shadow.samples = 256;
+    shadow.samples = 64;
     shadow.step = issue_limit(shadow.lines) + 8;
     shadow.skew = 96;
     shadow.span = window_limit(shadow.step, shadow.skew) - 20;
@@ -496,6 +496,7 @@ module tb_seq;
   int trig_delay_max = 20;
   int ready_delay_max = 3;
   longint accept_cycle;
+  longint quiet_until = 0;
   longint lost_deadline[$];
   attempt_t current;
   bit have_current = 1'b0;
@@ -505,6 +506,10 @@ module tb_seq;
       @(negedge clk);
       if (!rst_n || !txr_valid) continue;
       if (seq_evt_active) fail("transmit requested while an event is active");
+      if (cycle <= quiet_until)
+        fail($sformatf(
+             "transmit requested %0d clocks before the last echoes are in", quiet_until - cycle + 1
+             ));
       if (request_index < plan.size() && plan[request_index].fault == F_AXI_REQ) begin
         cmp_axi_err = 1'b1;
         @(negedge clk);
@@ -551,6 +556,7 @@ module tb_seq;
             if (current.fault == F_TRIG_LATE) delay = cfg_trig_timeout + 1;
             while (cycle < accept_cycle + delay - 1) @(negedge clk);
             tx_trigger = 1'b1;
+            if (delay <= cfg_trig_timeout) quiet_until = cycle + 1 + cfg_samples * 8 + cfg_skew;
             @(negedge clk);
             tx_trigger = 1'b0;
           end
