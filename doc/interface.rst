@@ -622,9 +622,21 @@ registers, get SLVERR with no effect.
      - RO
      - focal points emitted empty since reset (saturating)
 
+Every register resets to 0 except ``ID`` and ``BUILD``. Address bits 1:0 are
+ignored. In a storage register a byte with its strobe clear keeps its value.
+In an action register (``CTRL``, ``COMMIT``, ``IRQ_STATUS``, ``FAULT_POP``,
+``TBL_DATA``, ``TBL_CRC``) a byte with its strobe clear is taken as zero. A
+read of a write-only register returns 0 with OKAY. ``CHMASK`` words at and
+above ``N_CH / 32`` are unmapped. An interrupt that is set in the clock of its
+W1C clear stays set, and ``irq`` follows ``IRQ_STATUS`` one clock later. A
+read returns its data three clocks after the address is taken.
+
 Tables may be loaded only while the engine is stopped. A write to
 ``TBL_SEL``, ``TBL_ADDR``, ``TBL_DATA`` or ``TBL_CRC`` while it runs gets
-SLVERR and changes nothing. Loading a word past the end of a table gets SLVERR.
+SLVERR and changes nothing. Loading a word past the end of a table gets SLVERR, and so does a
+``TBL_SEL`` of 8 or more. A ``TBL_DATA`` write clears the table's valid flag
+until a matching ``TBL_CRC``. A ``TBL_CRC`` mismatch is answered with OKAY and
+writes a record.
 
 Shadow registers
 ~~~~~~~~~~~~~~~~
@@ -803,8 +815,9 @@ bits of a word are ignored. Every table is stored with SECDED check bits.
 
 ``QUAD`` is ``(COLS/2) x (ROWS/2)``, or ``COLS/2`` for a single row.
 
-An uncorrectable table error aborts the volume, stops the engine, writes a
-table record and raises the table interrupt. Reload the table and start again.
+An uncorrectable table error aborts the volume, stops the engine, writes one
+table record per table until the next ``START``, and raises the table
+interrupt. Reload the table and start again.
 Single-bit table errors are corrected, written back and counted.
 
 Operation
@@ -820,14 +833,23 @@ config error status bit and leaves the engine stopped. The checks are:
 * zones: each line group used lies in one zone and the groups tile the grid;
 * tables: every table has its valid flag;
 * range: every field is within its range, ``L = W H`` for every group used,
-  and ``R0 + (N - 1) DR < 2^16``.
+  ``R0 + (N - 1) DR < 2^16``, and ``2 min(SPAN, SAMPLES) >= L`` (the first
+  nappe of an event cannot commit before the four flush nappes of the
+  previous event have left the envelope unit).
+
+The checks take ``E + 12`` clocks from ``START`` for ``E`` events, and in zone
+mode another ``256 + 3G + sum(H)`` clocks for ``G`` distinct line groups of
+heights ``H``. ``STATUS.running`` is set during the checks.
 
 A volume runs ``C`` passes over the event list. For every event attempt the
 engine issues a transmit request with a new event ID (incremented by one per
 attempt, from 0 after reset) and waits for ``tx_trigger``. In SIRI mode every
 event uses origin 0, in zone mode the event's own origin, and pass ``k`` of a
 compound volume uses origin ``k``. The next transmit request is made only
-after the last window read of the current event.
+after the last window read of the current event, and no earlier than
+``8 SAMPLES + SKEW`` clocks after the previous trigger, so that the echoes of
+an aborted event have ended. A trigger is taken when it comes within
+``TRIG_TIMEOUT`` clocks after the request was accepted.
 
 An event attempt fails on a lost trigger (none within ``TRIG_TIMEOUT`` of the
 accepted request), a window overrun, the event watchdog (``EVT_TIMEOUT``), or
@@ -835,6 +857,10 @@ the loss of every port at frame 0. A failed event is retried at most twice, each
 with a new event ID. After the third failure the line group is marked invalid
 and the volume goes on. A trigger while no event is armed is recorded and
 ignored.
+
+An event that is running when an AXI error or a table double-bit error
+comes is aborted and not retried. ``STATUS`` bits 31:16 count every volume
+whose header was written, aborted volumes included.
 
 An SLVERR or DECERR on the AXI4 master writes a record at once. The memory
 writer stops issuing, drains every outstanding response and drops voxels until

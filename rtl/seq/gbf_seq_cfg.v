@@ -86,7 +86,8 @@ module gbf_seq_cfg (
       cfg_lines == 8'd0 || cfg_lines > MAX_LINES || cfg_nappes == 10'd0 || cfg_nappes > MAX_NAPPES ||
       cfg_samples == 14'd0 || cfg_samples > MAX_SAMPLES || cfg_samples[3:0] != 4'd0 ||
       cfg_span == 11'd0 || {1'b0, cfg_span} > DEPTH || cfg_vol_ring < 3'd2 || cfg_vol_ring > 3'd4 ||
-      grid_az == 7'd0 || grid_az > MAX_GRID || grid_el == 7'd0 || grid_el > MAX_GRID;
+      grid_az == 7'd0 || grid_az > MAX_GRID || grid_el == 7'd0 || grid_el > MAX_GRID ||
+      {cfg_span, 1'b0} < {4'd0, cfg_lines} || {cfg_samples, 1'b0} < {7'd0, cfg_lines};
   integer k;
 
   always @(posedge clk or negedge rst_n) begin

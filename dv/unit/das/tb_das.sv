@@ -1,4 +1,5 @@
 // Delay-and-sum unit testbench
+`timescale 1ns / 1ps
 `include "gbf_build.vh"
 
 // The reference arithmetic mixes int and longint freely, and the focal point
@@ -160,6 +161,7 @@ module tb_das;
   record_t record_queue[$];
   int records_expected;
   int records_seen;
+  int records_total;
   longint sbe_total;
   longint dbe_total;
   longint empty_total;
@@ -414,6 +416,7 @@ module tb_das;
       got.evt = int'(das_rec_data[23:16]);
       got.nappe = int'(das_rec_data[15:0]);
       records_seen++;
+      records_total++;
       if (das_rec_data[43:36] != REC_WIN_DBE) fail("record of the wrong type");
       if (record_queue.size() == 0) begin
         fail($sformatf(
@@ -796,7 +799,17 @@ module tb_das;
     end
     rst_n = 1'b1;
     for (int k = 0; k < 16; k++) begin
-      focal_point fp = random_fp(6 + k / 4, k % 4, 1'b0, k == 15, k == 0);
+      focal_point fp = random_fp(6 + k / 4, k % 4, 1'b0, k == 15, 1'b0);
+      if (k == 0) begin
+        int bank = random_range(0, N_CH - 1);
+        cfg_chmask[bank] = 1'b0;
+        hlth_mask[bank]  = 1'b0;
+        fp.outwin[bank]  = 1'b0;
+        fp.outap[bank]   = 1'b0;
+        fp.erased[bank]  = 1'b0;
+        fp.flip_a[bank]  = 4;
+        fp.flip_b[bank]  = 9;
+      end
       issue_queue.push_back(fp);
     end
     gap_percent = 0;
@@ -925,6 +938,7 @@ module tb_das;
     gap_percent = 20;
     records_expected = 0;
     records_seen = 0;
+    records_total = 0;
     sbe_total = 0;
     dbe_total = 0;
     empty_total = 0;
@@ -976,7 +990,7 @@ module tb_das;
     if (seen_scaled == 0) fail("no focal point was renormalized");
     $display("FIGURE das_latency_clocks %0d", LATENCY);
     $display("FIGURE das_focal_points_checked %0d", checked);
-    $display("FIGURE das_records %0d", records_seen);
+    $display("FIGURE das_records %0d", records_total);
     $display("FIGURE das_record_latency_max_clocks %0d", record_latency_max);
     if (errors == 0) begin
       $display("PASS %s", test_name);

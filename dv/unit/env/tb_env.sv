@@ -1,4 +1,5 @@
 // Envelope unit testbench
+`timescale 1ns / 1ps
 
 // The reference arithmetic mixes int and longint freely
 /* verilator lint_off WIDTHEXPAND */
@@ -472,7 +473,7 @@ module tb_env;
     end
     @(posedge clk);
     #0.2 rst_n = 1'b1;
-    lines = random_range(1, 16);
+    lines  = random_range(1, 16);
     nappes = random_range(2, 8);
     run_event(-1, 1'b1);
     wait_flush();
