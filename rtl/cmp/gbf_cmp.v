@@ -1,12 +1,15 @@
-// STUB of gbf_cmp: port list only, replaced by the unit design
+// Memory writer
 `include "gbf_build.vh"
 
 module gbf_cmp (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire [1:0]                        cfg_mode,
+    // Operator and pass count matter only to compounding, which this release leaves out
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [1:0]                        cfg_op,
     input  wire [4:0]                        cfg_passes,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [8:0]                        cfg_events,
     input  wire [7:0]                        cfg_lines,
     input  wire [9:0]                        cfg_nappes,
@@ -54,6 +57,8 @@ module gbf_cmp (
     input  wire [3:0]                        m_axi_bid,
     input  wire [1:0]                        m_axi_bresp,
     output wire                              m_axi_arvalid,
+    // The read channels serve compounding only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                              m_axi_arready,
     output wire [3:0]                        m_axi_arid,
     output wire [31:0]                       m_axi_araddr,
@@ -68,34 +73,271 @@ module gbf_cmp (
     input  wire [127:0]                      m_axi_rdata,
     input  wire [1:0]                        m_axi_rresp,
     input  wire                              m_axi_rlast
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  assign cmp_room = '0;
-  assign cmp_axi_err = '0;
-  assign cmp_vol_done = '0;
-  assign cmp_rec_valid = '0;
-  assign cmp_rec_data = '0;
-  assign m_axi_awvalid = '0;
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_wvalid = '0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = '0;
-  assign m_axi_bready = '0;
-  assign m_axi_arvalid = '0;
-  assign m_axi_arid = '0;
-  assign m_axi_araddr = '0;
-  assign m_axi_arlen = '0;
-  assign m_axi_arsize = '0;
-  assign m_axi_arburst = '0;
-  assign m_axi_arcache = '0;
-  assign m_axi_arprot = '0;
-  assign m_axi_rready = '0;
+
+  `include "gbf_params.vh"
+
+  localparam integer MOD_STEPS = 16;
+
+  // Buffer base of the volume
+  localparam [2:0] BASE_IDLE = 3'd0;
+  localparam [2:0] BASE_MOD = 3'd1;
+  localparam [2:0] BASE_ADD0 = 3'd2;
+  localparam [2:0] BASE_ADD1 = 3'd3;
+  localparam [2:0] BASE_ADD2 = 3'd4;
+  localparam [2:0] BASE_READY = 3'd5;
+
+  reg  [          2:0] cmp_base_state;
+  reg  [          3:0] cmp_base_step;
+  reg  [         15:0] cmp_base_number;
+  reg  [          2:0] cmp_base_rem;
+  reg  [         31:0] cmp_base_addr;
+  wire [          2:0] cmp_ring_size;
+  wire [          3:0] cmp_rem_shift;
+  wire [          2:0] cmp_rem_diff;
+
+  // Volume state
+  reg  [         15:0] cmp_vol_number;
+  reg                  cmp_vol_ending;
+  reg                  cmp_vol_aborted;
+  reg  [        255:0] cmp_vol_valid;
+  reg                  cmp_hdr_sent;
+  reg                  cmp_vol_done_r;
+  wire                 cmp_hdr_go;
+
+  // Between the stages
+  wire [        255:0] cmp_in_aborted;
+  wire                 cmp_in_pending;
+  wire                 cmp_in_busy;
+  wire                 cmp_in_head_valid;
+  wire                 cmp_in_pop;
+  wire [          7:0] cmp_in_head_data;
+  wire [          7:0] cmp_in_head_id;
+  wire                 cmp_in_head_last;
+  // Carried with every voxel for compounding
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          4:0] cmp_in_head_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         15:0] cmp_in_head_block;
+  wire [          7:0] cmp_in_head_byte;
+  wire                 cmp_hdr_busy;
+  wire                 cmp_slot_free;
+  wire [          1:0] cmp_slot_fill;
+  wire                 cmp_slot_open;
+  wire                 cmp_slot_close;
+  wire                 cmp_slot_header;
+  wire [         15:0] cmp_slot_block;
+  wire [          7:0] cmp_slot_id;
+  wire [         15:0] cmp_slot_mask;
+  wire                 cmp_buf_wr_en;
+  wire [          5:0] cmp_buf_wr_addr;
+  wire [        127:0] cmp_buf_wr_data;
+  wire                 cmp_err;
+  wire                 cmp_err_pulse;
+  wire                 cmp_axi_idle;
+  wire                 cmp_hdr_done;
+
+  // Buffer index by restoring remainder, then the stride added bit by bit
+  assign cmp_ring_size = (cfg_vol_ring < 3'd2) ? 3'd1 : cfg_vol_ring;
+  assign cmp_rem_shift = {cmp_base_rem, cmp_base_number[15]};
+  assign cmp_rem_diff = cmp_rem_shift[2:0] - cmp_ring_size;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_base_state <= BASE_IDLE;
+      cmp_base_step <= 4'd0;
+      cmp_base_number <= 16'd0;
+      cmp_base_rem <= 3'd0;
+      cmp_base_addr <= 32'd0;
+    end else begin
+      case (cmp_base_state)
+        BASE_MOD: begin
+          cmp_base_number <= {cmp_base_number[14:0], 1'b0};
+          cmp_base_rem <= (cmp_rem_shift >= {1'b0, cmp_ring_size}) ?
+              cmp_rem_diff : cmp_rem_shift[2:0];
+          cmp_base_step <= cmp_base_step + 4'd1;
+          if (cmp_base_step == MOD_STEPS[3:0] - 4'd1) cmp_base_state <= BASE_ADD0;
+        end
+        BASE_ADD0: begin
+          cmp_base_addr <= cfg_vol_base + (cmp_base_rem[0] ? cfg_vol_stride : 32'd0);
+          cmp_base_state <= BASE_ADD1;
+        end
+        BASE_ADD1: begin
+          if (cmp_base_rem[1]) cmp_base_addr <= cmp_base_addr + {cfg_vol_stride[30:0], 1'b0};
+          cmp_base_state <= BASE_ADD2;
+        end
+        BASE_ADD2: begin
+          if (cmp_base_rem[2]) cmp_base_addr <= cmp_base_addr + {cfg_vol_stride[29:0], 2'b00};
+          cmp_base_state <= BASE_READY;
+        end
+        default: ;
+      endcase
+      if (seq_vol_start) begin
+        cmp_base_state <= BASE_MOD;
+        cmp_base_step <= 4'd0;
+        cmp_base_number <= seq_vol_number;
+        cmp_base_rem <= 3'd0;
+      end
+    end
+  end
+
+  // Header once the volume has ended and every write has its response
+  assign cmp_hdr_go = cmp_vol_ending && !cmp_hdr_sent && (cmp_base_state == BASE_READY) &&
+      !cmp_in_pending && !cmp_in_busy && !cmp_slot_open && !cmp_hdr_busy && cmp_axi_idle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_vol_number <= 16'd0;
+      cmp_vol_ending <= 1'b0;
+      cmp_vol_aborted <= 1'b0;
+      cmp_vol_valid <= 256'd0;
+      cmp_hdr_sent <= 1'b0;
+      cmp_vol_done_r <= 1'b0;
+    end else begin
+      cmp_vol_done_r <= 1'b0;
+      if (seq_vol_start) begin
+        cmp_vol_number <= seq_vol_number;
+        cmp_vol_ending <= 1'b0;
+        cmp_hdr_sent <= 1'b0;
+      end
+      if (seq_vol_end) begin
+        cmp_vol_ending <= 1'b1;
+        cmp_vol_aborted <= seq_vol_aborted;
+        cmp_vol_valid <= seq_group_valid;
+      end
+      if (cmp_hdr_go) cmp_hdr_sent <= 1'b1;
+      if (cmp_hdr_done) begin
+        cmp_vol_done_r <= 1'b1;
+        cmp_vol_ending <= 1'b0;
+      end
+    end
+  end
+
+  gbf_cmp_in u_in (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_lines        (cfg_lines),
+      .cfg_nappes       (cfg_nappes),
+      .seq_vol_start    (seq_vol_start),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_abort    (seq_evt_abort),
+      .seq_evt_id       (seq_evt_id),
+      .seq_evt_brick    (seq_evt_brick),
+      .seq_evt_pass     (seq_evt_pass),
+      .env_vox_valid    (env_vox_valid),
+      .env_vox_data     (env_vox_data),
+      .env_vox_nappe    (env_vox_nappe),
+      .env_vox_line     (env_vox_line),
+      .env_vox_evt_id   (env_vox_evt_id),
+      .env_vox_last     (env_vox_last),
+      .cmp_in_vol_ending(cmp_vol_ending),
+      .cmp_room         (cmp_room),
+      .cmp_in_aborted   (cmp_in_aborted),
+      .cmp_in_pending   (cmp_in_pending),
+      .cmp_in_busy      (cmp_in_busy),
+      .cmp_in_head_valid(cmp_in_head_valid),
+      .cmp_in_pop       (cmp_in_pop),
+      .cmp_in_head_data (cmp_in_head_data),
+      .cmp_in_head_id   (cmp_in_head_id),
+      .cmp_in_head_last (cmp_in_head_last),
+      .cmp_in_head_pass (cmp_in_head_pass),
+      .cmp_in_head_block(cmp_in_head_block),
+      .cmp_in_head_byte (cmp_in_head_byte)
+  );
+
+  gbf_cmp_wr u_wr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmp_wr_enable    (cmp_base_state == BASE_READY),
+      .cmp_wr_drop      (cmp_err),
+      .cmp_wr_aborted   (cmp_in_aborted),
+      .cmp_in_head_valid(cmp_in_head_valid),
+      .cmp_in_pop       (cmp_in_pop),
+      .cmp_in_head_data (cmp_in_head_data),
+      .cmp_in_head_id   (cmp_in_head_id),
+      .cmp_in_head_last (cmp_in_head_last),
+      .cmp_in_head_block(cmp_in_head_block),
+      .cmp_in_head_byte (cmp_in_head_byte),
+      .cmp_hdr_go       (cmp_hdr_go),
+      .cmp_hdr_volume   (cmp_vol_number),
+      .cmp_hdr_complete (!cmp_vol_aborted && !cmp_err),
+      .cmp_hdr_mode     (cfg_mode),
+      .cmp_hdr_events   (cfg_events),
+      .cmp_hdr_lines    (cfg_lines),
+      .cmp_hdr_nappes   (cfg_nappes),
+      .cmp_hdr_valid    (cmp_vol_valid),
+      .cmp_hdr_busy     (cmp_hdr_busy),
+      .cmp_slot_free    (cmp_slot_free),
+      .cmp_slot_fill    (cmp_slot_fill),
+      .cmp_slot_open    (cmp_slot_open),
+      .cmp_slot_close   (cmp_slot_close),
+      .cmp_slot_header  (cmp_slot_header),
+      .cmp_slot_block   (cmp_slot_block),
+      .cmp_slot_id      (cmp_slot_id),
+      .cmp_slot_mask    (cmp_slot_mask),
+      .cmp_buf_wr_en    (cmp_buf_wr_en),
+      .cmp_buf_wr_addr  (cmp_buf_wr_addr),
+      .cmp_buf_wr_data  (cmp_buf_wr_data)
+  );
+
+  gbf_cmp_axi u_axi (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmp_vol_block  (cmp_base_addr[31:8]),
+      .cmp_vol_clear  (cmp_vol_done_r),
+      .cmp_slot_free  (cmp_slot_free),
+      .cmp_slot_fill  (cmp_slot_fill),
+      .cmp_slot_close (cmp_slot_close),
+      .cmp_slot_header(cmp_slot_header),
+      .cmp_slot_block (cmp_slot_block),
+      .cmp_slot_id    (cmp_slot_id),
+      .cmp_slot_mask  (cmp_slot_mask),
+      .cmp_buf_wr_en  (cmp_buf_wr_en),
+      .cmp_buf_wr_addr(cmp_buf_wr_addr),
+      .cmp_buf_wr_data(cmp_buf_wr_data),
+      .cmp_err        (cmp_err),
+      .cmp_err_pulse  (cmp_err_pulse),
+      .cmp_axi_idle   (cmp_axi_idle),
+      .cmp_hdr_done   (cmp_hdr_done),
+      .cmp_rec_valid  (cmp_rec_valid),
+      .cmp_rec_ready  (cmp_rec_ready),
+      .cmp_rec_data   (cmp_rec_data),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp)
+  );
+
+  assign cmp_axi_err = cmp_err_pulse;
+  assign cmp_vol_done = cmp_vol_done_r;
+
+  // Fixed burst shape: 16 beats of 16 bytes, INCR, full strobes
+  assign m_axi_awlen = 8'd15;
+  assign m_axi_awsize = 3'd4;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot = 3'b000;
+  assign m_axi_wstrb = 16'hffff;
+
+  // Single-pass volumes issue no reads
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_arid = 4'd0;
+  assign m_axi_araddr = 32'd0;
+  assign m_axi_arlen = 8'd15;
+  assign m_axi_arsize = 3'd4;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot = 3'b000;
+  assign m_axi_rready = 1'b1;
 
 endmodule

@@ -93,9 +93,12 @@ module gbf_cmp_in (
   // Ring look-up of the voxel's event
   reg                        cmp_hit_s1;
   reg  [         RING_W-1:0] cmp_hit_slot_s1;
+  // Offsets and blocks of a valid configuration fit 16 bits, so the top bits go unused
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [               16:0] cmp_offset_product_s1;
-  wire [       OFFSET_W-1:0] cmp_offset_s1;
   wire [               16:0] cmp_block_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [       OFFSET_W-1:0] cmp_offset_s1;
   integer                    slot;
 
   // Derive the brick size from the working set
@@ -155,7 +158,7 @@ module gbf_cmp_in (
         cmp_ring_pending[cmp_hit_slot_s1] <= 1'b0;
       end
 
-      // Bound the wait for last voxels once the upstream has gone quiet
+      // Stop waiting for last voxels after 4096 quiet clocks at volume end, so a lost last flag cannot hold the header
       if (!(|cmp_ring_pending) || env_vox_valid || !cmp_in_vol_ending) begin
         cmp_last_wait <= {WAIT_W{1'b0}};
       end else if (&cmp_last_wait) begin
@@ -229,7 +232,7 @@ module gbf_cmp_in (
 
   assign cmp_block_s2 = cmp_vox_base_s2 + {9'd0, cmp_vox_offset_s2[15:8]};
 
-  // Push kept voxels, and lose none that the room count promised
+  // Push kept voxels. The room gate upstream keeps a voxel from ever finding the FIFO full
   assign cmp_fifo_push = cmp_vox_valid_s2 && (cmp_fifo_count != FULL);
   assign cmp_fifo_wr_data = {
     cmp_vox_data_s2,

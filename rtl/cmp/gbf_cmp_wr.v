@@ -112,8 +112,7 @@ module gbf_cmp_wr (
       HDR_WORDS: begin
         cmp_wr_en = 1'b1;
         cmp_wr_beat = 4'd0;
-        cmp_wr_data = {cmp_hdr_word3, cmp_hdr_word2, cmp_hdr_volume[15:0] == 16'd0 ?
-                       32'd0 : {16'd0, cmp_hdr_volume}, MAGIC};
+        cmp_wr_data = {cmp_hdr_word3, cmp_hdr_word2, 16'd0, cmp_hdr_volume, MAGIC};
       end
       HDR_VALID_LOW: begin
         cmp_wr_en = 1'b1;
@@ -192,7 +191,8 @@ module gbf_cmp_wr (
   assign cmp_slot_close = cmp_close_data || (cmp_hdr_state == HDR_VALID_HIGH);
   assign cmp_slot_header = cmp_hdr_state == HDR_VALID_HIGH;
   assign cmp_slot_block = cmp_open ? cmp_open_block : cmp_in_head_block;
-  assign cmp_slot_id = cmp_open ? cmp_open_id : cmp_in_head_id;
+  assign cmp_slot_id = (cmp_hdr_state == HDR_VALID_HIGH) ? 8'd0 :
+      (cmp_open ? cmp_open_id : cmp_in_head_id);
   assign cmp_slot_mask = (cmp_hdr_state == HDR_VALID_HIGH) ? 16'h000d :
       (cmp_open ? cmp_open_mask : 16'd0) |
       ((cmp_head_take && (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf)) ?

@@ -1,0 +1,223 @@
+// Memory writer checker
+`include "gbf_build.vh"
+
+module gbf_cmp_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         m_axi_awvalid,
+    input wire         m_axi_awready,
+    input wire [  3:0] m_axi_awid,
+    input wire [ 31:0] m_axi_awaddr,
+    input wire [  7:0] m_axi_awlen,
+    input wire [  2:0] m_axi_awsize,
+    input wire [  1:0] m_axi_awburst,
+    input wire         m_axi_wvalid,
+    input wire         m_axi_wready,
+    input wire [127:0] m_axi_wdata,
+    input wire [ 15:0] m_axi_wstrb,
+    input wire         m_axi_wlast,
+    input wire         m_axi_bvalid,
+    input wire         m_axi_bready,
+    input wire [  3:0] m_axi_bid,
+    input wire         m_axi_arvalid,
+    input wire         m_axi_arready,
+    input wire [  3:0] m_axi_arid,
+    input wire [ 31:0] m_axi_araddr,
+    input wire [  7:0] m_axi_arlen,
+    input wire [  2:0] m_axi_arsize,
+    input wire [  1:0] m_axi_arburst,
+    input wire         m_axi_rvalid,
+    input wire         m_axi_rready,
+    input wire         m_axi_rlast,
+    input wire         cmp_rec_valid,
+    input wire         cmp_rec_ready,
+    input wire [ 43:0] cmp_rec_data,
+    input wire         cmp_axi_err,
+    input wire         cmp_vol_done,
+    input wire [ 10:0] cmp_room,
+    input wire         fifo_push_wanted,
+    input wire [ 10:0] fifo_count
+);
+
+  `include "gbf_params.vh"
+
+  localparam [5:0] MAX_BURSTS = 6'd16;
+
+  // The checker samples the asynchronous reset only to disable its
+  // properties, which is not a second flop on the reset net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Bookkeeping of presented writes, beats and reads
+  reg     [ 5:0] writes_open;
+  reg     [ 5:0] reads_open;
+  reg     [ 4:0] w_beats;
+  reg     [23:0] write_block [0:15];
+  reg     [15:0] write_live;
+  reg            err_seen;
+  reg            aw_presented;
+  wire           aw_fire = m_axi_awvalid && m_axi_awready;
+  wire           w_fire = m_axi_wvalid && m_axi_wready;
+  wire           b_fire = m_axi_bvalid && m_axi_bready;
+  wire           ar_fire = m_axi_arvalid && m_axi_arready;
+  wire           r_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
+  integer        id;
+
+  // A block is in flight from its AW presentation to its B response
+  function automatic write_hit(input [23:0] block);
+    integer i;
+    begin
+      write_hit = 1'b0;
+      for (i = 0; i < 16; i = i + 1) begin
+        if (write_live[i] && write_block[i] == block) write_hit = 1'b1;
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= 6'd0;
+      reads_open <= 6'd0;
+      w_beats <= 5'd0;
+      write_live <= 16'd0;
+      err_seen <= 1'b0;
+      aw_presented <= 1'b0;
+      for (id = 0; id < 16; id = id + 1) write_block[id] <= 24'd0;
+    end else begin
+      writes_open <= writes_open + {5'd0, aw_fire} - {5'd0, b_fire};
+      reads_open <= reads_open + {5'd0, ar_fire} - {5'd0, r_done};
+      if (w_fire) w_beats <= m_axi_wlast ? 5'd0 : w_beats + 5'd1;
+      aw_presented <= m_axi_awvalid && !m_axi_awready;
+      if (b_fire) write_live[m_axi_bid] <= 1'b0;
+      if (m_axi_awvalid && !aw_presented) begin
+        write_live[m_axi_awid] <= 1'b1;
+        write_block[m_axi_awid] <= m_axi_awaddr[31:8];
+      end
+      if (cmp_vol_done) err_seen <= 1'b0;
+      else if (cmp_axi_err) err_seen <= 1'b1;
+    end
+  end
+
+  // AW held and stable until accepted
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awid) &&
+      $stable(m_axi_awaddr) && $stable(m_axi_awlen) && $stable(m_axi_awsize) &&
+      $stable(m_axi_awburst))
+  else $error("gbf_cmp: AW dropped or changed before awready");
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awlen == 8'd15 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01 &&
+      m_axi_awaddr[7:0] == 8'd0)
+  else $error("gbf_cmp: AW is not an aligned 16-beat INCR burst of 16 bytes");
+
+  // W held and stable until accepted, full strobes, WLAST on beat 16 only
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(m_axi_wdata) &&
+      $stable(m_axi_wlast) && $stable(m_axi_wstrb))
+  else $error("gbf_cmp: W dropped or changed before wready");
+
+  a_w_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == 16'hffff)
+  else $error("gbf_cmp: partial write strobes");
+
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid |-> m_axi_wlast == (w_beats == 5'd15))
+  else $error("gbf_cmp: WLAST on beat %0d", w_beats + 5'd1);
+
+  // AR held and stable until accepted
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_arid) &&
+      $stable(m_axi_araddr) && $stable(m_axi_arlen))
+  else $error("gbf_cmp: AR dropped or changed before arready");
+
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen == 8'd15 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01 &&
+      m_axi_araddr[7:0] == 8'd0)
+  else $error("gbf_cmp: AR is not an aligned 16-beat INCR burst of 16 bytes");
+
+  // At most 16 bursts outstanding each way
+  a_write_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= MAX_BURSTS)
+  else $error("gbf_cmp: %0d write bursts outstanding", writes_open);
+
+  a_read_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= MAX_BURSTS)
+  else $error("gbf_cmp: %0d read bursts outstanding", reads_open);
+
+  // No read, and no second write, of a block with a write in flight
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> !write_hit(m_axi_araddr[31:8]))
+  else $error("gbf_cmp: read of block 0x%06x with a write outstanding", m_axi_araddr[31:8]);
+
+  a_write_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !aw_presented |-> !write_hit(m_axi_awaddr[31:8]))
+  else $error("gbf_cmp: second write of block 0x%06x in flight", m_axi_awaddr[31:8]);
+
+  // One AXI error report per volume, and records held until taken
+  a_one_error :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_axi_err |-> !err_seen)
+  else $error("gbf_cmp: second AXI error pulse in one volume");
+
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_rec_valid && !cmp_rec_ready |=> cmp_rec_valid && $stable(cmp_rec_data))
+  else $error("gbf_cmp: record dropped or changed before it was taken");
+
+  // No voxel is lost to a full input FIFO
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_push_wanted |-> fifo_count < GBF_CMP_FIFO_DEPTH[10:0])
+  else $error("gbf_cmp: input FIFO overflow");
+
+  a_room_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_room <= GBF_CMP_FIFO_DEPTH[10:0])
+  else $error("gbf_cmp: cmp_room %0d out of range", cmp_room);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind gbf_cmp gbf_cmp_chk u_cmp_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .m_axi_awvalid   (m_axi_awvalid),
+    .m_axi_awready   (m_axi_awready),
+    .m_axi_awid      (m_axi_awid),
+    .m_axi_awaddr    (m_axi_awaddr),
+    .m_axi_awlen     (m_axi_awlen),
+    .m_axi_awsize    (m_axi_awsize),
+    .m_axi_awburst   (m_axi_awburst),
+    .m_axi_wvalid    (m_axi_wvalid),
+    .m_axi_wready    (m_axi_wready),
+    .m_axi_wdata     (m_axi_wdata),
+    .m_axi_wstrb     (m_axi_wstrb),
+    .m_axi_wlast     (m_axi_wlast),
+    .m_axi_bvalid    (m_axi_bvalid),
+    .m_axi_bready    (m_axi_bready),
+    .m_axi_bid       (m_axi_bid),
+    .m_axi_arvalid   (m_axi_arvalid),
+    .m_axi_arready   (m_axi_arready),
+    .m_axi_arid      (m_axi_arid),
+    .m_axi_araddr    (m_axi_araddr),
+    .m_axi_arlen     (m_axi_arlen),
+    .m_axi_arsize    (m_axi_arsize),
+    .m_axi_arburst   (m_axi_arburst),
+    .m_axi_rvalid    (m_axi_rvalid),
+    .m_axi_rready    (m_axi_rready),
+    .m_axi_rlast     (m_axi_rlast),
+    .cmp_rec_valid   (cmp_rec_valid),
+    .cmp_rec_ready   (cmp_rec_ready),
+    .cmp_rec_data    (cmp_rec_data),
+    .cmp_axi_err     (cmp_axi_err),
+    .cmp_vol_done    (cmp_vol_done),
+    .cmp_room        (cmp_room),
+    .fifo_push_wanted(u_in.cmp_vox_valid_s2),
+    .fifo_count      (u_in.cmp_fifo_count)
+);

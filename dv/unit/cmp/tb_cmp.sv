@@ -1,0 +1,949 @@
+// Memory writer unit testbench
+
+// The bus models keep their bookkeeping in variables updated at the clock edge
+/* verilator lint_off BLKSEQ */
+
+module tb_cmp;
+
+  localparam int PIPE = 24;
+  localparam int MARGIN = 64;
+  localparam int WATCHDOG = 3_000_000;
+  localparam int VOL_TIMEOUT = 400_000;
+  localparam int REC_LIMIT = 64;
+  localparam bit [31:0] MAGIC = 32'h47424656;
+
+  typedef struct {
+    int due;
+    bit [7:0] data;
+    bit [8:0] nappe;
+    bit [6:0] line;
+    bit [7:0] id;
+    bit last;
+  } voxel_t;
+
+  typedef struct {
+    bit [3:0] id;
+    bit [31:0] addr;
+    int index;
+  } aw_t;
+
+  typedef struct {
+    bit [3:0] id;
+    bit [31:0] addr;
+    bit [1:0] resp;
+    int due;
+    int index;
+    bit [7:0] data[256];
+  } job_t;
+
+  // Design ports
+  logic clk;
+  logic rst_n;
+  logic [1:0] cfg_mode;
+  logic [1:0] cfg_op;
+  logic [4:0] cfg_passes;
+  logic [8:0] cfg_events;
+  logic [7:0] cfg_lines;
+  logic [9:0] cfg_nappes;
+  logic [31:0] cfg_vol_base;
+  logic [31:0] cfg_vol_stride;
+  logic [2:0] cfg_vol_ring;
+  logic seq_vol_start;
+  logic [15:0] seq_vol_number;
+  logic seq_vol_end;
+  logic seq_vol_aborted;
+  logic [255:0] seq_group_valid;
+  logic seq_evt_start;
+  logic seq_evt_abort;
+  logic [7:0] seq_evt_id;
+  logic [7:0] seq_evt_brick;
+  logic [4:0] seq_evt_pass;
+  logic env_vox_valid;
+  logic [7:0] env_vox_data;
+  logic [8:0] env_vox_nappe;
+  logic [6:0] env_vox_line;
+  logic [7:0] env_vox_evt_id;
+  logic env_vox_last;
+  logic [10:0] cmp_room;
+  logic cmp_axi_err;
+  logic cmp_vol_done;
+  logic cmp_rec_valid;
+  logic cmp_rec_ready;
+  logic [43:0] cmp_rec_data;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [3:0] m_axi_awid;
+  logic [31:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  // Single-pass volumes issue no reads, so only arvalid is looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0] m_axi_arid;
+  logic [31:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic m_axi_rvalid;
+  logic [3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  gbf_cmp u_cmp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_mode       (cfg_mode),
+      .cfg_op         (cfg_op),
+      .cfg_passes     (cfg_passes),
+      .cfg_events     (cfg_events),
+      .cfg_lines      (cfg_lines),
+      .cfg_nappes     (cfg_nappes),
+      .cfg_vol_base   (cfg_vol_base),
+      .cfg_vol_stride (cfg_vol_stride),
+      .cfg_vol_ring   (cfg_vol_ring),
+      .seq_vol_start  (seq_vol_start),
+      .seq_vol_number (seq_vol_number),
+      .seq_vol_end    (seq_vol_end),
+      .seq_vol_aborted(seq_vol_aborted),
+      .seq_group_valid(seq_group_valid),
+      .seq_evt_start  (seq_evt_start),
+      .seq_evt_abort  (seq_evt_abort),
+      .seq_evt_id     (seq_evt_id),
+      .seq_evt_brick  (seq_evt_brick),
+      .seq_evt_pass   (seq_evt_pass),
+      .env_vox_valid  (env_vox_valid),
+      .env_vox_data   (env_vox_data),
+      .env_vox_nappe  (env_vox_nappe),
+      .env_vox_line   (env_vox_line),
+      .env_vox_evt_id (env_vox_evt_id),
+      .env_vox_last   (env_vox_last),
+      .cmp_room       (cmp_room),
+      .cmp_axi_err    (cmp_axi_err),
+      .cmp_vol_done   (cmp_vol_done),
+      .cmp_rec_valid  (cmp_rec_valid),
+      .cmp_rec_ready  (cmp_rec_ready),
+      .cmp_rec_data   (cmp_rec_data),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast)
+  );
+
+  // Test controls
+  string scenario;
+  string test_name;
+  int unsigned seed;
+  int cycle;
+  bit failed;
+
+  // Memory model controls
+  int aw_ready_pct;
+  int w_ready_pct;
+  int b_gap_pct;
+  int lat_min;
+  int lat_max;
+  int stall_pct;
+  int stall_len;
+  int stall_left;
+  int err_burst;
+  bit [1:0] err_resp;
+  int slow_burst;
+  int slow_latency;
+  int aw_hold_left;
+
+  // Memory model state
+  bit [7:0] mem[bit [31:0]];
+  aw_t aw_q[$];
+  bit [7:0] w_data_q[$][256];
+  bit [7:0] w_cur[256];
+  int w_beat;
+  job_t jobs[$];
+  int aw_count;
+  int b_count;
+  int outstanding;
+  job_t b_cur;
+  bit b_busy;
+  int err_b_cycle;
+  bit [31:0] err_b_addr;
+  int hdr_aw_count;
+  int hdr_b_cycle;
+  bit [31:0] hdr_addr;
+  bit [31:0] written_blocks[$];
+  bit aw_waiting;
+
+  // Stimulus state
+  voxel_t pipe_q[$];
+  int vox_rate;
+  bit [7:0] next_id;
+  int axi_err_pulses;
+  int rec_count;
+  bit [43:0] rec_last;
+  int rec_cycle;
+  int done_count;
+  int done_cycle;
+
+  // Expected contents of the volume being run, and every attempt's voxels so far
+  bit [7:0] exp_brick[int][$];
+  bit [7:0] evt_of_brick[int];
+  bit [7:0] att_values[int][$];
+  int att_brick[int];
+  int att_count;
+  bit [31:0] vol_base;
+  int room_min;
+  int gate_stalls;
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  task automatic fail(string reason);
+    if (!failed) begin
+      failed = 1;
+      $display("FAIL %s: %s", test_name, reason);
+      $fatal(1, "FAIL %s: %s", test_name, reason);
+    end
+  endtask
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) fail($sformatf("watchdog at cycle %0d", cycle));
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI4 memory model
+  // ---------------------------------------------------------------------------
+
+  // Pair completed W bursts with their AW in order
+  task automatic pair_bursts();
+    while (aw_q.size() > 0 && w_data_q.size() > 0) begin
+      job_t job;
+      aw_t aw;
+      aw = aw_q.pop_front();
+      job.id = aw.id;
+      job.addr = aw.addr;
+      job.index = aw.index;
+      job.resp = (aw.index == err_burst) ? err_resp : 2'b00;
+      job.due = cycle + ((aw.index == slow_burst) ? slow_latency : urand(lat_min, lat_max));
+      job.data = w_data_q[0];
+      w_data_q.delete(0);
+      check_chunk(job.addr, job.data);
+      jobs.push_back(job);
+    end
+  endtask
+
+  // Pick a due response, oldest first within an ID, any order across IDs
+  function automatic int pick_job();
+    int candidates[$];
+    int pick;
+    bit [15:0] seen;
+    seen = 16'd0;
+    foreach (jobs[i]) begin
+      if (!seen[jobs[i].id]) begin
+        seen[jobs[i].id] = 1'b1;
+        if (jobs[i].due <= cycle) candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    pick = int'($urandom % candidates.size());
+    return candidates[pick];
+  endfunction
+
+  // A chunk goes out whole: every byte from one attempt that had issued all of it
+  task automatic check_chunk(bit [31:0] addr, bit [7:0] data[256]);
+    int offset;
+    int brick;
+    int block;
+    int total;
+    bit match;
+    if (addr == hdr_addr) return;
+    offset = int'(addr - vol_base) - 256;
+    if (offset < 0) begin
+      fail($sformatf("write to %08x below the output area", addr));
+      return;
+    end
+    brick = offset / brick_bytes();
+    block = (offset % brick_bytes()) / 256;
+    total = int'(cfg_lines) * int'(cfg_nappes);
+    match = 0;
+    foreach (att_brick[a]) begin
+      if (att_brick[a] == brick && !match) begin
+        bit same;
+        same = 1;
+        for (int j = 0; j < 256; j++) begin
+          int i;
+          i = block * 256 + j;
+          if (i < total) begin
+            if (i >= att_values[a].size() || att_values[a][i] != data[j]) same = 0;
+          end else if (data[j] != 8'd0) begin
+            same = 0;
+          end
+        end
+        match = same;
+      end
+    end
+    if (!match) fail($sformatf("chunk at %08x (brick %0d block %0d) is partial or not from one attempt",
+                               addr, brick, block));
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+      m_axi_bid <= 4'd0;
+      m_axi_bresp <= 2'b00;
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid <= 1'b0;
+      m_axi_rid <= 4'd0;
+      m_axi_rdata <= 128'd0;
+      m_axi_rresp <= 2'b00;
+      m_axi_rlast <= 1'b0;
+      aw_q.delete();
+      w_data_q.delete();
+      jobs.delete();
+      w_beat = 0;
+      b_busy = 0;
+      outstanding = 0;
+      aw_waiting = 0;
+      aw_hold_left = 0;
+      stall_left = 0;
+    end else begin
+      // No new AW after an error response, except the header
+      if (m_axi_awvalid && !aw_waiting && err_b_cycle >= 0 && m_axi_awaddr != hdr_addr) begin
+        fail($sformatf("AW to %08x presented after the error response", m_axi_awaddr));
+      end
+      aw_waiting = m_axi_awvalid && !m_axi_awready;
+
+      // AW
+      if (m_axi_awvalid && (m_axi_awlen != 8'd15 || m_axi_awsize != 3'd4 || m_axi_awburst != 2'b01 ||
+                            m_axi_awcache != 4'b0011 || m_axi_awprot != 3'b000 ||
+                            m_axi_awaddr[7:0] != 8'd0)) begin
+        fail($sformatf("AW of the wrong shape at %08x", m_axi_awaddr));
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_t aw;
+        aw.id = m_axi_awid;
+        aw.addr = m_axi_awaddr;
+        aw.index = aw_count;
+        aw_count++;
+        outstanding++;
+        if (m_axi_awaddr == hdr_addr) begin
+          hdr_aw_count++;
+          if (outstanding != 1) begin
+            fail($sformatf("header AW with %0d other bursts outstanding", outstanding - 1));
+          end
+        end
+        written_blocks.push_back(m_axi_awaddr);
+        if (aw_count - 1 == err_burst) aw_hold_left = 900;
+        aw_q.push_back(aw);
+      end
+
+      // W
+      if (m_axi_wvalid && m_axi_wready) begin
+        for (int b = 0; b < 16; b++) w_cur[w_beat*16+b] = m_axi_wdata[b*8+:8];
+        if (m_axi_wstrb != 16'hffff) fail($sformatf("write strobes %04x", m_axi_wstrb));
+        if (m_axi_wlast != (w_beat == 15)) fail($sformatf("wlast %0d on beat %0d", m_axi_wlast, w_beat));
+        if (w_beat == 15) begin
+          w_data_q.push_back(w_cur);
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+      pair_bursts();
+
+      // B, committed to memory at the handshake
+      if (b_busy && m_axi_bready) begin
+        b_busy = 0;
+        b_count++;
+        outstanding--;
+        if (b_cur.resp == 2'b00) begin
+          for (int i = 0; i < 256; i++) mem[b_cur.addr+i] = b_cur.data[i];
+        end else begin
+          err_b_cycle = cycle;
+          err_b_addr  = b_cur.addr;
+          $display("[%0d] error response on burst %0d at %08x with %0d bursts outstanding", cycle,
+                   b_cur.index, b_cur.addr, outstanding);
+        end
+        if (b_cur.addr == hdr_addr) hdr_b_cycle = cycle;
+      end
+      if (!b_busy && urand(1, 100) > b_gap_pct) begin
+        int k;
+        k = pick_job();
+        if (k >= 0) begin
+          b_cur  = jobs[k];
+          b_busy = 1;
+          jobs.delete(k);
+        end
+      end
+      m_axi_bvalid <= b_busy;
+      m_axi_bid <= b_cur.id;
+      m_axi_bresp <= b_cur.resp;
+
+      // Ready signals, with long stalls of AW and W when asked
+      if (stall_left > 0) begin
+        stall_left--;
+      end else if (urand(1, 1000) <= stall_pct) begin
+        stall_left = stall_len;
+      end
+      if (aw_hold_left > 0) aw_hold_left--;
+      m_axi_awready <= (stall_left == 0) && (aw_hold_left == 0) && (urand(1, 100) <= aw_ready_pct);
+      m_axi_wready <= (stall_left == 0) && (urand(1, 100) <= w_ready_pct);
+      m_axi_arready <= urand(0, 1) != 0;
+
+      if (m_axi_arvalid) fail("read issued in a single-pass volume");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Voxel pipeline and record port
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      env_vox_valid <= 1'b0;
+      env_vox_data <= 8'd0;
+      env_vox_nappe <= 9'd0;
+      env_vox_line <= 7'd0;
+      env_vox_evt_id <= 8'd0;
+      env_vox_last <= 1'b0;
+      cmp_rec_ready <= 1'b0;
+    end else begin
+      env_vox_valid <= 1'b0;
+      if (pipe_q.size() > 0 && pipe_q[0].due <= cycle) begin
+        voxel_t v;
+        v = pipe_q.pop_front();
+        env_vox_valid <= 1'b1;
+        env_vox_data <= v.data;
+        env_vox_nappe <= v.nappe;
+        env_vox_line <= v.line;
+        env_vox_evt_id <= v.id;
+        env_vox_last <= v.last;
+      end
+      cmp_rec_ready <= urand(0, 3) != 0;
+      if (cmp_rec_valid && cmp_rec_ready) begin
+        rec_count++;
+        rec_last  = cmp_rec_data;
+        rec_cycle = cycle;
+      end
+      if (cmp_axi_err) axi_err_pulses++;
+      if (cmp_vol_done) begin
+        done_count++;
+        done_cycle = cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer model
+  // ---------------------------------------------------------------------------
+
+  task automatic clocks(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int brick_bytes();
+    int b;
+    b = int'(cfg_lines) * int'(cfg_nappes);
+    return (b + 255) / 256 * 256;
+  endfunction
+
+  function automatic bit [31:0] buffer_base(int volume);
+    return cfg_vol_base + (volume % int'(cfg_vol_ring)) * cfg_vol_stride;
+  endfunction
+
+  task automatic start_volume(int volume);
+    @(posedge clk);
+    seq_vol_start <= 1'b1;
+    seq_vol_number <= 16'(volume);
+    @(posedge clk);
+    seq_vol_start <= 1'b0;
+    exp_brick.delete();
+    evt_of_brick.delete();
+    att_values.delete();
+    att_brick.delete();
+    att_count = 0;
+    written_blocks.delete();
+    vol_base = buffer_base(volume);
+    hdr_addr = buffer_base(volume);
+    hdr_aw_count = 0;
+    hdr_b_cycle = -1;
+    err_b_cycle = -1;
+    axi_err_pulses = 0;
+    clocks(urand(2, 30));
+  endtask
+
+  // Run one event attempt; abort_at < 0 runs it to the end
+  task automatic run_event(int brick, int abort_at, output bit aborted);
+    bit [7:0] id;
+    bit [7:0] values[$];
+    int total;
+    int issued;
+    int attempt;
+    attempt = att_count;
+    att_count++;
+    att_brick[attempt] = brick;
+    att_values[attempt] = {};
+    id = next_id;
+    next_id++;
+    total = int'(cfg_lines) * int'(cfg_nappes);
+    aborted = 0;
+    @(posedge clk);
+    seq_evt_start <= 1'b1;
+    seq_evt_id <= id;
+    seq_evt_brick <= 8'(brick);
+    seq_evt_pass <= 5'd0;
+    @(posedge clk);
+    seq_evt_start <= 1'b0;
+    clocks(urand(1, 8));
+    issued = 0;
+    while (issued < total) begin
+      @(posedge clk);
+      if (axi_err_pulses > 0 || issued == abort_at) begin
+        seq_evt_abort <= 1'b1;
+        @(posedge clk);
+        seq_evt_abort <= 1'b0;
+        aborted = 1;
+        break;
+      end
+      if (int'(cmp_room) < room_min) room_min = int'(cmp_room);
+      if (int'(cmp_room) < 4 * int'(cfg_lines) + MARGIN) gate_stalls++;
+      if (urand(1, 100) <= vox_rate && int'(cmp_room) >= 4 * int'(cfg_lines) + MARGIN) begin
+        voxel_t v;
+        v.due = cycle + PIPE;
+        v.data = 8'($urandom);
+        v.nappe = 9'(issued / int'(cfg_lines));
+        v.line = 7'(issued % int'(cfg_lines));
+        v.id = id;
+        v.last = (issued == total - 1);
+        pipe_q.push_back(v);
+        values.push_back(v.data);
+        att_values[attempt].push_back(v.data);
+        issued++;
+      end
+    end
+    if (!aborted) begin
+      exp_brick[brick] = values;
+      evt_of_brick[brick] = id;
+    end
+    $display("[%0d] event id %0d brick %0d %s after %0d of %0d voxels", cycle, id, brick,
+             aborted ? "aborted" : "done", issued, total);
+  endtask
+
+  task automatic end_volume(bit aborted, bit [255:0] valid);
+    @(posedge clk);
+    seq_vol_end <= 1'b1;
+    seq_vol_aborted <= aborted;
+    seq_group_valid <= valid;
+    @(posedge clk);
+    seq_vol_end <= 1'b0;
+  endtask
+
+  task automatic wait_done(int volume);
+    int start;
+    int done_before;
+    start  = cycle;
+    done_before = done_count;
+    while (done_count == done_before) begin
+      @(posedge clk);
+      if (cycle - start > VOL_TIMEOUT) fail($sformatf("volume %0d never completed", volume));
+    end
+    if (hdr_b_cycle < 0 || done_cycle <= hdr_b_cycle) begin
+      fail($sformatf("cmp_vol_done at %0d is not after the header B at %0d", done_cycle, hdr_b_cycle));
+    end
+    if (hdr_aw_count != 1) fail($sformatf("header written %0d times", hdr_aw_count));
+  endtask
+
+  function automatic bit [31:0] mem_word(bit [31:0] addr);
+    bit [31:0] w;
+    for (int i = 0; i < 4; i++) begin
+      if (!mem.exists(addr + i)) return 32'hxxxxxxxx;
+      w[i*8+:8] = mem[addr+i];
+    end
+    return w;
+  endfunction
+
+  // Compare the header and, for a complete volume, every brick
+  task automatic check_volume(int volume, bit complete, bit [255:0] valid, int events);
+    bit [31:0] base;
+    bit [31:0] expect_word[64];
+    int errors;
+    base = buffer_base(volume);
+    errors = 0;
+    foreach (expect_word[i]) expect_word[i] = 32'd0;
+    expect_word[0] = MAGIC;
+    expect_word[1] = 32'(volume);
+    expect_word[2] = {7'd0, cfg_events, 6'd0, cfg_mode, 7'd0, complete};
+    expect_word[3] = {6'd0, cfg_nappes, 8'd0, cfg_lines};
+    for (int g = 0; g < 256; g++) expect_word[8+g/32][g%32] = valid[g];
+    for (int i = 0; i < 64; i++) begin
+      bit [31:0] got;
+      got = mem_word(base + 4 * i);
+      if (got !== expect_word[i]) begin
+        if (errors < 8) $display("header word %0d: got %08x expected %08x", i, got, expect_word[i]);
+        errors++;
+      end
+    end
+    if (complete) begin
+      foreach (exp_brick[b]) begin
+        bit [31:0] start;
+        start = base + 256 + b * brick_bytes();
+        for (int i = 0; i < brick_bytes(); i++) begin
+          bit [7:0] want;
+          want = (i < exp_brick[b].size()) ? exp_brick[b][i] : 8'd0;
+          if (!mem.exists(start + i) || mem[start+i] !== want) begin
+            if (errors < 8) begin
+              $display("brick %0d byte %0d: got %02x expected %02x", b, i,
+                       mem.exists(start + i) ? mem[start+i] : 8'hxx, want);
+            end
+            errors++;
+          end
+        end
+      end
+    end
+
+    // Every write lands in the header or a brick of this volume
+    foreach (written_blocks[i]) begin
+      bit [31:0] a;
+      bit in_volume;
+      a = written_blocks[i];
+      in_volume = (a == base);
+      foreach (evt_of_brick[b]) begin
+        if (a >= base + 256 + b * brick_bytes() && a < base + 256 + (b + 1) * brick_bytes()) in_volume = 1;
+      end
+      if (!in_volume && complete) begin
+        if (errors < 8) $display("write to block %08x outside the volume's bricks", a);
+        errors++;
+      end
+    end
+    if (errors != 0) fail($sformatf("volume %0d: %0d mismatches", volume, errors));
+    $display("[%0d] volume %0d checked: %s, %0d events, %0d bricks", cycle, volume,
+             complete ? "complete" : "aborted", events, exp_brick.size());
+  endtask
+
+  // Run a whole volume of distinct bricks, with optional event aborts and retries
+  task automatic run_volume(int volume, int events, int abort_pct, bit seq_abort);
+    int bricks[$];
+    bit [255:0] valid;
+    bit aborted;
+    bit vol_aborted;
+    for (int i = 0; i < 256; i++) bricks.push_back(i);
+    bricks.shuffle();
+    valid = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    cfg_events = 9'(events);
+    start_volume(volume);
+    vol_aborted = 0;
+    for (int e = 0; e < events; e++) begin
+      int tries;
+      tries = 0;
+      do begin
+        int total;
+        int abort_at;
+        total = int'(cfg_lines) * int'(cfg_nappes);
+        abort_at = (tries < 2 && urand(1, 100) <= abort_pct) ? urand(0, total - 1) : -1;
+        run_event(bricks[e], abort_at, aborted);
+        tries++;
+      end while (aborted && tries < 3 && axi_err_pulses == 0);
+      if (axi_err_pulses > 0) begin
+        vol_aborted = 1;
+        break;
+      end
+      if (seq_abort && e == events / 2) begin
+        vol_aborted = 1;
+        break;
+      end
+    end
+    clocks(urand(0, 4));
+    end_volume(vol_aborted, valid);
+    wait_done(volume);
+    check_volume(volume, !vol_aborted && axi_err_pulses == 0, valid, events);
+  endtask
+
+  // Memory model settings
+  task automatic set_traffic(int aw_pct, int w_pct, int gap_pct, int lmin, int lmax);
+    aw_ready_pct = aw_pct;
+    w_ready_pct = w_pct;
+    b_gap_pct = gap_pct;
+    lat_min = lmin;
+    lat_max = lmax;
+  endtask
+
+  task automatic set_shape(bit [7:0] lines, bit [9:0] nappes);
+    cfg_lines  = lines;
+    cfg_nappes = nappes;
+    clocks(4);
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    seq_vol_start = 1'b0;
+    seq_vol_end = 1'b0;
+    seq_evt_start = 1'b0;
+    seq_evt_abort = 1'b0;
+    pipe_q.delete();
+    #23;
+    rst_n = 1'b1;
+    clocks(3);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic scenario_volume();
+    set_traffic(70, 70, 30, 2, 60);
+    set_shape(16, 24);
+    run_volume(0, 6, 0, 0);
+    set_shape(40, 13);
+    cfg_mode = 2'd1;
+    run_volume(1, 5, 0, 0);
+    cfg_mode = 2'd0;
+    set_shape(128, 2);
+    run_volume(2, 3, 0, 0);
+    set_shape(3, 5);
+    run_volume(3, 8, 0, 0);
+    set_shape(16, 16);
+    run_volume(4, 4, 0, 1);
+    run_volume(5, 4, 0, 0);
+  endtask
+
+  task automatic scenario_abort_retry();
+    bit aborted;
+    bit [255:0] valid;
+    set_traffic(60, 60, 30, 20, 200);
+    set_shape(32, 40);
+
+    // An abort late in the event, after full bursts have gone out, then the retry
+    valid = '1;
+    cfg_events = 9'd2;
+    start_volume(0);
+    run_event(7, 1000, aborted);
+    if (!aborted) fail("first attempt of brick 7 was not aborted");
+    run_event(7, -1, aborted);
+    run_event(2, 300, aborted);
+    run_event(2, 5, aborted);
+    run_event(2, -1, aborted);
+    if (aborted) fail("last attempt of brick 2 was aborted");
+    end_volume(0, valid);
+    wait_done(0);
+    check_volume(0, 1, valid, 2);
+
+    // The retry rewrites a block whose first write still waits for its B
+    valid = '1;
+    cfg_events = 9'd1;
+    start_volume(1);
+    slow_burst = aw_count;
+    slow_latency = 1500;
+    run_event(9, 300, aborted);
+    run_event(9, -1, aborted);
+    end_volume(0, valid);
+    wait_done(1);
+    check_volume(1, 1, valid, 1);
+    slow_burst = -1;
+
+    // Random aborts and retries over several volumes
+    for (int v = 2; v < 6; v++) begin
+      set_shape(8'(urand(1, 64)), 10'(urand(1, 40)));
+      run_volume(v, urand(2, 6), 40, 0);
+    end
+  endtask
+
+  task automatic scenario_axi_error(bit [1:0] resp);
+    int limit;
+    set_traffic(70, 70, 20, 10, 150);
+    set_shape(32, 40);
+    err_resp = resp;
+
+    // A clean volume first, then an error midway through the next one
+    run_volume(0, 3, 0, 0);
+    err_burst = aw_count + 9;
+    slow_burst = err_burst;
+    slow_latency = 800;
+    rec_count = 0;
+    run_volume(1, 6, 0, 0);
+    if (axi_err_pulses != 1) fail($sformatf("%0d cmp_axi_err pulses", axi_err_pulses));
+    if (rec_count != 1) fail($sformatf("%0d fault records", rec_count));
+    if (rec_last[43:36] != (resp[0] ? 8'h41 : 8'h40)) fail($sformatf("record type %02x", rec_last[43:36]));
+    if (rec_last[35:24] != 12'd0) fail("record index not 0");
+    if (rec_last[15:0] != err_b_addr[23:8]) begin
+      fail($sformatf("record detail %04x, address %08x", rec_last[15:0], err_b_addr));
+    end
+    limit = rec_cycle - err_b_cycle;
+    if (limit > REC_LIMIT) fail($sformatf("record %0d clocks after the error", limit));
+    $display("[%0d] error record %011x, %0d clocks after the response", cycle, rec_last, limit);
+
+    // The next volume bit for bit
+    err_burst = -1;
+    slow_burst = -1;
+    run_volume(2, 6, 0, 0);
+    if (axi_err_pulses != 0) fail("cmp_axi_err after the error volume");
+    run_volume(3, 4, 0, 0);
+  endtask
+
+  task automatic scenario_backpressure();
+    set_traffic(50, 50, 50, 1, 300);
+    stall_pct = 2;
+    stall_len = 1500;
+    vox_rate = 100;
+    set_shape(64, 40);
+    run_volume(0, 4, 0, 0);
+    set_shape(128, 24);
+    run_volume(1, 3, 20, 0);
+    set_shape(7, 9);
+    run_volume(2, 6, 0, 0);
+    stall_pct = 0;
+    $display("[%0d] lowest cmp_room %0d, %0d clocks held by the room gate", cycle, room_min, gate_stalls);
+    if (gate_stalls == 0) fail("the room gate never closed");
+  endtask
+
+  task automatic scenario_reset();
+    bit aborted;
+    set_traffic(60, 60, 30, 20, 200);
+    set_shape(32, 40);
+    run_volume(0, 2, 0, 0);
+
+    // Reset in the middle of the next volume's traffic
+    set_traffic(60, 60, 30, 400, 900);
+    fork
+      begin
+        cfg_events = 9'd4;
+        start_volume(1);
+        run_event(3, -1, aborted);
+        run_event(4, aborted ? 0 : -1, aborted);
+      end
+      begin
+        wait (outstanding >= 3);
+        clocks(urand(0, 20));
+      end
+    join_any
+    disable fork;
+    $display("[%0d] reset with %0d bursts outstanding and %0d voxels in flight", cycle, outstanding,
+             pipe_q.size());
+    if (outstanding < 3) fail("reset found too little traffic in flight");
+    apply_reset();
+    next_id = 8'd0;
+
+    // The first access after reset
+    set_traffic(60, 60, 30, 20, 200);
+    set_shape(24, 30);
+    run_volume(0, 3, 0, 0);
+    run_volume(1, 3, 0, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "volume";
+    if (!$value$plusargs("test=%s", test_name)) test_name = {"cmp_", scenario};
+    void'($urandom(seed));
+    $display("tb_cmp: scenario %s, seed %0d", scenario, seed);
+
+    failed = 0;
+    cycle = 0;
+    aw_count = 0;
+    b_count = 0;
+    err_burst = -1;
+    err_resp = 2'b10;
+    slow_burst = -1;
+    slow_latency = 0;
+    stall_pct = 0;
+    stall_len = 0;
+    vox_rate = 85;
+    room_min = 1 << 20;
+    gate_stalls = 0;
+    att_count = 0;
+    vol_base = 32'd0;
+    next_id = 8'($urandom);
+    rec_count = 0;
+    done_count = 0;
+    hdr_addr = 32'hffffffff;
+    err_b_cycle = -1;
+    cfg_mode = 2'd0;
+    cfg_op = 2'd0;
+    cfg_passes = 5'd1;
+    cfg_events = 9'd1;
+    cfg_lines = 8'd16;
+    cfg_nappes = 10'd16;
+    cfg_vol_base = 32'h1000_0000 + (($urandom % 256) << 16);
+    cfg_vol_stride = 32'h0100_0000;
+    cfg_vol_ring = 3'(urand(2, 4));
+    seq_vol_number = 16'd0;
+    seq_vol_aborted = 1'b0;
+    seq_group_valid = '0;
+    seq_evt_id = 8'd0;
+    seq_evt_brick = 8'd0;
+    seq_evt_pass = 5'd0;
+    apply_reset();
+
+    case (scenario)
+      "volume": scenario_volume();
+      "abort_retry": scenario_abort_retry();
+      "slverr": scenario_axi_error(2'b10);
+      "decerr": scenario_axi_error(2'b11);
+      "backpressure": scenario_backpressure();
+      "reset": scenario_reset();
+      default: fail({"unknown scenario ", scenario});
+    endcase
+
+    clocks(20);
+    if (!failed) $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,296 @@
+// Memory writer AXI4 bursts and in-flight table
+`include "gbf_build.vh"
+
+module gbf_cmp_axi (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 23:0] cmp_vol_block,
+    input  wire         cmp_vol_clear,
+    output wire         cmp_slot_free,
+    output wire [  1:0] cmp_slot_fill,
+    input  wire         cmp_slot_close,
+    input  wire         cmp_slot_header,
+    input  wire [ 15:0] cmp_slot_block,
+    input  wire [  7:0] cmp_slot_id,
+    input  wire [ 15:0] cmp_slot_mask,
+    input  wire         cmp_buf_wr_en,
+    input  wire [  5:0] cmp_buf_wr_addr,
+    input  wire [127:0] cmp_buf_wr_data,
+    output wire         cmp_err,
+    output wire         cmp_err_pulse,
+    output wire         cmp_axi_idle,
+    output wire         cmp_hdr_done,
+    output wire         cmp_rec_valid,
+    input  wire         cmp_rec_ready,
+    output wire [ 43:0] cmp_rec_data,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [  3:0] m_axi_awid,
+    output wire [ 31:0] m_axi_awaddr,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    output wire [127:0] m_axi_wdata,
+    output wire         m_axi_wlast,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp
+);
+
+  `include "gbf_faults.vh"
+
+  localparam integer SLOTS = 4;
+  localparam integer ENTRIES = 16;
+  localparam integer BLOCK_W = 24;
+  localparam [2:0] SLOTS_ALL = 3'd4;
+  localparam [3:0] LAST_BEAT = 4'd15;
+
+  // Slot ring: closed chunks waiting for AW, then for their W beats
+  reg  [BLOCK_W-1:0] cmp_slot_addr         [0:SLOTS-1];
+  reg  [        7:0] cmp_slot_evt          [0:SLOTS-1];
+  reg  [       15:0] cmp_slot_beats        [0:SLOTS-1];
+  reg  [  SLOTS-1:0] cmp_slot_hdr;
+  reg  [  SLOTS-1:0] cmp_slot_kill;
+  reg  [        1:0] cmp_fill_ptr;
+  reg  [        1:0] cmp_aw_ptr;
+  reg  [        1:0] cmp_w_ptr;
+  reg  [        2:0] cmp_used;
+  reg  [        2:0] cmp_wait_aw;
+  wire [        2:0] cmp_wait_w;
+
+  // In-flight write table, indexed by AWID
+  reg  [ENTRIES-1:0] cmp_tbl_valid;
+  reg  [BLOCK_W-1:0] cmp_tbl_addr          [0:ENTRIES-1];
+  reg  [        7:0] cmp_tbl_evt           [0:ENTRIES-1];
+  reg  [ENTRIES-1:0] cmp_tbl_hdr;
+  reg                cmp_tbl_has_free;
+  reg  [        3:0] cmp_tbl_free;
+  reg                cmp_tbl_hit;
+
+  // AW channel
+  reg                cmp_aw_valid;
+  reg  [BLOCK_W-1:0] cmp_aw_block;
+  reg  [        3:0] cmp_aw_id;
+  wire               cmp_aw_skip;
+  wire               cmp_aw_issue;
+
+  // W channel
+  reg                cmp_w_valid;
+  reg  [        1:0] cmp_w_slot;
+  reg  [        3:0] cmp_w_beat;
+  reg                cmp_w_keep;
+  wire               cmp_w_fire;
+  wire               cmp_w_finish;
+  wire               cmp_w_kill_free;
+  wire [        1:0] cmp_w_next_ptr;
+  reg                cmp_buf_rd_en;
+  reg  [        5:0] cmp_buf_rd_addr;
+  wire [      127:0] cmp_buf_rd_data;
+
+  // B channel, error and record
+  wire               cmp_b_fire;
+  wire               cmp_b_error;
+  reg                cmp_err_r;
+  reg                cmp_err_pulse_r;
+  reg                cmp_hdr_done_r;
+  reg                cmp_rec_valid_r;
+  reg  [       43:0] cmp_rec_data_r;
+  integer            entry;
+
+  assign cmp_wait_w = cmp_used - cmp_wait_aw;
+
+  // Lowest free entry, and any entry that holds the next chunk's block
+  always @(*) begin
+    cmp_tbl_has_free = 1'b0;
+    cmp_tbl_free = 4'd0;
+    cmp_tbl_hit = 1'b0;
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (!cmp_tbl_valid[entry]) begin
+        cmp_tbl_has_free = 1'b1;
+        cmp_tbl_free = entry[3:0];
+      end
+      if (cmp_tbl_valid[entry] && cmp_tbl_addr[entry] == cmp_slot_addr[cmp_aw_ptr]) begin
+        cmp_tbl_hit = 1'b1;
+      end
+    end
+  end
+
+  // Present an AW only for a complete chunk whose block has no write in flight
+  assign cmp_aw_skip = (cmp_wait_aw != 3'd0) && cmp_err_r && !cmp_slot_hdr[cmp_aw_ptr];
+  assign cmp_aw_issue = (cmp_wait_aw != 3'd0) && !cmp_aw_valid && !cmp_aw_skip &&
+      cmp_tbl_has_free && !cmp_tbl_hit;
+
+  // W beats of presented chunks, back to back
+  assign cmp_w_fire = cmp_w_valid && m_axi_wready;
+  assign cmp_w_finish = cmp_w_fire && (cmp_w_beat == LAST_BEAT);
+  assign cmp_w_kill_free = !cmp_w_valid && (cmp_wait_w != 3'd0) && cmp_slot_kill[cmp_w_ptr];
+  assign cmp_w_next_ptr = cmp_w_ptr + 2'd1;
+
+  always @(*) begin
+    cmp_buf_rd_en = 1'b0;
+    cmp_buf_rd_addr = {cmp_w_slot, cmp_w_beat + 4'd1};
+    if (cmp_w_fire && !cmp_w_finish) begin
+      cmp_buf_rd_en = 1'b1;
+    end else if (!cmp_w_valid && (cmp_wait_w != 3'd0) && !cmp_slot_kill[cmp_w_ptr]) begin
+      cmp_buf_rd_en = 1'b1;
+      cmp_buf_rd_addr = {cmp_w_ptr, 4'd0};
+    end else if (cmp_w_finish && (cmp_wait_w > 3'd1) && !cmp_slot_kill[cmp_w_next_ptr]) begin
+      cmp_buf_rd_en = 1'b1;
+      cmp_buf_rd_addr = {cmp_w_next_ptr, 4'd0};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_w_valid <= 1'b0;
+      cmp_w_slot  <= 2'd0;
+      cmp_w_beat  <= 4'd0;
+      cmp_w_keep  <= 1'b0;
+    end else begin
+      if (cmp_buf_rd_en) begin
+        cmp_w_valid <= 1'b1;
+        cmp_w_slot  <= cmp_buf_rd_addr[5:4];
+        cmp_w_beat  <= cmp_buf_rd_addr[3:0];
+        cmp_w_keep  <= cmp_slot_beats[cmp_buf_rd_addr[5:4]][cmp_buf_rd_addr[3:0]];
+      end else if (cmp_w_fire) begin
+        cmp_w_valid <= 1'b0;
+      end
+    end
+  end
+
+  gbf_ram_1r1w #(
+      .WIDTH(128),
+      .DEPTH(SLOTS * 16)
+  ) u_slot_ram (
+      .clk    (clk),
+      .wr_en  (cmp_buf_wr_en),
+      .wr_addr(cmp_buf_wr_addr),
+      .wr_data(cmp_buf_wr_data),
+      .rd_en  (cmp_buf_rd_en),
+      .rd_addr(cmp_buf_rd_addr),
+      .rd_data(cmp_buf_rd_data)
+  );
+
+  // Slot ring bookkeeping
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_fill_ptr <= 2'd0;
+      cmp_aw_ptr <= 2'd0;
+      cmp_w_ptr <= 2'd0;
+      cmp_used <= 3'd0;
+      cmp_wait_aw <= 3'd0;
+      cmp_slot_hdr <= {SLOTS{1'b0}};
+      cmp_slot_kill <= {SLOTS{1'b0}};
+      for (entry = 0; entry < SLOTS; entry = entry + 1) begin
+        cmp_slot_addr[entry]  <= {BLOCK_W{1'b0}};
+        cmp_slot_evt[entry]   <= 8'd0;
+        cmp_slot_beats[entry] <= 16'd0;
+      end
+    end else begin
+      if (cmp_slot_close) begin
+        cmp_slot_addr[cmp_fill_ptr] <= cmp_slot_header ? cmp_vol_block :
+            cmp_vol_block + 24'd1 + {8'd0, cmp_slot_block};
+        cmp_slot_evt[cmp_fill_ptr] <= cmp_slot_id;
+        cmp_slot_beats[cmp_fill_ptr] <= cmp_slot_mask;
+        cmp_slot_hdr[cmp_fill_ptr] <= cmp_slot_header;
+        cmp_slot_kill[cmp_fill_ptr] <= 1'b0;
+        cmp_fill_ptr <= cmp_fill_ptr + 2'd1;
+      end
+
+      // A chunk that may not be written any more is passed to W as killed
+      if (cmp_aw_skip) cmp_slot_kill[cmp_aw_ptr] <= 1'b1;
+      if (cmp_aw_skip || cmp_aw_issue) cmp_aw_ptr <= cmp_aw_ptr + 2'd1;
+
+      if (cmp_w_finish || cmp_w_kill_free) cmp_w_ptr <= cmp_w_ptr + 2'd1;
+
+      cmp_used <= cmp_used + {2'd0, cmp_slot_close} - {2'd0, cmp_w_finish || cmp_w_kill_free};
+      cmp_wait_aw <= cmp_wait_aw + {2'd0, cmp_slot_close} - {2'd0, cmp_aw_skip || cmp_aw_issue};
+    end
+  end
+
+  // AW, held until the handshake
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_aw_valid <= 1'b0;
+      cmp_aw_block <= {BLOCK_W{1'b0}};
+      cmp_aw_id <= 4'd0;
+    end else begin
+      if (cmp_aw_issue) begin
+        cmp_aw_valid <= 1'b1;
+        cmp_aw_block <= cmp_slot_addr[cmp_aw_ptr];
+        cmp_aw_id <= cmp_tbl_free;
+      end else if (m_axi_awready) begin
+        cmp_aw_valid <= 1'b0;
+      end
+    end
+  end
+
+  assign cmp_b_fire  = m_axi_bvalid;
+  assign cmp_b_error = cmp_b_fire && m_axi_bresp[1] && cmp_tbl_valid[m_axi_bid];
+
+  // Open an entry with the AW, close it with the B response
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_tbl_valid <= {ENTRIES{1'b0}};
+      cmp_tbl_hdr <= {ENTRIES{1'b0}};
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        cmp_tbl_addr[entry] <= {BLOCK_W{1'b0}};
+        cmp_tbl_evt[entry]  <= 8'd0;
+      end
+    end else begin
+      if (cmp_b_fire) cmp_tbl_valid[m_axi_bid] <= 1'b0;
+      if (cmp_aw_issue) begin
+        cmp_tbl_valid[cmp_tbl_free] <= 1'b1;
+        cmp_tbl_addr[cmp_tbl_free] <= cmp_slot_addr[cmp_aw_ptr];
+        cmp_tbl_evt[cmp_tbl_free] <= cmp_slot_evt[cmp_aw_ptr];
+        cmp_tbl_hdr[cmp_tbl_free] <= cmp_slot_hdr[cmp_aw_ptr];
+      end
+    end
+  end
+
+  // First error response of a volume: record it and stop issuing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_err_r <= 1'b0;
+      cmp_err_pulse_r <= 1'b0;
+      cmp_hdr_done_r <= 1'b0;
+      cmp_rec_valid_r <= 1'b0;
+      cmp_rec_data_r <= 44'd0;
+    end else begin
+      cmp_err_pulse_r <= 1'b0;
+      cmp_hdr_done_r <= cmp_b_fire && cmp_tbl_valid[m_axi_bid] && cmp_tbl_hdr[m_axi_bid];
+      if (cmp_rec_ready) cmp_rec_valid_r <= 1'b0;
+      if (cmp_vol_clear) begin
+        cmp_err_r <= 1'b0;
+      end else if (cmp_b_error && !cmp_err_r) begin
+        cmp_err_r <= 1'b1;
+        cmp_err_pulse_r <= 1'b1;
+        cmp_rec_valid_r <= 1'b1;
+        cmp_rec_data_r <= {
+          m_axi_bresp[0] ? GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
+          12'd0,
+          cmp_tbl_evt[m_axi_bid],
+          cmp_tbl_addr[m_axi_bid][15:0]
+        };
+      end
+    end
+  end
+
+  assign cmp_slot_free = cmp_used != SLOTS_ALL;
+  assign cmp_slot_fill = cmp_fill_ptr;
+  assign cmp_err = cmp_err_r;
+  assign cmp_err_pulse = cmp_err_pulse_r;
+  assign cmp_axi_idle = (cmp_used == 3'd0) && !cmp_aw_valid && !(|cmp_tbl_valid);
+  assign cmp_hdr_done = cmp_hdr_done_r;
+  assign cmp_rec_valid = cmp_rec_valid_r;
+  assign cmp_rec_data = cmp_rec_data_r;
+
+  assign m_axi_awvalid = cmp_aw_valid;
+  assign m_axi_awid = cmp_aw_id;
+  assign m_axi_awaddr = {cmp_aw_block, 8'd0};
+  assign m_axi_wvalid = cmp_w_valid;
+  assign m_axi_wdata = cmp_w_keep ? cmp_buf_rd_data : 128'd0;
+  assign m_axi_wlast = cmp_w_beat == LAST_BEAT;
+  assign m_axi_bready = 1'b1;
+
+endmodule
