@@ -114,6 +114,7 @@ module tb_axi_mem #(
   int max_writes_open;
 
   function automatic void violation(string message);
+    if (TRACK && design_idle) return;
     violations++;
     if (!expect_violations) error({"AXI4 ", message});
   endfunction

@@ -30,7 +30,7 @@ module tb_axil_regs (
 
   bit [31:0] registers[WORDS];
 
-  // Write side: take address and data in any order, answer once both are in
+  // Write side, answering once address and data are in
   initial begin
     bit have_address;
     bit have_data;

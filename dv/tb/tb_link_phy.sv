@@ -38,6 +38,7 @@ module tb_link_phy #(
   longint start_cycle[2];
   int start_count;
   int start_epoch[2];
+  bit start_late[2];
 
   // Take the trigger as the core samples it
   initial begin
@@ -46,13 +47,14 @@ module tb_link_phy #(
       @(posedge clk);
       if (rst_n === 1'b1 && tx_trigger === 1'b1 && armed.valid) begin
         bit slot;
+        slot = 1'((start_count + 1) % 2);
 
         // The expected results assume every attempt ends after its last frame
+        start_late[slot] = sending_frame >= 0;
         if (sending_frame >= 0)
           error($sformatf("port %0d: trigger of ID %0d while frame %0d of %0d of ID %0d is still to send",
                           PORT, armed.event_id, sending_frame, sending_last,
                           started[start_count % 2].event_id));
-        slot = 1'((start_count + 1) % 2);
         started[slot] = armed;
         start_time[slot] = $realtime;
         start_cycle[slot] = core_cycle;
@@ -196,6 +198,7 @@ module tb_link_phy #(
     int pending_frame;
     bit gap_next;
 
+    ports_sending++;
     run = started[slot];
     epoch = start_epoch[slot];
     stop_frame = stop_frame_of(run, PORT);
@@ -251,7 +254,7 @@ module tb_link_phy #(
 
       // Check the timing the expected results rely on
       limit = start_cycle[slot] + as_cycles((frame + 1) * FRAME_CLOCKS + frame_latency_max);
-      if (core_cycle > limit)
+      if (core_cycle > limit && !start_late[slot])
         error($sformatf("port %0d frame %0d trailer at cycle %0d, after the latest arrival %0d",
                         PORT, frame, core_cycle, limit));
 
@@ -292,6 +295,7 @@ module tb_link_phy #(
     end
 
     sending_frame = -1;
+    ports_sending--;
 
     // A gap in the last frame is found by its deadline
     if (pending_gap != LF_NONE)

@@ -82,6 +82,7 @@ package tb_pkg;
   localparam int R_BUSY_CYCLES = 'h068;
   localparam int R_BUDGET_CYCLES = 'h06C;
   localparam int R_MODE = 'h100;
+  localparam int R_SAMPLES = 'h110;
   localparam int R_SKEW = 'h12C;
   localparam int R_TRIG_TIMEOUT = 'h148;
   localparam int TBL_EVENT = 7;
@@ -89,9 +90,9 @@ package tb_pkg;
   // Run state
   string test_name = "tb_top";
   int seed = 1;
-  longint core_cycle;
-  int core_epoch;
-  int errors;
+  longint core_cycle = 0;
+  int core_epoch = 0;
+  int errors = 0;
   string first_error = "";
 
   // Build and case
@@ -115,8 +116,8 @@ package tb_pkg;
   // Host writes seen so far, and the working copy taken at START
   bit [31:0] shadow[int];
   bit [31:0] working[int];
-  int table_select;
-  int table_address;
+  int table_select = 0;
+  int table_address = 0;
   int event_origin[256];
 
   // Faults to inject
@@ -130,25 +131,31 @@ package tb_pkg;
   // Attempt tracking
   attempt_t armed;
   attempt_t history[$];
-  int position_volume;
-  int position_pass;
-  int position_event;
-  int position_attempt;
-  int attempt_serial;
-  int expected_event_id;
-  bit axi_abort_pending;
-  int axi_abort_volume;
-  int event_boundaries;
+  int position_volume = 0;
+  int position_pass = 0;
+  int position_event = 0;
+  int position_attempt = 0;
+  int attempt_serial = 0;
+  int expected_event_id = 0;
+  bit axi_abort_pending = 1'b0;
+  int axi_abort_volume = 0;
+  int event_boundaries = 0;
 
   // Link reset in an idle gap (port 0 model)
   int link_reset_serial = -1;
   int link_reset_frame = -1;
   int link_reset_shift = 36;
 
+  // Set during the self-test, when the design clocks are stopped
+  bit design_idle = 1'b0;
+
+  // Port models in the middle of an attempt
+  int ports_sending = 0;
+
   // Fault latency bookkeeping
   detection_t detections[$];
   longint appear_cycle[$];
-  int queued_seen;
+  int queued_seen = 0;
 
   // Report an error and keep going
   function automatic void error(string message);
@@ -197,7 +204,8 @@ package tb_pkg;
     return ~value;
   endfunction
 
-  // Split a line into words; $sscanf in Verilator returns -1 when a line has fewer fields
+  // Split a line into words. Verilator's $sscanf returns -1 when a line has fewer fields than its
+  // format.
   function automatic void split_words(string line, ref string words[$]);
     string word;
     words.delete();

@@ -7,7 +7,7 @@ module tb_selftest (
 );
   import tb_pkg::*;
 
-  // Known answers from zlib.crc32: the check string, and frames 0 and 3 of the synthetic echo
+  // Known answers of zlib.crc32 for the check string and for frames 0 and 3 of the synthetic echo
   // with event ID 5A on port 0
   localparam bit [31:0] CHECK_CRC = 32'hCBF43926;
   localparam bit [31:0] FRAME0_CRC = 32'h27D793E3;
@@ -227,7 +227,9 @@ module tb_selftest (
   wire [31:0] h_rdata;
   wire [1:0] h_rresp;
 
-  tb_axil_host u_host (
+  tb_axil_host #(
+      .DESIGN(1'b0)
+  ) u_host (
       .clk    (clk),
       .rst_n  (rst_n),
       .awvalid(h_awvalid),
@@ -281,7 +283,9 @@ module tb_selftest (
   reg s_tlast;
   wire s_tready;
 
-  tb_axis_sink u_sink (
+  tb_axis_sink #(
+      .DESIGN(1'b0)
+  ) u_sink (
       .clk   (clk),
       .rst_n (rst_n),
       .tdata (s_tdata),

@@ -24,11 +24,19 @@ module tb_top;
   reg lnk_rst_tb_n;
   wire lnk_rst_n;
 
-  // Clock halves in ps: 320 MHz core, 340 MHz link
+  // The self-test stops the design clocks, so only the models run
+  reg design_clocks_on;
+  wire design_clk = clk & design_clocks_on;
+  wire design_lnk_clk = lnk_clk & design_clocks_on;
+
+  // Clock halves in ps for a 320 MHz core and a 340 MHz link
   localparam int CORE_LOW = 1562;
   localparam int CORE_HIGH = 1563;
   localparam int LINK_LOW = 1470;
   localparam int LINK_HIGH = 1471;
+
+  // The longest event is 8192 samples, 65536 clocks
+  localparam longint STALL_LIMIT = 200000;
 
   // Design ports
   wire [P-1:0] lnk_valid;
@@ -104,9 +112,9 @@ module tb_top;
   assign lnk_rst_n = lnk_rst_tb_n & gap_rst_n[0];
 
   gbf_top u_dut (
-      .clk           (clk),
+      .clk           (design_clk),
       .rst_n         (rst_n),
-      .lnk_clk       (lnk_clk),
+      .lnk_clk       (design_lnk_clk),
       .lnk_rst_n     (lnk_rst_n),
       .lnk_valid     (lnk_valid),
       .lnk_ctrl      (lnk_ctrl),
@@ -308,10 +316,15 @@ module tb_top;
   bit [31:0] vol_stride;
   int vol_ring;
   int irq_rises;
+  longint last_activity;
+  int activity_seen;
+
+  // Every model samples at the rising edge and drives 1 ps later with blocking assignments,
+  // because two nonblocking writes of one timed process can land in the wrong order in this
+  // simulator release.
 
   // Count core clocks at the falling edge so every model reads one value per rising edge
   initial begin
-    core_cycle = 0;
     forever begin
       @(negedge clk);
       core_cycle++;
@@ -348,6 +361,8 @@ module tb_top;
     $display("state: %0d attempts, %0d of %0d volumes compared, %0d of %0d records checked, %0d faults without a record yet",
              history.size(), volumes_compared, volume_first.size(), records_checked,
              record_word0.size(), pending);
+    if (busy_measure && busy_events > 0)
+      $display("FIGURE busy_ratio %.4f target %.2f", busy_min, busy_target);
   endfunction
 
   // End the test
@@ -717,11 +732,21 @@ module tb_top;
     longint next_report;
     poll = 0;
     next_report = core_cycle + 20000;
+    activity_seen = -1;
     host_state = (action.command == "WAIT_VOLUME") ?
         $sformatf("host waiting for volume count %0d", action.address) : "host waiting for the stop";
     $display("[%0d] host: %s", core_cycle, host_state);
     forever begin
       if (busy_measure && busy_done + 1 < history.size()) read_busy();
+
+      // Give up when neither a transmit request nor a memory write has come for a long time
+      if (history.size() + u_mem.bursts_written != activity_seen) begin
+        activity_seen = history.size() + u_mem.bursts_written;
+        last_activity = core_cycle;
+      end
+      if (core_cycle - last_activity > STALL_LIMIT)
+        fail_now($sformatf("no transmit request or memory write for %0d clocks, %s", STALL_LIMIT,
+                           host_state));
       if (poll % 4 == 0) begin
         host_read(12'(R_STATUS), data, 1'b0, 1'b0);
         if (action.command == "WAIT_VOLUME" && data[31:16] >= action.address[15:0]) break;
@@ -877,6 +902,9 @@ module tb_top;
     shadow.delete();
     working.delete();
     repeat (hold) @(posedge clk);
+
+    // Keep the reset until the port models end their frames, so no frame tail follows it
+    while (ports_sending > 0) @(posedge clk);
     #1;
     rst_n = 1'b1;
     $display("[%0d] core reset released, first access in the next clock", core_cycle);
@@ -912,6 +940,7 @@ module tb_top;
     backpressure = config_int("axi_backpressure", 0);
     void'($value$plusargs("axi_backpressure=%d", backpressure));
     u_mem.backpressure = backpressure;
+    u_mem.interleave = $test$plusargs("axi_interleave");
     max_cycles = 3 * longint'(config_int("cycles_estimate", 200000)) + 50000;
     busy_measure = config_values.exists("busy_target");
     if (busy_measure) void'($sscanf(config_values["busy_target"], "%f", busy_target));
@@ -927,8 +956,8 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     $display("case: %0dx%0d, D %0d, %0d volumes of %0d passes x %0d events, %0d samples",
              rows, cols, depth, volumes, passes, events, samples);
-    $display("case: AXI backpressure %0d%%, trigger delay %0d, watchdog %0d clocks", backpressure,
-             trig_delay, max_cycles);
+    $display("case: AXI backpressure %0d%%, read interleaving %0d, trigger delay %0d, watchdog %0d clocks",
+             backpressure, u_mem.interleave, trig_delay, max_cycles);
 
     running = 1'b1;
     release_resets();
@@ -947,8 +976,9 @@ module tb_top;
     replay_host();
     if ($test$plusargs("stray_trigger")) check_stray_trigger();
 
-    // Final checks
+    // Final checks, host accesses 1 ps after an edge like every other
     repeat (100) @(posedge clk);
+    #1;
     if (volumes_compared < volume_first.size())
       error($sformatf("%0d of %0d volumes written", volumes_compared, volume_first.size()));
     if (records_checked < record_word0.size())
@@ -994,6 +1024,8 @@ module tb_top;
     rst_n = 1'b1;
     lnk_rst_tb_n = 1'b1;
     running = 1'b0;
+    design_clocks_on = !$test$plusargs("test=tb_selftest");
+    design_idle = !design_clocks_on;
     volumes_compared = 0;
     mem_mismatches = 0;
     records_checked = 0;
@@ -1001,8 +1033,6 @@ module tb_top;
     overrun_records = 0;
     busy_events = 0;
     busy_done = 0;
-    errors = 0;
-    core_epoch = 0;
     u_host.idle();
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_top";
     seed = plusarg_seed();

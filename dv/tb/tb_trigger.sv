@@ -32,6 +32,10 @@ module tb_trigger #(
   /* verilator lint_on UNUSEDSIGNAL */
   bit stray_request;
 
+  function automatic void complain(string message);
+    if (!(TRACK && design_idle)) error(message);
+  endfunction
+
   // Fire a trigger that no request asked for
   task automatic stray();
     stray_request = 1'b1;
@@ -49,6 +53,8 @@ module tb_trigger #(
     bit trigger_now;
     bit next_ready;
     bit next_trigger;
+    bit valid_before;
+    longint trigger_cycle;
     void'($urandom(plusarg_seed() * 17 + 3));
     txr_ready = 1'b0;
     tx_trigger = 1'b0;
@@ -60,6 +66,8 @@ module tb_trigger #(
     fire_left = -1;
     lose = 1'b0;
     clear_armed = 1'b0;
+    valid_before = 1'b0;
+    trigger_cycle = -1;
     forever begin
       @(posedge clk);
       valid_now = txr_valid === 1'b1;
@@ -70,11 +78,23 @@ module tb_trigger #(
       if (rst_n !== 1'b1) begin
         wait_left = -1;
         fire_left = -1;
+        valid_before = 1'b0;
+        trigger_cycle = -1;
         #1;
         txr_ready = 1'b0;
         tx_trigger = 1'b0;
         continue;
       end
+
+      // A request waits for the echoes of the previous trigger to end
+      if (valid_now && !valid_before && trigger_cycle >= 0 && TRACK) begin
+        longint spacing;
+        spacing = as_cycles(8 * working_value(R_SAMPLES) + working_value(R_SKEW));
+        if (core_cycle - trigger_cycle < spacing)
+          error($sformatf("transmit request %0d clocks after the previous trigger, at least %0d expected",
+                          core_cycle - trigger_cycle, spacing));
+      end
+      valid_before = valid_now;
 
       // Drop the armed attempt once every port model has seen the trigger
       if (clear_armed) begin
@@ -106,6 +126,7 @@ module tb_trigger #(
       // Trigger, sampled by the design exactly delay clocks after the handshake
       if (fire_left == 0) begin
         next_trigger = 1'b1;
+        trigger_cycle = core_cycle + 1;
         fired++;
       end else if (stray_request && fire_left < 0) begin
         next_trigger = 1'b1;
@@ -127,12 +148,12 @@ module tb_trigger #(
     (txr_valid && !txr_ready) |=> txr_valid && $stable(txr_event_id) && $stable(txr_origin);
   endproperty
   assert property (request_held)
-  else error("txr_valid or its fields changed before txr_ready");
+  else complain("txr_valid or its fields changed before txr_ready");
 
   property quiet_in_reset;
     @(posedge clk) (rst_n !== 1'b1) |-> !txr_valid;
   endproperty
   assert property (quiet_in_reset)
-  else error("txr_valid asserted during core reset");
+  else complain("txr_valid asserted during core reset");
 
 endmodule
