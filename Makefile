@@ -52,3 +52,5 @@ model:
 
 clean:
 	rm -rf build
+
+include syn/synth.mk

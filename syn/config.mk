@@ -1,0 +1,52 @@
+# OpenROAD flow configuration for ASAP7
+
+GBF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Design and build size
+export PLATFORM = asap7
+export DESIGN_NAME ?= gbf_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+GBF_CHANNELS ?= 64
+ifeq ($(GBF_CHANNELS),64)
+  GBF_SIZE_DEFINES = -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64
+else ifeq ($(GBF_CHANNELS),1024)
+  GBF_SIZE_DEFINES =
+else
+  $(error GBF_CHANNELS must be 64 or 1024)
+endif
+ifneq ($(GBF_WIN_DEPTH),)
+  GBF_SIZE_DEFINES += -D GBF_WIN_DEPTH=$(GBF_WIN_DEPTH)
+endif
+
+# Sources from the design file list
+export VERILOG_FILES = $(addprefix $(GBF_ROOT)/,$(shell grep -v -E '^[[:space:]]*(\+|//|$$)' $(GBF_ROOT)/rtl/gbf.f))
+export VERILOG_INCLUDE_DIRS = $(GBF_ROOT)/rtl/include
+export VERILOG_DEFINES = -D GBF_ASAP7_MACROS $(GBF_SIZE_DEFINES)
+export SDC_FILE = $(GBF_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Let the constant ROMs of gbf_das_recip (512x11) and gbf_rxd_ap (256x20)
+# through the memory check. They map to logic, and every RAM over 4096 bits
+# is already a macro behind the RAM wrappers.
+export SYNTH_MEMORY_MAX_BITS = 5632
+
+# Memory macros, one for each simulation model in rtl/common/macros
+GBF_MACROS = $(basename $(notdir $(wildcard $(GBF_ROOT)/rtl/common/macros/*.v)))
+export ADDITIONAL_LEFS = $(foreach macro,$(GBF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(GBF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

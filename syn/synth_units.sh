@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# Unit synthesis and timing at the slow corner
+set -uo pipefail
+export TMPDIR=/tmp
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}
+work=$root/build/timing
+config=$root/syn/config.mk
+limit=${SYNTH_LIMIT:-1200}
+cores=${NUM_CORES:-2}
+units=${UNITS:-lnk wgt win txd rxd das env reg seq cmp}
+variant=64
+summary=$work/summary.txt
+mkdir -p "$work"
+
+flow=(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$config" WORK_HOME="$work"
+  FLOW_VARIANT=$variant GBF_CHANNELS=64 NUM_CORES="$cores")
+
+# Add one line to the summary
+record() {
+  printf '%-8s %8s %6s %10s %12s %s\n' "$@" >>"$summary"
+}
+
+# Synthesize and time one unit, then add its line to the summary
+run_unit() {
+  local unit=$1 top=gbf_$1
+  local source=$root/rtl/$unit/$top.v
+  local log=$work/$top.synth.log
+  local report=$work/$top.timing.rpt
+  local netlist=$work/results/asap7/$top/$variant/1_2_yosys.v
+  local start libs cells macros wns tns verdict
+
+  if [ ! -f "$source" ]; then
+    echo "synth-units: $top has no source, skipped"
+    record "$top" - - - - "no source"
+    return 0
+  fi
+  if head -n 1 "$source" | grep -q STUB; then
+    echo "synth-units: $top is a stub, skipped"
+    record "$top" - - - - "stub"
+    return 0
+  fi
+
+  # Synthesize
+  echo "synth-units: $top, synthesis (limit $limit s, log in ${log#"$root"/})"
+  start=$(date +%s)
+  "${flow[@]}" DESIGN_NAME="$top" clean_synth >/dev/null 2>&1
+  timeout -k 30 "$limit" "${flow[@]}" DESIGN_NAME="$top" synth >"$log" 2>&1
+  local status=$?
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    echo "synth-units: $top ran past $limit s and was stopped"
+    record "$top" - - - - "FAIL timeout"
+    return 1
+  fi
+  if [ $status -ne 0 ] || [ ! -f "$netlist" ]; then
+    echo "synth-units: $top, synthesis failed"
+    grep -E -m 10 'ERROR|Error' "$log" | sed 's/^/  /'
+    record "$top" - - - - "FAIL synthesis"
+    return 1
+  fi
+  echo "synth-units: $top, synthesis took $(($(date +%s) - start)) s"
+
+  # Time the netlist at the slow corner
+  libs=$("${flow[@]}" DESIGN_NAME="$top" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  GBF_LIBS=$libs GBF_NETLIST=$netlist GBF_TOP=$top GBF_SDC=$root/syn/constraint.sdc \
+    sta -no_init -no_splash -exit "$root/syn/unit_timing.tcl" >"$report" 2>&1
+  read -r cells macros < <(sed -n 's/^== cells \([0-9]*\) macros \([0-9]*\)$/\1 \2/p' "$report")
+  wns=$(awk '/^== report_worst_slack/ { getline; print $NF }' "$report")
+  tns=$(awk '/^== report_tns/ { getline; print $NF }' "$report")
+  if [ -z "${cells:-}" ] || ! [[ $wns =~ ^-?[0-9.]+$ ]] || ! [[ $tns =~ ^-?[0-9.]+$ ]]; then
+    echo "synth-units: $top, timing report is incomplete (${report#"$root"/})"
+    record "$top" - - - - "FAIL timing report"
+    return 1
+  fi
+  verdict=PASS
+  awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }' && verdict=FAIL
+  echo "synth-units: $top, $cells cells, $macros macros, worst setup slack $wns ps, TNS $tns ps ($verdict)"
+  record "$top" "$cells" "$macros" "$wns" "$tns" "$verdict"
+  [ "$verdict" = PASS ]
+}
+
+: >"$summary"
+record unit cells macros "wns (ps)" "tns (ps)" result
+failed=0
+for unit in $units; do
+  run_unit "$unit" || failed=1
+done
+
+echo "synth-units: summary at 3125 ps, slow corner"
+cat "$summary"
+if [ $failed -ne 0 ]; then
+  echo "FAIL synth-units: a unit missed timing or did not synthesize"
+  exit 1
+fi
+echo "PASS synth-units"
