@@ -22,6 +22,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) formal
 	$(MAKE) mutants
 
 lint: lint.1024 lint.64
@@ -54,3 +55,4 @@ clean:
 	rm -rf build
 
 include syn/synth.mk
+include dv/formal/formal.mk

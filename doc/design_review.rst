@@ -42,7 +42,7 @@ test that covers it. A row whose test is not written yet says so.
      - The prefetch reads at least 16 entries per clock, a nappe issues only
        when its row is ready, and the issue budget check includes the row
        fetch.
-     - TEST_R3
+     - ``rxd_l16_16x16``, ``rxd_l16_32x32`` (worst row wait 0 clocks), ``seq_config`` (issue budget at and one past the boundary), ``config_reject_1x64``
    * - R4
      - A header whose first sample index has one bit flipped writes its
        payload over samples that pending nappes still need, before the CRC
@@ -58,34 +58,34 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - A table double-bit error aborts the volume, stops the engine and
        raises an interrupt. Single-bit errors are corrected and written back.
-     - TEST_R5
+     - ``seq_dbe`` (abort, stop, interrupt, reload and restart), ``reg_faults`` (one record per table), ``tbl_ram`` and ``rxd_tbl_error_8x8`` (correction and write-back). The top-level test with a reload and a bit-for-bit next volume is not written yet.
    * - R6
      - Window double-bit errors reported at event end, and AXI errors
        reported after the drain, miss the 64-clock record bound.
      - serious
      - Every record is queued at detection. Window double-bit errors are
        recorded at the first error of each bank in an event.
-     - TEST_R6
+     - ``faults_1x64`` (every record within 64 clocks, measured), ``das_dbe_1x64``, ``seq_retry`` (lost-trigger record), ``reg_faults`` (queue grant), ``cmp_slverr``
    * - R7
      - With 128 lines and a step of 16.5 samples both budget checks pass, but
        commit moves in whole frames and the leading port overruns the window.
      - moderate
      - The window budget reserves two frames:
        ``SPAN + step + 32 + skew + 8 <= D``.
-     - TEST_R7
+     - ``win_budget`` (the 128-line, 16.5-sample case at the boundary without overrun, then a forced overrun), ``seq_config`` (window budget at and one past the boundary), ``config_reject_1x64``
    * - R8
      - A 512 x 24 bank does not map onto the platform's macros, and with D as
        a register two samples 512 apart would share an address.
      - moderate
      - D is a build parameter. A bank maps to fakeregfile 128x64 macros with
        two samples per row and a hold register for the even sample.
-     - TEST_R8
+     - ``win_1x64_d256`` to ``win_16x16_d1024`` (depth sweep), ``ram_win_macro`` (the macro mapping with the hold register). The full-size ``make synth`` with its macro count has not been run.
    * - R9
      - The deepest nappes issue when the last sample commits, and elements
        whose index lies past the last sample add stale bank contents.
      - serious
      - Indices past the event's last sample are out of window.
-     - TEST_R9
+     - ``rxd_deep_1x64``, ``rxd_deep_16x16`` (indices past the last sample flagged out of window)
    * - S1
      - With a Hann apodization and F = 2, about 100 central elements are
        included at 5 mm. Renormalizing by the element count makes the near
@@ -94,7 +94,7 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - The renormalization uses the sum of the included apodization weights
        and a normalized reciprocal ROM.
-     - TEST_S1
+     - ``das_random_1x64``, ``das_hann_32x32`` (Hann near field, 0.006 dB against 10.76 dB by count), ``model_selfcheck``
    * - S2
      - A port silent for one event gives its 64 channels zero energy and no
        toggling bits, so the health check masks them for good. Frames that
@@ -102,7 +102,7 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - A port's channels are not checked in an event with an erased slot or
        an incomplete statistics window, and only verified frames count.
-     - TEST_S2
+     - Not written yet: the health unit is not built. The rule is in the specification and ``hlth_short_fault`` is in the test plan.
    * - S3
      - The host writes a new log gain, a volume boundary copies the shadow
        set, then the host writes the new offset, so a whole volume uses a
@@ -110,7 +110,7 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - A commit bit. The shadow set is copied only when it is set, and shadow
        writes are refused while it is pending.
-     - TEST_S3
+     - ``reg_commit`` (the gain, boundary, offset sequence, and a ``COMMIT`` write in the clock of the copy)
    * - S4
      - A late port loses frame j. The header of frame j + 1 arrives before
        the deadline of j, so it is not written, but its good trailer arrives
@@ -128,11 +128,11 @@ test that covers it. A row whose test is not written yet says so.
      - A valid bit per line in each plane buffer, cleared at volume start,
        set when the group's final event succeeds. Invalid lines are drawn as
        zero.
-     - TEST_S5
+     - Not written yet: the scan converter is not built. The rule is in the specification and ``scv_invalid_group`` is in the test plan.
    * - S6
      - With an erasure map of one bit per slot modulo D/16, a new frame
        clears the erasure bit of the slot it replaces while a pending nappe
        still reads that slot's corrupt samples.
      - serious
      - The erasure map is indexed by the slot modulo 2D/16.
-     - TEST_S6
+     - ``win_erasure_map`` (the D = 512 case on port 3)

@@ -48,9 +48,12 @@ module gbf_reg_chk (
   /* verilator lint_off SYNCASYNCNET */
 
   // Nothing is accepted or offered while in reset
+  // Checked from the second clock of a reset. A simulation that starts with
+  // the reset net already low sees no falling edge, so its flops take the
+  // reset value only at the first clock, as the hardware does at once.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
-                   !s_axil_bvalid && !s_axil_rvalid && !tbl_ld_en);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !tbl_ld_en);
 
   // Host side: valid held until ready, payload stable
   a_aw_hold :

@@ -21,16 +21,26 @@ module gbf_seq_chk (
     input logic       seq_vol_end,
     input logic       seq_running,
     input logic       seq_armed,
-    input logic [1:0] seq_attempt
+    input logic [1:0] seq_attempt,
+    input logic [3:0] seq_state,
+    input logic [2:0] seq_fetch_step,
+    input logic [23:0] cfg_trig_timeout,
+    input logic [31:0] cfg_evt_timeout
 );
+
+  localparam logic [3:0] ST_FETCH = 4'd4;
+  localparam logic [3:0] ST_REQ = 4'd5;
+  localparam logic [3:0] ST_RUN = 4'd7;
 
   // The checker samples the asynchronous reset only to disable its
   // properties, which is not a second flop on the reset net.
   /* verilator lint_off SYNCASYNCNET */
 
-  // Nothing is requested or started while in reset
+  // Nothing is requested or started while in reset, from the second clock of
+  // the reset, because a simulation that starts with the reset net low sees
+  // no falling edge
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !txr_valid && !seq_evt_start && !seq_evt_active);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !txr_valid && !seq_evt_start && !seq_evt_active);
 
   // At most one event is active, and it starts only from an armed trigger
   a_one_event :
@@ -51,6 +61,47 @@ module gbf_seq_chk (
   // Retries stay within two
   a_retry_bound :
   assert property (@(posedge clk) disable iff (!rst_n) seq_attempt <= 2'd2);
+
+  // At most three attempts per event, and no request after the third
+  logic [2:0] attempts;
+  wire        fetch_begin = seq_state == ST_FETCH && seq_fetch_step == 3'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) attempts <= 3'd0;
+    else if (fetch_begin) attempts <= 3'd0;
+    else if (txr_valid && txr_ready && attempts != 3'd7) attempts <= attempts + 3'd1;
+  end
+
+  a_attempts_per_event :
+  assert property (@(posedge clk) disable iff (!rst_n) attempts <= 3'd3)
+  else $error("gbf_seq: %0d attempts of one event", attempts);
+  a_no_fourth_request :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_state == ST_REQ |-> attempts <= 3'd2)
+  else $error("gbf_seq: request after the third attempt");
+
+  // Every attempt ends: the trigger wait within TRIG_TIMEOUT, the event one
+  // clock after EVT_TIMEOUT
+  logic [32:0] armed_clocks;
+  logic [32:0] run_clocks;
+  wire  [32:0] armed_limit = (cfg_trig_timeout == 24'd0) ? 33'd1 : {9'd0, cfg_trig_timeout};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_clocks <= 33'd0;
+      run_clocks <= 33'd0;
+    end else begin
+      armed_clocks <= seq_armed ? armed_clocks + 33'd1 : 33'd0;
+      run_clocks <= (seq_state == ST_RUN) ? run_clocks + 33'd1 : 33'd0;
+    end
+  end
+
+  a_trigger_wait_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_armed |-> armed_clocks < armed_limit)
+  else $error("gbf_seq: trigger wait past %0d clocks", armed_limit);
+  a_event_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_state == ST_RUN |-> run_clocks < {1'b0, cfg_evt_timeout} + 33'd1)
+  else $error("gbf_seq: event past %0d clocks", cfg_evt_timeout);
 
   // The transmit request is held until taken
   a_txr_hold :

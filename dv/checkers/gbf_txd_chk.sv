@@ -5,7 +5,9 @@ module gbf_txd_chk (
     input wire        rst_n,
     input wire        seq_evt_start,
     input wire        seq_evt_abort,
+    input wire [ 7:0] seq_evt_id,
     input wire [ 7:0] cfg_lines,
+    input wire [ 9:0] cfg_nappes,
     input wire [13:0] cfg_samples,
     input wire [10:0] cfg_span,
     input wire [14:0] win_commit,
@@ -15,6 +17,8 @@ module gbf_txd_chk (
     input wire [ 8:0] txd_fp_nappe,
     input wire [ 6:0] txd_fp_line,
     input wire        txd_fp_first,
+    input wire        txd_fp_last,
+    input wire [ 7:0] txd_fp_evt_id,
     input wire [13:0] txd_fp_lo,
     input wire [ 8:0] txd_next_nappe,
     input wire [13:0] txd_lo_pending,
@@ -37,6 +41,8 @@ module gbf_txd_chk (
   reg       chk_seen;
   reg [8:0] chk_nappe;
   reg [6:0] chk_line;
+  reg       chk_all;
+  reg [7:0] chk_id;
 
   // Track the abort and the last issued point
   always @(posedge clk or negedge rst_n) begin
@@ -45,7 +51,12 @@ module gbf_txd_chk (
       chk_seen    <= 1'b0;
       chk_nappe   <= 9'd0;
       chk_line    <= 7'd0;
+      chk_all     <= 1'b0;
+      chk_id      <= 8'd0;
     end else begin
+      if (seq_evt_start) chk_id <= seq_evt_id;
+      if (seq_evt_start) chk_all <= 1'b0;
+      else if (txd_fp_valid && txd_fp_last) chk_all <= 1'b1;
       if (seq_evt_start) chk_stopped <= 1'b0;
       else if (seq_evt_abort) chk_stopped <= 1'b1;
       if (seq_evt_start) chk_seen <= 1'b0;
@@ -116,6 +127,30 @@ module gbf_txd_chk (
       txd_fp_valid && txd_fp_first |-> txd_fp_nappe == 9'd0 && txd_fp_line == 7'd0)
   else $error("gbf_txd: first flag on point %0d/%0d", txd_fp_nappe, txd_fp_line);
 
+  // Each point once: first after the start, none after the last, last flag on N-1/L-1
+  a_first_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) txd_fp_valid && !chk_seen |-> txd_fp_first)
+  else $error("gbf_txd: point %0d/%0d opens the event", txd_fp_nappe, txd_fp_line);
+
+  a_none_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) txd_fp_valid |-> !chk_all)
+  else $error("gbf_txd: point %0d/%0d after the last", txd_fp_nappe, txd_fp_line);
+
+  a_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      txd_fp_valid |-> txd_fp_last == ({1'b0, txd_fp_nappe} == cfg_nappes - 10'd1 &&
+                                       {1'b0, txd_fp_line} == cfg_lines - 8'd1))
+  else $error("gbf_txd: last flag %0d on point %0d/%0d", txd_fp_last, txd_fp_nappe, txd_fp_line);
+
+  a_event_id :
+  assert property (@(posedge clk) disable iff (!rst_n) txd_fp_valid |-> txd_fp_evt_id == chk_id)
+  else $error("gbf_txd: point of event %0d in event %0d", txd_fp_evt_id, chk_id);
+
+  // Reads done only for a whole event that was not aborted
+  a_reads_done_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) txd_reads_done |-> chk_all && !chk_stopped)
+  else $error("gbf_txd: reads done before the last point or after an abort");
+
   // The pending lo covers every issued point and only grows within an event
   a_pending_below :
   assert property (@(posedge clk) disable iff (!rst_n) txd_fp_valid |-> txd_lo_pending <= txd_fp_lo)
@@ -161,7 +196,9 @@ bind gbf_txd gbf_txd_chk u_gbf_txd_chk (
     .rst_n            (rst_n),
     .seq_evt_start    (seq_evt_start),
     .seq_evt_abort    (seq_evt_abort),
+    .seq_evt_id       (seq_evt_id),
     .cfg_lines        (cfg_lines),
+    .cfg_nappes       (cfg_nappes),
     .cfg_samples      (cfg_samples),
     .cfg_span         (cfg_span),
     .win_commit       (win_commit),
@@ -171,6 +208,8 @@ bind gbf_txd gbf_txd_chk u_gbf_txd_chk (
     .txd_fp_nappe     (txd_fp_nappe),
     .txd_fp_line      (txd_fp_line),
     .txd_fp_first     (txd_fp_first),
+    .txd_fp_last      (txd_fp_last),
+    .txd_fp_evt_id    (txd_fp_evt_id),
     .txd_fp_lo        (txd_fp_lo),
     .txd_next_nappe   (txd_next_nappe),
     .txd_lo_pending   (txd_lo_pending),

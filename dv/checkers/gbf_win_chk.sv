@@ -57,6 +57,16 @@ module gbf_win_chk (
           !seq_evt_start && (|bank_write) |-> {1'b0, index} < {1'b0, txd_lo_pending} + DEPTH)
       else $error("gbf_win: port %0d wrote index %0d with lo_pending %0d", p, index, txd_lo_pending);
 
+      // No erasure of a slot that reaches lo_pending + D
+      wire [8:0] slot = g_port[p].u_port.win_slot_index_s1;
+      wire       map_set = g_port[p].u_port.win_slot_valid_s1 &&
+          g_port[p].u_port.win_slot_erase_s1 && g_port[p].u_port.win_slot_ok_s1;
+
+      a_erasure_safety :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !seq_evt_start && map_set |-> {2'b00, slot, 4'hF} < {1'b0, txd_lo_pending} + DEPTH)
+      else $error("gbf_win: port %0d erased slot %0d with lo_pending %0d", p, slot, txd_lo_pending);
+
       // Pointer moves in whole slots, up only
       a_pointer_step :
       assert property (@(posedge clk) disable iff (!rst_n)

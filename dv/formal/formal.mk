@@ -1,0 +1,29 @@
+# Formal proofs with SymbiYosys
+
+FORMAL_TASKS := win.prove win.cover txd.order txd.order_single txd.pending txd.progress txd.cover \
+  seq.prove seq.cover
+FORMAL_TIMEOUT ?= 600
+FORMAL_OUT := $(CURDIR)/build/formal
+
+formal_unit = $(word 1,$(subst ., ,$1))
+formal_task = $(word 2,$(subst ., ,$1))
+
+.PHONY: formal $(addprefix formal.,$(FORMAL_TASKS))
+
+formal: $(addprefix formal.,$(FORMAL_TASKS))
+	@echo "formal: every proof and cover passed"
+
+# Run one task, and fail unless sby reports PASS within the time limit
+$(addprefix formal.,$(FORMAL_TASKS)): formal.%:
+	@mkdir -p $(FORMAL_OUT)
+	@echo "formal: $(call formal_unit,$*) $(call formal_task,$*) started"
+	@start=$$(date +%s); \
+	cd dv/formal/$(call formal_unit,$*) && \
+	TMPDIR=/tmp timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_OUT)/$* \
+	  $(call formal_unit,$*).sby $(call formal_task,$*) >$(FORMAL_OUT)/$*.log 2>&1; \
+	status=$$?; \
+	verdict=$$(cat $(FORMAL_OUT)/$*/status 2>/dev/null | cut -d' ' -f1); \
+	echo "formal: $(call formal_unit,$*) $(call formal_task,$*) $${verdict:-no verdict} (rc $$status, $$(( $$(date +%s) - start )) s)"; \
+	if [ $$status -ne 0 ] || [ "$$verdict" != PASS ]; then \
+	  grep -E 'summary|ERROR|failed' $(FORMAL_OUT)/$*.log | tail -5; exit 1; \
+	fi

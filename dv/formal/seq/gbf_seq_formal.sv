@@ -1,0 +1,228 @@
+// Retry progress harness
+`include "gbf_build.vh"
+
+module gbf_seq_formal (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        reg_start,
+    input wire        reg_stop,
+    input wire        reg_commit,
+    input wire [ 7:0] reg_tbl_valid,
+    input wire        reg_tbl_dbe,
+    input wire [ 1:0] cfg_mode,
+    input wire [ 1:0] cfg_zone,
+    input wire [ 4:0] cfg_passes,
+    input wire [ 8:0] cfg_events,
+    input wire [13:0] cfg_samples,
+    input wire [ 7:0] cfg_skew,
+    input wire [23:0] cfg_trig_timeout,
+    input wire [31:0] cfg_evt_timeout,
+    input wire        tx_trigger,
+    input wire        txr_ready,
+    input wire        txd_reads_done,
+    input wire        lnk_lost,
+    input wire        win_overrun,
+    input wire        cmp_axi_err,
+    input wire        cmp_vol_done,
+    input wire        seq_rec_ready,
+    input wire        fair
+);
+
+  localparam [3:0] ST_FETCH = 4'd4;
+  localparam [3:0] ST_REQ = 4'd5;
+  localparam [3:0] ST_ARMED = 4'd6;
+  localparam [3:0] ST_RUN = 4'd7;
+  localparam [3:0] ST_RESOLVE = 4'd8;
+  localparam [3:0] ST_VEND = 4'd9;
+  localparam integer TRIG_MAX = 3;
+  localparam integer EVT_MAX = 5;
+  localparam integer SAMPLES_MAX = 1;
+  localparam integer SKEW_MAX = 2;
+  localparam integer ATTEMPT_LIMIT = TRIG_MAX + EVT_MAX + 1;
+  localparam integer REQ_LIMIT = 8 * SAMPLES_MAX + SKEW_MAX + 2;
+  localparam integer EVENT_LIMIT = 5 + 3 * (REQ_LIMIT + ATTEMPT_LIMIT + 1);
+
+  wire       txr_valid;
+  wire [3:0] state = u_seq.seq_state;
+  wire       fetch_begin = state == ST_FETCH && u_seq.seq_fetch_step == 3'd0;
+  wire       in_event = state >= ST_FETCH && state <= ST_RESOLVE;
+  wire       armed = state == ST_ARMED;
+  wire       running = state == ST_RUN;
+  wire       handshake = txr_valid && txr_ready;
+
+  // Unit under proof, tables never loaded
+  gbf_seq u_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tbl_ld_en       (1'b0),
+      .tbl_ld_sel      (4'd0),
+      .tbl_ld_addr     (18'd0),
+      .tbl_ld_data     (32'd0),
+      .reg_start       (reg_start),
+      .reg_stop        (reg_stop),
+      .reg_commit      (reg_commit),
+      .reg_tbl_valid   (reg_tbl_valid),
+      .reg_tbl_dbe     (reg_tbl_dbe),
+      .seq_swap        (),
+      .cfg_mode        (cfg_mode),
+      .cfg_zone        (cfg_zone),
+      .cfg_passes      (cfg_passes),
+      .cfg_events      (cfg_events),
+      .cfg_lines       (8'd1),
+      .cfg_nappes      (10'd1),
+      .cfg_samples     (cfg_samples),
+      .cfg_step        (13'd16),
+      .cfg_span        (11'd16),
+      .cfg_r0          (16'd0),
+      .cfg_dr          (12'd0),
+      .cfg_skew        (cfg_skew),
+      .cfg_vol_ring    (3'd0),
+      .cfg_trig_timeout(cfg_trig_timeout),
+      .cfg_evt_timeout (cfg_evt_timeout),
+      .cfg_grid        (14'd0),
+      .tx_trigger      (tx_trigger),
+      .txr_valid       (txr_valid),
+      .txr_ready       (txr_ready),
+      .txr_event_id    (),
+      .txr_origin      (),
+      .txd_reads_done  (txd_reads_done),
+      .lnk_lost        (lnk_lost),
+      .win_overrun     (win_overrun),
+      .cmp_axi_err     (cmp_axi_err),
+      .cmp_vol_done    (cmp_vol_done),
+      .seq_evt_start   (),
+      .seq_evt_active  (),
+      .seq_evt_abort   (),
+      .seq_evt_id      (),
+      .seq_evt_origin  (),
+      .seq_evt_az0     (),
+      .seq_evt_el0     (),
+      .seq_evt_width   (),
+      .seq_evt_height  (),
+      .seq_evt_brick   (),
+      .seq_evt_pass    (),
+      .seq_evt_index   (),
+      .seq_vol_start   (),
+      .seq_vol_number  (),
+      .seq_vol_end     (),
+      .seq_vol_aborted (),
+      .seq_group_valid (),
+      .seq_running     (),
+      .seq_stopping    (),
+      .seq_cfg_error   (),
+      .seq_table_fault (),
+      .seq_vol_count   (),
+      .seq_irq_vol_done(),
+      .seq_irq_stopped (),
+      .seq_rec_valid   (),
+      .seq_rec_ready   (seq_rec_ready),
+      .seq_rec_data    (),
+      .seq_tbl_sbe     (),
+      .seq_tbl_dbe     (),
+      .seq_tbl_err_addr()
+  );
+
+  // Reset in the first clock only
+  reg started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(*) begin
+    assume (rst_n == started);
+  end
+
+  // Hold small timeouts and volume sizes over the proof
+  reg  [96:0] past_cfg = 97'd0;
+  wire [96:0] cfg_all = {cfg_mode, cfg_zone, cfg_passes, cfg_events, cfg_samples, cfg_skew,
+                         cfg_trig_timeout, cfg_evt_timeout, fair};
+
+  always @(posedge clk) begin
+    past_cfg <= cfg_all;
+  end
+
+  always @(*) begin
+    if (started) assume (cfg_all == past_cfg);
+    assume (cfg_trig_timeout <= TRIG_MAX);
+    assume (cfg_evt_timeout <= EVT_MAX);
+    assume (cfg_samples <= SAMPLES_MAX);
+    assume (cfg_skew <= SKEW_MAX);
+    assume (cfg_events <= 9'd2);
+    assume (cfg_passes <= 5'd2);
+  end
+
+  // A fair transmitter takes every request at once
+  always @(*) begin
+    if (fair) assume (txr_ready);
+  end
+
+  // Count the attempts of the current event and the clocks of each attempt
+  reg [2:0] attempts;
+  reg [7:0] armed_clocks;
+  reg [7:0] run_clocks;
+  reg [7:0] event_clocks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      attempts <= 3'd0;
+      armed_clocks <= 8'd0;
+      run_clocks <= 8'd0;
+      event_clocks <= 8'd0;
+    end else begin
+      if (fetch_begin) attempts <= 3'd0;
+      else if (handshake && attempts != 3'd7) attempts <= attempts + 3'd1;
+
+      armed_clocks <= armed ? armed_clocks + 8'd1 : 8'd0;
+      run_clocks <= running ? run_clocks + 8'd1 : 8'd0;
+
+      if (fetch_begin || !in_event) event_clocks <= 8'd0;
+      else if (event_clocks != 8'hFF) event_clocks <= event_clocks + 8'd1;
+    end
+  end
+
+  // Every attempt ends: the trigger wait within TRIG_TIMEOUT, the event one
+  // clock after EVT_TIMEOUT
+  wire [7:0] armed_limit = (cfg_trig_timeout == 24'd0) ? 8'd1 : cfg_trig_timeout[7:0];
+
+  always @(*) begin
+    if (rst_n && armed) assert (armed_clocks < armed_limit);
+    if (rst_n && running) assert (run_clocks < cfg_evt_timeout[7:0] + 8'd1);
+  end
+
+  // At most three attempts per event, and no request after the third
+  always @(*) begin
+    if (rst_n) begin
+      assert (attempts <= 3'd3);
+      if (state == ST_REQ) assert (attempts <= 3'd2);
+    end
+  end
+
+  // The third failure moves on to the next event or ends the volume
+  always @(*) begin
+    if (rst_n && state == ST_RESOLVE && u_seq.seq_failed && attempts == 3'd3) begin
+      assert (u_seq.seq_attempt == 2'd2);
+    end
+  end
+
+  // With a fair transmitter every event is resolved within the limit
+  always @(*) begin
+    if (rst_n && fair) assert (event_clocks <= EVENT_LIMIT);
+  end
+
+  // Reach the next event and the end of the volume after a third failure
+  reg third_failure;
+
+  always @(posedge clk) begin
+    if (!rst_n) third_failure <= 1'b0;
+    else if (state == ST_RESOLVE && u_seq.seq_failed && attempts == 3'd3) third_failure <= 1'b1;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      cover (third_failure && fetch_begin);
+      cover (third_failure && state == ST_VEND);
+    end
+  end
+
+endmodule
