@@ -22,7 +22,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
-	$(MAKE) formal
+	$(MAKE) -j4 formal
 	$(MAKE) mutants
 
 lint: lint.1024 lint.64
