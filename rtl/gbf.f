@@ -42,6 +42,8 @@ rtl/reg/gbf_reg_fault.v
 rtl/reg/gbf_reg_tbl.v
 rtl/cmp/gbf_cmp.v
 rtl/cmp/gbf_cmp_axi.v
+rtl/cmp/gbf_cmp_cpd.v
+rtl/cmp/gbf_cmp_mrg.v
 rtl/cmp/gbf_cmp_in.v
 rtl/cmp/gbf_cmp_wr.v
 rtl/top/gbf_top.v

@@ -36,7 +36,28 @@ module gbf_cmp_chk (
     input wire         cmp_vol_done,
     input wire [ 10:0] cmp_room,
     input wire         fifo_push_wanted,
-    input wire [ 10:0] fifo_count
+    input wire [ 10:0] fifo_count,
+    input wire         seq_evt_start,
+    input wire         seq_evt_abort,
+    input wire [  7:0] seq_evt_id,
+    input wire         cpd_select,
+    input wire [ 15:0] cpd_valid,
+    input wire [ 15:0] cpd_rd_busy,
+    input wire [383:0] cpd_addr,
+    input wire         cpd_open,
+    input wire         cpd_pair,
+    input wire         cpd_first,
+    input wire [  7:0] cpd_open_id,
+    input wire [ 23:0] cpd_open_block,
+    input wire [  3:0] cpd_free_low,
+    input wire [  4:0] cpd_evq_count,
+    input wire         cpd_take,
+    input wire [  3:0] cpd_take_entry,
+    input wire [ 23:0] cpd_rec_area,
+    input wire [ 15:0] cpd_head_block,
+    input wire [  1:0] cpd_head_quarter,
+    input wire         cpd_push_rec,
+    input wire         cpd_push_out
 );
 
   `include "gbf_params.vh"
@@ -61,6 +82,43 @@ module gbf_cmp_chk (
   wire           ar_fire = m_axi_arvalid && m_axi_arready;
   wire           r_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
   integer        id;
+
+  // Events aborted since their start, and the last record chunk opened
+  reg     [255:0] aborted_ids;
+  reg     [ 23:0] last_open_block;
+  reg             last_open_valid;
+  reg     [  7:0] last_open_id;
+
+  // Two valid entries holding one block
+  function automatic duplicate_block(input [15:0] valid, input [383:0] addr);
+    integer i;
+    integer j;
+    begin
+      duplicate_block = 1'b0;
+      for (i = 0; i < 16; i = i + 1) begin
+        for (j = i + 1; j < 16; j = j + 1) begin
+          if (valid[i] && valid[j] && addr[24*i+:24] == addr[24*j+:24]) duplicate_block = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_ids <= 256'd0;
+      last_open_block <= 24'd0;
+      last_open_valid <= 1'b0;
+      last_open_id <= 8'd0;
+    end else begin
+      if (seq_evt_abort) aborted_ids[seq_evt_id] <= 1'b1;
+      if (seq_evt_start) aborted_ids[seq_evt_id] <= 1'b0;
+      if (cpd_open) begin
+        last_open_valid <= 1'b1;
+        last_open_block <= cpd_open_block;
+        last_open_id <= cpd_open_id;
+      end
+    end
+  end
 
   // A block is in flight from its AW presentation to its B response
   function automatic write_hit(input [23:0] block);
@@ -180,6 +238,51 @@ module gbf_cmp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cmp_room <= GBF_CMP_FIFO_DEPTH[10:0])
   else $error("gbf_cmp: cmp_room %0d out of range", cmp_room);
 
+  // Compounding: one chunk per block, reads only of open chunks, nothing opened for an aborted event
+  a_cpd_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_block(cpd_valid, cpd_addr))
+  else $error("gbf_cmp: two open chunks hold one block");
+
+  a_cpd_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> cpd_valid[m_axi_arid] && cpd_rd_busy[m_axi_arid] &&
+      cpd_addr[24*m_axi_arid+:24] == m_axi_araddr[31:8])
+  else $error("gbf_cmp: read of block 0x%06x without its open chunk", m_axi_araddr[31:8]);
+
+  a_cpd_no_aborted_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpd_open |-> !aborted_ids[cpd_open_id] && !(seq_evt_abort && seq_evt_id == cpd_open_id))
+  else $error("gbf_cmp: chunk opened for aborted event %0d", cpd_open_id);
+
+  // Record chunks of one event open in address order
+  a_cpd_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpd_open && last_open_valid && last_open_id == cpd_open_id |->
+      cpd_open_block == last_open_block + 24'd1)
+  else $error("gbf_cmp: chunk 0x%06x opened out of stream order", cpd_open_block);
+
+  // The output chunk opens in the clock of its first record read
+  a_cpd_pair_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpd_open && cpd_pair |-> !cpd_first ##1 (m_axi_arvalid && m_axi_arid == $past(cpd_free_low)))
+  else $error("gbf_cmp: output chunk opened without the read of its first record chunk");
+
+  a_cpd_event_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_evt_start && cpd_select |-> cpd_evq_count < 5'd16)
+  else $error("gbf_cmp: more than 16 compound events waiting for the issue stage");
+
+  // Each voxel is merged into the record chunk of its own address
+  a_cpd_merge_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpd_take |-> cpd_addr[24*cpd_take_entry+:24] ==
+      cpd_rec_area + {6'd0, cpd_head_block, cpd_head_quarter})
+  else $error("gbf_cmp: voxel merged into the wrong record chunk");
+
+  a_cpd_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cpd_push_rec && cpd_push_out))
+  else $error("gbf_cmp: record and output chunks completed in one clock");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -219,5 +322,31 @@ bind gbf_cmp gbf_cmp_chk u_cmp_chk (
     .cmp_vol_done    (cmp_vol_done),
     .cmp_room        (cmp_room),
     .fifo_push_wanted(u_in.cmp_vox_valid_s2),
-    .fifo_count      (u_in.cmp_fifo_count)
+    .fifo_count      (u_in.cmp_fifo_count),
+    .seq_evt_start   (seq_evt_start),
+    .seq_evt_abort   (seq_evt_abort),
+    .seq_evt_id      (seq_evt_id),
+    .cpd_select      (cmp_cpd_select),
+    .cpd_valid       (u_cpd.cpd_tbl_valid),
+    .cpd_rd_busy     (u_cpd.cpd_tbl_rd_busy),
+    .cpd_addr        ({u_cpd.cpd_tbl_addr[15], u_cpd.cpd_tbl_addr[14], u_cpd.cpd_tbl_addr[13],
+                       u_cpd.cpd_tbl_addr[12], u_cpd.cpd_tbl_addr[11], u_cpd.cpd_tbl_addr[10],
+                       u_cpd.cpd_tbl_addr[9], u_cpd.cpd_tbl_addr[8], u_cpd.cpd_tbl_addr[7],
+                       u_cpd.cpd_tbl_addr[6], u_cpd.cpd_tbl_addr[5], u_cpd.cpd_tbl_addr[4],
+                       u_cpd.cpd_tbl_addr[3], u_cpd.cpd_tbl_addr[2], u_cpd.cpd_tbl_addr[1],
+                       u_cpd.cpd_tbl_addr[0]}),
+    .cpd_open        (u_cpd.cpd_iss_open),
+    .cpd_pair        (u_cpd.cpd_iss_pair),
+    .cpd_first       (u_cpd.cpd_iss_first),
+    .cpd_open_id     (u_cpd.cpd_iss_id),
+    .cpd_open_block  (u_cpd.cpd_iss_rec),
+    .cpd_free_low    (u_cpd.cpd_free_low),
+    .cpd_evq_count   (u_cpd.cpd_evq_count),
+    .cpd_take        (u_cpd.cpd_merge_take),
+    .cpd_take_entry  (u_cpd.cpd_ord_head),
+    .cpd_rec_area    (u_cpd.cpd_rec_area),
+    .cpd_head_block  (cmp_in_head_block),
+    .cpd_head_quarter(cmp_in_head_byte[7:6]),
+    .cpd_push_rec    (u_cpd.cpd_mrg_rec_done),
+    .cpd_push_out    (u_cpd.cpd_mrg_out_done)
 );

@@ -5,11 +5,8 @@ module gbf_cmp (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire [1:0]                        cfg_mode,
-    // Operator and pass count matter only to compounding, which this release leaves out
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [1:0]                        cfg_op,
     input  wire [4:0]                        cfg_passes,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [8:0]                        cfg_events,
     input  wire [7:0]                        cfg_lines,
     input  wire [9:0]                        cfg_nappes,
@@ -57,8 +54,6 @@ module gbf_cmp (
     input  wire [3:0]                        m_axi_bid,
     input  wire [1:0]                        m_axi_bresp,
     output wire                              m_axi_arvalid,
-    // The read channels serve compounding only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                              m_axi_arready,
     output wire [3:0]                        m_axi_arid,
     output wire [31:0]                       m_axi_araddr,
@@ -73,13 +68,13 @@ module gbf_cmp (
     input  wire [127:0]                      m_axi_rdata,
     input  wire [1:0]                        m_axi_rresp,
     input  wire                              m_axi_rlast
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
 
   `include "gbf_params.vh"
 
   localparam integer MOD_STEPS = 16;
+  localparam [1:0] MODE_COMPOUND = 2'd2;
 
   // Buffer base of the volume
   localparam [2:0] BASE_IDLE = 3'd0;
@@ -116,10 +111,7 @@ module gbf_cmp (
   wire [          7:0] cmp_in_head_data;
   wire [          7:0] cmp_in_head_id;
   wire                 cmp_in_head_last;
-  // Carried with every voxel for compounding
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [          4:0] cmp_in_head_pass;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [         15:0] cmp_in_head_block;
   wire [          7:0] cmp_in_head_byte;
   wire                 cmp_hdr_busy;
@@ -138,6 +130,33 @@ module gbf_cmp (
   wire                 cmp_err_pulse;
   wire                 cmp_axi_idle;
   wire                 cmp_hdr_done;
+
+  // Compounding engine
+  wire                 cmp_cpd_select;
+  wire                 cmp_cpd_pop;
+  wire                 cmp_wr_pop;
+  wire                 cmp_cpd_idle;
+  wire                 cmp_cpd_err;
+  wire                 cmp_cpd_err_pulse;
+  wire                 cmp_cpd_rec_valid;
+  wire [         43:0] cmp_cpd_rec_data;
+  wire                 cmp_sp_rec_valid;
+  wire [         43:0] cmp_sp_rec_data;
+  wire                 cmp_sp_awvalid;
+  wire [          3:0] cmp_sp_awid;
+  wire [         31:0] cmp_sp_awaddr;
+  wire                 cmp_sp_wvalid;
+  wire [        127:0] cmp_sp_wdata;
+  wire                 cmp_sp_wlast;
+  wire                 cmp_cpd_awvalid;
+  wire [          3:0] cmp_cpd_awid;
+  wire [         31:0] cmp_cpd_awaddr;
+  wire                 cmp_cpd_wvalid;
+  wire [        127:0] cmp_cpd_wdata;
+  wire                 cmp_cpd_wlast;
+
+  // Two or more passes of a compound volume go through the compounding engine
+  assign cmp_cpd_select = (cfg_mode == MODE_COMPOUND) && (cfg_passes > 5'd1);
 
   // Buffer index by restoring remainder, then the stride added bit by bit
   assign cmp_ring_size = (cfg_vol_ring < 3'd2) ? 3'd1 : cfg_vol_ring;
@@ -185,7 +204,8 @@ module gbf_cmp (
 
   // Header once the volume has ended and every write has its response
   assign cmp_hdr_go = cmp_vol_ending && !cmp_hdr_sent && (cmp_base_state == BASE_READY) &&
-      !cmp_in_pending && !cmp_in_busy && !cmp_slot_open && !cmp_hdr_busy && cmp_axi_idle;
+      !cmp_in_pending && !cmp_in_busy && !cmp_slot_open && !cmp_hdr_busy && cmp_axi_idle &&
+      cmp_cpd_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,8 +273,8 @@ module gbf_cmp (
       .cmp_wr_enable    (cmp_base_state == BASE_READY),
       .cmp_wr_drop      (cmp_err),
       .cmp_wr_aborted   (cmp_in_aborted),
-      .cmp_in_head_valid(cmp_in_head_valid),
-      .cmp_in_pop       (cmp_in_pop),
+      .cmp_in_head_valid(cmp_in_head_valid && !cmp_cpd_select),
+      .cmp_in_pop       (cmp_wr_pop),
       .cmp_in_head_data (cmp_in_head_data),
       .cmp_in_head_id   (cmp_in_head_id),
       .cmp_in_head_last (cmp_in_head_last),
@@ -262,7 +282,7 @@ module gbf_cmp (
       .cmp_in_head_byte (cmp_in_head_byte),
       .cmp_hdr_go       (cmp_hdr_go),
       .cmp_hdr_volume   (cmp_vol_number),
-      .cmp_hdr_complete (!cmp_vol_aborted && !cmp_err),
+      .cmp_hdr_complete (!cmp_vol_aborted && !cmp_err && !cmp_cpd_err),
       .cmp_hdr_mode     (cfg_mode),
       .cmp_hdr_events   (cfg_events),
       .cmp_hdr_lines    (cfg_lines),
@@ -297,28 +317,94 @@ module gbf_cmp (
       .cmp_buf_wr_en  (cmp_buf_wr_en),
       .cmp_buf_wr_addr(cmp_buf_wr_addr),
       .cmp_buf_wr_data(cmp_buf_wr_data),
+      .cmp_err_ext    (cmp_cpd_err),
       .cmp_err        (cmp_err),
       .cmp_err_pulse  (cmp_err_pulse),
       .cmp_axi_idle   (cmp_axi_idle),
       .cmp_hdr_done   (cmp_hdr_done),
-      .cmp_rec_valid  (cmp_rec_valid),
+      .cmp_rec_valid  (cmp_sp_rec_valid),
       .cmp_rec_ready  (cmp_rec_ready),
-      .cmp_rec_data   (cmp_rec_data),
-      .m_axi_awvalid  (m_axi_awvalid),
+      .cmp_rec_data   (cmp_sp_rec_data),
+      .m_axi_awvalid  (cmp_sp_awvalid),
       .m_axi_awready  (m_axi_awready),
-      .m_axi_awid     (m_axi_awid),
-      .m_axi_awaddr   (m_axi_awaddr),
-      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_awid     (cmp_sp_awid),
+      .m_axi_awaddr   (cmp_sp_awaddr),
+      .m_axi_wvalid   (cmp_sp_wvalid),
       .m_axi_wready   (m_axi_wready),
-      .m_axi_wdata    (m_axi_wdata),
-      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wdata    (cmp_sp_wdata),
+      .m_axi_wlast    (cmp_sp_wlast),
       .m_axi_bvalid   (m_axi_bvalid),
       .m_axi_bready   (m_axi_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp)
   );
 
-  assign cmp_axi_err = cmp_err_pulse;
+  gbf_cmp_cpd u_cpd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_op           (cfg_op),
+      .cfg_passes       (cfg_passes),
+      .cfg_lines        (cfg_lines),
+      .cfg_nappes       (cfg_nappes),
+      .cpd_select       (cmp_cpd_select),
+      .cpd_enable       (cmp_cpd_select && (cmp_base_state == BASE_READY)),
+      .cpd_vol_block    (cmp_base_addr[31:8]),
+      .cpd_vol_clear    (cmp_vol_done_r),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_abort    (seq_evt_abort),
+      .seq_evt_id       (seq_evt_id),
+      .seq_evt_brick    (seq_evt_brick),
+      .seq_evt_pass     (seq_evt_pass),
+      .cmp_in_aborted   (cmp_in_aborted),
+      .cmp_in_head_valid(cmp_in_head_valid && cmp_cpd_select),
+      .cpd_in_pop       (cmp_cpd_pop),
+      .cmp_in_head_data (cmp_in_head_data),
+      .cmp_in_head_id   (cmp_in_head_id),
+      .cmp_in_head_last (cmp_in_head_last),
+      .cmp_in_head_pass (cmp_in_head_pass),
+      .cmp_in_head_byte (cmp_in_head_byte),
+      .cpd_idle         (cmp_cpd_idle),
+      .cpd_err          (cmp_cpd_err),
+      .cpd_err_pulse    (cmp_cpd_err_pulse),
+      .cpd_rec_valid    (cmp_cpd_rec_valid),
+      .cpd_rec_ready    (cmp_rec_ready),
+      .cpd_rec_data     (cmp_cpd_rec_data),
+      .cpd_awvalid      (cmp_cpd_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .cpd_awid         (cmp_cpd_awid),
+      .cpd_awaddr       (cmp_cpd_awaddr),
+      .cpd_wvalid       (cmp_cpd_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .cpd_wdata        (cmp_cpd_wdata),
+      .cpd_wlast        (cmp_cpd_wlast),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast)
+  );
+
+  assign cmp_in_pop = cmp_wr_pop || cmp_cpd_pop;
+
+  // The two engines never write at once: the header waits for the compounding engine to idle
+  assign m_axi_awvalid = cmp_sp_awvalid || cmp_cpd_awvalid;
+  assign m_axi_awid = cmp_sp_awvalid ? cmp_sp_awid : cmp_cpd_awid;
+  assign m_axi_awaddr = cmp_sp_awvalid ? cmp_sp_awaddr : cmp_cpd_awaddr;
+  assign m_axi_wvalid = cmp_sp_wvalid || cmp_cpd_wvalid;
+  assign m_axi_wdata = cmp_sp_wvalid ? cmp_sp_wdata : cmp_cpd_wdata;
+  assign m_axi_wlast = cmp_sp_wvalid ? cmp_sp_wlast : cmp_cpd_wlast;
+  assign cmp_rec_valid = cmp_sp_rec_valid || cmp_cpd_rec_valid;
+  assign cmp_rec_data = cmp_sp_rec_valid ? cmp_sp_rec_data : cmp_cpd_rec_data;
+
+  assign cmp_axi_err = cmp_err_pulse || cmp_cpd_err_pulse;
   assign cmp_vol_done = cmp_vol_done_r;
 
   // Fixed burst shape: 16 beats of 16 bytes, INCR, full strobes
@@ -329,15 +415,10 @@ module gbf_cmp (
   assign m_axi_awprot = 3'b000;
   assign m_axi_wstrb = 16'hffff;
 
-  // Single-pass volumes issue no reads
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_arid = 4'd0;
-  assign m_axi_araddr = 32'd0;
   assign m_axi_arlen = 8'd15;
   assign m_axi_arsize = 3'd4;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot = 3'b000;
-  assign m_axi_rready = 1'b1;
 
 endmodule

@@ -16,6 +16,7 @@ module gbf_cmp_axi (
     input  wire         cmp_buf_wr_en,
     input  wire [  5:0] cmp_buf_wr_addr,
     input  wire [127:0] cmp_buf_wr_data,
+    input  wire         cmp_err_ext,
     output wire         cmp_err,
     output wire         cmp_err_pulse,
     output wire         cmp_axi_idle,
@@ -262,7 +263,7 @@ module gbf_cmp_axi (
       if (cmp_rec_ready) cmp_rec_valid_r <= 1'b0;
       if (cmp_vol_clear) begin
         cmp_err_r <= 1'b0;
-      end else if (cmp_b_error && !cmp_err_r) begin
+      end else if (cmp_b_error && !cmp_err_r && !cmp_err_ext) begin
         cmp_err_r <= 1'b1;
         cmp_err_pulse_r <= 1'b1;
         cmp_rec_valid_r <= 1'b1;

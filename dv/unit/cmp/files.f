@@ -4,6 +4,8 @@ rtl/common/gbf_ram_1r1w.v
 rtl/cmp/gbf_cmp_in.v
 rtl/cmp/gbf_cmp_wr.v
 rtl/cmp/gbf_cmp_axi.v
+rtl/cmp/gbf_cmp_mrg.v
+rtl/cmp/gbf_cmp_cpd.v
 rtl/cmp/gbf_cmp.v
 dv/checkers/gbf_ram_1r1w_checker.sv
 dv/checkers/gbf_cmp_chk.sv

@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/gbf_ram_1r1w_macro.v
+rtl/common/gbf_ram_1r1w.v
+rtl/cmp/gbf_cmp_in.v
+rtl/cmp/gbf_cmp_wr.v
+rtl/cmp/gbf_cmp_axi.v
+rtl/cmp/gbf_cmp_mrg.v
+rtl/cmp/gbf_cmp_cpd.v
+rtl/cmp/gbf_cmp.v
+dv/checkers/gbf_ram_1r1w_checker.sv
+dv/checkers/gbf_cmp_chk.sv
+dv/unit/cmp/tb_cmp_cpd.sv

@@ -1,0 +1,1097 @@
+// Memory writer compounding testbench
+
+// The bus models keep their bookkeeping in variables updated at the clock edge
+/* verilator lint_off BLKSEQ */
+
+module tb_cmp_cpd;
+
+  localparam int PIPE = 24;
+  localparam int MARGIN = 64;
+  localparam int WATCHDOG = 2_000_000;
+  localparam int VOL_TIMEOUT = 300_000;
+  localparam int REC_LIMIT = 64;
+  // Event starts are spaced as the sequencer spaces transmit requests (8 x 16 samples at least)
+  localparam int EVENT_GAP = 128;
+  localparam bit [31:0] MAGIC = 32'h47424656;
+
+  // Abort triggers of an event attempt
+  localparam int ABORT_NONE = 0;
+  localparam int ABORT_VOXEL = 1;
+  localparam int ABORT_CYCLE = 2;
+  localparam int ABORT_AW = 3;
+  localparam int ABORT_AR = 4;
+
+  typedef struct {
+    int due;
+    bit [7:0] data;
+    bit [8:0] nappe;
+    bit [6:0] line;
+    bit [7:0] id;
+    bit last;
+  } voxel_t;
+
+  typedef struct {
+    bit [3:0] id;
+    bit [31:0] addr;
+    int index;
+  } aw_t;
+
+  typedef struct {
+    bit [3:0] id;
+    bit [31:0] addr;
+    bit [1:0] resp;
+    int due;
+    int index;
+    bit [7:0] data[256];
+  } job_t;
+
+  typedef struct {
+    bit [3:0] id;
+    bit [31:0] addr;
+    int index;
+    int due;
+    int beat;
+  } rjob_t;
+
+  // Design ports
+  logic clk;
+  logic rst_n;
+  logic [1:0] cfg_mode;
+  logic [1:0] cfg_op;
+  logic [4:0] cfg_passes;
+  logic [8:0] cfg_events;
+  logic [7:0] cfg_lines;
+  logic [9:0] cfg_nappes;
+  logic [31:0] cfg_vol_base;
+  logic [31:0] cfg_vol_stride;
+  logic [2:0] cfg_vol_ring;
+  logic seq_vol_start;
+  logic [15:0] seq_vol_number;
+  logic seq_vol_end;
+  logic seq_vol_aborted;
+  logic [255:0] seq_group_valid;
+  logic seq_evt_start;
+  logic seq_evt_abort;
+  logic [7:0] seq_evt_id;
+  logic [7:0] seq_evt_brick;
+  logic [4:0] seq_evt_pass;
+  logic env_vox_valid;
+  logic [7:0] env_vox_data;
+  logic [8:0] env_vox_nappe;
+  logic [6:0] env_vox_line;
+  logic [7:0] env_vox_evt_id;
+  logic env_vox_last;
+  logic [10:0] cmp_room;
+  logic cmp_axi_err;
+  logic cmp_vol_done;
+  logic cmp_rec_valid;
+  logic cmp_rec_ready;
+  logic [43:0] cmp_rec_data;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [3:0] m_axi_awid;
+  logic [31:0] m_axi_awaddr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic [15:0] m_axi_wstrb;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [127:0] m_axi_wdata;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [3:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [3:0] m_axi_arid;
+  logic [31:0] m_axi_araddr;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [3:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  gbf_cmp u_cmp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_mode       (cfg_mode),
+      .cfg_op         (cfg_op),
+      .cfg_passes     (cfg_passes),
+      .cfg_events     (cfg_events),
+      .cfg_lines      (cfg_lines),
+      .cfg_nappes     (cfg_nappes),
+      .cfg_vol_base   (cfg_vol_base),
+      .cfg_vol_stride (cfg_vol_stride),
+      .cfg_vol_ring   (cfg_vol_ring),
+      .seq_vol_start  (seq_vol_start),
+      .seq_vol_number (seq_vol_number),
+      .seq_vol_end    (seq_vol_end),
+      .seq_vol_aborted(seq_vol_aborted),
+      .seq_group_valid(seq_group_valid),
+      .seq_evt_start  (seq_evt_start),
+      .seq_evt_abort  (seq_evt_abort),
+      .seq_evt_id     (seq_evt_id),
+      .seq_evt_brick  (seq_evt_brick),
+      .seq_evt_pass   (seq_evt_pass),
+      .env_vox_valid  (env_vox_valid),
+      .env_vox_data   (env_vox_data),
+      .env_vox_nappe  (env_vox_nappe),
+      .env_vox_line   (env_vox_line),
+      .env_vox_evt_id (env_vox_evt_id),
+      .env_vox_last   (env_vox_last),
+      .cmp_room       (cmp_room),
+      .cmp_axi_err    (cmp_axi_err),
+      .cmp_vol_done   (cmp_vol_done),
+      .cmp_rec_valid  (cmp_rec_valid),
+      .cmp_rec_ready  (cmp_rec_ready),
+      .cmp_rec_data   (cmp_rec_data),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awcache  (m_axi_awcache),
+      .m_axi_awprot   (m_axi_awprot),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arcache  (m_axi_arcache),
+      .m_axi_arprot   (m_axi_arprot),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast)
+  );
+
+  // Test controls
+  string scenario;
+  string test_name;
+  int unsigned seed;
+  int cycle;
+  bit failed;
+
+  // Memory model controls
+  int aw_ready_pct;
+  int w_ready_pct;
+  int ar_ready_pct;
+  int b_lat_min;
+  int b_lat_max;
+  int r_lat_min;
+  int r_lat_max;
+  int r_beat_pct;
+  int aw_hold_until;
+  int w_hold_until;
+  int w_hold_after_aw;
+  int w_hold_len;
+  int b_err_index;
+  int b_slow_index;
+  int b_slow_latency;
+  int r_err_index;
+  int r_err_beat;
+  int r_hold_index;
+  int r_hold_cycle;
+  int r_hold_offset;
+
+  // Memory model state
+  bit [7:0] mem[bit [31:0]];
+  aw_t aw_q[$];
+  bit [7:0] w_data_q[$][256];
+  bit [7:0] w_cur[256];
+  int w_beat;
+  job_t jobs[$];
+  rjob_t rjobs[$];
+  int aw_count;
+  int w_bursts;
+  int ar_count;
+  int b_count;
+  int outstanding;
+  job_t b_cur;
+  bit b_busy;
+  int r_cur;
+  bit r_busy;
+  int err_cycle;
+  bit [31:0] err_addr;
+  int hdr_aw_count;
+  int hdr_b_cycle;
+  int last_b_cycle;
+  bit [31:0] hdr_addr;
+  bit [31:0] ar_blocks[$];
+  bit [31:0] aw_after_err[$];
+
+  // Stimulus state
+  voxel_t pipe_q[$];
+  int vox_pipe;
+  int vox_rate;
+  bit [7:0] next_id;
+  int axi_err_pulses;
+  int rec_count;
+  bit [43:0] rec_last;
+  int rec_cycle;
+  int done_count;
+  int done_cycle;
+  int abort_mode;
+  int abort_value;
+  int hold_at;
+  int last_start;
+
+  // Reference: the values of the attempt that completed, per pass and brick
+  bit [7:0] pass_values[int][int][$];
+
+  function automatic int urand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  task automatic fail(string reason);
+    if (!failed) begin
+      failed = 1;
+      $display("[%0d] table valid %04x drop %04x read %04x open %04x queued %04x, issue state %0d, events %0d, open order %0d, writes %0d",
+               cycle, u_cmp.u_cpd.cpd_tbl_valid, u_cmp.u_cpd.cpd_tbl_drop, u_cmp.u_cpd.cpd_tbl_rd_busy,
+               u_cmp.u_cpd.cpd_tbl_in_open, u_cmp.u_cpd.cpd_tbl_in_wq, u_cmp.u_cpd.cpd_iss_state,
+               u_cmp.u_cpd.cpd_evq_count, u_cmp.u_cpd.cpd_ord_count, u_cmp.u_cpd.cpd_wq_count);
+      for (int e = 0; e < 16; e++) begin
+        $display("  entry %0d: phase %0d addr %06x event %0d out %0d", e, u_cmp.u_cpd.cpd_tbl_phase[e],
+                 u_cmp.u_cpd.cpd_tbl_addr[e], u_cmp.u_cpd.cpd_tbl_evt[e], u_cmp.u_cpd.cpd_tbl_out[e]);
+      end
+      $display("  head valid %0d id %0d byte %0d pass %0d, order head %0d", u_cmp.cmp_in_head_valid,
+               u_cmp.cmp_in_head_id, u_cmp.cmp_in_head_byte, u_cmp.cmp_in_head_pass,
+               u_cmp.u_cpd.cpd_ord_head);
+      $display("FAIL %s: %s", test_name, reason);
+      $fatal(1, "FAIL %s: %s", test_name, reason);
+    end
+  endtask
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) fail($sformatf("watchdog at cycle %0d", cycle));
+  end
+
+  // ---------------------------------------------------------------------------
+  // AXI4 memory model
+  // ---------------------------------------------------------------------------
+
+  // Pair completed W bursts with their AW in order
+  task automatic pair_bursts();
+    while (aw_q.size() > 0 && w_data_q.size() > 0) begin
+      job_t job;
+      aw_t aw;
+      aw = aw_q.pop_front();
+      job.id = aw.id;
+      job.addr = aw.addr;
+      job.index = aw.index;
+      job.resp = (aw.index == b_err_index) ? 2'b10 : 2'b00;
+      job.due = cycle + ((aw.index == b_slow_index) ? b_slow_latency : urand(b_lat_min, b_lat_max));
+      job.data = w_data_q[0];
+      w_data_q.delete(0);
+      jobs.push_back(job);
+    end
+  endtask
+
+  // Pick a due B response, oldest first within an ID, any order across IDs
+  function automatic int pick_job();
+    int candidates[$];
+    bit [15:0] seen;
+    seen = 16'd0;
+    foreach (jobs[i]) begin
+      if (!seen[jobs[i].id]) begin
+        seen[jobs[i].id] = 1'b1;
+        if (jobs[i].due <= cycle) candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  // Pick a due read, oldest first within an ID, so that beats of different IDs interleave
+  function automatic int pick_read();
+    int candidates[$];
+    bit [15:0] seen;
+    seen = 16'd0;
+    foreach (rjobs[i]) begin
+      if (!seen[rjobs[i].id]) begin
+        seen[rjobs[i].id] = 1'b1;
+        if (rjobs[i].due <= cycle) begin
+          if (!(rjobs[i].index == r_hold_index && rjobs[i].beat == 15 && cycle < r_hold_cycle)) begin
+            candidates.push_back(i);
+          end
+        end
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  // Memory is sampled at each beat; a byte never written reads as random data
+  function automatic bit [127:0] read_beat(bit [31:0] addr);
+    bit [127:0] d;
+    for (int b = 0; b < 16; b++) d[b*8+:8] = mem.exists(addr + b) ? mem[addr+b] : 8'($urandom);
+    return d;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+      m_axi_bid <= 4'd0;
+      m_axi_bresp <= 2'b00;
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid <= 1'b0;
+      m_axi_rid <= 4'd0;
+      m_axi_rdata <= 128'd0;
+      m_axi_rresp <= 2'b00;
+      m_axi_rlast <= 1'b0;
+      aw_q.delete();
+      w_data_q.delete();
+      jobs.delete();
+      rjobs.delete();
+      w_beat = 0;
+      b_busy = 0;
+      r_busy = 0;
+      outstanding = 0;
+    end else begin
+      // AW
+      if (m_axi_awvalid && m_axi_awready) begin
+        aw_t aw;
+        aw.id = m_axi_awid;
+        aw.addr = m_axi_awaddr;
+        aw.index = aw_count;
+        aw_count++;
+        outstanding++;
+        if (m_axi_awaddr == hdr_addr) begin
+          hdr_aw_count++;
+          if (outstanding != 1) fail($sformatf("header AW with %0d bursts outstanding", outstanding - 1));
+        end else if (err_cycle >= 0) begin
+          aw_after_err.push_back(m_axi_awaddr);
+        end
+        if (aw.index == w_hold_after_aw) w_hold_until = cycle + w_hold_len;
+        aw_q.push_back(aw);
+      end
+
+      // W
+      if (m_axi_wvalid && m_axi_wready) begin
+        for (int b = 0; b < 16; b++) w_cur[w_beat*16+b] = m_axi_wdata[b*8+:8];
+        if (m_axi_wlast != (w_beat == 15)) fail($sformatf("wlast %0d on beat %0d", m_axi_wlast, w_beat));
+        if (w_beat == 15) begin
+          w_data_q.push_back(w_cur);
+          w_bursts++;
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+      pair_bursts();
+
+      // B, committed to memory at the handshake
+      if (b_busy && m_axi_bready) begin
+        b_busy = 0;
+        b_count++;
+        outstanding--;
+        last_b_cycle = cycle;
+        if (b_cur.resp == 2'b00) begin
+          for (int i = 0; i < 256; i++) mem[b_cur.addr+i] = b_cur.data[i];
+        end else if (err_cycle < 0) begin
+          err_cycle = cycle;
+          err_addr  = b_cur.addr;
+          $display("[%0d] SLVERR on B of burst %0d at %08x", cycle, b_cur.index, b_cur.addr);
+        end
+        if (b_cur.addr == hdr_addr) hdr_b_cycle = cycle;
+      end
+      if (!b_busy) begin
+        int k;
+        k = pick_job();
+        if (k >= 0) begin
+          b_cur  = jobs[k];
+          b_busy = 1;
+          jobs.delete(k);
+        end
+      end
+      m_axi_bvalid <= b_busy;
+      m_axi_bid <= b_cur.id;
+      m_axi_bresp <= b_cur.resp;
+
+      // AR
+      if (m_axi_arvalid && m_axi_arready) begin
+        rjob_t r;
+        r.id = m_axi_arid;
+        r.addr = m_axi_araddr;
+        r.index = ar_count;
+        r.due = cycle + urand(r_lat_min, r_lat_max);
+        r.beat = 0;
+        ar_count++;
+        ar_blocks.push_back(m_axi_araddr);
+        rjobs.push_back(r);
+      end
+
+      // R, one beat at a time, interleaved across IDs
+      if (r_busy && m_axi_rready) begin
+        r_busy = 0;
+        if (rjobs[r_cur].index == r_hold_index && rjobs[r_cur].beat == 14) begin
+          r_hold_cycle = cycle + 20;
+          if (abort_mode == ABORT_CYCLE) abort_value = r_hold_cycle + r_hold_offset;
+        end
+        if (m_axi_rresp != 2'b00 && err_cycle < 0) begin
+          err_cycle = cycle;
+          err_addr  = rjobs[r_cur].addr;
+          $display("[%0d] SLVERR on R beat %0d of read %0d at %08x", cycle, rjobs[r_cur].beat,
+                   rjobs[r_cur].index, rjobs[r_cur].addr);
+        end
+        if (rjobs[r_cur].index == r_hold_index && rjobs[r_cur].beat == 15) begin
+          $display("[%0d] rlast of read %0d taken", cycle, r_hold_index);
+        end
+        rjobs[r_cur].beat++;
+        if (rjobs[r_cur].beat == 16) rjobs.delete(r_cur);
+      end
+      if (!r_busy && urand(1, 100) <= r_beat_pct) begin
+        int k;
+        k = pick_read();
+        if (k >= 0) begin
+          r_cur = k;
+          r_busy = 1;
+          m_axi_rid <= rjobs[k].id;
+          m_axi_rdata <= read_beat(rjobs[k].addr + 32'(rjobs[k].beat * 16));
+          m_axi_rresp <= (rjobs[k].index == r_err_index && rjobs[k].beat == r_err_beat) ? 2'b10 : 2'b00;
+          m_axi_rlast <= rjobs[k].beat == 15;
+        end
+      end
+      m_axi_rvalid <= r_busy;
+
+      m_axi_awready <= (cycle >= aw_hold_until) && (urand(1, 100) <= aw_ready_pct);
+      m_axi_wready <= (cycle >= w_hold_until) && (urand(1, 100) <= w_ready_pct);
+      m_axi_arready <= urand(1, 100) <= ar_ready_pct;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Voxel pipeline and record port
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      env_vox_valid <= 1'b0;
+      env_vox_data <= 8'd0;
+      env_vox_nappe <= 9'd0;
+      env_vox_line <= 7'd0;
+      env_vox_evt_id <= 8'd0;
+      env_vox_last <= 1'b0;
+      cmp_rec_ready <= 1'b0;
+    end else begin
+      env_vox_valid <= 1'b0;
+      if (pipe_q.size() > 0 && pipe_q[0].due <= cycle) begin
+        voxel_t v;
+        v = pipe_q.pop_front();
+        env_vox_valid <= 1'b1;
+        env_vox_data <= v.data;
+        env_vox_nappe <= v.nappe;
+        env_vox_line <= v.line;
+        env_vox_evt_id <= v.id;
+        env_vox_last <= v.last;
+      end
+      cmp_rec_ready <= urand(0, 3) != 0;
+      if (cmp_rec_valid && cmp_rec_ready) begin
+        rec_count++;
+        rec_last  = cmp_rec_data;
+        rec_cycle = cycle;
+      end
+      if (cmp_axi_err) axi_err_pulses++;
+      if (cmp_vol_done) begin
+        done_count++;
+        done_cycle = cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer model
+  // ---------------------------------------------------------------------------
+
+  task automatic clocks(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int voxels();
+    return int'(cfg_lines) * int'(cfg_nappes);
+  endfunction
+
+  function automatic int brick_bytes();
+    return (voxels() + 255) / 256 * 256;
+  endfunction
+
+  function automatic bit [31:0] buffer_base(int volume);
+    return cfg_vol_base + (volume % int'(cfg_vol_ring)) * cfg_vol_stride;
+  endfunction
+
+  task automatic start_volume(int volume);
+    @(posedge clk);
+    seq_vol_start <= 1'b1;
+    seq_vol_number <= 16'(volume);
+    @(posedge clk);
+    seq_vol_start <= 1'b0;
+    pass_values.delete();
+    ar_blocks.delete();
+    aw_after_err.delete();
+    hdr_addr = buffer_base(volume);
+    hdr_aw_count = 0;
+    hdr_b_cycle = -1;
+    err_cycle = -1;
+    axi_err_pulses = 0;
+    rec_count = 0;
+    clocks(urand(2, 30));
+  endtask
+
+  function automatic bit abort_due(int issued, int ar_base, int aw_base);
+    case (abort_mode)
+      ABORT_VOXEL: return issued == abort_value;
+      ABORT_CYCLE: return cycle >= abort_value;
+      ABORT_AW: return aw_count >= aw_base + abort_value;
+      ABORT_AR: return ar_count >= ar_base + abort_value;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Run one event attempt; the abort trigger applies when abort_mode is set
+  task automatic run_event(int brick, int pass, output bit aborted);
+    bit [7:0] id;
+    bit [7:0] values[$];
+    int total;
+    int issued;
+    int ar_base;
+    int aw_base;
+    id = next_id;
+    next_id++;
+    total = voxels();
+    aborted = 0;
+    while (cycle < last_start + EVENT_GAP) @(posedge clk);
+    ar_base = ar_count;
+    aw_base = aw_count;
+    @(posedge clk);
+    last_start = cycle;
+    seq_evt_start <= 1'b1;
+    seq_evt_id <= id;
+    seq_evt_brick <= 8'(brick);
+    seq_evt_pass <= 5'(pass);
+    @(posedge clk);
+    seq_evt_start <= 1'b0;
+    clocks(urand(1, 8));
+    issued = 0;
+    while (issued < total || (abort_mode != ABORT_NONE && hold_at >= total)) begin
+      @(posedge clk);
+      if (axi_err_pulses > 0 || abort_due(issued, ar_base, aw_base)) begin
+        $display("[%0d] abort of event id %0d", cycle, id);
+        seq_evt_abort <= 1'b1;
+        @(posedge clk);
+        seq_evt_abort <= 1'b0;
+        aborted = 1;
+        break;
+      end
+      if (issued < total && issued != hold_at && urand(1, 100) <= vox_rate &&
+          int'(cmp_room) >= 4 * int'(cfg_lines) + MARGIN) begin
+        voxel_t v;
+        v.due = cycle + vox_pipe;
+        v.data = 8'($urandom);
+        v.nappe = 9'(issued / int'(cfg_lines));
+        v.line = 7'(issued % int'(cfg_lines));
+        v.id = id;
+        v.last = (issued == total - 1);
+        pipe_q.push_back(v);
+        values.push_back(v.data);
+        issued++;
+      end
+      if (cycle > WATCHDOG) break;
+    end
+    if (!aborted) pass_values[pass][brick] = values;
+    abort_mode = ABORT_NONE;
+    hold_at = -1;
+    $display("[%0d] event id %0d pass %0d brick %0d %s after %0d of %0d voxels", cycle, id, pass,
+             brick, aborted ? "aborted" : "done", issued, total);
+  endtask
+
+  task automatic end_volume(bit aborted);
+    @(posedge clk);
+    seq_vol_end <= 1'b1;
+    seq_vol_aborted <= aborted;
+    seq_group_valid <= '1;
+    @(posedge clk);
+    seq_vol_end <= 1'b0;
+  endtask
+
+  task automatic wait_done(int volume);
+    int start;
+    int done_before;
+    start = cycle;
+    done_before = done_count;
+    while (done_count == done_before) begin
+      @(posedge clk);
+      if (cycle - start > VOL_TIMEOUT) fail($sformatf("volume %0d never completed", volume));
+    end
+    if (hdr_b_cycle < 0 || done_cycle <= hdr_b_cycle) begin
+      fail($sformatf("cmp_vol_done at %0d is not after the header B at %0d", done_cycle, hdr_b_cycle));
+    end
+    if (hdr_aw_count != 1) fail($sformatf("header written %0d times", hdr_aw_count));
+    if (u_cmp.u_cpd.cpd_tbl_valid != 16'd0) fail("in-flight table not empty after the volume");
+    if (w_bursts != aw_count) fail($sformatf("%0d W bursts for %0d AWs", w_bursts, aw_count));
+    if (b_count != aw_count) fail($sformatf("%0d B responses for %0d AWs", b_count, aw_count));
+  endtask
+
+  function automatic bit [31:0] mem_word(bit [31:0] addr);
+    bit [31:0] w;
+    for (int i = 0; i < 4; i++) begin
+      if (!mem.exists(addr + i)) return 32'hxxxxxxxx;
+      w[i*8+:8] = mem[addr+i];
+    end
+    return w;
+  endfunction
+
+  function automatic bit [7:0] fold(bit [7:0] a, bit [7:0] b);
+    if (cfg_op == 2'd2) return (a < b) ? a : b;
+    return (a > b) ? a : b;
+  endfunction
+
+  // Output byte and record straight from the formulas, over the completed attempts
+  task automatic expect_voxel(int brick, int i, output bit [7:0] out, output bit [31:0] record);
+    int c;
+    int sum;
+    int rc;
+    longint scaled;
+    bit [7:0] ext;
+    bit [7:0] m;
+    bit [12:0] acc_sum;
+    c = int'(cfg_passes);
+    sum = 0;
+    m = (cfg_op == 2'd2) ? 8'hff : 8'h00;
+    for (int k = 0; k < c; k++) begin
+      sum += int'(pass_values[k][brick][i]);
+      m = fold(m, pass_values[k][brick][i]);
+    end
+    if (c == 1) begin
+      out = pass_values[0][brick][i];
+    end else if (cfg_op == 2'd0) begin
+      rc = ((1 << 17) + (c - 1)) / (2 * (c - 1));
+      sum = sum - int'(m);
+      scaled = longint'(sum);
+      scaled = (scaled * longint'(rc) + 64'd32768) >>> 16;
+      out = (scaled > 255) ? 8'hff : 8'(scaled);
+    end else begin
+      out = m;
+    end
+    acc_sum = 13'd0;
+    ext = (cfg_op == 2'd2) ? 8'hff : 8'h00;
+    for (int k = 0; k + 2 < c; k++) begin
+      acc_sum += 13'(pass_values[k][brick][i]);
+      ext = fold(ext, pass_values[k][brick][i]);
+    end
+    record = (c < 2) ? 32'd0 :
+        {2'b00, acc_sum, ext, pass_values[c-2][brick][i], 1'((c - 2) % 2)};
+  endtask
+
+  // Compare the header and, for a complete volume, every output byte and record
+  task automatic check_volume(int volume, bit complete, int events);
+    bit [31:0] base;
+    bit [31:0] expect_word[64];
+    int errors;
+    base = buffer_base(volume);
+    errors = 0;
+    foreach (expect_word[i]) expect_word[i] = 32'd0;
+    expect_word[0] = MAGIC;
+    expect_word[1] = 32'(volume);
+    expect_word[2] = {7'd0, cfg_events, 6'd0, cfg_mode, 7'd0, complete};
+    expect_word[3] = {6'd0, cfg_nappes, 8'd0, cfg_lines};
+    for (int g = 8; g < 16; g++) expect_word[g] = 32'hffffffff;
+    for (int i = 0; i < 64; i++) begin
+      bit [31:0] got;
+      got = mem_word(base + 4 * i);
+      if (got !== expect_word[i]) begin
+        if (errors < 8) $display("header word %0d: got %08x expected %08x", i, got, expect_word[i]);
+        errors++;
+      end
+    end
+    if (complete) begin
+      foreach (pass_values[0][b]) begin
+        bit [31:0] out_start;
+        bit [31:0] rec_start;
+        out_start = base + 256 + b * brick_bytes();
+        rec_start = base + 256 + 256 * brick_bytes() + 4 * b * brick_bytes();
+        for (int i = 0; i < brick_bytes(); i++) begin
+          bit [7:0] want;
+          bit [31:0] want_rec;
+          bit [31:0] got_rec;
+          want = 8'd0;
+          want_rec = 32'd0;
+          if (i < voxels()) expect_voxel(b, i, want, want_rec);
+          if (!mem.exists(out_start + i) || mem[out_start+i] !== want) begin
+            if (errors < 8) begin
+              $display("brick %0d byte %0d: got %02x expected %02x", b, i,
+                       mem.exists(out_start + i) ? mem[out_start+i] : 8'hxx, want);
+            end
+            errors++;
+          end
+          if (cfg_passes > 5'd1 && i < voxels()) begin
+            got_rec = mem_word(rec_start + 4 * i);
+            if (got_rec !== want_rec) begin
+              if (errors < 8) begin
+                $display("brick %0d record %0d: got %08x expected %08x", b, i, got_rec, want_rec);
+              end
+              errors++;
+            end
+          end
+        end
+      end
+    end
+    if (errors != 0) fail($sformatf("volume %0d: %0d mismatches", volume, errors));
+    $display("[%0d] volume %0d checked: C = %0d, operator %0d, %s, %0d events", cycle, volume,
+             cfg_passes, cfg_op, complete ? "complete" : "aborted", events);
+  endtask
+
+  // A whole compound volume: every event once per pass
+  task automatic run_volume(int volume, int passes, bit [1:0] op, int events);
+    int bricks[$];
+    // Whole volumes run without aborts
+    /* verilator lint_off UNUSEDSIGNAL */
+    bit aborted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int i = 0; i < 256; i++) bricks.push_back(i);
+    bricks.shuffle();
+    cfg_mode = 2'd2;
+    cfg_op = op;
+    cfg_passes = 5'(passes);
+    cfg_events = 9'(events);
+    clocks(4);
+    start_volume(volume);
+    for (int k = 0; k < passes; k++) begin
+      for (int e = 0; e < events; e++) begin
+        run_event(bricks[e], k, aborted);
+      end
+    end
+    clocks(urand(0, 4));
+    end_volume(0);
+    wait_done(volume);
+    check_volume(volume, 1, events);
+    if (passes == 1 && ar_blocks.size() != 0) fail("read issued with a single pass");
+  endtask
+
+  // Memory model settings
+  task automatic set_traffic(int aw_pct, int w_pct, int ar_pct, int bmin, int bmax, int rmin, int rmax);
+    aw_ready_pct = aw_pct;
+    w_ready_pct = w_pct;
+    ar_ready_pct = ar_pct;
+    b_lat_min = bmin;
+    b_lat_max = bmax;
+    r_lat_min = rmin;
+    r_lat_max = rmax;
+  endtask
+
+  task automatic set_shape(bit [7:0] lines, bit [9:0] nappes);
+    cfg_lines  = lines;
+    cfg_nappes = nappes;
+    clocks(4);
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    seq_vol_start = 1'b0;
+    seq_vol_end = 1'b0;
+    seq_evt_start = 1'b0;
+    seq_evt_abort = 1'b0;
+    pipe_q.delete();
+    #23;
+    rst_n = 1'b1;
+    clocks(3);
+  endtask
+
+  // Fault record of an error response, and its timing
+  task automatic check_error_record();
+    int limit;
+    if (axi_err_pulses != 1) fail($sformatf("%0d cmp_axi_err pulses", axi_err_pulses));
+    if (rec_count != 1) fail($sformatf("%0d fault records", rec_count));
+    if (rec_last[43:36] != 8'h40) fail($sformatf("record type %02x", rec_last[43:36]));
+    if (rec_last[15:0] != err_addr[23:8]) fail($sformatf("record detail %04x, address %08x",
+                                                          rec_last[15:0], err_addr));
+    limit = rec_cycle - err_cycle;
+    if (limit > REC_LIMIT) fail($sformatf("record %0d clocks after the error", limit));
+    if (hdr_b_cycle < last_b_cycle) fail("header B is not the last B of the volume");
+    $display("[%0d] fault record %011x, %0d clocks after the response", cycle, rec_last, limit);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  // Every operator at C = 2, 3 and 25, and one origin under the average
+  task automatic scenario_operators();
+    int v;
+    set_traffic(70, 70, 60, 2, 80, 5, 80);
+    v = 0;
+    for (int op = 0; op < 3; op++) begin
+      set_shape(16, 8);
+      run_volume(v++, 2, 2'(op), 2);
+      set_shape(24, 11);
+      run_volume(v++, 3, 2'(op), 2);
+      set_shape(16, 8);
+      run_volume(v++, 25, 2'(op), 1);
+    end
+    set_shape(16, 8);
+    run_volume(v++, 1, 0, 2);
+    set_shape(40, 13);
+    run_volume(v++, 4, 0, 3);
+  endtask
+
+  // Random shapes, operators and pass counts, with aborts and retries in any pass
+  task automatic scenario_retries();
+    for (int v = 0; v < 12; v++) begin
+      int bricks[$];
+      int events;
+      int passes;
+      bit aborted;
+      set_traffic(urand(30, 100), urand(30, 100), urand(30, 100), 1, urand(2, 300), 1, urand(2, 300));
+      set_shape(8'(urand(1, 48)), 10'(urand(1, 24)));
+      for (int i = 0; i < 256; i++) bricks.push_back(i);
+      bricks.shuffle();
+      events = urand(1, 3);
+      passes = urand(2, 6);
+      cfg_mode = 2'd2;
+      cfg_op = 2'(urand(0, 2));
+      cfg_passes = 5'(passes);
+      cfg_events = 9'(events);
+      clocks(4);
+      start_volume(v);
+      for (int k = 0; k < passes; k++) begin
+        for (int e = 0; e < events; e++) begin
+          int tries;
+          tries = 0;
+          do begin
+            if (tries < 2 && urand(1, 100) <= 30) begin
+              abort_mode = ABORT_VOXEL;
+              abort_value = urand(0, voxels() - 1);
+            end
+            run_event(bricks[e], k, aborted);
+            tries++;
+          end while (aborted && tries < 3);
+          if (aborted) fail("third attempt aborted");
+        end
+      end
+      clocks(urand(0, 4));
+      end_volume(0);
+      wait_done(v);
+      check_volume(v, 1, events);
+    end
+  endtask
+
+  // C = 3, one event per pass, with the pass-specific stimulus of one protocol case
+  task automatic run_case(int volume, string name);
+    // The attempts' outcomes are checked through the data
+    /* verilator lint_off UNUSEDSIGNAL */
+    bit aborted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    cfg_mode = 2'd2;
+    cfg_op = 2'd0;
+    cfg_passes = 5'd3;
+    cfg_events = 9'd1;
+    clocks(4);
+    start_volume(volume);
+    case (name)
+      "abort_wdata": begin
+        b_err_index = aw_count;
+        b_slow_index = aw_count;
+        b_slow_latency = 150;
+        w_hold_after_aw = aw_count + 1;
+        w_hold_len = 40;
+        run_event(5, 0, aborted);
+      end
+      "read_before_aw": begin
+        abort_mode = ABORT_VOXEL;
+        abort_value = 65;
+        run_event(5, 0, aborted);
+        aw_hold_until = cycle + 200;
+        run_event(5, 0, aborted);
+        run_event(5, 1, aborted);
+        run_event(5, 2, aborted);
+      end
+      "last_pass_table_full": begin
+        run_event(5, 0, aborted);
+        run_event(5, 1, aborted);
+        set_traffic(70, 70, 100, 2, 80, 300, 300);
+        run_event(5, 2, aborted);
+      end
+      "retry_first_pass": begin
+        b_slow_index = aw_count;
+        b_slow_latency = 500;
+        abort_mode = ABORT_AW;
+        abort_value = 1;
+        hold_at = 100;
+        run_event(5, 0, aborted);
+        run_event(5, 0, aborted);
+        run_event(5, 1, aborted);
+        run_event(5, 2, aborted);
+      end
+      "abort_at_rlast": begin
+        run_event(5, 0, aborted);
+        r_hold_index = ar_count + 1;
+        abort_mode = ABORT_CYCLE;
+        abort_value = 1 << 30;
+        hold_at = 100;
+        run_event(5, 1, aborted);
+        run_event(5, 1, aborted);
+        run_event(5, 2, aborted);
+      end
+      "abort_during_issue": begin
+        set_traffic(70, 70, 50, 2, 80, 5, 80);
+        run_event(5, 0, aborted);
+        abort_mode = ABORT_AR;
+        abort_value = 3;
+        hold_at = 20;
+        run_event(5, 1, aborted);
+        run_event(5, 1, aborted);
+        run_event(5, 2, aborted);
+      end
+      "early_event_start": begin
+        abort_mode = ABORT_VOXEL;
+        abort_value = 0;
+        run_event(5, 0, aborted);
+        vox_pipe = 2000;
+        run_event(5, 0, aborted);
+        vox_pipe = PIPE;
+        run_event(5, 1, aborted);
+        run_event(5, 2, aborted);
+      end
+      "slverr_mid_rmw": begin
+        run_event(5, 0, aborted);
+        r_err_index = ar_count + 1;
+        r_err_beat = 8;
+        run_event(5, 1, aborted);
+      end
+      default: fail({"unknown case ", name});
+    endcase
+    clocks(urand(0, 4));
+    end_volume(axi_err_pulses != 0);
+    wait_done(volume);
+    check_volume(volume, axi_err_pulses == 0, 1);
+  endtask
+
+  task automatic scenario_case(string name);
+    int runs;
+    set_traffic(70, 70, 60, 2, 80, 5, 80);
+    if (name == "last_pass_table_full" || name == "abort_during_issue") set_shape(16, 64);
+    else set_shape(16, 8);
+    runs = (name == "abort_at_rlast") ? 7 : 1;
+    for (int r = 0; r < runs; r++) begin
+      r_hold_offset = r - 3;
+      run_case(2 * r, name);
+      r_hold_index = -1;
+      if (name == "abort_wdata" || name == "slverr_mid_rmw") begin
+        check_error_record();
+        foreach (aw_after_err[i]) begin
+          if (aw_after_err[i] == err_addr) fail($sformatf("AW to %08x after its read error", err_addr));
+        end
+        b_err_index = -1;
+        b_slow_index = -1;
+        r_err_index = -1;
+        w_hold_after_aw = -1;
+      end
+      set_traffic(70, 70, 60, 2, 80, 5, 80);
+      run_volume(2 * r + 1, 3, 0, 1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "operators";
+    if (!$value$plusargs("test=%s", test_name)) test_name = {"cmp_", scenario};
+    void'($urandom(seed));
+    $display("tb_cmp_cpd: scenario %s, seed %0d", scenario, seed);
+
+    failed = 0;
+    cycle = 0;
+    aw_count = 0;
+    w_bursts = 0;
+    ar_count = 0;
+    b_count = 0;
+    r_beat_pct = 80;
+    aw_hold_until = 0;
+    w_hold_until = 0;
+    w_hold_after_aw = -1;
+    w_hold_len = 0;
+    b_err_index = -1;
+    b_slow_index = -1;
+    b_slow_latency = 0;
+    r_err_index = -1;
+    r_err_beat = 0;
+    r_hold_index = -1;
+    r_hold_cycle = 0;
+    r_hold_offset = 0;
+    vox_pipe = PIPE;
+    vox_rate = 85;
+    abort_mode = ABORT_NONE;
+    abort_value = 0;
+    hold_at = -1;
+    last_start = 0;
+    next_id = 8'($urandom);
+    rec_count = 0;
+    done_count = 0;
+    hdr_addr = 32'hffffffff;
+    err_cycle = -1;
+    last_b_cycle = 0;
+    cfg_mode = 2'd2;
+    cfg_op = 2'd0;
+    cfg_passes = 5'd3;
+    cfg_events = 9'd1;
+    cfg_lines = 8'd16;
+    cfg_nappes = 10'd8;
+    cfg_vol_base = 32'h1000_0000 + (($urandom % 256) << 16);
+    cfg_vol_stride = 32'h0100_0000;
+    cfg_vol_ring = 3'(urand(2, 4));
+    seq_vol_number = 16'd0;
+    seq_vol_aborted = 1'b0;
+    seq_group_valid = '0;
+    seq_evt_id = 8'd0;
+    seq_evt_brick = 8'd0;
+    seq_evt_pass = 5'd0;
+    apply_reset();
+
+    if (scenario == "operators") scenario_operators();
+    else if (scenario == "retries") scenario_retries();
+    else scenario_case(scenario);
+
+    clocks(20);
+    if (!failed) $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

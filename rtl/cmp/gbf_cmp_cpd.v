@@ -1,0 +1,775 @@
+// Compounding engine
+`include "gbf_build.vh"
+
+module gbf_cmp_cpd (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  1:0] cfg_op,
+    input  wire [  4:0] cfg_passes,
+    input  wire [  7:0] cfg_lines,
+    input  wire [  9:0] cfg_nappes,
+    input  wire         cpd_select,
+    input  wire         cpd_enable,
+    input  wire [ 23:0] cpd_vol_block,
+    input  wire         cpd_vol_clear,
+    input  wire         seq_evt_start,
+    input  wire         seq_evt_abort,
+    input  wire [  7:0] seq_evt_id,
+    input  wire [  7:0] seq_evt_brick,
+    input  wire [  4:0] seq_evt_pass,
+    input  wire [255:0] cmp_in_aborted,
+    input  wire         cmp_in_head_valid,
+    output wire         cpd_in_pop,
+    input  wire [  7:0] cmp_in_head_data,
+    input  wire [  7:0] cmp_in_head_id,
+    input  wire         cmp_in_head_last,
+    input  wire [  4:0] cmp_in_head_pass,
+    input  wire [  7:0] cmp_in_head_byte,
+    output wire         cpd_idle,
+    output wire         cpd_err,
+    output wire         cpd_err_pulse,
+    output wire         cpd_rec_valid,
+    input  wire         cpd_rec_ready,
+    output wire [ 43:0] cpd_rec_data,
+    output wire         cpd_awvalid,
+    input  wire         m_axi_awready,
+    output wire [  3:0] cpd_awid,
+    output wire [ 31:0] cpd_awaddr,
+    output wire         cpd_wvalid,
+    input  wire         m_axi_wready,
+    output wire [127:0] cpd_wdata,
+    output wire         cpd_wlast,
+    input  wire         m_axi_bvalid,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    output wire [  3:0] m_axi_arid,
+    output wire [ 31:0] m_axi_araddr,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [127:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast
+);
+
+  `include "gbf_faults.vh"
+
+  localparam integer ENTRIES = 16;
+  localparam integer IDX_W = 4;
+  localparam integer BLOCK_W = 24;
+  localparam integer EVQ = 16;
+  localparam integer EVQ_W = 4;
+  localparam integer BEAT_W = 128;
+
+  // Entry phases
+  localparam [1:0] PH_READ = 2'd0;
+  localparam [1:0] PH_MERGE = 2'd1;
+  localparam [1:0] PH_READY = 2'd2;
+  localparam [1:0] PH_WRITE = 2'd3;
+
+  // Issue states
+  localparam [1:0] ISS_IDLE = 2'd0;
+  localparam [1:0] ISS_LOAD = 2'd1;
+  localparam [1:0] ISS_RUN = 2'd2;
+
+  // Pass kinds of a voxel
+  localparam [1:0] KIND_FIRST = 2'd0;
+  localparam [1:0] KIND_MIDDLE = 2'd1;
+  localparam [1:0] KIND_FINAL = 2'd2;
+
+  localparam [3:0] LAST_BEAT = 4'd15;
+  localparam [4:0] ORD_PAIR_MAX = 5'd14;
+  localparam [4:0] ORD_ONE_MAX = 5'd15;
+
+  // Volume geometry
+  reg  [         16:0] cpd_brick_bytes;
+  reg  [          8:0] cpd_brick_blocks;
+  reg  [         10:0] cpd_rec_chunks;
+  reg  [  BLOCK_W-1:0] cpd_out_area;
+  reg  [  BLOCK_W-1:0] cpd_rec_area;
+  reg  [          1:0] cpd_ready;
+  wire                 cpd_go;
+
+  // Started events waiting for the issue stage
+  reg  [      EVQ-1:0] cpd_evq_abort;
+  reg  [          7:0] cpd_evq_id       [0:EVQ-1];
+  reg  [          7:0] cpd_evq_brick    [0:EVQ-1];
+  reg  [          4:0] cpd_evq_pass     [0:EVQ-1];
+  reg  [    EVQ_W-1:0] cpd_evq_rd;
+  reg  [    EVQ_W-1:0] cpd_evq_wr;
+  reg  [      EVQ_W:0] cpd_evq_count;
+  wire                 cpd_evq_pop;
+  wire                 cpd_evq_head_abort;
+
+  // Issue stage
+  reg  [          1:0] cpd_iss_state;
+  reg  [          7:0] cpd_iss_id;
+  reg  [          4:0] cpd_iss_pass;
+  reg  [         16:0] cpd_iss_base;
+  reg  [  BLOCK_W-1:0] cpd_iss_rec;
+  reg  [  BLOCK_W-1:0] cpd_iss_out;
+  reg  [         10:0] cpd_iss_left;
+  reg  [          1:0] cpd_iss_quad;
+  wire                 cpd_iss_first;
+  wire                 cpd_iss_final;
+  wire                 cpd_iss_pair;
+  wire                 cpd_iss_abort;
+  wire                 cpd_iss_open;
+  wire                 cpd_ar_free;
+
+  // In-flight table
+  reg  [  ENTRIES-1:0] cpd_tbl_valid;
+  reg  [  ENTRIES-1:0] cpd_tbl_drop;
+  reg  [  ENTRIES-1:0] cpd_tbl_rd_busy;
+  reg  [  ENTRIES-1:0] cpd_tbl_in_open;
+  reg  [  ENTRIES-1:0] cpd_tbl_in_wq;
+  reg  [  ENTRIES-1:0] cpd_tbl_out;
+  reg  [          1:0] cpd_tbl_phase    [0:ENTRIES-1];
+  reg  [  BLOCK_W-1:0] cpd_tbl_addr     [0:ENTRIES-1];
+  reg  [          7:0] cpd_tbl_evt      [0:ENTRIES-1];
+  reg  [         15:0] cpd_tbl_mask     [0:ENTRIES-1];
+  reg  [          3:0] cpd_tbl_rbeat    [0:ENTRIES-1];
+  reg  [  ENTRIES-1:0] cpd_tbl_release;
+  reg                  cpd_free_any;
+  reg                  cpd_free_two;
+  reg  [    IDX_W-1:0] cpd_free_low;
+  reg  [    IDX_W-1:0] cpd_free_high;
+  reg                  cpd_hit_rec;
+  reg                  cpd_hit_out;
+
+  // Order in which chunks were opened, for the merge stage
+  reg  [    IDX_W-1:0] cpd_ord          [0:ENTRIES-1];
+  reg  [    IDX_W-1:0] cpd_ord_rd;
+  reg  [    IDX_W-1:0] cpd_ord_wr;
+  reg  [      IDX_W:0] cpd_ord_count;
+  wire [    IDX_W-1:0] cpd_ord_head;
+  wire                 cpd_ord_nonempty;
+  wire                 cpd_ord_pop;
+
+  // Chunks waiting for their AW, then for their W beats
+  reg  [    IDX_W-1:0] cpd_wq           [0:ENTRIES-1];
+  reg  [    IDX_W-1:0] cpd_wq_rd;
+  reg  [    IDX_W-1:0] cpd_wq_wr;
+  reg  [      IDX_W:0] cpd_wq_count;
+  wire [    IDX_W-1:0] cpd_wq_head;
+  wire                 cpd_wq_push;
+  wire [    IDX_W-1:0] cpd_wq_push_idx;
+  wire                 cpd_wq_skip;
+  wire                 cpd_aw_issue;
+  reg  [    IDX_W-1:0] cpd_wf           [0:ENTRIES-1];
+  reg  [    IDX_W-1:0] cpd_wf_rd;
+  reg  [    IDX_W-1:0] cpd_wf_wr;
+  reg  [      IDX_W:0] cpd_wf_count;
+
+  // AXI channel registers
+  reg                  cpd_ar_valid;
+  reg  [    IDX_W-1:0] cpd_ar_id;
+  reg  [  BLOCK_W-1:0] cpd_ar_block;
+  reg                  cpd_aw_valid;
+  reg  [    IDX_W-1:0] cpd_aw_id;
+  reg  [  BLOCK_W-1:0] cpd_aw_block;
+  wire                 cpd_r_fire;
+  wire                 cpd_b_fire;
+
+  // W stage
+  reg                  cpd_src_valid;
+  reg  [    IDX_W-1:0] cpd_src_entry;
+  reg  [          3:0] cpd_src_beat;
+  reg                  cpd_w_valid;
+  reg                  cpd_w_fresh;
+  reg                  cpd_w_keep;
+  reg                  cpd_w_last;
+  reg  [   BEAT_W-1:0] cpd_w_hold;
+  wire                 cpd_w_fire;
+  wire                 cpd_w_fetch;
+  wire                 cpd_src_load;
+
+  // Merge pipeline
+  wire                 cpd_head_kill;
+  wire                 cpd_head_kind_final;
+  wire [          1:0] cpd_head_kind;
+  wire                 cpd_ord_dead;
+  wire                 cpd_ord_is_out;
+  wire                 cpd_merge_take;
+  wire                 cpd_head_ends_rec;
+  reg                  cpd_cur_out_valid;
+  reg  [    IDX_W-1:0] cpd_cur_out;
+  // Buffer ports
+  reg                  cpd_buf_rd_en;
+  reg  [          7:0] cpd_buf_rd_addr;
+  wire [   BEAT_W-1:0] cpd_buf_rd_data;
+  reg                  cpd_buf_wr_en;
+  reg  [          7:0] cpd_buf_wr_addr;
+  reg  [   BEAT_W-1:0] cpd_buf_wr_data;
+  wire                 cpd_merge_wr;
+
+  // Merge results
+  wire                 cpd_mrg_wr_en;
+  wire [          7:0] cpd_mrg_wr_addr;
+  wire [   BEAT_W-1:0] cpd_mrg_wr_data;
+  wire                 cpd_mrg_mask_en;
+  wire [    IDX_W-1:0] cpd_mrg_mask_entry;
+  wire [          3:0] cpd_mrg_mask_beat;
+  wire                 cpd_mrg_rec_done;
+  wire                 cpd_mrg_final_done;
+  wire [    IDX_W-1:0] cpd_mrg_rec_entry;
+  wire                 cpd_mrg_out_done;
+  wire [    IDX_W-1:0] cpd_mrg_out_entry;
+  wire                 cpd_mrg_busy;
+
+  // Errors
+  wire                 cpd_r_error;
+  wire                 cpd_b_error;
+  wire                 cpd_err_now;
+  reg                  cpd_err_r;
+  reg                  cpd_err_pulse_r;
+  reg                  cpd_rec_valid_r;
+  reg  [         43:0] cpd_rec_data_r;
+  wire [    IDX_W-1:0] cpd_err_entry;
+
+  integer              entry;
+
+  // Derive the volume geometry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_brick_bytes <= 17'd0;
+      cpd_brick_blocks <= 9'd0;
+      cpd_rec_chunks <= 11'd0;
+      cpd_out_area <= {BLOCK_W{1'b0}};
+      cpd_rec_area <= {BLOCK_W{1'b0}};
+      cpd_ready <= 2'b00;
+    end else begin
+      cpd_ready <= {cpd_ready[0], cpd_enable};
+      cpd_brick_bytes <= cfg_lines * cfg_nappes;
+      cpd_brick_blocks <= cpd_brick_bytes[16:8] + {8'd0, |cpd_brick_bytes[7:0]};
+      cpd_rec_chunks <= cpd_brick_bytes[16:6] + {10'd0, |cpd_brick_bytes[5:0]};
+      cpd_out_area <= cpd_vol_block + 24'd1;
+      cpd_rec_area <= cpd_out_area + {7'd0, cpd_brick_blocks, 8'd0};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue stage
+  // ---------------------------------------------------------------------------
+
+  // The areas settle two clocks after the buffer base
+  assign cpd_go = cpd_enable && cpd_ready[1];
+
+  assign cpd_evq_head_abort = cpd_evq_abort[cpd_evq_rd] ||
+      (seq_evt_abort && seq_evt_id == cpd_evq_id[cpd_evq_rd]);
+  assign cpd_iss_first = cpd_iss_pass == 5'd0;
+  assign cpd_iss_final = cpd_iss_pass == cfg_passes - 5'd1;
+  assign cpd_iss_pair = cpd_iss_final && (cpd_iss_quad == 2'd0);
+  assign cpd_iss_abort = cpd_evq_head_abort;
+  assign cpd_ar_free = !cpd_ar_valid || m_axi_arready;
+
+  // Lowest and highest free entries, and any entry holding the next addresses
+  always @(*) begin
+    cpd_free_any = 1'b0;
+    cpd_free_low = {IDX_W{1'b0}};
+    cpd_free_high = {IDX_W{1'b0}};
+    cpd_hit_rec = 1'b0;
+    cpd_hit_out = 1'b0;
+    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
+      if (!cpd_tbl_valid[entry]) begin
+        cpd_free_any = 1'b1;
+        cpd_free_low = entry[IDX_W-1:0];
+      end
+    end
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (!cpd_tbl_valid[entry]) cpd_free_high = entry[IDX_W-1:0];
+      if (cpd_tbl_valid[entry] && cpd_tbl_addr[entry] == cpd_iss_rec) cpd_hit_rec = 1'b1;
+      if (cpd_tbl_valid[entry] && cpd_tbl_addr[entry] == cpd_iss_out) cpd_hit_out = 1'b1;
+    end
+    cpd_free_two = cpd_free_any && (cpd_free_low != cpd_free_high);
+  end
+
+  // Open the next chunk in stream order once its block is free
+  assign cpd_iss_open = (cpd_iss_state == ISS_RUN) && !cpd_err_r && !cpd_err_now && !cpd_iss_abort &&
+      (cpd_iss_pair ? (cpd_free_two && !cpd_hit_out) : cpd_free_any) && !cpd_hit_rec &&
+      (cpd_iss_first || cpd_ar_free) &&
+      (cpd_ord_count <= (cpd_iss_pair ? ORD_PAIR_MAX : ORD_ONE_MAX));
+
+  assign cpd_evq_pop = (cpd_evq_count != 0) &&
+      (((cpd_iss_state == ISS_IDLE) && cpd_go && (cpd_err_r || cpd_evq_head_abort)) ||
+       ((cpd_iss_state == ISS_RUN) && (cpd_err_r || cpd_iss_abort ||
+                                       (cpd_iss_open && cpd_iss_left == 11'd1))));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_iss_state <= ISS_IDLE;
+      cpd_iss_id <= 8'd0;
+      cpd_iss_pass <= 5'd0;
+      cpd_iss_base <= 17'd0;
+      cpd_iss_rec <= {BLOCK_W{1'b0}};
+      cpd_iss_out <= {BLOCK_W{1'b0}};
+      cpd_iss_left <= 11'd0;
+      cpd_iss_quad <= 2'd0;
+    end else begin
+      case (cpd_iss_state)
+        ISS_IDLE: begin
+          if ((cpd_evq_count != 0) && cpd_go && !cpd_err_r && !cpd_evq_head_abort) begin
+            cpd_iss_id <= cpd_evq_id[cpd_evq_rd];
+            cpd_iss_pass <= cpd_evq_pass[cpd_evq_rd];
+            cpd_iss_base <= cpd_evq_brick[cpd_evq_rd] * cpd_brick_blocks;
+            cpd_iss_state <= ISS_LOAD;
+          end
+        end
+        ISS_LOAD: begin
+          cpd_iss_rec <= cpd_rec_area + {5'd0, cpd_iss_base, 2'b00};
+          cpd_iss_out <= cpd_out_area + {7'd0, cpd_iss_base};
+          cpd_iss_left <= cpd_rec_chunks;
+          cpd_iss_quad <= 2'd0;
+          cpd_iss_state <= ISS_RUN;
+        end
+        ISS_RUN: begin
+          if (cpd_err_r || cpd_iss_abort) begin
+            cpd_iss_state <= ISS_IDLE;
+          end else if (cpd_iss_open) begin
+            cpd_iss_rec <= cpd_iss_rec + 24'd1;
+            if (cpd_iss_pair) cpd_iss_out <= cpd_iss_out + 24'd1;
+            cpd_iss_quad <= cpd_iss_quad + 2'd1;
+            cpd_iss_left <= cpd_iss_left - 11'd1;
+            if (cpd_iss_left == 11'd1) cpd_iss_state <= ISS_IDLE;
+          end
+        end
+        default: cpd_iss_state <= ISS_IDLE;
+      endcase
+    end
+  end
+
+  // Queue started events, and mark aborted ones
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_evq_abort <= {EVQ{1'b0}};
+      cpd_evq_rd <= {EVQ_W{1'b0}};
+      cpd_evq_wr <= {EVQ_W{1'b0}};
+      cpd_evq_count <= {(EVQ_W + 1) {1'b0}};
+      for (entry = 0; entry < EVQ; entry = entry + 1) begin
+        cpd_evq_id[entry] <= 8'd0;
+        cpd_evq_brick[entry] <= 8'd0;
+        cpd_evq_pass[entry] <= 5'd0;
+      end
+    end else begin
+      if (seq_evt_abort) begin
+        for (entry = 0; entry < EVQ; entry = entry + 1) begin
+          if (cpd_evq_id[entry] == seq_evt_id) cpd_evq_abort[entry] <= 1'b1;
+        end
+      end
+      if (seq_evt_start && cpd_select) begin
+        cpd_evq_id[cpd_evq_wr] <= seq_evt_id;
+        cpd_evq_brick[cpd_evq_wr] <= seq_evt_brick;
+        cpd_evq_pass[cpd_evq_wr] <= seq_evt_pass;
+        cpd_evq_abort[cpd_evq_wr] <= 1'b0;
+        cpd_evq_wr <= cpd_evq_wr + 1'b1;
+      end
+      if (cpd_evq_pop) cpd_evq_rd <= cpd_evq_rd + 1'b1;
+      cpd_evq_count <= cpd_evq_count + {{EVQ_W{1'b0}}, seq_evt_start && cpd_select} -
+          {{EVQ_W{1'b0}}, cpd_evq_pop};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AR and R
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_ar_valid <= 1'b0;
+      cpd_ar_id <= {IDX_W{1'b0}};
+      cpd_ar_block <= {BLOCK_W{1'b0}};
+    end else begin
+      if (cpd_iss_open && !cpd_iss_first) begin
+        cpd_ar_valid <= 1'b1;
+        cpd_ar_id <= cpd_free_low;
+        cpd_ar_block <= cpd_iss_rec;
+      end else if (m_axi_arready) begin
+        cpd_ar_valid <= 1'b0;
+      end
+    end
+  end
+
+  // R beats go straight into the buffer unless the merge writes it this clock
+  assign cpd_r_fire = m_axi_rvalid && !cpd_merge_wr;
+  assign cpd_r_error = cpd_r_fire && m_axi_rresp[1] && cpd_tbl_valid[m_axi_rid];
+  assign cpd_b_fire = m_axi_bvalid;
+  assign cpd_b_error = cpd_b_fire && m_axi_bresp[1] && cpd_tbl_valid[m_axi_bid];
+  assign cpd_err_now = cpd_r_error || cpd_b_error;
+
+  // ---------------------------------------------------------------------------
+  // Merge stage
+  // ---------------------------------------------------------------------------
+
+  assign cpd_ord_head = cpd_ord[cpd_ord_rd];
+  assign cpd_ord_nonempty = cpd_ord_count != 0;
+  assign cpd_ord_dead = cpd_ord_nonempty && cpd_tbl_drop[cpd_ord_head];
+  assign cpd_ord_is_out = cpd_ord_nonempty && !cpd_ord_dead && cpd_tbl_out[cpd_ord_head];
+
+  // Voxels of an aborted event, and every voxel after an AXI error, are dropped
+  assign cpd_head_kill = cpd_err_r || cmp_in_aborted[cmp_in_head_id] ||
+      (seq_evt_abort && seq_evt_id == cmp_in_head_id);
+  assign cpd_head_kind_final = cmp_in_head_pass == cfg_passes - 5'd1;
+  assign cpd_head_kind = cpd_head_kind_final ? KIND_FINAL :
+      ((cmp_in_head_pass == 5'd0) ? KIND_FIRST : KIND_MIDDLE);
+  assign cpd_head_ends_rec = cmp_in_head_last || (&cmp_in_head_byte[5:0]);
+
+  // Take a voxel when its record chunk heads the open order and has its data
+  assign cpd_merge_take = cmp_in_head_valid && !cpd_head_kill && cpd_ord_nonempty &&
+      !cpd_ord_dead && !cpd_ord_is_out && (cpd_tbl_phase[cpd_ord_head] == PH_MERGE) &&
+      (cpd_tbl_evt[cpd_ord_head] == cmp_in_head_id) && !cpd_w_fetch &&
+      (!cpd_head_kind_final || cpd_cur_out_valid);
+
+  assign cpd_in_pop = (cmp_in_head_valid && cpd_head_kill) || cpd_merge_take;
+  assign cpd_ord_pop = cpd_ord_dead || cpd_ord_is_out || (cpd_merge_take && cpd_head_ends_rec);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_cur_out_valid <= 1'b0;
+      cpd_cur_out <= {IDX_W{1'b0}};
+    end else begin
+      if (cpd_ord_is_out) begin
+        cpd_cur_out_valid <= 1'b1;
+        cpd_cur_out <= cpd_ord_head;
+      end
+    end
+  end
+
+  gbf_cmp_mrg u_mrg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_op        (cfg_op),
+      .cfg_passes    (cfg_passes),
+      .seq_evt_abort (seq_evt_abort),
+      .seq_evt_id    (seq_evt_id),
+      .cmp_in_aborted(cmp_in_aborted),
+      .mrg_drop_all  (cpd_err_r),
+      .mrg_take      (cpd_merge_take),
+      .mrg_take_kind (cpd_head_kind),
+      .mrg_take_entry(cpd_ord_head),
+      .mrg_take_out  (cpd_cur_out),
+      .mrg_take_byte (cmp_in_head_byte),
+      .mrg_take_data (cmp_in_head_data),
+      .mrg_take_id   (cmp_in_head_id),
+      .mrg_take_tag  (cmp_in_head_pass[0]),
+      .mrg_take_last (cmp_in_head_last),
+      .mrg_rd_data   (cpd_buf_rd_data),
+      .mrg_wr_busy   (cpd_merge_wr),
+      .mrg_wr_en     (cpd_mrg_wr_en),
+      .mrg_wr_addr   (cpd_mrg_wr_addr),
+      .mrg_wr_data   (cpd_mrg_wr_data),
+      .mrg_mask_en   (cpd_mrg_mask_en),
+      .mrg_mask_entry(cpd_mrg_mask_entry),
+      .mrg_mask_beat (cpd_mrg_mask_beat),
+      .mrg_rec_done  (cpd_mrg_rec_done),
+      .mrg_final_done(cpd_mrg_final_done),
+      .mrg_rec_entry (cpd_mrg_rec_entry),
+      .mrg_out_done  (cpd_mrg_out_done),
+      .mrg_out_entry (cpd_mrg_out_entry),
+      .mrg_busy      (cpd_mrg_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Buffer
+  // ---------------------------------------------------------------------------
+
+  always @(*) begin
+    cpd_buf_rd_en = 1'b0;
+    cpd_buf_rd_addr = {cpd_ord_head, cmp_in_head_byte[5:2]};
+    if (cpd_w_fetch) begin
+      cpd_buf_rd_en = 1'b1;
+      cpd_buf_rd_addr = {cpd_src_entry, cpd_src_beat};
+    end else if (cpd_merge_take) begin
+      cpd_buf_rd_en = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    cpd_buf_wr_en = 1'b0;
+    cpd_buf_wr_addr = {m_axi_rid, cpd_tbl_rbeat[m_axi_rid]};
+    cpd_buf_wr_data = m_axi_rdata;
+    if (cpd_merge_wr) begin
+      cpd_buf_wr_en = cpd_mrg_wr_en;
+      cpd_buf_wr_addr = cpd_mrg_wr_addr;
+      cpd_buf_wr_data = cpd_mrg_wr_data;
+    end else if (cpd_r_fire) begin
+      cpd_buf_wr_en = 1'b1;
+    end
+  end
+
+  gbf_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(ENTRIES * 16)
+  ) u_buf_ram (
+      .clk    (clk),
+      .wr_en  (cpd_buf_wr_en),
+      .wr_addr(cpd_buf_wr_addr),
+      .wr_data(cpd_buf_wr_data),
+      .rd_en  (cpd_buf_rd_en),
+      .rd_addr(cpd_buf_rd_addr),
+      .rd_data(cpd_buf_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write queue, AW and W
+  // ---------------------------------------------------------------------------
+
+  assign cpd_wq_push = cpd_mrg_rec_done || cpd_mrg_out_done;
+  assign cpd_wq_push_idx = cpd_mrg_rec_done ? cpd_mrg_rec_entry : cpd_mrg_out_entry;
+  assign cpd_wq_head = cpd_wq[cpd_wq_rd];
+  assign cpd_wq_skip = (cpd_wq_count != 0) && cpd_tbl_drop[cpd_wq_head];
+
+  // AW only with the chunk's data complete, and none after an AXI error
+  assign cpd_aw_issue = (cpd_wq_count != 0) && !cpd_wq_skip && !cpd_err_r && !cpd_err_now &&
+      (!cpd_aw_valid || m_axi_awready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_wq_rd <= {IDX_W{1'b0}};
+      cpd_wq_wr <= {IDX_W{1'b0}};
+      cpd_wq_count <= {(IDX_W + 1) {1'b0}};
+      cpd_wf_rd <= {IDX_W{1'b0}};
+      cpd_wf_wr <= {IDX_W{1'b0}};
+      cpd_wf_count <= {(IDX_W + 1) {1'b0}};
+      cpd_ord_rd <= {IDX_W{1'b0}};
+      cpd_ord_wr <= {IDX_W{1'b0}};
+      cpd_ord_count <= {(IDX_W + 1) {1'b0}};
+      cpd_aw_valid <= 1'b0;
+      cpd_aw_id <= {IDX_W{1'b0}};
+      cpd_aw_block <= {BLOCK_W{1'b0}};
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        cpd_wq[entry] <= {IDX_W{1'b0}};
+        cpd_wf[entry] <= {IDX_W{1'b0}};
+        cpd_ord[entry] <= {IDX_W{1'b0}};
+      end
+    end else begin
+      // Write order
+      if (cpd_wq_push) begin
+        cpd_wq[cpd_wq_wr] <= cpd_wq_push_idx;
+        cpd_wq_wr <= cpd_wq_wr + 1'b1;
+      end
+      if (cpd_wq_skip || cpd_aw_issue) cpd_wq_rd <= cpd_wq_rd + 1'b1;
+      cpd_wq_count <= cpd_wq_count + {{IDX_W{1'b0}}, cpd_wq_push} -
+          {{IDX_W{1'b0}}, cpd_wq_skip || cpd_aw_issue};
+
+      // AW held until the handshake
+      if (cpd_aw_issue) begin
+        cpd_aw_valid <= 1'b1;
+        cpd_aw_id <= cpd_wq_head;
+        cpd_aw_block <= cpd_tbl_addr[cpd_wq_head];
+      end else if (m_axi_awready) begin
+        cpd_aw_valid <= 1'b0;
+      end
+
+      // W order follows the AW order
+      if (cpd_aw_issue) begin
+        cpd_wf[cpd_wf_wr] <= cpd_wq_head;
+        cpd_wf_wr <= cpd_wf_wr + 1'b1;
+      end
+      if (cpd_src_load) cpd_wf_rd <= cpd_wf_rd + 1'b1;
+      cpd_wf_count <= cpd_wf_count + {{IDX_W{1'b0}}, cpd_aw_issue} -
+          {{IDX_W{1'b0}}, cpd_src_load};
+
+      // Open order, written by the issue stage
+      if (cpd_iss_open) begin
+        if (cpd_iss_pair) begin
+          cpd_ord[cpd_ord_wr] <= cpd_free_high;
+          cpd_ord[cpd_ord_wr+1'b1] <= cpd_free_low;
+          cpd_ord_wr <= cpd_ord_wr + 4'd2;
+        end else begin
+          cpd_ord[cpd_ord_wr] <= cpd_free_low;
+          cpd_ord_wr <= cpd_ord_wr + 1'b1;
+        end
+      end
+      if (cpd_ord_pop) cpd_ord_rd <= cpd_ord_rd + 1'b1;
+      cpd_ord_count <= cpd_ord_count +
+          (cpd_iss_open ? (cpd_iss_pair ? 5'd2 : 5'd1) : 5'd0) - {{IDX_W{1'b0}}, cpd_ord_pop};
+    end
+  end
+
+  // W beats from the buffer, sent for every presented AW, also during a drain
+  assign cpd_w_fire = cpd_w_valid && m_axi_wready;
+  assign cpd_w_fetch = cpd_src_valid && (!cpd_w_valid || cpd_w_fire);
+  assign cpd_src_load = !cpd_src_valid && (cpd_wf_count != 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_src_valid <= 1'b0;
+      cpd_src_entry <= {IDX_W{1'b0}};
+      cpd_src_beat <= 4'd0;
+      cpd_w_valid <= 1'b0;
+      cpd_w_fresh <= 1'b0;
+      cpd_w_keep <= 1'b0;
+      cpd_w_last <= 1'b0;
+      cpd_w_hold <= {BEAT_W{1'b0}};
+    end else begin
+      if (cpd_src_load) begin
+        cpd_src_valid <= 1'b1;
+        cpd_src_entry <= cpd_wf[cpd_wf_rd];
+        cpd_src_beat <= 4'd0;
+      end else if (cpd_w_fetch) begin
+        cpd_src_beat <= cpd_src_beat + 4'd1;
+        if (cpd_src_beat == LAST_BEAT) cpd_src_valid <= 1'b0;
+      end
+
+      if (cpd_w_fetch) begin
+        cpd_w_valid <= 1'b1;
+        cpd_w_fresh <= 1'b1;
+        cpd_w_keep <= cpd_tbl_mask[cpd_src_entry][cpd_src_beat];
+        cpd_w_last <= cpd_src_beat == LAST_BEAT;
+      end else begin
+        if (cpd_w_fire) cpd_w_valid <= 1'b0;
+        if (cpd_w_fresh) cpd_w_hold <= cpd_buf_rd_data;
+        cpd_w_fresh <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table
+  // ---------------------------------------------------------------------------
+
+  // Release by B, by the merge of a final-pass record chunk, or by the drop flag when idle
+  always @(*) begin
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      cpd_tbl_release[entry] = cpd_tbl_valid[entry] && cpd_tbl_drop[entry] &&
+          !cpd_tbl_rd_busy[entry] && !cpd_tbl_in_open[entry] && !cpd_tbl_in_wq[entry] &&
+          (cpd_tbl_phase[entry] != PH_WRITE);
+    end
+    if (cpd_b_fire) cpd_tbl_release[m_axi_bid] = cpd_tbl_valid[m_axi_bid];
+    if (cpd_mrg_final_done) cpd_tbl_release[cpd_mrg_rec_entry] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_tbl_valid <= {ENTRIES{1'b0}};
+      cpd_tbl_drop <= {ENTRIES{1'b0}};
+      cpd_tbl_rd_busy <= {ENTRIES{1'b0}};
+      cpd_tbl_in_open <= {ENTRIES{1'b0}};
+      cpd_tbl_in_wq <= {ENTRIES{1'b0}};
+      cpd_tbl_out <= {ENTRIES{1'b0}};
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        cpd_tbl_phase[entry] <= PH_READ;
+        cpd_tbl_addr[entry] <= {BLOCK_W{1'b0}};
+        cpd_tbl_evt[entry] <= 8'd0;
+        cpd_tbl_mask[entry] <= 16'd0;
+        cpd_tbl_rbeat[entry] <= 4'd0;
+      end
+    end else begin
+      // Releases, then drops, then new chunks, so that a reused entry starts clean
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (cpd_tbl_release[entry]) cpd_tbl_valid[entry] <= 1'b0;
+        if (cpd_tbl_valid[entry] && (cpd_tbl_phase[entry] != PH_WRITE) &&
+            cpd_err_now) begin
+          cpd_tbl_drop[entry] <= 1'b1;
+        end
+        if (cpd_tbl_valid[entry] && seq_evt_abort && cpd_tbl_evt[entry] == seq_evt_id &&
+            (cpd_tbl_phase[entry] == PH_READ || cpd_tbl_phase[entry] == PH_MERGE)) begin
+          cpd_tbl_drop[entry] <= 1'b1;
+        end
+      end
+
+      // R beats fill the chunk, and its last beat hands it to the merge
+      if (cpd_r_fire) begin
+        cpd_tbl_rbeat[m_axi_rid] <= cpd_tbl_rbeat[m_axi_rid] + 4'd1;
+        if (m_axi_rlast) begin
+          cpd_tbl_rd_busy[m_axi_rid] <= 1'b0;
+          if (cpd_tbl_phase[m_axi_rid] == PH_READ) cpd_tbl_phase[m_axi_rid] <= PH_MERGE;
+        end
+      end
+
+      // Merge progress
+      if (cpd_ord_pop) cpd_tbl_in_open[cpd_ord_head] <= 1'b0;
+      if (cpd_mrg_mask_en) cpd_tbl_mask[cpd_mrg_mask_entry][cpd_mrg_mask_beat] <= 1'b1;
+      if (cpd_wq_push) begin
+        cpd_tbl_phase[cpd_wq_push_idx] <= PH_READY;
+        cpd_tbl_in_wq[cpd_wq_push_idx] <= 1'b1;
+      end
+      if (cpd_wq_skip) cpd_tbl_in_wq[cpd_wq_head] <= 1'b0;
+      if (cpd_aw_issue) begin
+        cpd_tbl_phase[cpd_wq_head] <= PH_WRITE;
+        cpd_tbl_in_wq[cpd_wq_head] <= 1'b0;
+      end
+
+      // Open the issued chunks
+      if (cpd_iss_open) begin
+        cpd_tbl_valid[cpd_free_low] <= 1'b1;
+        cpd_tbl_drop[cpd_free_low] <= 1'b0;
+        cpd_tbl_rd_busy[cpd_free_low] <= !cpd_iss_first;
+        cpd_tbl_in_open[cpd_free_low] <= 1'b1;
+        cpd_tbl_in_wq[cpd_free_low] <= 1'b0;
+        cpd_tbl_out[cpd_free_low] <= 1'b0;
+        cpd_tbl_phase[cpd_free_low] <= cpd_iss_first ? PH_MERGE : PH_READ;
+        cpd_tbl_addr[cpd_free_low] <= cpd_iss_rec;
+        cpd_tbl_evt[cpd_free_low] <= cpd_iss_id;
+        cpd_tbl_mask[cpd_free_low] <= cpd_iss_first ? 16'd0 : 16'hffff;
+        cpd_tbl_rbeat[cpd_free_low] <= 4'd0;
+        if (cpd_iss_pair) begin
+          cpd_tbl_valid[cpd_free_high] <= 1'b1;
+          cpd_tbl_drop[cpd_free_high] <= 1'b0;
+          cpd_tbl_rd_busy[cpd_free_high] <= 1'b0;
+          cpd_tbl_in_open[cpd_free_high] <= 1'b1;
+          cpd_tbl_in_wq[cpd_free_high] <= 1'b0;
+          cpd_tbl_out[cpd_free_high] <= 1'b1;
+          cpd_tbl_phase[cpd_free_high] <= PH_MERGE;
+          cpd_tbl_addr[cpd_free_high] <= cpd_iss_out;
+          cpd_tbl_evt[cpd_free_high] <= cpd_iss_id;
+          cpd_tbl_mask[cpd_free_high] <= 16'd0;
+          cpd_tbl_rbeat[cpd_free_high] <= 4'd0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+
+  assign cpd_err_entry = cpd_b_error ? m_axi_bid : m_axi_rid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_err_r <= 1'b0;
+      cpd_err_pulse_r <= 1'b0;
+      cpd_rec_valid_r <= 1'b0;
+      cpd_rec_data_r <= 44'd0;
+    end else begin
+      cpd_err_pulse_r <= 1'b0;
+      if (cpd_rec_ready) cpd_rec_valid_r <= 1'b0;
+      if (cpd_vol_clear) begin
+        cpd_err_r <= 1'b0;
+      end else if (cpd_err_now && !cpd_err_r) begin
+        cpd_err_r <= 1'b1;
+        cpd_err_pulse_r <= 1'b1;
+        cpd_rec_valid_r <= 1'b1;
+        cpd_rec_data_r <= {
+          (cpd_b_error ? m_axi_bresp[0] : m_axi_rresp[0]) ? GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
+          12'd0,
+          cpd_tbl_evt[cpd_err_entry],
+          cpd_tbl_addr[cpd_err_entry][15:0]
+        };
+      end
+    end
+  end
+
+  assign cpd_idle = !(|cpd_tbl_valid) && !cpd_ar_valid && !cpd_aw_valid &&
+      (cpd_evq_count == 0) && (cpd_iss_state == ISS_IDLE) && !cpd_mrg_busy && !cpd_w_valid && !cpd_src_valid && (cpd_wf_count == 0) &&
+      (cpd_wq_count == 0);
+  assign cpd_err = cpd_err_r;
+  assign cpd_err_pulse = cpd_err_pulse_r;
+  assign cpd_rec_valid = cpd_rec_valid_r;
+  assign cpd_rec_data = cpd_rec_data_r;
+
+  assign cpd_awvalid = cpd_aw_valid;
+  assign cpd_awid = cpd_aw_id;
+  assign cpd_awaddr = {cpd_aw_block, 8'd0};
+  assign cpd_wvalid = cpd_w_valid;
+  assign cpd_wdata = cpd_w_keep ? (cpd_w_fresh ? cpd_buf_rd_data : cpd_w_hold) : {BEAT_W{1'b0}};
+  assign cpd_wlast = cpd_w_last;
+  assign m_axi_arvalid = cpd_ar_valid;
+  assign m_axi_arid = cpd_ar_id;
+  assign m_axi_araddr = {cpd_ar_block, 8'd0};
+  assign m_axi_rready = !cpd_merge_wr;
+
+endmodule
