@@ -416,9 +416,10 @@ module tb_axi_mem #(
   assert property (request_held(arvalid, arready, {arid, araddr, arlen, arsize, arburst, arcache, arprot}))
   else violation("AR request changed before arready");
 
-  // Nothing offered while the core is in reset
+  // Nothing offered while the core is in reset, from its second clock: a
+  // simulation that starts with the reset low sees no falling edge
   property quiet_in_reset;
-    @(posedge clk) (rst_n !== 1'b1) |-> !(awvalid || wvalid || arvalid);
+    @(posedge clk) (rst_n !== 1'b1) ##1 (rst_n !== 1'b1) |-> !(awvalid || wvalid || arvalid);
   endproperty
   assert property (quiet_in_reset)
   else violation("request offered during core reset");

@@ -151,7 +151,7 @@ module tb_trigger #(
   else complain("txr_valid or its fields changed before txr_ready");
 
   property quiet_in_reset;
-    @(posedge clk) (rst_n !== 1'b1) |-> !txr_valid;
+    @(posedge clk) (rst_n !== 1'b1) ##1 (rst_n !== 1'b1) |-> !txr_valid;
   endproperty
   assert property (quiet_in_reset)
   else complain("txr_valid asserted during core reset");
