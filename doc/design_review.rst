@@ -24,7 +24,7 @@ test that covers it. A row whose test is not written yet says so.
      - The link side parses the header, checks the CRC and strips header and
        trailer. Only payload crosses, with the header fields on the first
        word and the verdict on the last.
-     - TEST_R1
+     - ``lnk_full_rate_1x64``, ``lnk_full_rate_16x16`` (487 frames per port at 340 and 320 MHz, no erasure, FIFO high-water mark 14 words)
    * - R2
      - A silent port (the only port of a 1x64 build, or every port during a
        link reset) is never behind another port, so nothing is erased, the
@@ -33,7 +33,7 @@ test that covers it. A row whose test is not written yet says so.
      - Every frame has an absolute deadline after the trigger. A missed
        deadline erases the slot and writes a record. An event watchdog bounds
        the event.
-     - TEST_R2
+     - ``lnk_stop_1x64`` (the only port stops at frame 100 and the event completes with its slots erased), ``lnk_link_reset_16x16``, ``reset_link_1x64`` (top level, listed as a known issue), ``seq_retry`` (event watchdog)
    * - R3
      - With 16 lines per group the reference row for the next nappe is not
        fetched in time at two entries per clock, so back-to-back nappes use
@@ -50,7 +50,7 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - Payload is written only when the header index equals the port's
        expected slot. A failed frame erases the expected slot.
-     - TEST_R4
+     - ``lnk_bad_index_16x16`` (first sample index with bit 8 flipped: nothing written, slot erased), ``faults_1x64``
    * - R5
      - A double-bit error in a table entry fails every retry of every event
        and floods the fault queue, and the host cannot reload while the
@@ -119,7 +119,7 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - Whether a frame is written is latched at its header. A frame that was
        not written is never verified, and its slot is erased.
-     - TEST_S4
+     - ``lnk_late_16x16`` (the late port with a lost frame: slot j + 1 is erased, never verified)
    * - S5
      - A line group that fails all its retries leaves old lines in the plane
        buffer, and the live view shows them as current, at the wrong scale

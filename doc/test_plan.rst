@@ -26,8 +26,12 @@ Unit tests
        single-bit and sampled double-bit error, table write-back, the FIFO
        across unrelated clocks with a reset of each side alone
    * - gbf_lnk
-     - LNK_TESTS
-     - LNK_COVER
+     - ``lnk_full_rate_*``, ``lnk_stop_1x64``, ``lnk_resets_*``,
+       ``lnk_faults_*``, ``lnk_random_*``, ``lnk_link_reset_16x16``,
+       ``lnk_bad_index_16x16``, ``lnk_late_16x16``
+     - Full-rate events, a port that stops, link and core resets in traffic,
+       CRC, gap, stale, malformed, short and long frames, a corrupted index,
+       the late frame after a lost one, record latency
    * - gbf_wgt
      - ``wgt_16x16``, ``wgt_1x64``
      - Weighting arithmetic and saturation, table errors, reset in traffic
@@ -72,6 +76,13 @@ Unit tests
        ``cmp_backpressure``, ``cmp_reset``
      - Brick placement, 256-byte bursts, header order, aborted events and
        retries, AXI errors with the drain and the next volume, backpressure
+   * - gbf_cmp compounding
+     - ``cmp_operators``, ``cmp_retries`` and one test per case of
+       doc/compounding_protocol.rst (``cmp_abort_wdata`` to
+       ``cmp_slverr_mid_rmw``)
+     - C = 1 to 25 with each operator, retries in any pass, every
+       counterexample the protocol models found, SLVERR on a read beat in
+       mid read-modify-write
 
 Top-level tests
 ---------------
@@ -138,5 +149,3 @@ These tests are not written yet, because the parts they check are not built.
    * - ``top_table_dbe_reload``
      - A double-bit error in a table at the top level: one record, the stop
        and the interrupt, a reload, and the next volume bit for bit.
-   * - ``cmp_compound_*``
-     - The compounding protocol's cases from doc/compounding_protocol.rst.

@@ -2,31 +2,31 @@
 `include "gbf_build.vh"
 
 module gbf_lnk_chk (
-    input wire                      clk,
-    input wire                      rst_n,
-    input wire                      lnk_clk,
-    input wire                      lnk_rst_n,
-    input wire                      seq_evt_start,
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     lnk_clk,
+    input wire                     lnk_rst_n,
+    input wire                     seq_evt_start,
     // SAMPLES is a multiple of 16, so its low bits are not used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [13:0]               cfg_samples,
+    input wire [             13:0] cfg_samples,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [`GBF_PORTS-1:0]     lnk_wr_valid,
-    input wire [`GBF_PORTS-1:0]     lnk_wr_first,
-    input wire [`GBF_PORTS*14-1:0]  lnk_wr_index,
-    input wire [`GBF_PORTS*3-1:0]   lnk_wr_group,
-    input wire [`GBF_PORTS-1:0]     lnk_slot_valid,
-    input wire [`GBF_PORTS-1:0]     lnk_slot_erase,
-    input wire [`GBF_PORTS*9-1:0]   lnk_slot_index,
-    input wire                      lnk_lost,
-    input wire                      lnk_rec_valid,
-    input wire                      lnk_rec_ready,
-    input wire [43:0]               lnk_rec_data
+    input wire [   `GBF_PORTS-1:0] lnk_wr_valid,
+    input wire [   `GBF_PORTS-1:0] lnk_wr_first,
+    input wire [`GBF_PORTS*14-1:0] lnk_wr_index,
+    input wire [ `GBF_PORTS*3-1:0] lnk_wr_group,
+    input wire [   `GBF_PORTS-1:0] lnk_slot_valid,
+    input wire [   `GBF_PORTS-1:0] lnk_slot_erase,
+    input wire [ `GBF_PORTS*9-1:0] lnk_slot_index,
+    input wire                     lnk_lost,
+    input wire                     lnk_rec_valid,
+    input wire                     lnk_rec_ready,
+    input wire [             43:0] lnk_rec_data
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
-`include "gbf_faults.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_faults.vh"
 
   localparam integer P = GBF_PORTS;
   localparam [5:0] FIFO_DEPTH = 6'd32;
@@ -36,7 +36,7 @@ module gbf_lnk_chk (
   // properties, which is not a second flop on the reset nets.
   /* verilator lint_off SYNCASYNCNET */
 
-  // Mark the first clock out of reset, where $past still sees reset values
+  // Mark the first clock out of reset, before the registered copies are valid
   reg       running;
   reg [9:0] slots;
   reg [1:0] lost_count;
@@ -60,20 +60,20 @@ module gbf_lnk_chk (
   genvar p;
   generate
     for (p = 0; p < P; p = p + 1) begin : g_port_chk
-      wire [13:0] index = lnk_wr_index[p*14+:14];
-      wire [ 2:0] group = lnk_wr_group[p*3+:3];
-      wire [ 9:0] wr_slot = {1'b0, index[12:4]};
-      wire [ 8:0] slot_index = lnk_slot_index[p*9+:9];
-      wire [ 9:0] expected = g_port[p].u_port.lnk_expected;
-      wire [ 3:0] vq_used = g_port[p].u_port.lnk_vq_wr - g_port[p].u_port.lnk_vq_rd;
+      wire [ 13:0] index = lnk_wr_index[p*14+:14];
+      wire [  2:0] group = lnk_wr_group[p*3+:3];
+      wire [  9:0] wr_slot = {1'b0, index[12:4]};
+      wire [  8:0] slot_index = lnk_slot_index[p*9+:9];
+      wire [  9:0] expected = g_port[p].u_port.lnk_expected;
+      wire [  3:0] vq_used = g_port[p].u_port.lnk_vq_wr - g_port[p].u_port.lnk_vq_rd;
 
       // Slot events seen, and the words of the frame being written
-      reg  [ 9:0] next_slot;
-      reg  [ 9:0] write_slot;
-      reg  [ 7:0] write_count;
-      reg  [ 6:0] write_word;
+      reg  [  9:0] next_slot;
+      reg  [  9:0] write_slot;
+      reg  [  7:0] write_count;
+      reg  [  6:0] write_word;
       reg  [511:0] complete;
-      reg  [ 9:0] expected_q;
+      reg  [  9:0] expected_q;
 
       always @(posedge clk) expected_q <= expected;
 
@@ -93,8 +93,8 @@ module gbf_lnk_chk (
             write_count <= 8'd0;
             complete <= 512'd0;
           end else if (lnk_wr_valid[p]) begin
-            write_slot <= wr_slot;
-            write_word <= {index[3:0], group};
+            write_slot  <= wr_slot;
+            write_word  <= {index[3:0], group};
             write_count <= lnk_wr_first[p] ? 8'd1 : write_count + 8'd1;
             if (!lnk_wr_first[p] && write_count == 8'd127) complete[wr_slot[8:0]] <= 1'b1;
           end
@@ -105,8 +105,10 @@ module gbf_lnk_chk (
       a_write_expected :
       assert property (@(posedge clk) disable iff (!rst_n)
           running && lnk_wr_valid[p] |-> wr_slot == expected_q)
-      else $error("gbf_lnk: port %0d wrote slot %0d while slot %0d was expected", p,
-                  wr_slot, expected_q);
+      else
+        $error(
+            "gbf_lnk: port %0d wrote slot %0d while slot %0d was expected", p, wr_slot, expected_q
+        );
 
       a_write_undecided :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -130,8 +132,10 @@ module gbf_lnk_chk (
       a_slot_order :
       assert property (@(posedge clk) disable iff (!rst_n)
           lnk_slot_valid[p] |-> {1'b0, slot_index} == next_slot && next_slot < slots)
-      else $error("gbf_lnk: port %0d slot event %0d, expected %0d of %0d", p, slot_index,
-                  next_slot, slots);
+      else
+        $error(
+            "gbf_lnk: port %0d slot event %0d, expected %0d of %0d", p, slot_index, next_slot, slots
+        );
 
       a_slot_decided :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,15 +180,16 @@ module gbf_lnk_chk (
   // Records held until taken, and of link types only
   a_record_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lnk_rec_valid && !lnk_rec_ready |=> lnk_rec_valid && $stable(lnk_rec_data))
+      lnk_rec_valid && !lnk_rec_ready |=> lnk_rec_valid && $stable(
+      lnk_rec_data
+  ))
   else $error("gbf_lnk: record dropped or changed before it was taken");
 
   a_record_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       lnk_rec_valid |-> lnk_rec_data[43:36] >= GBF_FT_CRC &&
       lnk_rec_data[43:36] <= GBF_FT_PORTS_LOST && lnk_rec_data[35:24] < P[11:0])
-  else $error("gbf_lnk: record of type %0h index %0d", lnk_rec_data[43:36],
-              lnk_rec_data[35:24]);
+  else $error("gbf_lnk: record of type %0h index %0d", lnk_rec_data[43:36], lnk_rec_data[35:24]);
 
   // One ports-lost pulse per event
   a_lost_once :

@@ -2,41 +2,41 @@
 `include "gbf_build.vh"
 
 module gbf_lnk (
-    input  wire                              lnk_clk,
-    input  wire                              lnk_rst_n,
-    input  wire [`GBF_PORTS-1:0]             lnk_valid,
-    input  wire [`GBF_PORTS-1:0]             lnk_ctrl,
-    input  wire [`GBF_PORTS*112-1:0]         lnk_data,
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              seq_evt_start,
-    input  wire                              seq_evt_active,
-    input  wire [7:0]                        seq_evt_id,
-    input  wire [13:0]                       cfg_samples,
-    input  wire [7:0]                        cfg_skew,
-    output wire [`GBF_PORTS-1:0]             lnk_wr_valid,
-    output wire [`GBF_PORTS-1:0]             lnk_wr_first,
-    output wire [`GBF_PORTS*14-1:0]          lnk_wr_index,
-    output wire [`GBF_PORTS*3-1:0]           lnk_wr_group,
-    output wire [`GBF_PORTS*112-1:0]         lnk_wr_data,
-    output wire [`GBF_PORTS-1:0]             lnk_slot_valid,
-    output wire [`GBF_PORTS-1:0]             lnk_slot_erase,
-    output wire [`GBF_PORTS*9-1:0]           lnk_slot_index,
-    output reg                               lnk_lost,
-    output wire                              lnk_rec_valid,
-    input  wire                              lnk_rec_ready,
-    output wire [44-1:0]                     lnk_rec_data,
-    input  wire [3:0]                        reg_link_sel,
-    output reg  [15:0]                       lnk_stat_good,
-    output reg  [15:0]                       lnk_stat_erased,
-    output reg  [15:0]                       lnk_stat_dropped,
-    output reg  [15:0]                       lnk_stat_late,
-    output reg  [15:0]                       lnk_stat_hwm
+    input  wire                      lnk_clk,
+    input  wire                      lnk_rst_n,
+    input  wire [    `GBF_PORTS-1:0] lnk_valid,
+    input  wire [    `GBF_PORTS-1:0] lnk_ctrl,
+    input  wire [`GBF_PORTS*112-1:0] lnk_data,
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      seq_evt_start,
+    input  wire                      seq_evt_active,
+    input  wire [               7:0] seq_evt_id,
+    input  wire [              13:0] cfg_samples,
+    input  wire [               7:0] cfg_skew,
+    output wire [    `GBF_PORTS-1:0] lnk_wr_valid,
+    output wire [    `GBF_PORTS-1:0] lnk_wr_first,
+    output wire [ `GBF_PORTS*14-1:0] lnk_wr_index,
+    output wire [  `GBF_PORTS*3-1:0] lnk_wr_group,
+    output wire [`GBF_PORTS*112-1:0] lnk_wr_data,
+    output wire [    `GBF_PORTS-1:0] lnk_slot_valid,
+    output wire [    `GBF_PORTS-1:0] lnk_slot_erase,
+    output wire [  `GBF_PORTS*9-1:0] lnk_slot_index,
+    output reg                       lnk_lost,
+    output wire                      lnk_rec_valid,
+    input  wire                      lnk_rec_ready,
+    output wire [            44-1:0] lnk_rec_data,
+    input  wire [               3:0] reg_link_sel,
+    output reg  [              15:0] lnk_stat_good,
+    output reg  [              15:0] lnk_stat_erased,
+    output reg  [              15:0] lnk_stat_dropped,
+    output reg  [              15:0] lnk_stat_late,
+    output reg  [              15:0] lnk_stat_hwm
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
-`include "gbf_faults.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_faults.vh"
 
   localparam integer P = GBF_PORTS;
   localparam integer DATA_AW = 5;
@@ -64,7 +64,7 @@ module gbf_lnk (
     begin
       gray_to_binary[LEVEL_W-1] = gray[LEVEL_W-1];
       for (bit_index = LEVEL_W - 2; bit_index >= 0; bit_index = bit_index - 1)
-        gray_to_binary[bit_index] = gray_to_binary[bit_index+1] ^ gray[bit_index];
+      gray_to_binary[bit_index] = gray_to_binary[bit_index+1] ^ gray[bit_index];
     end
   endfunction
 
@@ -90,10 +90,10 @@ module gbf_lnk (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Deadline timer, frame j due at clock (j + 1) x 128 + SKEW of the event
-  reg [9:0] lnk_slots;
-  reg [8:0] lnk_dl_count;
-  reg       lnk_dl_fire;
-  reg [9:0] lnk_dl_slot;
+  reg  [9:0] lnk_slots;
+  reg  [8:0] lnk_dl_count;
+  reg        lnk_dl_fire;
+  reg  [9:0] lnk_dl_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,7 +108,7 @@ module gbf_lnk (
       lnk_dl_slot <= 10'd0;
     end else if (seq_evt_active) begin
       lnk_dl_count <= (lnk_dl_count == 9'd0) ? 9'd127 : lnk_dl_count - 9'd1;
-      lnk_dl_fire <= (lnk_dl_count == 9'd1) && (lnk_dl_slot < lnk_slots);
+      lnk_dl_fire  <= (lnk_dl_count == 9'd1) && (lnk_dl_slot < lnk_slots);
       if (lnk_dl_fire) lnk_dl_slot <= lnk_dl_slot + 10'd1;
     end else begin
       lnk_dl_fire <= 1'b0;
@@ -120,11 +120,11 @@ module gbf_lnk (
   wire [          P-1:0] lnk_port_rec_valid;
   wire [P*GBF_REC_W-1:0] lnk_port_rec_data;
   wire [            P:0] lnk_rec_take;
-  wire [         P*16-1:0] lnk_good_flat;
-  wire [         P*16-1:0] lnk_erased_flat;
-  wire [         P*16-1:0] lnk_dropped_flat;
-  wire [         P*16-1:0] lnk_late_flat;
-  wire [    P*LEVEL_W-1:0] lnk_hwm_flat;
+  wire [       P*16-1:0] lnk_good_flat;
+  wire [       P*16-1:0] lnk_erased_flat;
+  wire [       P*16-1:0] lnk_dropped_flat;
+  wire [       P*16-1:0] lnk_late_flat;
+  wire [  P*LEVEL_W-1:0] lnk_hwm_flat;
 
   genvar p;
   generate
@@ -147,8 +147,8 @@ module gbf_lnk (
       // FIFO, which sees the occupancy first.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [LEVEL_W-1:0] lnk_rd_level;
-      wire [ HDR_AW:0]   lnk_hdr_wr_level;
-      wire [ HDR_AW:0]   lnk_hdr_rd_level;
+      wire [   HDR_AW:0] lnk_hdr_wr_level;
+      wire [   HDR_AW:0] lnk_hdr_rd_level;
       /* verilator lint_on UNUSEDSIGNAL */
 
       gbf_lnk_rx #(
@@ -239,6 +239,7 @@ module gbf_lnk (
           .seq_evt_start    (seq_evt_start),
           .seq_evt_active   (seq_evt_active),
           .seq_evt_id       (seq_evt_id),
+          .cfg_slots        (cfg_samples[13:4]),
           .lnk_slots        (lnk_slots),
           .lnk_dl_fire      (lnk_dl_fire),
           .lnk_dl_slot      (lnk_dl_slot),
@@ -291,29 +292,22 @@ module gbf_lnk (
     end
   endgenerate
 
-  // Every port missed the same deadline
-  reg                 lnk_lost_done;
-  reg                 lnk_lost_rec_valid;
-  reg [GBF_REC_W-1:0] lnk_lost_rec_data;
-  wire                lnk_all_late = &lnk_dl_erase;
+  // Every port missed frame 0, so nothing of the event arrived. The
+  // deadline pulses of frame 0 come once per event, so the loss does too.
+  reg                  lnk_lost_rec_valid;
+  reg  [GBF_REC_W-1:0] lnk_lost_rec_data;
+  wire                 lnk_all_late = &lnk_dl_erase && (lnk_dl_slot == 10'd1) && !seq_evt_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lnk_lost <= 1'b0;
-      lnk_lost_done <= 1'b0;
       lnk_lost_rec_valid <= 1'b0;
       lnk_lost_rec_data <= {GBF_REC_W{1'b0}};
     end else begin
-      lnk_lost <= lnk_all_late && !lnk_lost_done && !seq_evt_start;
-      if (seq_evt_start) begin
-        lnk_lost_done <= 1'b0;
-      end else if (lnk_all_late) begin
-        lnk_lost_done <= 1'b1;
-      end
-
-      if (lnk_all_late && !lnk_lost_done && !seq_evt_start) begin
+      lnk_lost <= lnk_all_late;
+      if (lnk_all_late) begin
         lnk_lost_rec_valid <= 1'b1;
-        lnk_lost_rec_data <= {GBF_FT_PORTS_LOST, 12'd0, seq_evt_id, 6'd0, lnk_dl_slot - 10'd1};
+        lnk_lost_rec_data  <= {GBF_FT_PORTS_LOST, 12'd0, seq_evt_id, 16'd0};
       end else if (lnk_rec_take[P]) begin
         lnk_lost_rec_valid <= 1'b0;
       end

@@ -23,6 +23,7 @@ module gbf_lnk_port #(
     input  wire         seq_evt_start,
     input  wire         seq_evt_active,
     input  wire [  7:0] seq_evt_id,
+    input  wire [  9:0] cfg_slots,
     input  wire [  9:0] lnk_slots,
     input  wire         lnk_dl_fire,
     input  wire [  9:0] lnk_dl_slot,
@@ -44,49 +45,50 @@ module gbf_lnk_port #(
     output reg  [ 15:0] lnk_count_late
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
-`include "gbf_faults.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_faults.vh"
 
   localparam [11:0] PORT_ID = PORT[11:0];
   localparam integer VQ_AW = 3;
   localparam integer VQ_DEPTH = 1 << VQ_AW;
 
   // Entry register
-  reg         lnk_valid_s1;
-  reg [111:0] lnk_data_s1;
-  reg         lnk_has_data_s1;
-  reg         lnk_first_s1;
-  reg         lnk_last_s1;
-  reg [  8:0] lnk_slot_s1;
-  reg [  7:0] lnk_evt_s1;
-  reg         lnk_hdr_bad_s1;
-  reg         lnk_malformed_s1;
-  reg         lnk_length_s1;
-  reg         lnk_crc_s1;
+  reg          lnk_valid_s1;
+  reg  [111:0] lnk_data_s1;
+  reg          lnk_has_data_s1;
+  reg          lnk_first_s1;
+  reg          lnk_last_s1;
+  reg  [  8:0] lnk_slot_s1;
+  reg  [  7:0] lnk_evt_s1;
+  reg          lnk_hdr_bad_s1;
+  reg          lnk_in_range_s1;
+  reg          lnk_malformed_s1;
+  reg          lnk_length_s1;
+  reg          lnk_crc_s1;
 
   // Open frame
-  reg         lnk_open;
-  reg [  8:0] lnk_frame_slot;
-  reg         lnk_frame_written;
-  reg         lnk_frame_in_event;
-  reg         lnk_frame_evt_ok;
-  reg         lnk_frame_bad;
-  reg [  7:0] lnk_word;
+  reg          lnk_open;
+  reg  [  8:0] lnk_frame_slot;
+  reg          lnk_frame_written;
+  reg          lnk_frame_in_event;
+  reg          lnk_frame_evt_ok;
+  reg          lnk_frame_bad;
+  reg  [  7:0] lnk_word;
 
   // Slot state
-  reg [  9:0] lnk_expected;
-  reg [  9:0] lnk_emit;
+  reg  [  9:0] lnk_expected;
+  reg  [  9:0] lnk_emit;
 
   // A frame that lost its trailer is closed in a clock of its own, before
   // the next frame's first entry is taken, so that one clock never holds two
   // verdicts of one port.
-  wire lnk_stall = lnk_valid_s1 && lnk_first_s1 && lnk_open;
-  wire lnk_proc = lnk_valid_s1 && !lnk_stall;
+  wire         lnk_stall = lnk_valid_s1 && lnk_first_s1 && lnk_open;
+  wire         lnk_proc = lnk_valid_s1 && !lnk_stall;
 
   // A first entry waits for its header, which crosses in a FIFO of its own
   assign lnk_data_pop = !lnk_data_empty && !lnk_stall && (!lnk_in_first || !lnk_hdr_empty);
-  assign lnk_hdr_pop = lnk_data_pop && lnk_in_first;
+  assign lnk_hdr_pop  = lnk_data_pop && lnk_in_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,6 +107,7 @@ module gbf_lnk_port #(
       lnk_slot_s1      <= lnk_in_slot;
       lnk_evt_s1       <= lnk_in_evt;
       lnk_hdr_bad_s1   <= lnk_in_hdr_bad;
+      lnk_in_range_s1  <= ({1'b0, lnk_in_slot} < cfg_slots);
       lnk_malformed_s1 <= lnk_in_malformed;
       lnk_length_s1    <= lnk_in_length;
       lnk_crc_s1       <= lnk_in_crc;
@@ -117,7 +120,7 @@ module gbf_lnk_port #(
 
   // Header decision at the first entry
   wire lnk_opening = lnk_proc && lnk_first_s1;
-  wire lnk_new_bad = lnk_hdr_bad_s1 || ({1'b0, lnk_slot_s1} >= lnk_slots);
+  wire lnk_new_bad = lnk_hdr_bad_s1 || !lnk_in_range_s1;
   wire lnk_new_evt_ok = (lnk_evt_s1 == seq_evt_id);
   wire lnk_new_written = lnk_live && lnk_new_evt_ok && !lnk_new_bad && lnk_slot_live &&
       ({1'b0, lnk_slot_s1} == lnk_expected);

@@ -6,20 +6,20 @@ module gbf_lnk_rec #(
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
-    input  wire [ SOURCES-1:0]   lnk_req,
+    input  wire [   SOURCES-1:0] lnk_req,
     input  wire [SOURCES*44-1:0] lnk_req_data,
-    output wire [ SOURCES-1:0]   lnk_take,
+    output wire [   SOURCES-1:0] lnk_take,
     output reg                   lnk_rec_valid,
     input  wire                  lnk_rec_ready,
-    output reg  [        43:0]   lnk_rec_data
+    output reg  [          43:0] lnk_rec_data
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   // Round robin from the source after the last grant
-  reg  [SOURCES-1:0] lnk_last;
-  wire [SOURCES-1:0] lnk_upper = ~((lnk_last << 1) - {{(SOURCES - 1) {1'b0}}, 1'b1});
+  reg [SOURCES-1:0] lnk_last;
+  wire [SOURCES-1:0] lnk_upper = ~((lnk_last << 1) -{{(SOURCES - 1) {1'b0}}, 1'b1});
   wire [SOURCES-1:0] lnk_masked = lnk_req & lnk_upper;
   wire [SOURCES-1:0] lnk_pick = (lnk_masked != {SOURCES{1'b0}}) ? lnk_masked : lnk_req;
   wire [SOURCES-1:0] lnk_grant = lnk_pick & (~lnk_pick + {{(SOURCES - 1) {1'b0}}, 1'b1});

@@ -25,8 +25,8 @@ module gbf_lnk_rx #(
     output reg          lnk_out_crc_s3
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam [31:0] CRC_POLY = 32'hEDB8_8320;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -64,6 +64,40 @@ module gbf_lnk_rx #(
     end
   endfunction
 
+  // The CRC step is linear, so row r of each mask selects the input bits
+  // whose XOR gives bit r. Synthesis builds balanced trees from the masks,
+  // where the bit-serial functions above would give chains.
+  function [32*GBF_LNK_W-1:0] crc_data_masks;
+    input integer width;
+    integer row;
+    integer col;
+    reg [31:0] column;
+    begin
+      crc_data_masks = {(32 * GBF_LNK_W) {1'b0}};
+      for (col = 0; col < width; col = col + 1) begin
+        column = crc_data_term({{(GBF_LNK_W - 1) {1'b0}}, 1'b1} << col);
+        for (row = 0; row < 32; row = row + 1) crc_data_masks[row*GBF_LNK_W+col] = column[row];
+      end
+    end
+  endfunction
+
+  function [32*32-1:0] crc_state_masks;
+    input integer width;
+    integer row;
+    integer col;
+    reg [31:0] column;
+    begin
+      crc_state_masks = {(32 * 32) {1'b0}};
+      for (col = 0; col < width; col = col + 1) begin
+        column = crc_state_term(32'h1 << col);
+        for (row = 0; row < 32; row = row + 1) crc_state_masks[row*32+col] = column[row];
+      end
+    end
+  endfunction
+
+  localparam [32*GBF_LNK_W-1:0] CRC_DATA_MASK = crc_data_masks(GBF_LNK_W);
+  localparam [32*32-1:0] CRC_STATE_MASK = crc_state_masks(32);
+
   // Input register
   reg         lnk_valid_s1;
   reg         lnk_ctrl_s1;
@@ -84,9 +118,9 @@ module gbf_lnk_rx #(
   end
 
   // Classify the word and check the header fields
-  wire [ 3:0] lnk_type_s1 = lnk_data_s1[GBF_HDR_TYPE_LSB+:4];
+  wire [3:0] lnk_type_s1 = lnk_data_s1[GBF_HDR_TYPE_LSB+:4];
   wire [15:0] lnk_seq_s1 = lnk_data_s1[GBF_HDR_SEQ_LSB+:16];
-  wire [ 7:0] lnk_port_s1 = lnk_data_s1[GBF_HDR_PORT_LSB+:8];
+  wire [7:0] lnk_port_s1 = lnk_data_s1[GBF_HDR_PORT_LSB+:8];
   wire [15:0] lnk_index_s1 = lnk_data_s1[GBF_HDR_INDEX_LSB+:16];
   wire [11:0] lnk_length_s1 = lnk_data_s1[GBF_HDR_LEN_LSB+:12];
 
@@ -102,15 +136,28 @@ module gbf_lnk_rx #(
   wire lnk_trl_bad_s1 = (lnk_data_s1[GBF_HDR_TYPE_LSB-1:32] != {(GBF_HDR_TYPE_LSB - 32) {1'b0}});
 
   // CRC terms of the two word halves
-  reg         lnk_header_s2;
-  reg         lnk_trailer_s2;
-  reg         lnk_other_s2;
-  reg         lnk_payload_s2;
+  wire [31:0] lnk_term_lo_s1;
+  wire [31:0] lnk_term_hi_s1;
+
+  genvar crc_bit;
+  generate
+    for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin : g_term
+      assign lnk_term_lo_s1[crc_bit] = ^(lnk_data_s1[HALF_W-1:0] &
+          CRC_DATA_MASK[crc_bit*GBF_LNK_W+:HALF_W]);
+      assign lnk_term_hi_s1[crc_bit] = ^(lnk_data_s1[GBF_LNK_W-1:HALF_W] &
+          CRC_DATA_MASK[crc_bit*GBF_LNK_W+HALF_W+:HALF_W]);
+    end
+  endgenerate
+
+  reg lnk_header_s2;
+  reg lnk_trailer_s2;
+  reg lnk_other_s2;
+  reg lnk_payload_s2;
   reg [111:0] lnk_data_s2;
-  reg         lnk_hdr_bad_s2;
-  reg         lnk_trl_bad_s2;
-  reg [ 31:0] lnk_term_lo_s2;
-  reg [ 31:0] lnk_term_hi_s2;
+  reg lnk_hdr_bad_s2;
+  reg lnk_trl_bad_s2;
+  reg [31:0] lnk_term_lo_s2;
+  reg [31:0] lnk_term_hi_s2;
 
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
     if (!lnk_rst_n) begin
@@ -130,38 +177,44 @@ module gbf_lnk_rx #(
     lnk_data_s2    <= lnk_data_s1;
     lnk_hdr_bad_s2 <= lnk_hdr_bad_s1;
     lnk_trl_bad_s2 <= lnk_trl_bad_s1;
-    lnk_term_lo_s2 <= crc_data_term({{HALF_W{1'b0}}, lnk_data_s1[HALF_W-1:0]});
-    lnk_term_hi_s2 <= crc_data_term({lnk_data_s1[GBF_LNK_W-1:HALF_W], {HALF_W{1'b0}}});
+    lnk_term_lo_s2 <= lnk_term_lo_s1;
+    lnk_term_hi_s2 <= lnk_term_hi_s1;
   end
 
   // Frame state
-  reg         lnk_in_frame;
-  reg         lnk_stray;
-  reg [  7:0] lnk_count;
-  reg         lnk_long;
-  reg         lnk_damaged;
-  reg         lnk_first_pending;
-  reg         lnk_held_valid;
+  reg lnk_in_frame;
+  reg lnk_stray;
+  reg [7:0] lnk_count;
+  reg lnk_long;
+  reg lnk_damaged;
+  reg lnk_first_pending;
+  reg lnk_held_valid;
   reg [111:0] lnk_held_data;
-  reg [  8:0] lnk_frame_slot;
-  reg [  7:0] lnk_frame_evt;
-  reg         lnk_frame_bad;
-  reg [ 31:0] lnk_crc;
+  reg [8:0] lnk_frame_slot;
+  reg [7:0] lnk_frame_evt;
+  reg lnk_frame_bad;
+  reg [31:0] lnk_crc;
 
   wire lnk_room = (lnk_count != FRAME_WORDS);
   wire lnk_take = lnk_payload_s2 && lnk_in_frame && lnk_room;
 
   // Running CRC
   wire [31:0] lnk_crc_base = lnk_header_s2 ? CRC_INIT : lnk_crc;
-  wire [31:0] lnk_crc_next = crc_state_term(lnk_crc_base) ^ lnk_term_lo_s2 ^ lnk_term_hi_s2;
+  wire [31:0] lnk_crc_carry;
+  wire [31:0] lnk_crc_next = lnk_crc_carry ^ lnk_term_lo_s2 ^ lnk_term_hi_s2;
+
+  generate
+    for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin : g_carry
+      assign lnk_crc_carry[crc_bit] = ^(lnk_crc_base & CRC_STATE_MASK[crc_bit*32+:32]);
+    end
+  endgenerate
   wire lnk_crc_ok = ((lnk_crc ^ CRC_INIT) == lnk_data_s2[31:0]);
 
   // A first entry and its header go into the two FIFOs together or not at
   // all, and a frame entry that finds no room damages the frame.
   reg lnk_push_s3;
   wire lnk_push_blocked = lnk_data_full || (lnk_out_first_s3 && lnk_hdr_full);
-  wire lnk_push_lost = lnk_push_s3 && lnk_push_blocked && lnk_out_has_data_s3 &&
-      !lnk_out_last_s3;
+  wire lnk_push_lost = lnk_push_s3 && lnk_push_blocked && lnk_out_has_data_s3 && !lnk_out_last_s3;
   wire lnk_damaged_now = lnk_damaged || lnk_push_lost;
 
   // Verdict of a frame closed by this word
@@ -202,7 +255,7 @@ module gbf_lnk_rx #(
   end
 
   assign lnk_data_push = lnk_push_s3 && !lnk_push_blocked;
-  assign lnk_hdr_push = lnk_push_s3 && lnk_out_first_s3 && !lnk_push_blocked;
+  assign lnk_hdr_push  = lnk_push_s3 && lnk_out_first_s3 && !lnk_push_blocked;
 
   // Frame tracking
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
@@ -241,7 +294,7 @@ module gbf_lnk_rx #(
       end
 
       if (lnk_close) begin
-        lnk_in_frame <= 1'b0;
+        lnk_in_frame   <= 1'b0;
         lnk_held_valid <= 1'b0;
       end
 

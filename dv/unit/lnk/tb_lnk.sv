@@ -9,9 +9,9 @@ module tb_lnk;
   /* verilator lint_off WIDTHTRUNC */
   /* verilator lint_off WIDTHEXPAND */
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
-`include "gbf_faults.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_faults.vh"
 
   localparam integer P = GBF_PORTS;
   localparam real TCORE = 3.125;
@@ -32,7 +32,8 @@ module tb_lnk;
   localparam integer K_LONG = 7;
   localparam integer K_EMPTY = 8;
   localparam integer K_BEYOND = 9;
-  localparam integer K_STOP = 10;
+  localparam integer K_SHORT_CRC = 10;
+  localparam integer K_STOP = 11;
 
   // Word roles on the link
   localparam integer W_HEADER = 0;
@@ -88,32 +89,32 @@ module tb_lnk;
   end
 
   // DUT
-  wire [      P-1:0] lnk_valid;
-  wire [      P-1:0] lnk_ctrl;
-  wire [  P*112-1:0] lnk_data;
-  reg                seq_evt_start = 1'b0;
-  reg                seq_evt_active = 1'b0;
-  reg  [        7:0] seq_evt_id = 8'd0;
-  reg  [       13:0] cfg_samples = 14'd0;
-  reg  [        7:0] cfg_skew = 8'd0;
-  wire [      P-1:0] lnk_wr_valid;
-  wire [      P-1:0] lnk_wr_first;
-  wire [   P*14-1:0] lnk_wr_index;
-  wire [    P*3-1:0] lnk_wr_group;
-  wire [  P*112-1:0] lnk_wr_data;
-  wire [      P-1:0] lnk_slot_valid;
-  wire [      P-1:0] lnk_slot_erase;
-  wire [    P*9-1:0] lnk_slot_index;
-  wire               lnk_lost;
-  wire               lnk_rec_valid;
-  reg                lnk_rec_ready;
-  wire [       43:0] lnk_rec_data;
-  reg  [        3:0] reg_link_sel = 4'd0;
-  wire [       15:0] lnk_stat_good;
-  wire [       15:0] lnk_stat_erased;
-  wire [       15:0] lnk_stat_dropped;
-  wire [       15:0] lnk_stat_late;
-  wire [       15:0] lnk_stat_hwm;
+  wire [    P-1:0] lnk_valid;
+  wire [    P-1:0] lnk_ctrl;
+  wire [P*112-1:0] lnk_data;
+  reg              seq_evt_start = 1'b0;
+  reg              seq_evt_active = 1'b0;
+  reg  [      7:0] seq_evt_id = 8'd0;
+  reg  [     13:0] cfg_samples = 14'd0;
+  reg  [      7:0] cfg_skew = 8'd0;
+  wire [    P-1:0] lnk_wr_valid;
+  wire [    P-1:0] lnk_wr_first;
+  wire [ P*14-1:0] lnk_wr_index;
+  wire [  P*3-1:0] lnk_wr_group;
+  wire [P*112-1:0] lnk_wr_data;
+  wire [    P-1:0] lnk_slot_valid;
+  wire [    P-1:0] lnk_slot_erase;
+  wire [  P*9-1:0] lnk_slot_index;
+  wire             lnk_lost;
+  wire             lnk_rec_valid;
+  reg              lnk_rec_ready;
+  wire [     43:0] lnk_rec_data;
+  reg  [      3:0] reg_link_sel = 4'd0;
+  wire [     15:0] lnk_stat_good;
+  wire [     15:0] lnk_stat_erased;
+  wire [     15:0] lnk_stat_dropped;
+  wire [     15:0] lnk_stat_late;
+  wire [     15:0] lnk_stat_hwm;
 
   gbf_lnk dut (
       .lnk_clk         (lnk_clk),
@@ -148,7 +149,9 @@ module tb_lnk;
       .lnk_stat_hwm    (lnk_stat_hwm)
   );
 
-  // Test control
+  // Test control. Loops over the ports run to a variable bound, so that the
+  // simulator keeps them as loops and the large tasks stay one copy each.
+  int n_ports = P;
   string test_name = "lnk";
   int unsigned seed = 1;
   int errors = 0;
@@ -191,6 +194,7 @@ module tb_lnk;
 
   // CRC-32 of zlib, a byte at a time, bits 7:0 of a word first
   function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [111:0] word);
+    /* verilator no_inline_task */
     logic [31:0] state;
     state = crc;
     for (int b = 0; b < 14; b++) begin
@@ -203,7 +207,7 @@ module tb_lnk;
   function automatic logic [31:0] crc_bytes_check();
     logic [31:0] state;
     string text;
-    text = "123456789";
+    text  = "123456789";
     state = 32'hFFFFFFFF;
     for (int b = 0; b < text.len(); b++) begin
       state = state ^ {24'd0, text[b]};
@@ -214,6 +218,7 @@ module tb_lnk;
 
   // Payload of word k of a frame, from a hash of its place
   function automatic logic [63:0] mix64(input logic [63:0] key);
+    /* verilator no_inline_task */
     logic [63:0] z;
     z = key + 64'h9E3779B97F4A7C15;
     z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
@@ -222,13 +227,13 @@ module tb_lnk;
   endfunction
 
   function automatic logic [111:0] payload_word(input int ev, input int port, input int seq,
-                                                 input int k);
+                                                input int k);
     logic [63:0] key;
     logic [63:0] lo;
     logic [63:0] hi;
     key = {8'(ev), 8'(port), 16'(seq), 16'(k), 16'(seed)};
-    lo = mix64(key);
-    hi = mix64(key ^ 64'h5555_0000_0000_0001);
+    lo  = mix64(key);
+    hi  = mix64(key ^ 64'h5555_0000_0000_0001);
     return {hi[47:0], lo};
   endfunction
 
@@ -301,19 +306,19 @@ module tb_lnk;
       assign lnk_data[gp*112+:112] = phy_data[gp];
 
       always @(posedge lnk_clk) begin
-        real t_sample;
+        real   t_sample;
         word_t w;
         t_sample = tau_at($realtime + TLNK);
         if (phy_enable[gp] && phy_q[gp].size() != 0 && t_sample >= phy_q[gp][0].not_before) begin
           w = phy_q[gp].pop_front();
           phy_valid[gp] <= 1'b1;
-          phy_ctrl[gp] <= w.ctrl;
-          phy_data[gp] <= w.data;
+          phy_ctrl[gp]  <= w.ctrl;
+          phy_data[gp]  <= w.data;
           note_send(w, t_sample);
         end else begin
           phy_valid[gp] <= 1'b0;
-          phy_ctrl[gp] <= 1'($urandom);
-          phy_data[gp] <= {$urandom, $urandom, $urandom, $urandom};
+          phy_ctrl[gp]  <= 1'($urandom);
+          phy_data[gp]  <= {$urandom, $urandom, $urandom, $urandom};
         end
       end
     end
@@ -349,7 +354,7 @@ module tb_lnk;
     case (kind)
       K_STALE: f.evt_field = (evt + 128) % 256;
       K_MALFORMED: length = 127;
-      K_SHORT: f.npay = 100;
+      K_SHORT, K_SHORT_CRC: f.npay = 100;
       K_LONG: f.npay = 131;
       K_EMPTY: f.npay = 0;
       K_BEYOND: index = (slots + j % 4) * 16;
@@ -374,9 +379,9 @@ module tb_lnk;
       index = index ^ 256;
       header[GBF_HDR_INDEX_LSB+:16] = 16'(index);
     end
-    if (kind == K_CRC) begin
-      f.flip_word = $urandom_range(127, 0);
-      f.flip_bit = $urandom_range(111, 0);
+    if (kind == K_CRC || kind == K_SHORT_CRC) begin
+      f.flip_word = $urandom_range(f.npay - 1, 0);
+      f.flip_bit  = $urandom_range(111, 0);
     end
     f.index_field = index;
 
@@ -423,9 +428,9 @@ module tb_lnk;
 
   task automatic clear_plan(input int slots, input int skew);
     plan_slots = slots;
-    plan_skew = skew;
-    for (int p = 0; p < P; p++) begin
-      port_skew[p] = 0;
+    plan_skew  = skew;
+    for (int p = 0; p < n_ports; p++) begin
+      port_skew[p]  = 0;
       port_burst[p] = 1'b1;
       for (int j = 0; j < MAX_SLOTS; j++) fault_kind[p][j] = K_GOOD;
     end
@@ -433,7 +438,7 @@ module tb_lnk;
 
   // Queue the frames of the plan for every port, up to last_frame
   task automatic queue_plan(input int last_frame);
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
       for (int j = 0; j < plan_slots && j <= last_frame; j++) begin
         if (fault_kind[p][j] == K_STOP) break;
         if (fault_kind[p][j] == K_DROP) continue;
@@ -459,7 +464,7 @@ module tb_lnk;
     cfg_samples <= 14'(plan_slots * 16);
     cfg_skew <= 8'(plan_skew);
     t_e0 = $realtime;
-    for (int p = 0; p < P; p++) phy_enable[p] = 1'b1;
+    for (int p = 0; p < n_ports; p++) phy_enable[p] = 1'b1;
     @(posedge clk);
     seq_evt_start <= 1'b0;
   endtask
@@ -490,6 +495,7 @@ module tb_lnk;
     int           group;
     bit           first;
     logic [111:0] data;
+    int           t;
   } wr_ev_t;
 
   typedef struct {
@@ -504,12 +510,12 @@ module tb_lnk;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int p = 0; p < P; p++) begin
+      for (int p = 0; p < n_ports; p++) begin
         if (lnk_slot_valid[p])
           mon_slots[p].push_back('{int'(lnk_slot_index[p*9+:9]), lnk_slot_erase[p], tau_now()});
         if (lnk_wr_valid[p])
           mon_writes[p].push_back('{int'(lnk_wr_index[p*14+:14]), int'(lnk_wr_group[p*3+:3]),
-                                    lnk_wr_first[p], lnk_wr_data[p*112+:112]});
+                                  lnk_wr_first[p], lnk_wr_data[p*112+:112], tau_now()});
       end
       if (lnk_rec_valid && lnk_rec_ready) mon_recs.push_back('{lnk_rec_data, tau_now()});
       if (lnk_lost) mon_lost.push_back(tau_now());
@@ -517,7 +523,7 @@ module tb_lnk;
   end
 
   task automatic clear_monitors();
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
       mon_slots[p].delete();
       mon_writes[p].delete();
     end
@@ -557,10 +563,13 @@ module tb_lnk;
   int exp_late[P];
   int exp_dropped[P];
   int exp_lost_slot = -1;
-  bit ambiguous = 1'b0;
+
+  // A frame left open by a link reset stays open into the next event
+  bit carried_open[P];
 
   task automatic clear_counts();
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
+      carried_open[p] = 1'b0;
       exp_good[p] = 0;
       exp_erased[p] = 0;
       exp_late[p] = 0;
@@ -570,15 +579,15 @@ module tb_lnk;
 
   function automatic bit in_window(input int ev, input real t);
     foreach (lnk_windows[i])
-      if (lnk_windows[i].ev == ev && t >= lnk_windows[i].t_from && t <= lnk_windows[i].t_to)
-        return 1'b1;
+    if (lnk_windows[i].ev == ev && t >= lnk_windows[i].t_from && t <= lnk_windows[i].t_to)
+      return 1'b1;
     return 1'b0;
   endfunction
 
   function automatic bit after_window(input int ev, input real t_from, input real t_to);
     foreach (lnk_windows[i])
-      if (lnk_windows[i].ev == ev && t_from <= lnk_windows[i].t_to && t_to > lnk_windows[i].t_to)
-        return 1'b1;
+    if (lnk_windows[i].ev == ev && t_from <= lnk_windows[i].t_to && t_to > lnk_windows[i].t_to)
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -594,6 +603,7 @@ module tb_lnk;
                             input int skew);
     cev_t cev[$];
     bit open_left;
+    bit cur_stale;
     int x;
     int dl;
     bit cur_open;
@@ -605,13 +615,13 @@ module tb_lnk;
     int cur_write;
 
     for (int s = 0; s < MAX_SLOTS; s++) begin
-      exp_outcome[p][s] = O_NONE;
+      exp_outcome[p][s]   = O_NONE;
       exp_dl_erased[p][s] = 1'b0;
     end
     exp_writes[p].delete();
 
     // What reaches the core side, frame by frame
-    open_left = 1'b0;
+    open_left = carried_open[p];
     foreach (frames[i]) begin
       frame_t f;
       real t_open;
@@ -636,6 +646,8 @@ module tb_lnk;
         cev.push_back('{C_CLOSE, f.t_trl, i});
       end
     end
+    cur_stale = carried_open[p];
+    carried_open[p] = open_left;
 
     // Walk the core events with the deadlines in between
     x = 0;
@@ -658,9 +670,13 @@ module tb_lnk;
         if (e < cev.size()) begin
           if (t_dl >= t_ev) begin
             if (t_dl < t_ev + LAT_MAX && x == dl && cev[e].kind != C_STRAY) begin
-              ambiguous = 1'b1;
-              fail($sformatf("ambiguous stimulus: port %0d deadline of slot %0d at %0.1f near event at %0.1f",
-                             p, dl, t_dl, t_ev));
+              fail($sformatf(
+                   "ambiguous stimulus: port %0d deadline of slot %0d at %0.1f near event at %0.1f",
+                   p,
+                   dl,
+                   t_dl,
+                   t_ev
+                   ));
             end
             break;
           end
@@ -668,7 +684,7 @@ module tb_lnk;
           break;
         end
         if (x == dl) begin
-          exp_outcome[p][x] = O_ERASE;
+          exp_outcome[p][x]   = O_ERASE;
           exp_dl_erased[p][x] = 1'b1;
           exp_late[p]++;
           exp_erased[p]++;
@@ -685,6 +701,7 @@ module tb_lnk;
         C_OPEN: begin
           frame_t f;
           f = frames[cev[e].frame];
+          cur_stale = 1'b0;
           cur_open = 1'b1;
           cur_frame = cev[e].frame;
           cur_slot = f.index_field / 16;
@@ -700,11 +717,12 @@ module tb_lnk;
         C_CLOSE, C_ABANDON: begin
           frame_t f;
           int rtype;
-          f = frames[cur_frame];
+          f = '{default: 0};
+          if (!cur_stale) f = frames[cur_frame];
           rtype = (cev[e].kind == C_ABANDON) ? (cur_bad ? GBF_FT_MALFORMED : GBF_FT_LENGTH) :
               verdict_type(f);
           if (cev[e].kind == C_ABANDON && cur_write >= 0) exp_writes[p][cur_write].partial = 1'b1;
-          if (x >= slots) begin
+          if (x >= slots || cur_stale) begin
             exp_dropped[p]++;
           end else if (rtype != 0) begin
             exp_outcome[p][x] = O_ERASE;
@@ -737,17 +755,21 @@ module tb_lnk;
   task automatic model_event(input int ev, input int evt, input int slots, input int skew);
     exp_recs.delete();
     exp_lost_slot = -1;
-    for (int p = 0; p < P; p++) model_port(ev, p, evt, slots, skew);
-    for (int s = 0; s < slots && exp_lost_slot < 0; s++) begin
+    for (int p = 0; p < n_ports; p++) model_port(ev, p, evt, slots, skew);
+    // Only a miss of frame 0 on every port loses the event
+    for (int s = 0; s < slots && s < 1; s++) begin
       bit all;
       all = 1'b1;
-      for (int p = 0; p < P; p++) all &= exp_dl_erased[p][s];
+      for (int p = 0; p < n_ports; p++) all &= exp_dl_erased[p][s];
       if (all) begin
         exp_lost_slot = s;
         exp_recs.push_back('{GBF_FT_PORTS_LOST, 0, evt, s, real'((s + 1) * 128 + skew), 1'b0});
       end
     end
   endtask
+
+  // Time of the last word written into each slot
+  int last_write_t[P][MAX_SLOTS];
 
   // Record latency per fault type
   int lat_max[256];
@@ -758,29 +780,10 @@ module tb_lnk;
     int slots;
     slots = plan_slots;
 
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
       int wi;
 
-      // Slot events in order, each slot once, with the expected outcome
-      if (!prefix && mon_slots[p].size() != slots)
-        fail($sformatf("%s: port %0d gave %0d slot events for %0d slots", label, p,
-                       mon_slots[p].size(), slots));
-      foreach (mon_slots[p][i]) begin
-        int want;
-        if (i >= slots) break;
-        want = exp_outcome[p][i];
-        if (mon_slots[p][i].index != i) begin
-          fail($sformatf("%s: port %0d slot event %0d for slot %0d", label, p, i,
-                         mon_slots[p][i].index));
-          break;
-        end
-        if (want == O_NONE || (want == O_ERASE) != mon_slots[p][i].erase) begin
-          fail($sformatf("%s: port %0d slot %0d %s, model says %s", label, p, i,
-                         mon_slots[p][i].erase ? "erased" : "verified",
-                         want == O_VERIFY ? "verified" : (want == O_ERASE ? "erased" : "undecided")));
-          break;
-        end
-      end
+      for (int i = 0; i < MAX_SLOTS; i++) last_write_t[p][i] = -1;
 
       // Written words against the frames that the model writes
       wi = 0;
@@ -791,6 +794,7 @@ module tb_lnk;
         e = exp_writes[p][n];
         f = frames[e.frame];
         k = 0;
+        last_write_t[p][e.slot] = -1;
         while (k < e.nwords && wi < mon_writes[p].size()) begin
           wr_ev_t w;
           logic [111:0] data;
@@ -802,21 +806,87 @@ module tb_lnk;
               (w.first == (k == 0)) && (w.data == data);
           if (!match) begin
             if (!e.partial)
-              fail($sformatf("%s: port %0d write %0d: index %0d group %0d first %0b, expected word %0d of slot %0d",
-                             label, p, wi, w.index, w.group, w.first, k, e.slot));
+              fail($sformatf(
+                   "%s: port %0d write %0d: index %0d group %0d first %0b, expected word %0d of slot %0d",
+                   label,
+                   p,
+                   wi,
+                   w.index,
+                   w.group,
+                   w.first,
+                   k,
+                   e.slot
+                   ));
             break;
           end
           k++;
           wi++;
+          if (k == e.nwords) last_write_t[p][e.slot] = w.t;
         end
         if (k < e.nwords && !e.partial && !(prefix && wi == mon_writes[p].size()))
-          fail($sformatf("%s: port %0d slot %0d got %0d of %0d words", label, p, e.slot, k,
-                         e.nwords));
+          fail($sformatf("%s: port %0d slot %0d got %0d of %0d words", label, p, e.slot, k, e.nwords
+               ));
         if (errors != 0) break;
       end
       if (wi < mon_writes[p].size())
-        fail($sformatf("%s: port %0d wrote %0d words the model does not write (first at index %0d)",
-                       label, p, mon_writes[p].size() - wi, mon_writes[p][wi].index));
+        fail($sformatf(
+             "%s: port %0d wrote %0d words the model does not write (first at index %0d)",
+             label,
+             p,
+             mon_writes[p].size() - wi,
+             mon_writes[p][wi].index
+             ));
+
+      // Slot events in order, each slot once, with the expected outcome
+      if (!prefix && mon_slots[p].size() != slots)
+        fail($sformatf(
+             "%s: port %0d gave %0d slot events for %0d slots", label, p, mon_slots[p].size(), slots
+             ));
+      foreach (mon_slots[p][i]) begin
+        int want;
+        if (i >= slots) break;
+        want = exp_outcome[p][i];
+        if (mon_slots[p][i].index != i) begin
+          fail($sformatf(
+               "%s: port %0d slot event %0d for slot %0d", label, p, i, mon_slots[p][i].index));
+          break;
+        end
+        if (want == O_NONE || (want == O_ERASE) != mon_slots[p][i].erase) begin
+          fail($sformatf(
+               "%s: port %0d slot %0d %s, model says %s",
+               label,
+               p,
+               i,
+               mon_slots[p][i].erase ? "erased" : "verified",
+               want == O_VERIFY ? "verified" : (want == O_ERASE ? "erased" : "undecided")
+               ));
+          break;
+        end
+
+        // A verify follows the last word by one clock and a deadline erasure
+        // the deadline clock by two, unless earlier slot events still wait
+        begin
+          int t_prev;
+          int t_want;
+          t_want = -1;
+          t_prev = (i == 0) ? -1000 : mon_slots[p][i-1].t;
+          if (want == O_VERIFY && last_write_t[p][i] >= 0) t_want = last_write_t[p][i] + 1;
+          if (exp_dl_erased[p][i]) t_want = (i + 1) * 128 + plan_skew + 2;
+          if (t_want >= 0 && t_prev + 1 > t_want) t_want = t_prev + 1;
+          if (t_want >= 0 && mon_slots[p][i].t != t_want) begin
+            fail($sformatf(
+                 "%s: port %0d slot %0d event at clock %0d, expected at %0d",
+                 label,
+                 p,
+                 i,
+                 mon_slots[p][i].t,
+                 t_want
+                 ));
+            break;
+          end
+        end
+      end
+
     end
 
     // Records as a set, each within its latency bound
@@ -842,25 +912,46 @@ module tb_lnk;
             if (latency > lat_max[rtype]) lat_max[rtype] = latency;
             lat_count[rtype]++;
             if (latency > REC_BOUND)
-              fail($sformatf("%s: record %0h port %0d slot %0d took %0d clocks", label, rtype,
-                             index, detail, latency));
+              fail($sformatf(
+                   "%s: record %0h port %0d slot %0d took %0d clocks",
+                   label,
+                   rtype,
+                   index,
+                   detail,
+                   latency
+                   ));
           end
           break;
         end
       end
       if (!found)
-        fail($sformatf("%s: unexpected record type %0h index %0d event %0d detail %0d", label,
-                       rtype, index, evt, detail));
+        fail($sformatf(
+             "%s: unexpected record type %0h index %0d event %0d detail %0d",
+             label,
+             rtype,
+             index,
+             evt,
+             detail
+             ));
     end
     if (!prefix) begin
       foreach (exp_recs[j]) begin
         if (!exp_recs[j].used)
-          fail($sformatf("%s: missing record type %0h index %0d detail %0d", label,
-                         exp_recs[j].rtype, exp_recs[j].index, exp_recs[j].detail));
+          fail($sformatf(
+               "%s: missing record type %0h index %0d detail %0d",
+               label,
+               exp_recs[j].rtype,
+               exp_recs[j].index,
+               exp_recs[j].detail
+               ));
       end
       if (mon_lost.size() != (exp_lost_slot >= 0 ? 1 : 0))
-        fail($sformatf("%s: %0d ports-lost pulses, model expects %0d", label, mon_lost.size(),
-                       exp_lost_slot >= 0 ? 1 : 0));
+        fail($sformatf(
+             "%s: %0d ports-lost pulses, model expects %0d",
+             label,
+             mon_lost.size(),
+             exp_lost_slot >= 0 ? 1 : 0
+             ));
     end else if (mon_lost.size() > 1) begin
       fail($sformatf("%s: %0d ports-lost pulses", label, mon_lost.size()));
     end
@@ -869,25 +960,58 @@ module tb_lnk;
              mon_lost.size());
   endtask
 
+  // Run the model and the comparison in one process of their own
+  string check_label;
+  bit check_prefix;
+  bit check_latency_on;
+  event check_go;
+  event check_done;
+
+  initial begin
+    forever begin
+      @(check_go);
+      model_event(plan_ev, plan_evt, plan_slots, plan_skew);
+      check_event(check_label, check_prefix, check_latency_on);
+      ->check_done;
+    end
+  end
+
+  task automatic model_and_check(input string label, input bit prefix, input bit check_latency);
+    check_label = label;
+    check_prefix = prefix;
+    check_latency_on = check_latency;
+    ->check_go;
+    @(check_done);
+  endtask
+
   // Read the counters of every port and compare them with the model
   int hwm_max = 0;
 
   task automatic check_counters(input string label);
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
       @(posedge clk);
       reg_link_sel <= 4'(p);
       repeat (3) @(posedge clk);
       if (lnk_stat_good != 16'(exp_good[p]) || lnk_stat_erased != 16'(exp_erased[p]) ||
           lnk_stat_dropped != 16'(exp_dropped[p]) || lnk_stat_late != 16'(exp_late[p]))
-        fail($sformatf("%s: port %0d counters good %0d erased %0d dropped %0d late %0d, model %0d %0d %0d %0d",
-                       label, p, lnk_stat_good, lnk_stat_erased, lnk_stat_dropped, lnk_stat_late,
-                       exp_good[p], exp_erased[p], exp_dropped[p], exp_late[p]));
-      if (lnk_stat_hwm > FIFO_DEPTH) fail($sformatf("%s: port %0d FIFO high-water mark %0d", label, p,
-                                                    lnk_stat_hwm));
+        fail($sformatf(
+             "%s: port %0d counters good %0d erased %0d dropped %0d late %0d, model %0d %0d %0d %0d",
+             label,
+             p,
+             lnk_stat_good,
+             lnk_stat_erased,
+             lnk_stat_dropped,
+             lnk_stat_late,
+             exp_good[p],
+             exp_erased[p],
+             exp_dropped[p],
+             exp_late[p]
+             ));
+      if (lnk_stat_hwm > FIFO_DEPTH)
+        fail($sformatf("%s: port %0d FIFO high-water mark %0d", label, p, lnk_stat_hwm));
       if (int'(lnk_stat_hwm) > hwm_max) hwm_max = lnk_stat_hwm;
-      $display("[%0t] %s: port %0d good %0d erased %0d dropped %0d late %0d hwm %0d", $time,
-               label, p, lnk_stat_good, lnk_stat_erased, lnk_stat_dropped, lnk_stat_late,
-               lnk_stat_hwm);
+      $display("[%0t] %s: port %0d good %0d erased %0d dropped %0d late %0d hwm %0d", $time, label,
+               p, lnk_stat_good, lnk_stat_erased, lnk_stat_dropped, lnk_stat_late, lnk_stat_hwm);
     end
     @(posedge clk);
     reg_link_sel <= 4'd15;
@@ -909,8 +1033,7 @@ module tb_lnk;
     queue_plan(last_frame);
     wait_tau(event_end());
     stop_event();
-    model_event(plan_ev, plan_evt, plan_slots, plan_skew);
-    check_event(label, 1'b0, ready_pct == 100);
+    model_and_check(label, 1'b0, ready_pct == 100);
     check_counters(label);
   endtask
 
@@ -930,11 +1053,14 @@ module tb_lnk;
   // Hold the link reset from now until the link side samples its first
   // word in the clock that the frame header of slot release_slot needs
   task automatic link_reset_window(input int release_slot, input int skew_first);
-    real t_from;
+    lnk_rst_n <= 1'b0;
+    link_reset_release(tau_at($realtime), release_slot, skew_first);
+  endtask
+
+  task automatic link_reset_release(input real t_from, input int release_slot,
+                                    input int skew_first);
     real t_hdr;
     window_t w;
-    t_from = tau_at($realtime);
-    lnk_rst_n <= 1'b0;
     t_hdr = real'(release_slot * 128 + skew_first);
     forever begin
       @(posedge lnk_clk);
@@ -950,29 +1076,51 @@ module tb_lnk;
 
   // Tests
   task automatic test_full_rate();
+    // A PHY paced by the samples, one payload word per core clock
     clear_plan(487, 64);
-    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(20, 0);
-    run_event("full rate", MAX_SLOTS);
-    for (int p = 0; p < P; p++) begin
-      for (int s = 0; s < plan_slots; s++)
-        if (exp_outcome[p][s] != O_VERIFY) fail($sformatf("full rate: port %0d slot %0d not verified", p, s));
+    for (int p = 0; p < n_ports; p++) begin
+      port_skew[p]  = $urandom_range(20, 0);
+      port_burst[p] = 1'b0;
     end
+    run_event("full rate, paced", MAX_SLOTS);
+    check_all_verified("full rate, paced");
+    $display("FIGURE lnk_fifo_hwm_paced %0d words", hwm_max);
+
+    // A PHY that sends each frame at the full link rate
+    clear_plan(487, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
+    run_event("full rate, burst", MAX_SLOTS);
+    check_all_verified("full rate, burst");
     $display("FIGURE lnk_fifo_hwm %0d words", hwm_max);
+  endtask
+
+  task automatic check_all_verified(input string label);
+    for (int p = 0; p < n_ports; p++) begin
+      for (int s = 0; s < plan_slots; s++)
+      if (exp_outcome[p][s] != O_VERIFY)
+        fail($sformatf("%s: port %0d slot %0d not verified", label, p, s));
+    end
   endtask
 
   task automatic test_stop();
     clear_plan(160, 64);
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
       port_skew[p] = $urandom_range(16, 0);
       fault_kind[p][100] = K_STOP;
     end
     run_event("stop", MAX_SLOTS);
-    if (exp_lost_slot != 100) fail($sformatf("stop: model lost slot %0d", exp_lost_slot));
+    if (exp_lost_slot != -1) fail($sformatf("stop: model lost slot %0d", exp_lost_slot));
+
+    // Nothing of the event arrives
+    clear_plan(16, 64);
+    for (int p = 0; p < n_ports; p++) fault_kind[p][0] = K_STOP;
+    run_event("silent", MAX_SLOTS);
+    if (exp_lost_slot != 0) fail($sformatf("silent: model lost slot %0d", exp_lost_slot));
   endtask
 
   task automatic test_link_reset_stop();
     clear_plan(128, 64);
-    for (int p = 0; p < P; p++) port_skew[p] = 2 * p;
+    for (int p = 0; p < n_ports; p++) port_skew[p] = 2 * p;
     clear_monitors();
     start_event();
     queue_plan(MAX_SLOTS);
@@ -984,23 +1132,40 @@ module tb_lnk;
       w.t_from = tau_at($realtime);
       w.t_to = 1.0e9;
       lnk_windows.push_back(w);
-      for (int p = 0; p < P; p++) phy_enable[p] = 1'b0;
+      for (int p = 0; p < n_ports; p++) phy_enable[p] = 1'b0;
       repeat (300) @(posedge lnk_clk);
       lnk_rst_n <= 1'b1;
-      for (int p = 0; p < P; p++) phy_q[p].delete();
+      for (int p = 0; p < n_ports; p++) phy_q[p].delete();
     end
     wait_tau(event_end());
     stop_event();
     model_event(plan_ev, plan_evt, plan_slots, plan_skew);
-    if (exp_lost_slot != 40) fail($sformatf("link reset: model lost slot %0d", exp_lost_slot));
+    if (exp_lost_slot != -1) fail($sformatf("link reset: model lost slot %0d", exp_lost_slot));
     check_event("link reset, ports silent", 1'b0, 1'b1);
     check_counters("link reset, ports silent");
+
+    // Link in reset from before the event until after the deadline of frame 0
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = 2 * p;
+    clear_monitors();
+    @(posedge lnk_clk);
+    lnk_rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    start_event();
+    queue_plan(MAX_SLOTS);
+    link_reset_release(-1.0e9, 2, 0);
+    wait_tau(event_end());
+    stop_event();
+    model_and_check("link reset over frame 0", 1'b0, 1'b1);
+    if (exp_lost_slot != 0)
+      fail($sformatf("link reset over frame 0: model lost slot %0d", exp_lost_slot));
+    check_counters("link reset over frame 0");
   endtask
 
   task automatic test_resets();
     // Link reset in mid-frame, released for a header in the first clock after it ends
     clear_plan(64, 64);
-    for (int p = 0; p < P; p++) port_skew[p] = 4 * p;
+    for (int p = 0; p < n_ports; p++) port_skew[p] = 4 * p;
     clear_monitors();
     start_event();
     $display("[%0t] link reset event %0d", $time, plan_ev);
@@ -1009,10 +1174,9 @@ module tb_lnk;
     link_reset_window(23, 0);
     wait_tau(event_end());
     stop_event();
-    model_event(plan_ev, plan_evt, plan_slots, plan_skew);
-    check_event("link reset", 1'b0, 1'b1);
+    model_and_check("link reset", 1'b0, 1'b1);
     check_counters("link reset");
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
       if (exp_outcome[p][23] != O_VERIFY)
         fail($sformatf("link reset: port %0d frame after the reset not verified", p));
     end
@@ -1028,8 +1192,7 @@ module tb_lnk;
       int t_cut;
       t_cut = tau_now();
       rst_n = 1'b0;
-      model_event(plan_ev, plan_evt, plan_slots, plan_skew);
-      check_event("before core reset", 1'b1, 1'b0);
+      model_and_check("before core reset", 1'b1, 1'b0);
       clear_counts();
       wait_tau(33 * 128);
       seq_evt_active <= 1'b0;
@@ -1043,13 +1206,12 @@ module tb_lnk;
     queue_plan(MAX_SLOTS);
     wait_tau(event_end());
     stop_event();
-    model_event(plan_ev, plan_evt, plan_slots, plan_skew);
-    check_event("after core reset", 1'b0, 1'b1);
+    model_and_check("after core reset", 1'b0, 1'b1);
     check_counters("after core reset");
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
       for (int s = 0; s < plan_slots; s++)
-        if (exp_outcome[p][s] != O_VERIFY)
-          fail($sformatf("after core reset: port %0d slot %0d not verified", p, s));
+      if (exp_outcome[p][s] != O_VERIFY)
+        fail($sformatf("after core reset: port %0d slot %0d not verified", p, s));
     end
   endtask
 
@@ -1057,7 +1219,7 @@ module tb_lnk;
     int port;
     port = (P > 1) ? 1 : 0;
     clear_plan(64, 64);
-    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(20, 0);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
     fault_kind[port][20] = K_INDEX;
     run_event("corrupted index", MAX_SLOTS);
     if (exp_outcome[port][20] != O_ERASE) fail("corrupted index: model keeps the slot");
@@ -1065,34 +1227,60 @@ module tb_lnk;
 
   task automatic test_faults();
     clear_plan(64, 64);
-    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(20, 0);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
     fault_kind[0][63] = K_CRC;
-    fault_kind[1 % P][10] = K_DROP;
-    fault_kind[2 % P][15] = K_STALE;
-    fault_kind[3 % P][25] = K_MALFORMED;
+    fault_kind[1%P][10] = K_DROP;
+    fault_kind[2%P][15] = K_STALE;
+    fault_kind[3%P][25] = K_MALFORMED;
     fault_kind[0][30] = K_SHORT;
-    fault_kind[1 % P][35] = K_LONG;
-    fault_kind[2 % P][40] = K_EMPTY;
-    fault_kind[3 % P][45] = K_CRC;
+    fault_kind[1%P][35] = K_LONG;
+    fault_kind[2%P][40] = K_EMPTY;
+    fault_kind[3%P][45] = K_CRC;
     fault_kind[0][50] = K_BEYOND;
+    fault_kind[1%P][55] = K_SHORT_CRC;
     port_burst[0] = 1'b0;
     run_event("faults", MAX_SLOTS);
+    check_inactive_frames();
 
     // A late SKEW, so that a dropped frame shows as a gap at the next trailer
     clear_plan(32, 200);
-    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(30, 0);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(30, 0);
     fault_kind[0][10] = K_DROP;
-    fault_kind[(P - 1)][20] = K_CRC;
+    fault_kind[(P-1)][20] = K_CRC;
     run_event("gap", MAX_SLOTS);
     if (exp_outcome[0][10] != O_ERASE || exp_outcome[0][11] != O_ERASE || exp_outcome[0][12] != O_VERIFY)
       fail("gap: model outcome differs from the gap case");
+  endtask
+
+  // Frames between events are dropped and counted, and change nothing else
+  task automatic check_inactive_frames();
+    int t0;
+    clear_monitors();
+    t0 = tau_now() + 4;
+    for (int p = 0; p < n_ports; p++) begin
+      send_frame(plan_ev, p, 0, plan_evt, K_GOOD, plan_slots, real'(t0 + 3 * p), 1'b1);
+      exp_dropped[p]++;
+    end
+    wait_tau(t0 + 300);
+    for (int p = 0; p < n_ports; p++) begin
+      if (mon_writes[p].size() != 0 || mon_slots[p].size() != 0)
+        fail($sformatf(
+             "between events: port %0d wrote %0d words and gave %0d slot events",
+             p,
+             mon_writes[p].size(),
+             mon_slots[p].size()
+             ));
+    end
+    if (mon_recs.size() != 0 || mon_lost.size() != 0)
+      fail("between events: records or a ports-lost pulse without an event");
+    check_counters("between events");
   endtask
 
   task automatic test_late();
     int port;
     port = (P > 2) ? 2 : P - 1;
     clear_plan(64, 64);
-    for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(10, 0);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(10, 0);
     port_skew[port] = 20;
     fault_kind[port][30] = K_DROP;
     run_event("late port", MAX_SLOTS);
@@ -1112,16 +1300,16 @@ module tb_lnk;
       if ($urandom_range(1, 0) == 1) begin
         skew = 200;
         clear_plan(slots, skew);
-        for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(30, 0);
+        for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(30, 0);
       end else begin
         skew = $urandom_range(110, 64);
         clear_plan(slots, skew);
-        for (int p = 0; p < P; p++) port_skew[p] = $urandom_range(skew - 40, 0);
+        for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(skew - 40, 0);
       end
-      for (int p = 0; p < P; p++) begin
+      for (int p = 0; p < n_ports; p++) begin
         port_burst[p] = $urandom_range(1, 0);
         for (int j = 0; j < slots; j++) begin
-          if ($urandom_range(99, 0) < 6) fault_kind[p][j] = $urandom_range(K_BEYOND, K_CRC);
+          if ($urandom_range(99, 0) < 6) fault_kind[p][j] = $urandom_range(K_SHORT_CRC, K_CRC);
         end
       end
       run_event($sformatf("random %0d", n), MAX_SLOTS);
@@ -1136,12 +1324,12 @@ module tb_lnk;
     if ($value$plusargs("seed=%d", seed)) begin
     end
     void'($urandom(seed));
-    for (int p = 0; p < P; p++) begin
+    for (int p = 0; p < n_ports; p++) begin
       phy_enable[p] = 1'b0;
-      phy_data[p] = '0;
+      phy_data[p]   = '0;
     end
     for (int i = 0; i < 256; i++) begin
-      lat_max[i] = 0;
+      lat_max[i]   = 0;
       lat_count[i] = 0;
     end
     clear_counts();
