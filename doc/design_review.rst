@@ -33,7 +33,7 @@ test that covers it. A row whose test is not written yet says so.
      - Every frame has an absolute deadline after the trigger. A missed
        deadline erases the slot and writes a record. An event watchdog bounds
        the event.
-     - ``lnk_stop_1x64`` (the only port stops at frame 100 and the event completes with its slots erased), ``lnk_link_reset_16x16``, ``reset_link_1x64`` (top level, listed as a known issue), ``seq_retry`` (event watchdog)
+     - ``lnk_stop_1x64`` (the only port stops at frame 100 and the event completes with its slots erased), ``lnk_link_reset_16x16``, ``reset_link_1x64`` (top level), ``seq_retry`` (event watchdog)
    * - R3
      - With 16 lines per group the reference row for the next nappe is not
        fetched in time at two entries per clock, so back-to-back nappes use

@@ -1030,4 +1030,11 @@ and the event completes with erasures, or fails when no port delivered frame 0. 
 frame in progress when the link reset ends is dropped until its next header.
 
 Both resets are asserted asynchronously and released synchronously inside the
-block. The first access after a reset ends is served normally.
+block. The first access after a reset ends is served normally, including a
+link word in the first ``lnk_clk`` cycle after ``lnk_rst_n`` rises.
+
+A frame whose trailer was lost (cut by a link reset) is closed with the wrong
+length when the next frame starts. Payload words outside a frame count once
+per run in ``LINK_DROPPED``. A frame with no payload words crosses as one
+entry with its header and verdict, and erases the expected slot. When a
+verdict and a deadline fall in the same clock, the verdict goes first.

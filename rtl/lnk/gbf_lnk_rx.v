@@ -98,23 +98,18 @@ module gbf_lnk_rx #(
   localparam [32*GBF_LNK_W-1:0] CRC_DATA_MASK = crc_data_masks(GBF_LNK_W);
   localparam [32*32-1:0] CRC_STATE_MASK = crc_state_masks(32);
 
-  // Input register
+  // Input register. The two input stages have no reset, so that a word taken
+  // in the first clock after lnk_rst_n rises reaches the frame logic just as
+  // the synchronizer releases it two clocks later. Words taken while the pin
+  // is low leave the stages while the frame logic is still in reset.
   reg         lnk_valid_s1;
   reg         lnk_ctrl_s1;
   reg [111:0] lnk_data_s1;
 
-  always @(posedge lnk_clk or negedge lnk_rst_n) begin
-    if (!lnk_rst_n) begin
-      lnk_valid_s1 <= 1'b0;
-      lnk_ctrl_s1  <= 1'b0;
-    end else begin
-      lnk_valid_s1 <= lnk_valid;
-      lnk_ctrl_s1  <= lnk_ctrl;
-    end
-  end
-
   always @(posedge lnk_clk) begin
-    lnk_data_s1 <= lnk_data;
+    lnk_valid_s1 <= lnk_valid;
+    lnk_ctrl_s1  <= lnk_ctrl;
+    lnk_data_s1  <= lnk_data;
   end
 
   // Classify the word and check the header fields
@@ -159,18 +154,11 @@ module gbf_lnk_rx #(
   reg [31:0] lnk_term_lo_s2;
   reg [31:0] lnk_term_hi_s2;
 
-  always @(posedge lnk_clk or negedge lnk_rst_n) begin
-    if (!lnk_rst_n) begin
-      lnk_header_s2  <= 1'b0;
-      lnk_trailer_s2 <= 1'b0;
-      lnk_other_s2   <= 1'b0;
-      lnk_payload_s2 <= 1'b0;
-    end else begin
-      lnk_header_s2  <= lnk_header_s1;
-      lnk_trailer_s2 <= lnk_trailer_s1;
-      lnk_other_s2   <= lnk_other_s1;
-      lnk_payload_s2 <= lnk_payload_s1;
-    end
+  always @(posedge lnk_clk) begin
+    lnk_header_s2  <= lnk_header_s1;
+    lnk_trailer_s2 <= lnk_trailer_s1;
+    lnk_other_s2   <= lnk_other_s1;
+    lnk_payload_s2 <= lnk_payload_s1;
   end
 
   always @(posedge lnk_clk) begin
@@ -217,6 +205,12 @@ module gbf_lnk_rx #(
   wire lnk_push_lost = lnk_push_s3 && lnk_push_blocked && lnk_out_has_data_s3 && !lnk_out_last_s3;
   wire lnk_damaged_now = lnk_damaged || lnk_push_lost;
 
+  // A stray-word marker that finds no room is sent again with the next word
+  // of the run, so that a run counts once if any of it can cross.
+  wire lnk_stray_lost = lnk_push_s3 && lnk_push_blocked && !lnk_out_has_data_s3 &&
+      !lnk_out_first_s3 && !lnk_out_last_s3;
+  wire lnk_stray_seen = lnk_stray && !lnk_stray_lost;
+
   // Verdict of a frame closed by this word
   wire lnk_close = lnk_in_frame && (lnk_header_s2 || lnk_trailer_s2 || lnk_other_s2);
   wire lnk_close_malformed = lnk_frame_bad || lnk_other_s2 || (lnk_trailer_s2 && lnk_trl_bad_s2);
@@ -226,7 +220,7 @@ module gbf_lnk_rx #(
 
   // Entries
   wire lnk_push_word = lnk_take && lnk_held_valid;
-  wire lnk_push_stray = !lnk_in_frame && !lnk_stray &&
+  wire lnk_push_stray = !lnk_in_frame && !lnk_stray_seen &&
       (lnk_payload_s2 || lnk_trailer_s2 || lnk_other_s2);
   wire lnk_push_next = lnk_push_word || lnk_close || lnk_push_stray;
 
@@ -299,6 +293,7 @@ module gbf_lnk_rx #(
       end
 
       if (lnk_push_stray) lnk_stray <= 1'b1;
+      else if (lnk_stray_lost) lnk_stray <= 1'b0;
     end
   end
 

@@ -782,11 +782,13 @@ module tb_lnk;
 
     for (int p = 0; p < n_ports; p++) begin
       int wi;
+      int errors_before;
 
       for (int i = 0; i < MAX_SLOTS; i++) last_write_t[p][i] = -1;
 
       // Written words against the frames that the model writes
       wi = 0;
+      errors_before = errors;
       foreach (exp_writes[p][n]) begin
         wframe_t e;
         frame_t f;
@@ -826,7 +828,7 @@ module tb_lnk;
         if (k < e.nwords && !e.partial && !(prefix && wi == mon_writes[p].size()))
           fail($sformatf("%s: port %0d slot %0d got %0d of %0d words", label, p, e.slot, k, e.nwords
                ));
-        if (errors != 0) break;
+        if (errors != errors_before) break;
       end
       if (wi < mon_writes[p].size())
         fail($sformatf(
@@ -1050,8 +1052,8 @@ module tb_lnk;
     repeat (10) @(posedge clk);
   endtask
 
-  // Hold the link reset from now until the link side samples its first
-  // word in the clock that the frame header of slot release_slot needs
+  // Hold the link reset from now and release it so that the header of frame
+  // release_slot is the word of the first clock after lnk_rst_n rises
   task automatic link_reset_window(input int release_slot, input int skew_first);
     lnk_rst_n <= 1'b0;
     link_reset_release(tau_at($realtime), release_slot, skew_first);
@@ -1064,12 +1066,12 @@ module tb_lnk;
     t_hdr = real'(release_slot * 128 + skew_first);
     forever begin
       @(posedge lnk_clk);
-      if (tau_at($realtime + 3.0 * TLNK) >= t_hdr) break;
+      if (tau_at($realtime + TLNK) >= t_hdr) break;
     end
     lnk_rst_n <= 1'b1;
     w.ev = plan_ev;
     w.t_from = t_from;
-    w.t_to = tau_at($realtime + 2.0 * TLNK) + 0.01;
+    w.t_to = tau_at($realtime) + 0.01;
     lnk_windows.push_back(w);
     $display("[%0t] link reset from %0.1f to %0.1f", $time, w.t_from, w.t_to);
   endtask
@@ -1163,9 +1165,10 @@ module tb_lnk;
   endtask
 
   task automatic test_resets();
-    // Link reset in mid-frame, released for a header in the first clock after it ends
+    // Link reset in mid-frame, released for a header in the first clock after
+    // it ends. The other ports end their cut frames well after the release.
     clear_plan(64, 64);
-    for (int p = 0; p < n_ports; p++) port_skew[p] = 4 * p;
+    for (int p = 0; p < n_ports; p++) port_skew[p] = (p == 0) ? 0 : 8 + 6 * p;
     clear_monitors();
     start_event();
     $display("[%0t] link reset event %0d", $time, plan_ev);

@@ -109,7 +109,6 @@ from synthesis alone, without placement.
 
 | Item | Reason |
 | --- | --- |
-| `reset_link_1x64` fails | The first frame after a link reset is dropped: the port takes words only a few link clocks after `lnk_rst_n` rises, and the test sends a header in the release clock, so that slot is erased by its deadline. Either the port must take the first word or the specification must state the start-up clocks. |
 | Channel health (gbf_hlth) not built | The health mask input of the delay-and-sum unit is tied to zero. The rule that a port's channels are not checked in an event with an erased slot is in the specification, and its test is planned. |
 | Scan conversion (gbf_scv) not built | `m_axis_tvalid` is held low. The rule that invalid lines are drawn as zero is in the specification, and its test is planned. |
 | No top-level test of a table double-bit error with a reload | The unit tests cover the stop, the record and the restart; the top-level test with a bit-for-bit volume after the reload is not written. |
