@@ -98,7 +98,7 @@ from synthesis alone, without placement.
 | Log output within one code | 99.9% of voxels | 100% (1x64), 99.998% (16x16) | `make test` (`model_snr_target`) |
 | Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% | `make test` (`busy_1x64`) |
 | Window overruns in a 32-event volume with 50% AXI backpressure | none | none | `make test` (`overrun_1x64`) |
-| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, SLVERR) | 64 clocks | 9 to 24 clocks | `make test` (`faults_1x64`, `axi_slverr_1x64`) |
+| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, SLVERR) | 64 clocks | 9 to 26 clocks | `make test` (`faults_1x64`, `axi_slverr_1x64`) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.006 dB (10.76 dB if renormalized by count) | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns | 0 ps or more | 990 ps (gbf_env) to 1818 ps (gbf_das) | `make synth-units` |
