@@ -34,6 +34,8 @@ module gbf_cmp_chk (
     input wire [ 43:0] cmp_rec_data,
     input wire         cmp_axi_err,
     input wire         cmp_vol_done,
+    input wire         seq_vol_end,
+    input wire [  3:0] slot_kill,
     input wire [ 10:0] cmp_room,
     input wire         fifo_push_wanted,
     input wire [ 10:0] fifo_count,
@@ -285,6 +287,23 @@ module gbf_cmp_chk (
 
   /* verilator lint_on SYNCASYNCNET */
 
+
+  // The burst slots come out of reset empty, with no slot marked killed
+  a_slots_clear_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> slot_kill == 4'd0);
+
+  // A volume is done only after the sequencer ended it
+  logic vol_ended;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vol_ended <= 1'b0;
+    else if (seq_vol_end) vol_ended <= 1'b1;
+    else if (cmp_vol_done) vol_ended <= 1'b0;
+  end
+
+  a_vol_done_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_vol_done |-> vol_ended || seq_vol_end);
+
 endmodule
 
 bind gbf_cmp gbf_cmp_chk u_cmp_chk (
@@ -320,6 +339,8 @@ bind gbf_cmp gbf_cmp_chk u_cmp_chk (
     .cmp_rec_data    (cmp_rec_data),
     .cmp_axi_err     (cmp_axi_err),
     .cmp_vol_done    (cmp_vol_done),
+    .seq_vol_end     (seq_vol_end),
+    .slot_kill       (u_axi.cmp_slot_kill),
     .cmp_room        (cmp_room),
     .fifo_push_wanted(u_in.cmp_vox_valid_s2),
     .fifo_count      (u_in.cmp_fifo_count),

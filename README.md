@@ -122,4 +122,4 @@ from synthesis alone, without placement.
 | Line groups of one or two lines | A single nappe can wait up to QUAD/16 + 7 - 2L clocks for its row. |
 | Sequencer records | Its four-entry record buffer can drop a record, uncounted, only if unexpected triggers come in nearly every clock. |
 | Window bank hold register | The fakeregfile macros turn out to have a write mask, so the hold register for the even sample is not needed; it is kept and costs area. |
-| Mutants | See dv/mutants/mutants.tsv for the status of each row after the last `make mutants`. |
+| Mutants | Of the 30 drawn lines, one did not build and left the table. In the last run before this landing 26 were killed (two of them by checker assertions added for the survivors m09 and m25), and m21 and m28 survive as waived: both change only the value an AXI4 payload holds while its valid is low. `make mutants` gives the current table. |
