@@ -34,6 +34,18 @@
 #define GBF_REG_VOL_STATUS 0x074u
 #define GBF_REG_EMPTY_COUNT 0x078u
 
+/* Channel health, 0x080 to 0x0BC */
+#define GBF_REG_HLTH_BASE 0x080u
+#define GBF_REG_HLTH_LAST 0x0BCu
+
+/* Record loss counters, 0x0C0 to 0x0DC */
+#define GBF_REG_DROP_BASE 0x0C0u
+#define GBF_REG_DROP_LAST 0x0DCu
+
+/* Live view status, 0x0E0 to 0x0FC */
+#define GBF_REG_SCV_BASE 0x0E0u
+#define GBF_REG_SCV_LAST 0x0FCu
+
 /* Shadow registers */
 #define GBF_REG_MODE 0x100u
 #define GBF_REG_EVENTS 0x104u
@@ -57,9 +69,20 @@
 #define GBF_REG_EVT_TIMEOUT 0x14Cu
 #define GBF_REG_GRID 0x150u
 #define GBF_REG_PLANES 0x154u
+
+/* Channel health thresholds, shadow, 0x158 to 0x17C */
+#define GBF_REG_HLTH_CFG_BASE 0x158u
+#define GBF_REG_HLTH_CFG_LAST 0x17Cu
 #define GBF_REG_FIR_I 0x180u
 #define GBF_REG_FIR_Q 0x190u
+
+/* Live view geometry, shadow, 0x1A0 to 0x1FC */
+#define GBF_REG_SCV_CFG_BASE 0x1A0u
+#define GBF_REG_SCV_CFG_LAST 0x1FCu
 #define GBF_REG_CHMASK 0x200u
+
+/* Health mask, 0x280 to 0x2FC */
+#define GBF_REG_HMASK 0x280u
 
 /* Register values and fields */
 #define GBF_ID_VALUE 0x47424601u

@@ -16,6 +16,7 @@ localparam [7:0] GBF_FT_EVT_WDOG = 8'h32;
 localparam [7:0] GBF_FT_EVT_FAILED = 8'h33;
 localparam [7:0] GBF_FT_AXI_SLVERR = 8'h40;
 localparam [7:0] GBF_FT_AXI_DECERR = 8'h41;
+localparam [7:0] GBF_FT_HLTH = 8'h50;
 
 // Reporting units
 localparam [3:0] GBF_UNIT_LNK = 4'd1;
@@ -24,6 +25,8 @@ localparam [3:0] GBF_UNIT_DAS = 4'd3;
 localparam [3:0] GBF_UNIT_SEQ = 4'd4;
 localparam [3:0] GBF_UNIT_CMP = 4'd5;
 localparam [3:0] GBF_UNIT_REG = 4'd6;
+localparam [3:0] GBF_UNIT_HLTH = 4'd7;
+localparam [3:0] GBF_UNIT_SCV = 4'd8;
 
 // Configuration error details
 localparam [15:0] GBF_CE_ISSUE = 16'h0001;

@@ -30,6 +30,18 @@ localparam [11:0] GBF_R_EVT_STATUS = 12'h070;
 localparam [11:0] GBF_R_VOL_STATUS = 12'h074;
 localparam [11:0] GBF_R_EMPTY_COUNT = 12'h078;
 
+// Channel health, 0x080 to 0x0BC
+localparam [11:0] GBF_R_HLTH_BASE = 12'h080;
+localparam [11:0] GBF_R_HLTH_LAST = 12'h0BC;
+
+// Record loss counters, 0x0C0 to 0x0DC
+localparam [11:0] GBF_R_DROP_BASE = 12'h0C0;
+localparam [11:0] GBF_R_DROP_LAST = 12'h0DC;
+
+// Live view status, 0x0E0 to 0x0FC
+localparam [11:0] GBF_R_SCV_BASE = 12'h0E0;
+localparam [11:0] GBF_R_SCV_LAST = 12'h0FC;
+
 // Shadow registers
 localparam [11:0] GBF_R_MODE = 12'h100;
 localparam [11:0] GBF_R_EVENTS = 12'h104;
@@ -53,9 +65,20 @@ localparam [11:0] GBF_R_TRIG_TIMEOUT = 12'h148;
 localparam [11:0] GBF_R_EVT_TIMEOUT = 12'h14C;
 localparam [11:0] GBF_R_GRID = 12'h150;
 localparam [11:0] GBF_R_PLANES = 12'h154;
+
+// Channel health thresholds, shadow, 0x158 to 0x17C
+localparam [11:0] GBF_R_HLTH_CFG_BASE = 12'h158;
+localparam [11:0] GBF_R_HLTH_CFG_LAST = 12'h17C;
 localparam [11:0] GBF_R_FIR_I = 12'h180;
 localparam [11:0] GBF_R_FIR_Q = 12'h190;
+
+// Live view geometry, shadow, 0x1A0 to 0x1FC
+localparam [11:0] GBF_R_SCV_CFG_BASE = 12'h1A0;
+localparam [11:0] GBF_R_SCV_CFG_LAST = 12'h1FC;
 localparam [11:0] GBF_R_CHMASK = 12'h200;
+
+// Health mask, 0x280 to 0x2FC
+localparam [11:0] GBF_R_HMASK = 12'h280;
 
 // Register values and fields
 localparam [31:0] GBF_ID_VALUE = 32'h4742_4601;
