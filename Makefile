@@ -16,7 +16,7 @@ SHIPPED := GBF_ASAP7_MACROS
 DEFINES.1024 := $(addprefix +define+,$(SHIPPED))
 DEFINES.64 := $(DEFINES.1024) +define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64
 
-.PHONY: ci lint lint.1024 lint.64 test elab mutants model clean
+.PHONY: ci lint lint.1024 lint.64 lint.format test elab mutants model clean
 
 ci:
 	$(MAKE) lint
@@ -25,7 +25,18 @@ ci:
 	$(MAKE) -j4 formal
 	$(MAKE) mutants
 
-lint: lint.1024 lint.64
+lint: lint.format lint.1024 lint.64
+
+# Check that every RTL file is as verible-verilog-format writes it
+RTL_SOURCES := $(sort $(wildcard rtl/*/*.v rtl/include/*.vh))
+lint.format:
+	@command -v verible-verilog-format >/dev/null || { echo "FAIL lint: verible-verilog-format is not on PATH"; exit 1; }
+	@mkdir -p build
+	@echo "lint: verible-verilog-format on $(words $(RTL_SOURCES)) files"
+	@bad=0; for f in $(RTL_SOURCES); do \
+	  verible-verilog-format "$$f" >build/lint.format.tmp 2>&1 || { echo "FAIL lint: verible-verilog-format cannot read $$f"; bad=1; continue; }; \
+	  cmp -s build/lint.format.tmp "$$f" || { echo "FAIL lint: $$f is not formatted"; bad=1; }; \
+	done; rm -f build/lint.format.tmp; exit $$bad
 
 # Lint one build with both tools
 lint.1024 lint.64: lint.%:

@@ -2,72 +2,72 @@
 `include "gbf_build.vh"
 
 module gbf_cmp (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire [1:0]                        cfg_mode,
-    input  wire [1:0]                        cfg_op,
-    input  wire [4:0]                        cfg_passes,
-    input  wire [8:0]                        cfg_events,
-    input  wire [7:0]                        cfg_lines,
-    input  wire [9:0]                        cfg_nappes,
-    input  wire [31:0]                       cfg_vol_base,
-    input  wire [31:0]                       cfg_vol_stride,
-    input  wire [2:0]                        cfg_vol_ring,
-    input  wire                              seq_vol_start,
-    input  wire [15:0]                       seq_vol_number,
-    input  wire                              seq_vol_end,
-    input  wire                              seq_vol_aborted,
-    input  wire [255:0]                      seq_group_valid,
-    input  wire                              seq_evt_start,
-    input  wire                              seq_evt_abort,
-    input  wire [7:0]                        seq_evt_id,
-    input  wire [7:0]                        seq_evt_brick,
-    input  wire [4:0]                        seq_evt_pass,
-    input  wire                              env_vox_valid,
-    input  wire [7:0]                        env_vox_data,
-    input  wire [8:0]                        env_vox_nappe,
-    input  wire [6:0]                        env_vox_line,
-    input  wire [7:0]                        env_vox_evt_id,
-    input  wire                              env_vox_last,
-    output wire [11-1:0]                     cmp_room,
-    output wire                              cmp_axi_err,
-    output wire                              cmp_vol_done,
-    output wire                              cmp_rec_valid,
-    input  wire                              cmp_rec_ready,
-    output wire [44-1:0]                     cmp_rec_data,
-    output wire                              m_axi_awvalid,
-    input  wire                              m_axi_awready,
-    output wire [3:0]                        m_axi_awid,
-    output wire [31:0]                       m_axi_awaddr,
-    output wire [7:0]                        m_axi_awlen,
-    output wire [2:0]                        m_axi_awsize,
-    output wire [1:0]                        m_axi_awburst,
-    output wire [3:0]                        m_axi_awcache,
-    output wire [2:0]                        m_axi_awprot,
-    output wire                              m_axi_wvalid,
-    input  wire                              m_axi_wready,
-    output wire [127:0]                      m_axi_wdata,
-    output wire [15:0]                       m_axi_wstrb,
-    output wire                              m_axi_wlast,
-    input  wire                              m_axi_bvalid,
-    output wire                              m_axi_bready,
-    input  wire [3:0]                        m_axi_bid,
-    input  wire [1:0]                        m_axi_bresp,
-    output wire                              m_axi_arvalid,
-    input  wire                              m_axi_arready,
-    output wire [3:0]                        m_axi_arid,
-    output wire [31:0]                       m_axi_araddr,
-    output wire [7:0]                        m_axi_arlen,
-    output wire [2:0]                        m_axi_arsize,
-    output wire [1:0]                        m_axi_arburst,
-    output wire [3:0]                        m_axi_arcache,
-    output wire [2:0]                        m_axi_arprot,
-    input  wire                              m_axi_rvalid,
-    output wire                              m_axi_rready,
-    input  wire [3:0]                        m_axi_rid,
-    input  wire [127:0]                      m_axi_rdata,
-    input  wire [1:0]                        m_axi_rresp,
-    input  wire                              m_axi_rlast
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [   1:0] cfg_mode,
+    input  wire [   1:0] cfg_op,
+    input  wire [   4:0] cfg_passes,
+    input  wire [   8:0] cfg_events,
+    input  wire [   7:0] cfg_lines,
+    input  wire [   9:0] cfg_nappes,
+    input  wire [  31:0] cfg_vol_base,
+    input  wire [  31:0] cfg_vol_stride,
+    input  wire [   2:0] cfg_vol_ring,
+    input  wire          seq_vol_start,
+    input  wire [  15:0] seq_vol_number,
+    input  wire          seq_vol_end,
+    input  wire          seq_vol_aborted,
+    input  wire [ 255:0] seq_group_valid,
+    input  wire          seq_evt_start,
+    input  wire          seq_evt_abort,
+    input  wire [   7:0] seq_evt_id,
+    input  wire [   7:0] seq_evt_brick,
+    input  wire [   4:0] seq_evt_pass,
+    input  wire          env_vox_valid,
+    input  wire [   7:0] env_vox_data,
+    input  wire [   8:0] env_vox_nappe,
+    input  wire [   6:0] env_vox_line,
+    input  wire [   7:0] env_vox_evt_id,
+    input  wire          env_vox_last,
+    output wire [11-1:0] cmp_room,
+    output wire          cmp_axi_err,
+    output wire          cmp_vol_done,
+    output wire          cmp_rec_valid,
+    input  wire          cmp_rec_ready,
+    output wire [44-1:0] cmp_rec_data,
+    output wire          m_axi_awvalid,
+    input  wire          m_axi_awready,
+    output wire [   3:0] m_axi_awid,
+    output wire [  31:0] m_axi_awaddr,
+    output wire [   7:0] m_axi_awlen,
+    output wire [   2:0] m_axi_awsize,
+    output wire [   1:0] m_axi_awburst,
+    output wire [   3:0] m_axi_awcache,
+    output wire [   2:0] m_axi_awprot,
+    output wire          m_axi_wvalid,
+    input  wire          m_axi_wready,
+    output wire [ 127:0] m_axi_wdata,
+    output wire [  15:0] m_axi_wstrb,
+    output wire          m_axi_wlast,
+    input  wire          m_axi_bvalid,
+    output wire          m_axi_bready,
+    input  wire [   3:0] m_axi_bid,
+    input  wire [   1:0] m_axi_bresp,
+    output wire          m_axi_arvalid,
+    input  wire          m_axi_arready,
+    output wire [   3:0] m_axi_arid,
+    output wire [  31:0] m_axi_araddr,
+    output wire [   7:0] m_axi_arlen,
+    output wire [   2:0] m_axi_arsize,
+    output wire [   1:0] m_axi_arburst,
+    output wire [   3:0] m_axi_arcache,
+    output wire [   2:0] m_axi_arprot,
+    input  wire          m_axi_rvalid,
+    output wire          m_axi_rready,
+    input  wire [   3:0] m_axi_rid,
+    input  wire [ 127:0] m_axi_rdata,
+    input  wire [   1:0] m_axi_rresp,
+    input  wire          m_axi_rlast
 );
 
 
@@ -84,84 +84,84 @@ module gbf_cmp (
   localparam [2:0] BASE_ADD2 = 3'd4;
   localparam [2:0] BASE_READY = 3'd5;
 
-  reg  [          2:0] cmp_base_state;
-  reg  [          3:0] cmp_base_step;
-  reg  [         15:0] cmp_base_number;
-  reg  [          2:0] cmp_base_rem;
-  reg  [         31:0] cmp_base_addr;
-  wire [          2:0] cmp_ring_size;
-  wire [          3:0] cmp_rem_shift;
-  wire [          2:0] cmp_rem_diff;
+  reg  [  2:0] cmp_base_state;
+  reg  [  3:0] cmp_base_step;
+  reg  [ 15:0] cmp_base_number;
+  reg  [  2:0] cmp_base_rem;
+  reg  [ 31:0] cmp_base_addr;
+  wire [  2:0] cmp_ring_size;
+  wire [  3:0] cmp_rem_shift;
+  wire [  2:0] cmp_rem_diff;
 
   // Volume state
-  reg  [         15:0] cmp_vol_number;
-  reg                  cmp_vol_ending;
-  reg                  cmp_vol_aborted;
-  reg  [        255:0] cmp_vol_valid;
-  reg                  cmp_hdr_sent;
-  reg                  cmp_vol_done_r;
-  wire                 cmp_hdr_go;
+  reg  [ 15:0] cmp_vol_number;
+  reg          cmp_vol_ending;
+  reg          cmp_vol_aborted;
+  reg  [255:0] cmp_vol_valid;
+  reg          cmp_hdr_sent;
+  reg          cmp_vol_done_r;
+  wire         cmp_hdr_go;
 
   // Between the stages
-  wire [        255:0] cmp_in_aborted;
-  wire                 cmp_in_pending;
-  wire                 cmp_in_busy;
-  wire                 cmp_in_head_valid;
-  wire                 cmp_in_pop;
-  wire [          7:0] cmp_in_head_data;
-  wire [          7:0] cmp_in_head_id;
-  wire                 cmp_in_head_last;
-  wire [          4:0] cmp_in_head_pass;
-  wire [         15:0] cmp_in_head_block;
-  wire [          7:0] cmp_in_head_byte;
-  wire                 cmp_hdr_busy;
-  wire                 cmp_slot_free;
-  wire [          1:0] cmp_slot_fill;
-  wire                 cmp_slot_open;
-  wire                 cmp_slot_close;
-  wire                 cmp_slot_header;
-  wire [         15:0] cmp_slot_block;
-  wire [          7:0] cmp_slot_id;
-  wire [         15:0] cmp_slot_mask;
-  wire                 cmp_buf_wr_en;
-  wire [          5:0] cmp_buf_wr_addr;
-  wire [        127:0] cmp_buf_wr_data;
-  wire                 cmp_err;
-  wire                 cmp_err_pulse;
-  wire                 cmp_axi_idle;
-  wire                 cmp_hdr_done;
+  wire [255:0] cmp_in_aborted;
+  wire         cmp_in_pending;
+  wire         cmp_in_busy;
+  wire         cmp_in_head_valid;
+  wire         cmp_in_pop;
+  wire [  7:0] cmp_in_head_data;
+  wire [  7:0] cmp_in_head_id;
+  wire         cmp_in_head_last;
+  wire [  4:0] cmp_in_head_pass;
+  wire [ 15:0] cmp_in_head_block;
+  wire [  7:0] cmp_in_head_byte;
+  wire         cmp_hdr_busy;
+  wire         cmp_slot_free;
+  wire [  1:0] cmp_slot_fill;
+  wire         cmp_slot_open;
+  wire         cmp_slot_close;
+  wire         cmp_slot_header;
+  wire [ 15:0] cmp_slot_block;
+  wire [  7:0] cmp_slot_id;
+  wire [ 15:0] cmp_slot_mask;
+  wire         cmp_buf_wr_en;
+  wire [  5:0] cmp_buf_wr_addr;
+  wire [127:0] cmp_buf_wr_data;
+  wire         cmp_err;
+  wire         cmp_err_pulse;
+  wire         cmp_axi_idle;
+  wire         cmp_hdr_done;
 
   // Compounding engine
-  wire                 cmp_cpd_select;
-  wire                 cmp_cpd_pop;
-  wire                 cmp_wr_pop;
-  wire                 cmp_cpd_idle;
-  wire                 cmp_cpd_err;
-  wire                 cmp_cpd_err_pulse;
-  wire                 cmp_cpd_rec_valid;
-  wire [         43:0] cmp_cpd_rec_data;
-  wire                 cmp_sp_rec_valid;
-  wire [         43:0] cmp_sp_rec_data;
-  wire                 cmp_sp_awvalid;
-  wire [          3:0] cmp_sp_awid;
-  wire [         31:0] cmp_sp_awaddr;
-  wire                 cmp_sp_wvalid;
-  wire [        127:0] cmp_sp_wdata;
-  wire                 cmp_sp_wlast;
-  wire                 cmp_cpd_awvalid;
-  wire [          3:0] cmp_cpd_awid;
-  wire [         31:0] cmp_cpd_awaddr;
-  wire                 cmp_cpd_wvalid;
-  wire [        127:0] cmp_cpd_wdata;
-  wire                 cmp_cpd_wlast;
+  wire         cmp_cpd_select;
+  wire         cmp_cpd_pop;
+  wire         cmp_wr_pop;
+  wire         cmp_cpd_idle;
+  wire         cmp_cpd_err;
+  wire         cmp_cpd_err_pulse;
+  wire         cmp_cpd_rec_valid;
+  wire [ 43:0] cmp_cpd_rec_data;
+  wire         cmp_sp_rec_valid;
+  wire [ 43:0] cmp_sp_rec_data;
+  wire         cmp_sp_awvalid;
+  wire [  3:0] cmp_sp_awid;
+  wire [ 31:0] cmp_sp_awaddr;
+  wire         cmp_sp_wvalid;
+  wire [127:0] cmp_sp_wdata;
+  wire         cmp_sp_wlast;
+  wire         cmp_cpd_awvalid;
+  wire [  3:0] cmp_cpd_awid;
+  wire [ 31:0] cmp_cpd_awaddr;
+  wire         cmp_cpd_wvalid;
+  wire [127:0] cmp_cpd_wdata;
+  wire         cmp_cpd_wlast;
 
   // Two or more passes of a compound volume go through the compounding engine
   assign cmp_cpd_select = (cfg_mode == MODE_COMPOUND) && (cfg_passes > 5'd1);
 
   // Buffer index by restoring remainder, then the stride added bit by bit
-  assign cmp_ring_size = (cfg_vol_ring < 3'd2) ? 3'd1 : cfg_vol_ring;
-  assign cmp_rem_shift = {cmp_base_rem, cmp_base_number[15]};
-  assign cmp_rem_diff = cmp_rem_shift[2:0] - cmp_ring_size;
+  assign cmp_ring_size  = (cfg_vol_ring < 3'd2) ? 3'd1 : cfg_vol_ring;
+  assign cmp_rem_shift  = {cmp_base_rem, cmp_base_number[15]};
+  assign cmp_rem_diff   = cmp_rem_shift[2:0] - cmp_ring_size;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,7 +180,7 @@ module gbf_cmp (
           if (cmp_base_step == MOD_STEPS[3:0] - 4'd1) cmp_base_state <= BASE_ADD0;
         end
         BASE_ADD0: begin
-          cmp_base_addr <= cfg_vol_base + (cmp_base_rem[0] ? cfg_vol_stride : 32'd0);
+          cmp_base_addr  <= cfg_vol_base + (cmp_base_rem[0] ? cfg_vol_stride : 32'd0);
           cmp_base_state <= BASE_ADD1;
         end
         BASE_ADD1: begin
@@ -220,12 +220,12 @@ module gbf_cmp (
       if (seq_vol_start) begin
         cmp_vol_number <= seq_vol_number;
         cmp_vol_ending <= 1'b0;
-        cmp_hdr_sent <= 1'b0;
+        cmp_hdr_sent   <= 1'b0;
       end
       if (seq_vol_end) begin
-        cmp_vol_ending <= 1'b1;
+        cmp_vol_ending  <= 1'b1;
         cmp_vol_aborted <= seq_vol_aborted;
-        cmp_vol_valid <= seq_group_valid;
+        cmp_vol_valid   <= seq_group_valid;
       end
       if (cmp_hdr_go) cmp_hdr_sent <= 1'b1;
       if (cmp_hdr_done) begin

@@ -47,56 +47,56 @@ module gbf_cmp_axi (
   localparam [3:0] LAST_BEAT = 4'd15;
 
   // Slot ring: closed chunks waiting for AW, then for their W beats
-  reg  [BLOCK_W-1:0] cmp_slot_addr         [0:SLOTS-1];
-  reg  [        7:0] cmp_slot_evt          [0:SLOTS-1];
-  reg  [       15:0] cmp_slot_beats        [0:SLOTS-1];
-  reg  [  SLOTS-1:0] cmp_slot_hdr;
-  reg  [  SLOTS-1:0] cmp_slot_kill;
-  reg  [        1:0] cmp_fill_ptr;
-  reg  [        1:0] cmp_aw_ptr;
-  reg  [        1:0] cmp_w_ptr;
-  reg  [        2:0] cmp_used;
-  reg  [        2:0] cmp_wait_aw;
-  wire [        2:0] cmp_wait_w;
+  reg     [BLOCK_W-1:0] cmp_slot_addr    [  0:SLOTS-1];
+  reg     [        7:0] cmp_slot_evt     [  0:SLOTS-1];
+  reg     [       15:0] cmp_slot_beats   [  0:SLOTS-1];
+  reg     [  SLOTS-1:0] cmp_slot_hdr;
+  reg     [  SLOTS-1:0] cmp_slot_kill;
+  reg     [        1:0] cmp_fill_ptr;
+  reg     [        1:0] cmp_aw_ptr;
+  reg     [        1:0] cmp_w_ptr;
+  reg     [        2:0] cmp_used;
+  reg     [        2:0] cmp_wait_aw;
+  wire    [        2:0] cmp_wait_w;
 
   // In-flight write table, indexed by AWID
-  reg  [ENTRIES-1:0] cmp_tbl_valid;
-  reg  [BLOCK_W-1:0] cmp_tbl_addr          [0:ENTRIES-1];
-  reg  [        7:0] cmp_tbl_evt           [0:ENTRIES-1];
-  reg  [ENTRIES-1:0] cmp_tbl_hdr;
-  reg                cmp_tbl_has_free;
-  reg  [        3:0] cmp_tbl_free;
-  reg                cmp_tbl_hit;
+  reg     [ENTRIES-1:0] cmp_tbl_valid;
+  reg     [BLOCK_W-1:0] cmp_tbl_addr     [0:ENTRIES-1];
+  reg     [        7:0] cmp_tbl_evt      [0:ENTRIES-1];
+  reg     [ENTRIES-1:0] cmp_tbl_hdr;
+  reg                   cmp_tbl_has_free;
+  reg     [        3:0] cmp_tbl_free;
+  reg                   cmp_tbl_hit;
 
   // AW channel
-  reg                cmp_aw_valid;
-  reg  [BLOCK_W-1:0] cmp_aw_block;
-  reg  [        3:0] cmp_aw_id;
-  wire               cmp_aw_skip;
-  wire               cmp_aw_issue;
+  reg                   cmp_aw_valid;
+  reg     [BLOCK_W-1:0] cmp_aw_block;
+  reg     [        3:0] cmp_aw_id;
+  wire                  cmp_aw_skip;
+  wire                  cmp_aw_issue;
 
   // W channel
-  reg                cmp_w_valid;
-  reg  [        1:0] cmp_w_slot;
-  reg  [        3:0] cmp_w_beat;
-  reg                cmp_w_keep;
-  wire               cmp_w_fire;
-  wire               cmp_w_finish;
-  wire               cmp_w_kill_free;
-  wire [        1:0] cmp_w_next_ptr;
-  reg                cmp_buf_rd_en;
-  reg  [        5:0] cmp_buf_rd_addr;
-  wire [      127:0] cmp_buf_rd_data;
+  reg                   cmp_w_valid;
+  reg     [        1:0] cmp_w_slot;
+  reg     [        3:0] cmp_w_beat;
+  reg                   cmp_w_keep;
+  wire                  cmp_w_fire;
+  wire                  cmp_w_finish;
+  wire                  cmp_w_kill_free;
+  wire    [        1:0] cmp_w_next_ptr;
+  reg                   cmp_buf_rd_en;
+  reg     [        5:0] cmp_buf_rd_addr;
+  wire    [      127:0] cmp_buf_rd_data;
 
   // B channel, error and record
-  wire               cmp_b_fire;
-  wire               cmp_b_error;
-  reg                cmp_err_r;
-  reg                cmp_err_pulse_r;
-  reg                cmp_hdr_done_r;
-  reg                cmp_rec_valid_r;
-  reg  [       43:0] cmp_rec_data_r;
-  integer            entry;
+  wire                  cmp_b_fire;
+  wire                  cmp_b_error;
+  reg                   cmp_err_r;
+  reg                   cmp_err_pulse_r;
+  reg                   cmp_hdr_done_r;
+  reg                   cmp_rec_valid_r;
+  reg     [       43:0] cmp_rec_data_r;
+  integer               entry;
 
   assign cmp_wait_w = cmp_used - cmp_wait_aw;
 
@@ -128,15 +128,15 @@ module gbf_cmp_axi (
   assign cmp_w_next_ptr = cmp_w_ptr + 2'd1;
 
   always @(*) begin
-    cmp_buf_rd_en = 1'b0;
+    cmp_buf_rd_en   = 1'b0;
     cmp_buf_rd_addr = {cmp_w_slot, cmp_w_beat + 4'd1};
     if (cmp_w_fire && !cmp_w_finish) begin
       cmp_buf_rd_en = 1'b1;
     end else if (!cmp_w_valid && (cmp_wait_w != 3'd0) && !cmp_slot_kill[cmp_w_ptr]) begin
-      cmp_buf_rd_en = 1'b1;
+      cmp_buf_rd_en   = 1'b1;
       cmp_buf_rd_addr = {cmp_w_ptr, 4'd0};
     end else if (cmp_w_finish && (cmp_wait_w > 3'd1) && !cmp_slot_kill[cmp_w_next_ptr]) begin
-      cmp_buf_rd_en = 1'b1;
+      cmp_buf_rd_en   = 1'b1;
       cmp_buf_rd_addr = {cmp_w_next_ptr, 4'd0};
     end
   end
@@ -233,7 +233,7 @@ module gbf_cmp_axi (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_tbl_valid <= {ENTRIES{1'b0}};
-      cmp_tbl_hdr <= {ENTRIES{1'b0}};
+      cmp_tbl_hdr   <= {ENTRIES{1'b0}};
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         cmp_tbl_addr[entry] <= {BLOCK_W{1'b0}};
         cmp_tbl_evt[entry]  <= 8'd0;
@@ -242,9 +242,9 @@ module gbf_cmp_axi (
       if (cmp_b_fire) cmp_tbl_valid[m_axi_bid] <= 1'b0;
       if (cmp_aw_issue) begin
         cmp_tbl_valid[cmp_tbl_free] <= 1'b1;
-        cmp_tbl_addr[cmp_tbl_free] <= cmp_slot_addr[cmp_aw_ptr];
-        cmp_tbl_evt[cmp_tbl_free] <= cmp_slot_evt[cmp_aw_ptr];
-        cmp_tbl_hdr[cmp_tbl_free] <= cmp_slot_hdr[cmp_aw_ptr];
+        cmp_tbl_addr[cmp_tbl_free]  <= cmp_slot_addr[cmp_aw_ptr];
+        cmp_tbl_evt[cmp_tbl_free]   <= cmp_slot_evt[cmp_aw_ptr];
+        cmp_tbl_hdr[cmp_tbl_free]   <= cmp_slot_hdr[cmp_aw_ptr];
       end
     end
   end
@@ -259,7 +259,7 @@ module gbf_cmp_axi (
       cmp_rec_data_r <= 44'd0;
     end else begin
       cmp_err_pulse_r <= 1'b0;
-      cmp_hdr_done_r <= cmp_b_fire && cmp_tbl_valid[m_axi_bid] && cmp_tbl_hdr[m_axi_bid];
+      cmp_hdr_done_r  <= cmp_b_fire && cmp_tbl_valid[m_axi_bid] && cmp_tbl_hdr[m_axi_bid];
       if (cmp_rec_ready) cmp_rec_valid_r <= 1'b0;
       if (cmp_vol_clear) begin
         cmp_err_r <= 1'b0;

@@ -84,152 +84,152 @@ module gbf_cmp_cpd (
   localparam [4:0] ORD_ONE_MAX = 5'd15;
 
   // Volume geometry
-  reg  [         16:0] cpd_brick_bytes;
-  reg  [          8:0] cpd_brick_blocks;
-  reg  [         10:0] cpd_rec_chunks;
-  reg  [  BLOCK_W-1:0] cpd_out_area;
-  reg  [  BLOCK_W-1:0] cpd_rec_area;
-  reg  [          1:0] cpd_ready;
-  wire                 cpd_go;
+  reg     [       16:0] cpd_brick_bytes;
+  reg     [        8:0] cpd_brick_blocks;
+  reg     [       10:0] cpd_rec_chunks;
+  reg     [BLOCK_W-1:0] cpd_out_area;
+  reg     [BLOCK_W-1:0] cpd_rec_area;
+  reg     [        1:0] cpd_ready;
+  wire                  cpd_go;
 
   // Started events waiting for the issue stage
-  reg  [      EVQ-1:0] cpd_evq_abort;
-  reg  [          7:0] cpd_evq_id       [0:EVQ-1];
-  reg  [          7:0] cpd_evq_brick    [0:EVQ-1];
-  reg  [          4:0] cpd_evq_pass     [0:EVQ-1];
-  reg  [    EVQ_W-1:0] cpd_evq_rd;
-  reg  [    EVQ_W-1:0] cpd_evq_wr;
-  reg  [      EVQ_W:0] cpd_evq_count;
-  wire                 cpd_evq_pop;
-  wire                 cpd_evq_head_abort;
+  reg     [    EVQ-1:0] cpd_evq_abort;
+  reg     [        7:0] cpd_evq_id          [    0:EVQ-1];
+  reg     [        7:0] cpd_evq_brick       [    0:EVQ-1];
+  reg     [        4:0] cpd_evq_pass        [    0:EVQ-1];
+  reg     [  EVQ_W-1:0] cpd_evq_rd;
+  reg     [  EVQ_W-1:0] cpd_evq_wr;
+  reg     [    EVQ_W:0] cpd_evq_count;
+  wire                  cpd_evq_pop;
+  wire                  cpd_evq_head_abort;
 
   // Issue stage
-  reg  [          1:0] cpd_iss_state;
-  reg  [          7:0] cpd_iss_id;
-  reg  [          4:0] cpd_iss_pass;
-  reg  [         16:0] cpd_iss_base;
-  reg  [  BLOCK_W-1:0] cpd_iss_rec;
-  reg  [  BLOCK_W-1:0] cpd_iss_out;
-  reg  [         10:0] cpd_iss_left;
-  reg  [          1:0] cpd_iss_quad;
-  wire                 cpd_iss_first;
-  wire                 cpd_iss_final;
-  wire                 cpd_iss_pair;
-  wire                 cpd_iss_abort;
-  wire                 cpd_iss_open;
-  wire                 cpd_ar_free;
+  reg     [        1:0] cpd_iss_state;
+  reg     [        7:0] cpd_iss_id;
+  reg     [        4:0] cpd_iss_pass;
+  reg     [       16:0] cpd_iss_base;
+  reg     [BLOCK_W-1:0] cpd_iss_rec;
+  reg     [BLOCK_W-1:0] cpd_iss_out;
+  reg     [       10:0] cpd_iss_left;
+  reg     [        1:0] cpd_iss_quad;
+  wire                  cpd_iss_first;
+  wire                  cpd_iss_final;
+  wire                  cpd_iss_pair;
+  wire                  cpd_iss_abort;
+  wire                  cpd_iss_open;
+  wire                  cpd_ar_free;
 
   // In-flight table
-  reg  [  ENTRIES-1:0] cpd_tbl_valid;
-  reg  [  ENTRIES-1:0] cpd_tbl_drop;
-  reg  [  ENTRIES-1:0] cpd_tbl_rd_busy;
-  reg  [  ENTRIES-1:0] cpd_tbl_in_open;
-  reg  [  ENTRIES-1:0] cpd_tbl_in_wq;
-  reg  [  ENTRIES-1:0] cpd_tbl_out;
-  reg  [          1:0] cpd_tbl_phase    [0:ENTRIES-1];
-  reg  [  BLOCK_W-1:0] cpd_tbl_addr     [0:ENTRIES-1];
-  reg  [          7:0] cpd_tbl_evt      [0:ENTRIES-1];
-  reg  [         15:0] cpd_tbl_mask     [0:ENTRIES-1];
-  reg  [          3:0] cpd_tbl_rbeat    [0:ENTRIES-1];
-  reg  [  ENTRIES-1:0] cpd_tbl_release;
-  reg                  cpd_free_any;
-  reg                  cpd_free_two;
-  reg  [    IDX_W-1:0] cpd_free_low;
-  reg  [    IDX_W-1:0] cpd_free_high;
-  reg                  cpd_hit_rec;
-  reg                  cpd_hit_out;
+  reg     [ENTRIES-1:0] cpd_tbl_valid;
+  reg     [ENTRIES-1:0] cpd_tbl_drop;
+  reg     [ENTRIES-1:0] cpd_tbl_rd_busy;
+  reg     [ENTRIES-1:0] cpd_tbl_in_open;
+  reg     [ENTRIES-1:0] cpd_tbl_in_wq;
+  reg     [ENTRIES-1:0] cpd_tbl_out;
+  reg     [        1:0] cpd_tbl_phase       [0:ENTRIES-1];
+  reg     [BLOCK_W-1:0] cpd_tbl_addr        [0:ENTRIES-1];
+  reg     [        7:0] cpd_tbl_evt         [0:ENTRIES-1];
+  reg     [       15:0] cpd_tbl_mask        [0:ENTRIES-1];
+  reg     [        3:0] cpd_tbl_rbeat       [0:ENTRIES-1];
+  reg     [ENTRIES-1:0] cpd_tbl_release;
+  reg                   cpd_free_any;
+  reg                   cpd_free_two;
+  reg     [  IDX_W-1:0] cpd_free_low;
+  reg     [  IDX_W-1:0] cpd_free_high;
+  reg                   cpd_hit_rec;
+  reg                   cpd_hit_out;
 
   // Order in which chunks were opened, for the merge stage
-  reg  [    IDX_W-1:0] cpd_ord          [0:ENTRIES-1];
-  reg  [    IDX_W-1:0] cpd_ord_rd;
-  reg  [    IDX_W-1:0] cpd_ord_wr;
-  reg  [      IDX_W:0] cpd_ord_count;
-  wire [    IDX_W-1:0] cpd_ord_head;
-  wire                 cpd_ord_nonempty;
-  wire                 cpd_ord_pop;
+  reg     [  IDX_W-1:0] cpd_ord             [0:ENTRIES-1];
+  reg     [  IDX_W-1:0] cpd_ord_rd;
+  reg     [  IDX_W-1:0] cpd_ord_wr;
+  reg     [    IDX_W:0] cpd_ord_count;
+  wire    [  IDX_W-1:0] cpd_ord_head;
+  wire                  cpd_ord_nonempty;
+  wire                  cpd_ord_pop;
 
   // Chunks waiting for their AW, then for their W beats
-  reg  [    IDX_W-1:0] cpd_wq           [0:ENTRIES-1];
-  reg  [    IDX_W-1:0] cpd_wq_rd;
-  reg  [    IDX_W-1:0] cpd_wq_wr;
-  reg  [      IDX_W:0] cpd_wq_count;
-  wire [    IDX_W-1:0] cpd_wq_head;
-  wire                 cpd_wq_push;
-  wire [    IDX_W-1:0] cpd_wq_push_idx;
-  wire                 cpd_wq_skip;
-  wire                 cpd_aw_issue;
-  reg  [    IDX_W-1:0] cpd_wf           [0:ENTRIES-1];
-  reg  [    IDX_W-1:0] cpd_wf_rd;
-  reg  [    IDX_W-1:0] cpd_wf_wr;
-  reg  [      IDX_W:0] cpd_wf_count;
+  reg     [  IDX_W-1:0] cpd_wq              [0:ENTRIES-1];
+  reg     [  IDX_W-1:0] cpd_wq_rd;
+  reg     [  IDX_W-1:0] cpd_wq_wr;
+  reg     [    IDX_W:0] cpd_wq_count;
+  wire    [  IDX_W-1:0] cpd_wq_head;
+  wire                  cpd_wq_push;
+  wire    [  IDX_W-1:0] cpd_wq_push_idx;
+  wire                  cpd_wq_skip;
+  wire                  cpd_aw_issue;
+  reg     [  IDX_W-1:0] cpd_wf              [0:ENTRIES-1];
+  reg     [  IDX_W-1:0] cpd_wf_rd;
+  reg     [  IDX_W-1:0] cpd_wf_wr;
+  reg     [    IDX_W:0] cpd_wf_count;
 
   // AXI channel registers
-  reg                  cpd_ar_valid;
-  reg  [    IDX_W-1:0] cpd_ar_id;
-  reg  [  BLOCK_W-1:0] cpd_ar_block;
-  reg                  cpd_aw_valid;
-  reg  [    IDX_W-1:0] cpd_aw_id;
-  reg  [  BLOCK_W-1:0] cpd_aw_block;
-  wire                 cpd_r_fire;
-  wire                 cpd_b_fire;
+  reg                   cpd_ar_valid;
+  reg     [  IDX_W-1:0] cpd_ar_id;
+  reg     [BLOCK_W-1:0] cpd_ar_block;
+  reg                   cpd_aw_valid;
+  reg     [  IDX_W-1:0] cpd_aw_id;
+  reg     [BLOCK_W-1:0] cpd_aw_block;
+  wire                  cpd_r_fire;
+  wire                  cpd_b_fire;
 
   // W stage
-  reg                  cpd_src_valid;
-  reg  [    IDX_W-1:0] cpd_src_entry;
-  reg  [          3:0] cpd_src_beat;
-  reg                  cpd_w_valid;
-  reg                  cpd_w_fresh;
-  reg                  cpd_w_keep;
-  reg                  cpd_w_last;
-  reg  [   BEAT_W-1:0] cpd_w_hold;
-  wire                 cpd_w_fire;
-  wire                 cpd_w_fetch;
-  wire                 cpd_src_load;
+  reg                   cpd_src_valid;
+  reg     [  IDX_W-1:0] cpd_src_entry;
+  reg     [        3:0] cpd_src_beat;
+  reg                   cpd_w_valid;
+  reg                   cpd_w_fresh;
+  reg                   cpd_w_keep;
+  reg                   cpd_w_last;
+  reg     [ BEAT_W-1:0] cpd_w_hold;
+  wire                  cpd_w_fire;
+  wire                  cpd_w_fetch;
+  wire                  cpd_src_load;
 
   // Merge pipeline
-  wire                 cpd_head_kill;
-  wire                 cpd_head_kind_final;
-  wire [          1:0] cpd_head_kind;
-  wire                 cpd_ord_dead;
-  wire                 cpd_ord_is_out;
-  wire                 cpd_merge_take;
-  wire                 cpd_head_ends_rec;
-  reg                  cpd_cur_out_valid;
-  reg  [    IDX_W-1:0] cpd_cur_out;
+  wire                  cpd_head_kill;
+  wire                  cpd_head_kind_final;
+  wire    [        1:0] cpd_head_kind;
+  wire                  cpd_ord_dead;
+  wire                  cpd_ord_is_out;
+  wire                  cpd_merge_take;
+  wire                  cpd_head_ends_rec;
+  reg                   cpd_cur_out_valid;
+  reg     [  IDX_W-1:0] cpd_cur_out;
   // Buffer ports
-  reg                  cpd_buf_rd_en;
-  reg  [          7:0] cpd_buf_rd_addr;
-  wire [   BEAT_W-1:0] cpd_buf_rd_data;
-  reg                  cpd_buf_wr_en;
-  reg  [          7:0] cpd_buf_wr_addr;
-  reg  [   BEAT_W-1:0] cpd_buf_wr_data;
-  wire                 cpd_merge_wr;
+  reg                   cpd_buf_rd_en;
+  reg     [        7:0] cpd_buf_rd_addr;
+  wire    [ BEAT_W-1:0] cpd_buf_rd_data;
+  reg                   cpd_buf_wr_en;
+  reg     [        7:0] cpd_buf_wr_addr;
+  reg     [ BEAT_W-1:0] cpd_buf_wr_data;
+  wire                  cpd_merge_wr;
 
   // Merge results
-  wire                 cpd_mrg_wr_en;
-  wire [          7:0] cpd_mrg_wr_addr;
-  wire [   BEAT_W-1:0] cpd_mrg_wr_data;
-  wire                 cpd_mrg_mask_en;
-  wire [    IDX_W-1:0] cpd_mrg_mask_entry;
-  wire [          3:0] cpd_mrg_mask_beat;
-  wire                 cpd_mrg_rec_done;
-  wire                 cpd_mrg_final_done;
-  wire [    IDX_W-1:0] cpd_mrg_rec_entry;
-  wire                 cpd_mrg_out_done;
-  wire [    IDX_W-1:0] cpd_mrg_out_entry;
-  wire                 cpd_mrg_busy;
+  wire                  cpd_mrg_wr_en;
+  wire    [        7:0] cpd_mrg_wr_addr;
+  wire    [ BEAT_W-1:0] cpd_mrg_wr_data;
+  wire                  cpd_mrg_mask_en;
+  wire    [  IDX_W-1:0] cpd_mrg_mask_entry;
+  wire    [        3:0] cpd_mrg_mask_beat;
+  wire                  cpd_mrg_rec_done;
+  wire                  cpd_mrg_final_done;
+  wire    [  IDX_W-1:0] cpd_mrg_rec_entry;
+  wire                  cpd_mrg_out_done;
+  wire    [  IDX_W-1:0] cpd_mrg_out_entry;
+  wire                  cpd_mrg_busy;
 
   // Errors
-  wire                 cpd_r_error;
-  wire                 cpd_b_error;
-  wire                 cpd_err_now;
-  reg                  cpd_err_r;
-  reg                  cpd_err_pulse_r;
-  reg                  cpd_rec_valid_r;
-  reg  [         43:0] cpd_rec_data_r;
-  wire [    IDX_W-1:0] cpd_err_entry;
+  wire                  cpd_r_error;
+  wire                  cpd_b_error;
+  wire                  cpd_err_now;
+  reg                   cpd_err_r;
+  reg                   cpd_err_pulse_r;
+  reg                   cpd_rec_valid_r;
+  reg     [       43:0] cpd_rec_data_r;
+  wire    [  IDX_W-1:0] cpd_err_entry;
 
-  integer              entry;
+  integer               entry;
 
   // Derive the volume geometry
   always @(posedge clk or negedge rst_n) begin
@@ -267,11 +267,11 @@ module gbf_cmp_cpd (
 
   // Lowest and highest free entries, and any entry holding the next addresses
   always @(*) begin
-    cpd_free_any = 1'b0;
-    cpd_free_low = {IDX_W{1'b0}};
+    cpd_free_any  = 1'b0;
+    cpd_free_low  = {IDX_W{1'b0}};
     cpd_free_high = {IDX_W{1'b0}};
-    cpd_hit_rec = 1'b0;
-    cpd_hit_out = 1'b0;
+    cpd_hit_rec   = 1'b0;
+    cpd_hit_out   = 1'b0;
     for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
       if (!cpd_tbl_valid[entry]) begin
         cpd_free_any = 1'b1;
@@ -318,10 +318,10 @@ module gbf_cmp_cpd (
           end
         end
         ISS_LOAD: begin
-          cpd_iss_rec <= cpd_rec_area + {5'd0, cpd_iss_base, 2'b00};
-          cpd_iss_out <= cpd_out_area + {7'd0, cpd_iss_base};
-          cpd_iss_left <= cpd_rec_chunks;
-          cpd_iss_quad <= 2'd0;
+          cpd_iss_rec   <= cpd_rec_area + {5'd0, cpd_iss_base, 2'b00};
+          cpd_iss_out   <= cpd_out_area + {7'd0, cpd_iss_base};
+          cpd_iss_left  <= cpd_rec_chunks;
+          cpd_iss_quad  <= 2'd0;
           cpd_iss_state <= ISS_RUN;
         end
         ISS_RUN: begin
@@ -475,10 +475,10 @@ module gbf_cmp_cpd (
   // ---------------------------------------------------------------------------
 
   always @(*) begin
-    cpd_buf_rd_en = 1'b0;
+    cpd_buf_rd_en   = 1'b0;
     cpd_buf_rd_addr = {cpd_ord_head, cmp_in_head_byte[5:2]};
     if (cpd_w_fetch) begin
-      cpd_buf_rd_en = 1'b1;
+      cpd_buf_rd_en   = 1'b1;
       cpd_buf_rd_addr = {cpd_src_entry, cpd_src_beat};
     end else if (cpd_merge_take) begin
       cpd_buf_rd_en = 1'b1;
@@ -486,11 +486,11 @@ module gbf_cmp_cpd (
   end
 
   always @(*) begin
-    cpd_buf_wr_en = 1'b0;
+    cpd_buf_wr_en   = 1'b0;
     cpd_buf_wr_addr = {m_axi_rid, cpd_tbl_rbeat[m_axi_rid]};
     cpd_buf_wr_data = m_axi_rdata;
     if (cpd_merge_wr) begin
-      cpd_buf_wr_en = cpd_mrg_wr_en;
+      cpd_buf_wr_en   = cpd_mrg_wr_en;
       cpd_buf_wr_addr = cpd_mrg_wr_addr;
       cpd_buf_wr_data = cpd_mrg_wr_data;
     end else if (cpd_r_fire) begin
@@ -539,8 +539,8 @@ module gbf_cmp_cpd (
       cpd_aw_id <= {IDX_W{1'b0}};
       cpd_aw_block <= {BLOCK_W{1'b0}};
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        cpd_wq[entry] <= {IDX_W{1'b0}};
-        cpd_wf[entry] <= {IDX_W{1'b0}};
+        cpd_wq[entry]  <= {IDX_W{1'b0}};
+        cpd_wf[entry]  <= {IDX_W{1'b0}};
         cpd_ord[entry] <= {IDX_W{1'b0}};
       end
     end else begin
@@ -568,8 +568,7 @@ module gbf_cmp_cpd (
         cpd_wf_wr <= cpd_wf_wr + 1'b1;
       end
       if (cpd_src_load) cpd_wf_rd <= cpd_wf_rd + 1'b1;
-      cpd_wf_count <= cpd_wf_count + {{IDX_W{1'b0}}, cpd_aw_issue} -
-          {{IDX_W{1'b0}}, cpd_src_load};
+      cpd_wf_count <= cpd_wf_count + {{IDX_W{1'b0}}, cpd_aw_issue} - {{IDX_W{1'b0}}, cpd_src_load};
 
       // Open order, written by the issue stage
       if (cpd_iss_open) begin
@@ -589,8 +588,8 @@ module gbf_cmp_cpd (
   end
 
   // W beats from the buffer, sent for every presented AW, also during a drain
-  assign cpd_w_fire = cpd_w_valid && m_axi_wready;
-  assign cpd_w_fetch = cpd_src_valid && (!cpd_w_valid || cpd_w_fire);
+  assign cpd_w_fire   = cpd_w_valid && m_axi_wready;
+  assign cpd_w_fetch  = cpd_src_valid && (!cpd_w_valid || cpd_w_fire);
   assign cpd_src_load = !cpd_src_valid && (cpd_wf_count != 0);
 
   always @(posedge clk or negedge rst_n) begin
@@ -607,7 +606,7 @@ module gbf_cmp_cpd (
       if (cpd_src_load) begin
         cpd_src_valid <= 1'b1;
         cpd_src_entry <= cpd_wf[cpd_wf_rd];
-        cpd_src_beat <= 4'd0;
+        cpd_src_beat  <= 4'd0;
       end else if (cpd_w_fetch) begin
         cpd_src_beat <= cpd_src_beat + 4'd1;
         if (cpd_src_beat == LAST_BEAT) cpd_src_valid <= 1'b0;
@@ -616,8 +615,8 @@ module gbf_cmp_cpd (
       if (cpd_w_fetch) begin
         cpd_w_valid <= 1'b1;
         cpd_w_fresh <= 1'b1;
-        cpd_w_keep <= cpd_tbl_mask[cpd_src_entry][cpd_src_beat];
-        cpd_w_last <= cpd_src_beat == LAST_BEAT;
+        cpd_w_keep  <= cpd_tbl_mask[cpd_src_entry][cpd_src_beat];
+        cpd_w_last  <= cpd_src_beat == LAST_BEAT;
       end else begin
         if (cpd_w_fire) cpd_w_valid <= 1'b0;
         if (cpd_w_fresh) cpd_w_hold <= cpd_buf_rd_data;
@@ -651,17 +650,16 @@ module gbf_cmp_cpd (
       cpd_tbl_out <= {ENTRIES{1'b0}};
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         cpd_tbl_phase[entry] <= PH_READ;
-        cpd_tbl_addr[entry] <= {BLOCK_W{1'b0}};
-        cpd_tbl_evt[entry] <= 8'd0;
-        cpd_tbl_mask[entry] <= 16'd0;
+        cpd_tbl_addr[entry]  <= {BLOCK_W{1'b0}};
+        cpd_tbl_evt[entry]   <= 8'd0;
+        cpd_tbl_mask[entry]  <= 16'd0;
         cpd_tbl_rbeat[entry] <= 4'd0;
       end
     end else begin
       // Releases, then drops, then new chunks, so that a reused entry starts clean
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         if (cpd_tbl_release[entry]) cpd_tbl_valid[entry] <= 1'b0;
-        if (cpd_tbl_valid[entry] && (cpd_tbl_phase[entry] != PH_WRITE) &&
-            cpd_err_now) begin
+        if (cpd_tbl_valid[entry] && (cpd_tbl_phase[entry] != PH_WRITE) && cpd_err_now) begin
           cpd_tbl_drop[entry] <= 1'b1;
         end
         if (cpd_tbl_valid[entry] && seq_evt_abort && cpd_tbl_evt[entry] == seq_evt_id &&

@@ -2,35 +2,35 @@
 `include "gbf_build.vh"
 
 module gbf_cmp_in (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire [                7:0] cfg_lines,
-    input  wire [                9:0] cfg_nappes,
-    input  wire                       seq_vol_start,
-    input  wire                       seq_evt_start,
-    input  wire                       seq_evt_abort,
-    input  wire [                7:0] seq_evt_id,
-    input  wire [                7:0] seq_evt_brick,
-    input  wire [                4:0] seq_evt_pass,
-    input  wire                       env_vox_valid,
-    input  wire [                7:0] env_vox_data,
-    input  wire [                8:0] env_vox_nappe,
-    input  wire [                6:0] env_vox_line,
-    input  wire [                7:0] env_vox_evt_id,
-    input  wire                       env_vox_last,
-    input  wire                       cmp_in_vol_ending,
-    output wire [               10:0] cmp_room,
-    output wire [              255:0] cmp_in_aborted,
-    output wire                       cmp_in_pending,
-    output wire                       cmp_in_busy,
-    output wire                       cmp_in_head_valid,
-    input  wire                       cmp_in_pop,
-    output wire [                7:0] cmp_in_head_data,
-    output wire [                7:0] cmp_in_head_id,
-    output wire                       cmp_in_head_last,
-    output wire [                4:0] cmp_in_head_pass,
-    output wire [               15:0] cmp_in_head_block,
-    output wire [                7:0] cmp_in_head_byte
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  7:0] cfg_lines,
+    input  wire [  9:0] cfg_nappes,
+    input  wire         seq_vol_start,
+    input  wire         seq_evt_start,
+    input  wire         seq_evt_abort,
+    input  wire [  7:0] seq_evt_id,
+    input  wire [  7:0] seq_evt_brick,
+    input  wire [  4:0] seq_evt_pass,
+    input  wire         env_vox_valid,
+    input  wire [  7:0] env_vox_data,
+    input  wire [  8:0] env_vox_nappe,
+    input  wire [  6:0] env_vox_line,
+    input  wire [  7:0] env_vox_evt_id,
+    input  wire         env_vox_last,
+    input  wire         cmp_in_vol_ending,
+    output wire [ 10:0] cmp_room,
+    output wire [255:0] cmp_in_aborted,
+    output wire         cmp_in_pending,
+    output wire         cmp_in_busy,
+    output wire         cmp_in_head_valid,
+    input  wire         cmp_in_pop,
+    output wire [  7:0] cmp_in_head_data,
+    output wire [  7:0] cmp_in_head_id,
+    output wire         cmp_in_head_last,
+    output wire [  4:0] cmp_in_head_pass,
+    output wire [ 15:0] cmp_in_head_block,
+    output wire [  7:0] cmp_in_head_byte
 );
 
   `include "gbf_params.vh"
@@ -47,58 +47,58 @@ module gbf_cmp_in (
   localparam integer WAIT_W = 12;
 
   // Brick size in 256-byte blocks
-  reg  [               16:0] cmp_brick_bytes;
-  reg  [       BLOCKS_W-1:0] cmp_brick_blocks;
+  reg     [            16:0] cmp_brick_bytes;
+  reg     [    BLOCKS_W-1:0] cmp_brick_blocks;
 
   // Recent events
-  reg  [           RING-1:0] cmp_ring_used;
-  reg  [           RING-1:0] cmp_ring_pending;
-  reg  [           RING-1:0] cmp_ring_aborted;
-  reg  [   GBF_EVT_ID_W-1:0] cmp_ring_id      [0:RING-1];
-  reg  [                7:0] cmp_ring_brick   [0:RING-1];
-  reg  [                4:0] cmp_ring_pass    [0:RING-1];
-  reg  [               16:0] cmp_ring_base    [0:RING-1];
-  reg  [           RING-1:0] cmp_ring_base_due;
-  reg  [         RING_W-1:0] cmp_ring_wr;
-  reg  [         RING_W-1:0] cmp_ring_last;
-  reg  [              255:0] cmp_abort_map;
-  reg  [         WAIT_W-1:0] cmp_last_wait;
+  reg     [        RING-1:0] cmp_ring_used;
+  reg     [        RING-1:0] cmp_ring_pending;
+  reg     [        RING-1:0] cmp_ring_aborted;
+  reg     [GBF_EVT_ID_W-1:0] cmp_ring_id           [0:RING-1];
+  reg     [             7:0] cmp_ring_brick        [0:RING-1];
+  reg     [             4:0] cmp_ring_pass         [0:RING-1];
+  reg     [            16:0] cmp_ring_base         [0:RING-1];
+  reg     [        RING-1:0] cmp_ring_base_due;
+  reg     [      RING_W-1:0] cmp_ring_wr;
+  reg     [      RING_W-1:0] cmp_ring_last;
+  reg     [           255:0] cmp_abort_map;
+  reg     [      WAIT_W-1:0] cmp_last_wait;
 
   // Input pipeline
   reg                        cmp_vox_valid_s1;
-  reg  [                7:0] cmp_vox_data_s1;
-  reg  [                8:0] cmp_vox_nappe_s1;
-  reg  [                6:0] cmp_vox_line_s1;
-  reg  [   GBF_EVT_ID_W-1:0] cmp_vox_id_s1;
+  reg     [             7:0] cmp_vox_data_s1;
+  reg     [             8:0] cmp_vox_nappe_s1;
+  reg     [             6:0] cmp_vox_line_s1;
+  reg     [GBF_EVT_ID_W-1:0] cmp_vox_id_s1;
   reg                        cmp_vox_last_s1;
   reg                        cmp_vox_valid_s2;
-  reg  [                7:0] cmp_vox_data_s2;
-  reg  [   GBF_EVT_ID_W-1:0] cmp_vox_id_s2;
+  reg     [             7:0] cmp_vox_data_s2;
+  reg     [GBF_EVT_ID_W-1:0] cmp_vox_id_s2;
   reg                        cmp_vox_last_s2;
-  reg  [                4:0] cmp_vox_pass_s2;
-  reg  [               16:0] cmp_vox_base_s2;
-  reg  [       OFFSET_W-1:0] cmp_vox_offset_s2;
+  reg     [             4:0] cmp_vox_pass_s2;
+  reg     [            16:0] cmp_vox_base_s2;
+  reg     [    OFFSET_W-1:0] cmp_vox_offset_s2;
 
   // FIFO
-  reg  [          PTR_W-1:0] cmp_fifo_wr;
-  reg  [          PTR_W-1:0] cmp_fifo_rd;
-  reg  [          CNT_W-1:0] cmp_fifo_count;
+  reg     [       PTR_W-1:0] cmp_fifo_wr;
+  reg     [       PTR_W-1:0] cmp_fifo_rd;
+  reg     [       CNT_W-1:0] cmp_fifo_count;
   reg                        cmp_fifo_out_valid;
   wire                       cmp_fifo_push;
   wire                       cmp_fifo_read;
-  wire [        ENTRY_W-1:0] cmp_fifo_wr_data;
-  wire [        ENTRY_W-1:0] cmp_fifo_rd_data;
-  wire [          CNT_W-1:0] cmp_fifo_used;
+  wire    [     ENTRY_W-1:0] cmp_fifo_wr_data;
+  wire    [     ENTRY_W-1:0] cmp_fifo_rd_data;
+  wire    [       CNT_W-1:0] cmp_fifo_used;
 
   // Ring look-up of the voxel's event
   reg                        cmp_hit_s1;
-  reg  [         RING_W-1:0] cmp_hit_slot_s1;
+  reg     [      RING_W-1:0] cmp_hit_slot_s1;
   // Offsets and blocks of a valid configuration fit 16 bits, so the top bits go unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               16:0] cmp_offset_product_s1;
-  wire [               16:0] cmp_block_s2;
+  wire    [            16:0] cmp_offset_product_s1;
+  wire    [            16:0] cmp_block_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       OFFSET_W-1:0] cmp_offset_s1;
+  wire    [    OFFSET_W-1:0] cmp_offset_s1;
   integer                    slot;
 
   // Derive the brick size from the working set
@@ -212,20 +212,20 @@ module gbf_cmp_in (
       cmp_vox_base_s2   <= 17'd0;
       cmp_vox_offset_s2 <= {OFFSET_W{1'b0}};
     end else begin
-      cmp_vox_valid_s1  <= env_vox_valid;
-      cmp_vox_data_s1   <= env_vox_data;
-      cmp_vox_nappe_s1  <= env_vox_nappe;
-      cmp_vox_line_s1   <= env_vox_line;
-      cmp_vox_id_s1     <= env_vox_evt_id;
-      cmp_vox_last_s1   <= env_vox_last;
+      cmp_vox_valid_s1 <= env_vox_valid;
+      cmp_vox_data_s1 <= env_vox_data;
+      cmp_vox_nappe_s1 <= env_vox_nappe;
+      cmp_vox_line_s1 <= env_vox_line;
+      cmp_vox_id_s1 <= env_vox_evt_id;
+      cmp_vox_last_s1 <= env_vox_last;
 
       cmp_vox_valid_s2  <= cmp_vox_valid_s1 && cmp_hit_s1 && !cmp_ring_aborted[cmp_hit_slot_s1] &&
           !cmp_abort_map[cmp_vox_id_s1];
-      cmp_vox_data_s2   <= cmp_vox_data_s1;
-      cmp_vox_id_s2     <= cmp_vox_id_s1;
-      cmp_vox_last_s2   <= cmp_vox_last_s1;
-      cmp_vox_pass_s2   <= cmp_ring_pass[cmp_hit_slot_s1];
-      cmp_vox_base_s2   <= cmp_ring_base[cmp_hit_slot_s1];
+      cmp_vox_data_s2 <= cmp_vox_data_s1;
+      cmp_vox_id_s2 <= cmp_vox_id_s1;
+      cmp_vox_last_s2 <= cmp_vox_last_s1;
+      cmp_vox_pass_s2 <= cmp_ring_pass[cmp_hit_slot_s1];
+      cmp_vox_base_s2 <= cmp_ring_base[cmp_hit_slot_s1];
       cmp_vox_offset_s2 <= cmp_offset_s1;
     end
   end

@@ -93,66 +93,66 @@ module gbf_cmp_mrg (
   endfunction
 
   // Volume constants
-  reg  [        16:0] mrg_rc;
-  reg  [         7:0] mrg_identity;
+  reg  [      16:0] mrg_rc;
+  reg  [       7:0] mrg_identity;
 
   // Record stage, one clock after the buffer read
-  reg                 mrg_s2_valid;
-  reg  [         1:0] mrg_s2_kind;
-  reg  [   IDX_W-1:0] mrg_s2_entry;
-  reg  [         7:0] mrg_s2_byte;
-  reg  [         7:0] mrg_s2_data;
-  reg  [         7:0] mrg_s2_id;
-  reg                 mrg_s2_tag;
-  reg                 mrg_s2_last_voxel;
-  reg  [   IDX_W-1:0] mrg_s2_out;
-  wire                mrg_s2_kill;
-  wire [         3:0] mrg_s2_beat;
-  wire [         1:0] mrg_s2_lane;
-  wire                mrg_s2_ends_rec;
-  wire                mrg_s2_ends_out;
-  wire [  BEAT_W-1:0] mrg_s2_word;
-  wire [  BEAT_W-1:0] mrg_s2_base;
-  wire [   REC_W-1:0] mrg_s2_rec;
-  wire [        12:0] mrg_s2_sum;
-  wire [         7:0] mrg_s2_ext;
-  wire [         7:0] mrg_s2_last;
-  wire                mrg_s2_old_tag;
-  wire [         7:0] mrg_s2_fold;
-  reg  [   REC_W-1:0] mrg_s2_new;
-  reg  [  BEAT_W-1:0] mrg_s2_merged;
-  wire                mrg_s2_writes;
-  reg                 mrg_fwd_valid;
-  reg  [         7:0] mrg_fwd_addr;
-  reg  [  BEAT_W-1:0] mrg_fwd_word;
+  reg               mrg_s2_valid;
+  reg  [       1:0] mrg_s2_kind;
+  reg  [ IDX_W-1:0] mrg_s2_entry;
+  reg  [       7:0] mrg_s2_byte;
+  reg  [       7:0] mrg_s2_data;
+  reg  [       7:0] mrg_s2_id;
+  reg               mrg_s2_tag;
+  reg               mrg_s2_last_voxel;
+  reg  [ IDX_W-1:0] mrg_s2_out;
+  wire              mrg_s2_kill;
+  wire [       3:0] mrg_s2_beat;
+  wire [       1:0] mrg_s2_lane;
+  wire              mrg_s2_ends_rec;
+  wire              mrg_s2_ends_out;
+  wire [BEAT_W-1:0] mrg_s2_word;
+  wire [BEAT_W-1:0] mrg_s2_base;
+  wire [ REC_W-1:0] mrg_s2_rec;
+  wire [      12:0] mrg_s2_sum;
+  wire [       7:0] mrg_s2_ext;
+  wire [       7:0] mrg_s2_last;
+  wire              mrg_s2_old_tag;
+  wire [       7:0] mrg_s2_fold;
+  reg  [ REC_W-1:0] mrg_s2_new;
+  reg  [BEAT_W-1:0] mrg_s2_merged;
+  wire              mrg_s2_writes;
+  reg               mrg_fwd_valid;
+  reg  [       7:0] mrg_fwd_addr;
+  reg  [BEAT_W-1:0] mrg_fwd_word;
 
   // Output stages
-  reg                 mrg_s3_valid;
-  reg  [         7:0] mrg_s3_id;
-  reg  [        12:0] mrg_s3_sum;
-  reg  [         7:0] mrg_s3_ext;
-  reg  [         7:0] mrg_s3_byte;
-  reg                 mrg_s3_ends;
-  reg  [   IDX_W-1:0] mrg_s3_out;
-  wire                mrg_s3_kill;
-  wire [        12:0] mrg_s3_diff;
-  reg                 mrg_s4_valid;
-  reg  [         7:0] mrg_s4_id;
-  reg  [        29:0] mrg_s4_product;
-  reg  [         7:0] mrg_s4_ext;
-  reg  [         7:0] mrg_s4_byte;
-  reg                 mrg_s4_ends;
-  reg  [   IDX_W-1:0] mrg_s4_out;
-  wire                mrg_s4_kill;
+  reg               mrg_s3_valid;
+  reg  [       7:0] mrg_s3_id;
+  reg  [      12:0] mrg_s3_sum;
+  reg  [       7:0] mrg_s3_ext;
+  reg  [       7:0] mrg_s3_byte;
+  reg               mrg_s3_ends;
+  reg  [ IDX_W-1:0] mrg_s3_out;
+  wire              mrg_s3_kill;
+  wire [      12:0] mrg_s3_diff;
+  reg               mrg_s4_valid;
+  reg  [       7:0] mrg_s4_id;
+  reg  [      29:0] mrg_s4_product;
+  reg  [       7:0] mrg_s4_ext;
+  reg  [       7:0] mrg_s4_byte;
+  reg               mrg_s4_ends;
+  reg  [ IDX_W-1:0] mrg_s4_out;
+  wire              mrg_s4_kill;
   // The rounded product keeps 14 bits, of which only the range test uses the top
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        29:0] mrg_s4_rounded;
+  wire [      29:0] mrg_s4_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         7:0] mrg_s4_value;
-  wire                mrg_s4_write;
-  reg  [  BEAT_W-1:0] mrg_ob_data;
-  reg                 mrg_ob_dirty;
-  reg  [  BEAT_W-1:0] mrg_ob_merged;
+  wire [       7:0] mrg_s4_value;
+  wire              mrg_s4_write;
+  reg  [BEAT_W-1:0] mrg_ob_data;
+  reg               mrg_ob_dirty;
+  reg  [BEAT_W-1:0] mrg_ob_merged;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,13 +284,13 @@ module gbf_cmp_mrg (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mrg_ob_data <= {BEAT_W{1'b0}};
+      mrg_ob_data  <= {BEAT_W{1'b0}};
       mrg_ob_dirty <= 1'b0;
     end else begin
       if (mrg_s4_valid && mrg_s4_kill) begin
         mrg_ob_dirty <= 1'b0;
       end else if (mrg_s4_valid) begin
-        mrg_ob_data <= mrg_ob_merged;
+        mrg_ob_data  <= mrg_ob_merged;
         mrg_ob_dirty <= !mrg_s4_write;
       end
     end

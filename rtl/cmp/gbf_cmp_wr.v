@@ -46,31 +46,31 @@ module gbf_cmp_wr (
   localparam [1:0] HDR_VALID_HIGH = 2'd3;
 
   // Open chunk
-  reg                cmp_open;
-  reg  [       15:0] cmp_open_block;
-  reg  [        7:0] cmp_open_id;
-  reg  [       15:0] cmp_open_mask;
-  reg  [ BEAT_W-1:0] cmp_beat;
-  reg  [        3:0] cmp_beat_index;
-  reg                cmp_beat_dirty;
-  reg  [        1:0] cmp_hdr_state;
+  reg               cmp_open;
+  reg  [      15:0] cmp_open_block;
+  reg  [       7:0] cmp_open_id;
+  reg  [      15:0] cmp_open_mask;
+  reg  [BEAT_W-1:0] cmp_beat;
+  reg  [       3:0] cmp_beat_index;
+  reg               cmp_beat_dirty;
+  reg  [       1:0] cmp_hdr_state;
 
   // Decisions of this clock
-  wire               cmp_head_drop;
-  wire               cmp_open_dead;
-  wire               cmp_head_other;
-  wire               cmp_head_new_beat;
-  wire               cmp_head_take;
-  wire               cmp_head_ends;
-  wire               cmp_flush_only;
-  wire [        3:0] cmp_head_beat;
-  reg  [ BEAT_W-1:0] cmp_beat_merged;
-  wire               cmp_close_data;
-  reg                cmp_wr_en;
-  reg  [        3:0] cmp_wr_beat;
-  reg  [ BEAT_W-1:0] cmp_wr_data;
-  wire [       31:0] cmp_hdr_word2;
-  wire [       31:0] cmp_hdr_word3;
+  wire              cmp_head_drop;
+  wire              cmp_open_dead;
+  wire              cmp_head_other;
+  wire              cmp_head_new_beat;
+  wire              cmp_head_take;
+  wire              cmp_head_ends;
+  wire              cmp_flush_only;
+  wire [       3:0] cmp_head_beat;
+  reg  [BEAT_W-1:0] cmp_beat_merged;
+  wire              cmp_close_data;
+  reg               cmp_wr_en;
+  reg  [       3:0] cmp_wr_beat;
+  reg  [BEAT_W-1:0] cmp_wr_data;
+  wire [      31:0] cmp_hdr_word2;
+  wire [      31:0] cmp_hdr_word3;
 
   assign cmp_head_beat = cmp_in_head_byte[7:4];
 
@@ -91,8 +91,7 @@ module gbf_cmp_wr (
   // Close the chunk before a voxel of another chunk, and flush a beat before a skipped one
   assign cmp_flush_only = cmp_wr_enable && cmp_in_head_valid && !cmp_head_drop && !cmp_open_dead &&
       cmp_open && (cmp_head_other || cmp_head_new_beat);
-  assign cmp_close_data = (cmp_head_take && cmp_head_ends) ||
-      (cmp_flush_only && cmp_head_other);
+  assign cmp_close_data = (cmp_head_take && cmp_head_ends) || (cmp_flush_only && cmp_head_other);
 
   // Merge the voxel into the current beat
   always @(*) begin
@@ -105,31 +104,30 @@ module gbf_cmp_wr (
 
   // Beat written into the slot buffer
   always @(*) begin
-    cmp_wr_en = 1'b0;
+    cmp_wr_en   = 1'b0;
     cmp_wr_beat = cmp_beat_index;
     cmp_wr_data = cmp_beat;
     case (cmp_hdr_state)
       HDR_WORDS: begin
-        cmp_wr_en = 1'b1;
+        cmp_wr_en   = 1'b1;
         cmp_wr_beat = 4'd0;
         cmp_wr_data = {cmp_hdr_word3, cmp_hdr_word2, 16'd0, cmp_hdr_volume, MAGIC};
       end
       HDR_VALID_LOW: begin
-        cmp_wr_en = 1'b1;
+        cmp_wr_en   = 1'b1;
         cmp_wr_beat = 4'd2;
         cmp_wr_data = cmp_hdr_valid[127:0];
       end
       HDR_VALID_HIGH: begin
-        cmp_wr_en = 1'b1;
+        cmp_wr_en   = 1'b1;
         cmp_wr_beat = 4'd3;
         cmp_wr_data = cmp_hdr_valid[255:128];
       end
       default: begin
         if (cmp_flush_only) begin
           cmp_wr_en = cmp_beat_dirty;
-        end else if (cmp_head_take &&
-                     (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf)) begin
-          cmp_wr_en = 1'b1;
+        end else if (cmp_head_take && (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf)) begin
+          cmp_wr_en   = 1'b1;
           cmp_wr_beat = cmp_head_beat;
           cmp_wr_data = cmp_beat_merged;
         end

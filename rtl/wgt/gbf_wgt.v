@@ -2,29 +2,29 @@
 `include "gbf_build.vh"
 
 module gbf_wgt (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              tbl_ld_en,
-    input  wire [3:0]                        tbl_ld_sel,
-    input  wire [17:0]                       tbl_ld_addr,
-    input  wire [31:0]                       tbl_ld_data,
-    input  wire [`GBF_PORTS-1:0]             lnk_wr_valid,
-    input  wire [`GBF_PORTS-1:0]             lnk_wr_first,
-    input  wire [`GBF_PORTS*14-1:0]          lnk_wr_index,
-    input  wire [`GBF_PORTS*3-1:0]           lnk_wr_group,
-    input  wire [`GBF_PORTS*112-1:0]         lnk_wr_data,
-    output wire [`GBF_PORTS-1:0]             wgt_wr_valid,
-    output wire [`GBF_PORTS-1:0]             wgt_wr_first,
-    output wire [`GBF_PORTS*14-1:0]          wgt_wr_index,
-    output wire [`GBF_PORTS*3-1:0]           wgt_wr_group,
-    output wire [`GBF_PORTS*8*18-1:0]        wgt_wr_data,
-    output wire [15:0]                       wgt_tbl_sbe,
-    output wire [15:0]                       wgt_tbl_dbe,
-    output wire [15:0]                       wgt_tbl_err_addr
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       tbl_ld_en,
+    input  wire [                3:0] tbl_ld_sel,
+    input  wire [               17:0] tbl_ld_addr,
+    input  wire [               31:0] tbl_ld_data,
+    input  wire [     `GBF_PORTS-1:0] lnk_wr_valid,
+    input  wire [     `GBF_PORTS-1:0] lnk_wr_first,
+    input  wire [  `GBF_PORTS*14-1:0] lnk_wr_index,
+    input  wire [   `GBF_PORTS*3-1:0] lnk_wr_group,
+    input  wire [ `GBF_PORTS*112-1:0] lnk_wr_data,
+    output wire [     `GBF_PORTS-1:0] wgt_wr_valid,
+    output wire [     `GBF_PORTS-1:0] wgt_wr_first,
+    output wire [  `GBF_PORTS*14-1:0] wgt_wr_index,
+    output wire [   `GBF_PORTS*3-1:0] wgt_wr_group,
+    output wire [`GBF_PORTS*8*18-1:0] wgt_wr_data,
+    output wire [               15:0] wgt_tbl_sbe,
+    output wire [               15:0] wgt_tbl_dbe,
+    output wire [               15:0] wgt_tbl_err_addr
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam integer P = GBF_PORTS;
   localparam [17:0] APOD_WORDS = GBF_N_CH[17:0];
@@ -39,10 +39,10 @@ module gbf_wgt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wgt_ld_apod <= 1'b0;
-      wgt_ld_tgc <= 1'b0;
+      wgt_ld_tgc  <= 1'b0;
     end else begin
       wgt_ld_apod <= tbl_ld_en && (tbl_ld_sel == GBF_TBL_APOD) && (tbl_ld_addr < APOD_WORDS);
-      wgt_ld_tgc <= tbl_ld_en && (tbl_ld_sel == GBF_TBL_TGC) && (tbl_ld_addr < TGC_WORDS);
+      wgt_ld_tgc  <= tbl_ld_en && (tbl_ld_sel == GBF_TBL_TGC) && (tbl_ld_addr < TGC_WORDS);
     end
   end
 
@@ -57,11 +57,11 @@ module gbf_wgt (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Per-port errors
-  wire [P-1:0]   wgt_apod_sbe;
-  wire [P-1:0]   wgt_apod_dbe;
+  wire [P-1:0] wgt_apod_sbe;
+  wire [P-1:0] wgt_apod_dbe;
   wire [P*6-1:0] wgt_apod_addr;
-  wire [P-1:0]   wgt_tgc_sbe;
-  wire [P-1:0]   wgt_tgc_dbe;
+  wire [P-1:0] wgt_tgc_sbe;
+  wire [P-1:0] wgt_tgc_dbe;
   wire [P*9-1:0] wgt_tgc_addr;
 
   // Port datapaths
@@ -103,7 +103,7 @@ module gbf_wgt (
 
   always @(*) begin
     wgt_apod_sel = 16'd0;
-    wgt_tgc_sel = 16'd0;
+    wgt_tgc_sel  = 16'd0;
     for (q = P - 1; q >= 0; q = q - 1) begin
       if (wgt_apod_sbe[q] && !(|wgt_apod_dbe)) wgt_apod_sel = {q[9:0], wgt_apod_addr[q*6+:6]};
       if (wgt_tgc_sbe[q] && !(|wgt_tgc_dbe)) wgt_tgc_sel = {7'd0, wgt_tgc_addr[q*9+:9]};
@@ -121,8 +121,8 @@ module gbf_wgt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wgt_sbe_r <= 16'd0;
-      wgt_dbe_r <= 16'd0;
+      wgt_sbe_r  <= 16'd0;
+      wgt_dbe_r  <= 16'd0;
       wgt_addr_r <= 16'd0;
     end else begin
       wgt_sbe_r <= 16'd0;

@@ -2,33 +2,33 @@
 `include "gbf_build.vh"
 
 module gbf_wgt_port (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               ld_apod_en,
-    input  wire [5:0]         ld_apod_addr,
-    input  wire               ld_tgc_en,
-    input  wire [8:0]         ld_tgc_addr,
-    input  wire [15:0]        ld_data,
-    input  wire               in_valid,
-    input  wire               in_first,
-    input  wire [13:0]        in_index,
-    input  wire [2:0]         in_group,
-    input  wire [111:0]       in_data,
-    output wire               out_valid,
-    output wire               out_first,
-    output wire [13:0]        out_index,
-    output wire [2:0]         out_group,
-    output wire [8*18-1:0]    out_data,
-    output reg                apod_sbe,
-    output reg                apod_dbe,
-    output reg  [5:0]         apod_err_addr,
-    output reg                tgc_sbe,
-    output reg                tgc_dbe,
-    output reg  [8:0]         tgc_err_addr
+    input  wire            clk,
+    input  wire            rst_n,
+    input  wire            ld_apod_en,
+    input  wire [     5:0] ld_apod_addr,
+    input  wire            ld_tgc_en,
+    input  wire [     8:0] ld_tgc_addr,
+    input  wire [    15:0] ld_data,
+    input  wire            in_valid,
+    input  wire            in_first,
+    input  wire [    13:0] in_index,
+    input  wire [     2:0] in_group,
+    input  wire [   111:0] in_data,
+    output wire            out_valid,
+    output wire            out_first,
+    output wire [    13:0] out_index,
+    output wire [     2:0] out_group,
+    output wire [8*18-1:0] out_data,
+    output reg             apod_sbe,
+    output reg             apod_dbe,
+    output reg  [     5:0] apod_err_addr,
+    output reg             tgc_sbe,
+    output reg             tgc_dbe,
+    output reg  [     8:0] tgc_err_addr
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam integer LANES = GBF_SMP_PER_WORD;
   localparam integer X_W = GBF_RAW_W;
@@ -42,54 +42,54 @@ module gbf_wgt_port (
   localparam signed [P2_W-1:0] HALF2 = 1 << (ROUND - 1);
 
   // Stage registers, flags
-  reg                  wgt_valid_s1;
-  reg                  wgt_valid_s2;
-  reg                  wgt_valid_s3;
-  reg                  wgt_valid_s4;
-  reg                  wgt_valid_s5;
-  reg                  wgt_valid_s6;
-  reg                  wgt_first_s1;
-  reg                  wgt_first_s2;
-  reg                  wgt_first_s3;
-  reg                  wgt_first_s4;
-  reg                  wgt_first_s5;
-  reg                  wgt_first_s6;
-  reg [XW-1:0]         wgt_index_s1;
-  reg [XW-1:0]         wgt_index_s2;
-  reg [XW-1:0]         wgt_index_s3;
-  reg [XW-1:0]         wgt_index_s4;
-  reg [XW-1:0]         wgt_index_s5;
-  reg [XW-1:0]         wgt_index_s6;
-  reg [2:0]            wgt_group_s1;
-  reg [2:0]            wgt_group_s2;
-  reg [2:0]            wgt_group_s3;
-  reg [2:0]            wgt_group_s4;
-  reg [2:0]            wgt_group_s5;
-  reg [2:0]            wgt_group_s6;
+  reg                         wgt_valid_s1;
+  reg                         wgt_valid_s2;
+  reg                         wgt_valid_s3;
+  reg                         wgt_valid_s4;
+  reg                         wgt_valid_s5;
+  reg                         wgt_valid_s6;
+  reg                         wgt_first_s1;
+  reg                         wgt_first_s2;
+  reg                         wgt_first_s3;
+  reg                         wgt_first_s4;
+  reg                         wgt_first_s5;
+  reg                         wgt_first_s6;
+  reg  [              XW-1:0] wgt_index_s1;
+  reg  [              XW-1:0] wgt_index_s2;
+  reg  [              XW-1:0] wgt_index_s3;
+  reg  [              XW-1:0] wgt_index_s4;
+  reg  [              XW-1:0] wgt_index_s5;
+  reg  [              XW-1:0] wgt_index_s6;
+  reg  [                 2:0] wgt_group_s1;
+  reg  [                 2:0] wgt_group_s2;
+  reg  [                 2:0] wgt_group_s3;
+  reg  [                 2:0] wgt_group_s4;
+  reg  [                 2:0] wgt_group_s5;
+  reg  [                 2:0] wgt_group_s6;
 
   // Stage registers, data
-  reg [LANES*X_W-1:0]  wgt_x_s1;
-  reg [LANES*X_W-1:0]  wgt_x_s2;
-  reg [LANES*P1_W-1:0] wgt_prod_s3;
-  reg [GBF_TGC_W-1:0]  wgt_gain_s3;
-  reg [LANES*W_W-1:0]  wgt_t1_s4;
-  reg [GBF_TGC_W-1:0]  wgt_gain_s4;
-  reg [LANES*P2_W-1:0] wgt_prod_s5;
-  reg [LANES*W_W-1:0]  wgt_w_s6;
-  reg [GBF_TGC_W-1:0]  wgt_gain_hold;
+  reg  [       LANES*X_W-1:0] wgt_x_s1;
+  reg  [       LANES*X_W-1:0] wgt_x_s2;
+  reg  [      LANES*P1_W-1:0] wgt_prod_s3;
+  reg  [       GBF_TGC_W-1:0] wgt_gain_s3;
+  reg  [       LANES*W_W-1:0] wgt_t1_s4;
+  reg  [       GBF_TGC_W-1:0] wgt_gain_s4;
+  reg  [      LANES*P2_W-1:0] wgt_prod_s5;
+  reg  [       LANES*W_W-1:0] wgt_w_s6;
+  reg  [       GBF_TGC_W-1:0] wgt_gain_hold;
 
   // Table read results
   wire [LANES*GBF_APOD_W-1:0] wgt_apod_s2;
-  wire [LANES-1:0]            wgt_apod_sbe_s2;
-  wire [LANES-1:0]            wgt_apod_dbe_s2;
-  wire [LANES-1:0]            wgt_apod_valid_s2;
-  wire [LANES-1:0]            wgt_apod_wb;
-  wire [GBF_TGC_W-1:0]        wgt_tgc_s2;
+  wire [           LANES-1:0] wgt_apod_sbe_s2;
+  wire [           LANES-1:0] wgt_apod_dbe_s2;
+  wire [           LANES-1:0] wgt_apod_valid_s2;
+  wire [           LANES-1:0] wgt_apod_wb;
+  wire [       GBF_TGC_W-1:0] wgt_tgc_s2;
   wire                        wgt_tgc_valid_s2;
   wire                        wgt_tgc_sbe_s2;
   wire                        wgt_tgc_dbe_s2;
   wire                        wgt_tgc_wb;
-  wire [GBF_TGC_W-1:0]        wgt_gain_s2;
+  wire [       GBF_TGC_W-1:0] wgt_gain_s2;
 
   // Apodization copy, one table per lane indexed by channel group. A corrected word is
   // written back in the first clock in which this port carries no word. A port may stream
@@ -138,7 +138,7 @@ module gbf_wgt_port (
 
   // Write-backs are counted nowhere, so their done flags stay unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire wgt_unused = &{1'b0, wgt_apod_wb, wgt_tgc_wb};
+  wire             wgt_unused = &{1'b0, wgt_apod_wb, wgt_tgc_wb};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Error flags hold between reads, so take them with the read result only
@@ -212,17 +212,17 @@ module gbf_wgt_port (
   // Arithmetic per lane
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire signed [X_W-1:0]  x_s2 = wgt_x_s2[lane*X_W+:X_W];
+      wire signed [     X_W-1:0] x_s2 = wgt_x_s2[lane*X_W+:X_W];
       wire signed [GBF_APOD_W:0] apod_s2 = {1'b0, wgt_apod_s2[lane*GBF_APOD_W+:GBF_APOD_W]};
-      wire signed [P1_W-1:0] prod_s2 = x_s2 * apod_s2;
-      wire signed [P1_W-1:0] sum_s3 = $signed(wgt_prod_s3[lane*P1_W+:P1_W]) + HALF1;
-      wire signed [W_W-1:0]  t1_s4 = wgt_t1_s4[lane*W_W+:W_W];
-      wire signed [GBF_TGC_W:0] gain_s4 = {1'b0, wgt_gain_s4};
-      wire signed [P2_W-1:0] prod_s4 = t1_s4 * gain_s4;
-      wire signed [P2_W-1:0] sum_s5 = $signed(wgt_prod_s5[lane*P2_W+:P2_W]) + HALF2;
-      wire                   high_s5 = !sum_s5[P2_W-1] && (|sum_s5[P2_W-2:ROUND+W_W-1]);
-      wire                   low_s5 = sum_s5[P2_W-1] && !(&sum_s5[P2_W-2:ROUND+W_W-1]);
-      reg  [W_W-1:0]         w_s5;
+      wire signed [    P1_W-1:0] prod_s2 = x_s2 * apod_s2;
+      wire signed [    P1_W-1:0] sum_s3 = $signed(wgt_prod_s3[lane*P1_W+:P1_W]) + HALF1;
+      wire signed [     W_W-1:0] t1_s4 = wgt_t1_s4[lane*W_W+:W_W];
+      wire signed [ GBF_TGC_W:0] gain_s4 = {1'b0, wgt_gain_s4};
+      wire signed [    P2_W-1:0] prod_s4 = t1_s4 * gain_s4;
+      wire signed [    P2_W-1:0] sum_s5 = $signed(wgt_prod_s5[lane*P2_W+:P2_W]) + HALF2;
+      wire                       high_s5 = !sum_s5[P2_W-1] && (|sum_s5[P2_W-2:ROUND+W_W-1]);
+      wire                       low_s5 = sum_s5[P2_W-1] && !(&sum_s5[P2_W-2:ROUND+W_W-1]);
+      reg         [     W_W-1:0] w_s5;
 
       // Clamp to 18 bits
       always @(*) begin
@@ -280,6 +280,6 @@ module gbf_wgt_port (
   assign out_first = wgt_first_s6;
   assign out_index = wgt_index_s6;
   assign out_group = wgt_group_s6;
-  assign out_data = wgt_w_s6;
+  assign out_data  = wgt_w_s6;
 
 endmodule

@@ -5,31 +5,31 @@ module gbf_win (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire                              seq_evt_start,
-    input  wire [7:0]                        seq_evt_id,
-    input  wire [13:0]                       cfg_samples,
-    input  wire [`GBF_PORTS-1:0]             wgt_wr_valid,
-    input  wire [`GBF_PORTS-1:0]             wgt_wr_first,
-    input  wire [`GBF_PORTS*14-1:0]          wgt_wr_index,
-    input  wire [`GBF_PORTS*3-1:0]           wgt_wr_group,
-    input  wire [`GBF_PORTS*8*18-1:0]        wgt_wr_data,
-    input  wire [`GBF_PORTS-1:0]             lnk_slot_valid,
-    input  wire [`GBF_PORTS-1:0]             lnk_slot_erase,
-    input  wire [`GBF_PORTS*9-1:0]           lnk_slot_index,
-    input  wire [13:0]                       txd_lo_pending,
+    input  wire [                       7:0] seq_evt_id,
+    input  wire [                      13:0] cfg_samples,
+    input  wire [            `GBF_PORTS-1:0] wgt_wr_valid,
+    input  wire [            `GBF_PORTS-1:0] wgt_wr_first,
+    input  wire [         `GBF_PORTS*14-1:0] wgt_wr_index,
+    input  wire [          `GBF_PORTS*3-1:0] wgt_wr_group,
+    input  wire [       `GBF_PORTS*8*18-1:0] wgt_wr_data,
+    input  wire [            `GBF_PORTS-1:0] lnk_slot_valid,
+    input  wire [            `GBF_PORTS-1:0] lnk_slot_erase,
+    input  wire [          `GBF_PORTS*9-1:0] lnk_slot_index,
+    input  wire [                      13:0] txd_lo_pending,
     input  wire                              rxd_rd_valid,
     input  wire [`GBF_N_CH*(`GBF_D_W+1)-1:0] rxd_rd_index,
-    output wire [`GBF_N_CH*24-1:0]           win_rd_data,
-    output wire [`GBF_N_CH-1:0]              win_rd_erased,
-    output wire [14:0]                       win_commit,
+    output wire [          `GBF_N_CH*24-1:0] win_rd_data,
+    output wire [             `GBF_N_CH-1:0] win_rd_erased,
+    output wire [                      14:0] win_commit,
     output wire                              win_overrun,
     output wire                              win_rec_valid,
     input  wire                              win_rec_ready,
-    output wire [44-1:0]                     win_rec_data
+    output wire [                    44-1:0] win_rec_data
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
-`include "gbf_faults.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_faults.vh"
 
   localparam integer P = GBF_PORTS;
   localparam integer IW = GBF_D_W + 1;
@@ -40,8 +40,8 @@ module gbf_win (
 
   // Drop words already inside gbf_wgt when an event starts, because they belong to the
   // previous event and would be checked against the new window.
-  reg [3:0] win_guard_count;
-  wire      win_guard = seq_evt_start || (win_guard_count != 4'd0);
+  reg  [3:0] win_guard_count;
+  wire       win_guard = seq_evt_start || (win_guard_count != 4'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,10 +108,10 @@ module gbf_win (
   endfunction
 
   // Minimum over the ports, four at a time, restarted with the event
-  reg [MIN_IN*14-1:0] win_min_in;
-  reg [4*14-1:0]      win_min_s1;
-  reg [13:0]          win_commit_s2;
-  integer             i;
+  reg     [MIN_IN*14-1:0] win_min_in;
+  reg     [     4*14-1:0] win_min_s1;
+  reg     [         13:0] win_commit_s2;
+  integer                 i;
 
   always @(*) begin
     for (i = 0; i < MIN_IN; i = i + 1) begin
@@ -128,11 +128,17 @@ module gbf_win (
       win_commit_s2 <= 14'd0;
     end else begin
       for (i = 0; i < 4; i = i + 1) begin
-        win_min_s1[i*14+:14] <= min2(min2(win_min_in[(4*i)*14+:14], win_min_in[(4*i+1)*14+:14]),
-                                     min2(win_min_in[(4*i+2)*14+:14], win_min_in[(4*i+3)*14+:14]));
+        win_min_s1[i*14+:14] <= min2(
+            min2(
+                win_min_in[(4*i)*14+:14], win_min_in[(4*i+1)*14+:14]
+            ),
+            min2(
+                win_min_in[(4*i+2)*14+:14], win_min_in[(4*i+3)*14+:14])
+        );
       end
-      win_commit_s2 <= min2(min2(win_min_s1[0+:14], win_min_s1[14+:14]),
-                            min2(win_min_s1[28+:14], win_min_s1[42+:14]));
+      win_commit_s2 <= min2(
+          min2(win_min_s1[0+:14], win_min_s1[14+:14]), min2(win_min_s1[28+:14], win_min_s1[42+:14])
+      );
     end
   end
 
@@ -156,18 +162,18 @@ module gbf_win (
 
   // Flag the first overrun of the event and queue its record
   wire win_over_any = |win_over_s2;
-  reg  win_over_seen;
-  reg  win_overrun_s3;
-  reg  win_rec_valid_r;
-  reg  [GBF_REC_W-1:0] win_rec_data_r;
+  reg win_over_seen;
+  reg win_overrun_s3;
+  reg win_rec_valid_r;
+  reg [GBF_REC_W-1:0] win_rec_data_r;
   wire win_over_new = win_over_any && !win_over_seen && !seq_evt_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_over_seen <= 1'b0;
-      win_overrun_s3 <= 1'b0;
+      win_over_seen   <= 1'b0;
+      win_overrun_s3  <= 1'b0;
       win_rec_valid_r <= 1'b0;
-      win_rec_data_r <= {GBF_REC_W{1'b0}};
+      win_rec_data_r  <= {GBF_REC_W{1'b0}};
     end else begin
       win_overrun_s3 <= win_over_new;
       if (seq_evt_start) begin
@@ -177,15 +183,15 @@ module gbf_win (
       end
       if (win_over_new && (!win_rec_valid_r || win_rec_ready)) begin
         win_rec_valid_r <= 1'b1;
-        win_rec_data_r <= {GBF_FT_OVERRUN, win_over_port, seq_evt_id, 6'd0, win_over_slot};
+        win_rec_data_r  <= {GBF_FT_OVERRUN, win_over_port, seq_evt_id, 6'd0, win_over_slot};
       end else if (win_rec_ready) begin
         win_rec_valid_r <= 1'b0;
       end
     end
   end
 
-  assign win_overrun = win_overrun_s3;
+  assign win_overrun   = win_overrun_s3;
   assign win_rec_valid = win_rec_valid_r;
-  assign win_rec_data = win_rec_data_r;
+  assign win_rec_data  = win_rec_data_r;
 
 endmodule

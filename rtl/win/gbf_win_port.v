@@ -2,31 +2,31 @@
 `include "gbf_build.vh"
 
 module gbf_win_port (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 evt_start,
-    input  wire                 guard,
-    input  wire [13:0]          samples,
-    input  wire [14:0]          limit,
-    input  wire                 wr_valid,
-    input  wire                 wr_first,
-    input  wire [13:0]          wr_index,
-    input  wire [2:0]           wr_group,
-    input  wire [8*18-1:0]      wr_data,
-    input  wire                 slot_valid,
-    input  wire                 slot_erase,
-    input  wire [8:0]           slot_index,
-    input  wire                 rd_valid,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       evt_start,
+    input  wire                       guard,
+    input  wire [               13:0] samples,
+    input  wire [               14:0] limit,
+    input  wire                       wr_valid,
+    input  wire                       wr_first,
+    input  wire [               13:0] wr_index,
+    input  wire [                2:0] wr_group,
+    input  wire [           8*18-1:0] wr_data,
+    input  wire                       slot_valid,
+    input  wire                       slot_erase,
+    input  wire [                8:0] slot_index,
+    input  wire                       rd_valid,
     input  wire [64*(`GBF_D_W+1)-1:0] rd_index,
-    output wire [64*24-1:0]     rd_data,
-    output wire [63:0]          rd_erased,
-    output wire [13:0]          pointer,
-    output wire                 over,
-    output wire [9:0]           over_slot
+    output wire [          64*24-1:0] rd_data,
+    output wire [               63:0] rd_erased,
+    output wire [               13:0] pointer,
+    output wire                       over,
+    output wire [                9:0] over_slot
 );
 
-`include "gbf_params.vh"
-`include "gbf_formats.vh"
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam integer LANES = GBF_SMP_PER_WORD;
   localparam integer CH = GBF_CH_PER_PORT;
@@ -39,8 +39,8 @@ module gbf_win_port (
   localparam [XW-1:0] FRAME = GBF_FRAME_SMP[XW-1:0];
 
   // Slot events, delayed to line up with the weighted words
-  reg [DELAY-1:0]   win_slot_valid_d;
-  reg [DELAY-1:0]   win_slot_erase_d;
+  reg [DELAY-1:0] win_slot_valid_d;
+  reg [DELAY-1:0] win_slot_erase_d;
   reg [DELAY*SW-1:0] win_slot_index_d;
 
   always @(posedge clk or negedge rst_n) begin
@@ -74,24 +74,24 @@ module gbf_win_port (
   endgenerate
 
   // Stage 1, words and slot events
-  reg                          win_wr_valid_s1;
-  reg                          win_wr_first_s1;
-  reg [XW-1:0]                 win_wr_index_s1;
-  reg [2:0]                    win_wr_group_s1;
-  reg [LANES*GBF_WCODE_W-1:0]  win_wr_code_s1;
-  reg                          win_slot_valid_s1;
-  reg                          win_slot_erase_s1;
-  reg [SW-1:0]                 win_slot_index_s1;
+  reg                         win_wr_valid_s1;
+  reg                         win_wr_first_s1;
+  reg [               XW-1:0] win_wr_index_s1;
+  reg [                  2:0] win_wr_group_s1;
+  reg [LANES*GBF_WCODE_W-1:0] win_wr_code_s1;
+  reg                         win_slot_valid_s1;
+  reg                         win_slot_erase_s1;
+  reg [               SW-1:0] win_slot_index_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_wr_valid_s1 <= 1'b0;
-      win_wr_first_s1 <= 1'b0;
+      win_wr_valid_s1   <= 1'b0;
+      win_wr_first_s1   <= 1'b0;
       win_slot_valid_s1 <= 1'b0;
       win_slot_erase_s1 <= 1'b0;
     end else begin
-      win_wr_valid_s1 <= wr_valid && !guard;
-      win_wr_first_s1 <= wr_first;
+      win_wr_valid_s1   <= wr_valid && !guard;
+      win_wr_first_s1   <= wr_first;
       win_slot_valid_s1 <= win_slot_valid_d[DELAY-1] && !evt_start;
       win_slot_erase_s1 <= win_slot_erase_d[DELAY-1];
     end
@@ -105,14 +105,14 @@ module gbf_win_port (
   end
 
   // Check against the oldest pending nappe
-  wire win_wr_ok_s1 = {1'b0, win_wr_index_s1} < limit;
-  wire win_slot_ok_s1 = {2'b00, win_slot_index_s1, 4'hF} < limit;
-  wire win_wr_over_s1 = win_wr_valid_s1 && !win_wr_ok_s1;
-  wire win_slot_over_s1 = win_slot_valid_s1 && win_slot_erase_s1 && !win_slot_ok_s1;
+  wire       win_wr_ok_s1 = {1'b0, win_wr_index_s1} < limit;
+  wire       win_slot_ok_s1 = {2'b00, win_slot_index_s1, 4'hF} < limit;
+  wire       win_wr_over_s1 = win_wr_valid_s1 && !win_wr_ok_s1;
+  wire       win_slot_over_s1 = win_slot_valid_s1 && win_slot_erase_s1 && !win_slot_ok_s1;
 
   // Flag an overrun with its slot
-  reg       win_over_s2;
-  reg [9:0] win_over_slot_s2;
+  reg        win_over_s2;
+  reg  [9:0] win_over_slot_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,7 +126,7 @@ module gbf_win_port (
 
   // Stop the port after an overrun. The pointer holds, so no nappe reads a slot that lost
   // a write, and no odd sample reaches a bank whose even partner was refused.
-  reg win_frozen;
+  reg  win_frozen;
   wire win_wr_do_s1 = win_wr_valid_s1 && win_wr_ok_s1 && !win_frozen;
   wire win_row_wr_s1 = win_wr_do_s1 && win_wr_index_s1[0];
 
@@ -154,7 +154,7 @@ module gbf_win_port (
   end
 
   // Erasure map, one bit per slot modulo 2D/16
-  reg [MAP-1:0] win_map;
+  reg  [  MAP-1:0] win_map;
   wire [MAP_W-1:0] win_map_clear_s1 = win_wr_index_s1[GBF_D_W:4];
   wire [MAP_W-1:0] win_map_set_s1 = win_slot_index_s1[MAP_W-1:0];
 
@@ -177,9 +177,9 @@ module gbf_win_port (
       localparam integer LANE = ch % LANES;
       localparam [2:0] GROUP_ID = GROUP[2:0];
 
-      reg [MAP_W-1:0] slot_r1;
-      reg             erased_r2;
-      wire            row_hit;
+      reg  [MAP_W-1:0] slot_r1;
+      reg              erased_r2;
+      wire             row_hit;
 
       // Skip the read of a row being written. Only an element out of window can meet a
       // write, and its data is discarded, but the macro row is undefined in that clock.
@@ -200,7 +200,7 @@ module gbf_win_port (
       );
 
       always @(posedge clk) begin
-        slot_r1 <= rd_index[ch*IW+4+:MAP_W];
+        slot_r1   <= rd_index[ch*IW+4+:MAP_W];
         erased_r2 <= win_map[slot_r1];
       end
 
