@@ -22,21 +22,26 @@ run_one() {
   mkdir -p "$dir"
   cp -r rtl dv "$dir/"
 
-  # Apply the change only where the old text still stands
+  # Apply the change where the old text still stands, at the drawn line or,
+  # when edits above it have moved it, at the nearest line with the same text
   if ! OLD=$old NEW=$new awk -v n="$line" '
-      NR == n {
-        text = $0
-        sub(/^[ \t]+/, "", text)
-        sub(/[ \t]+$/, "", text)
-        if (text != ENVIRON["OLD"]) exit 1
-        at = index($0, ENVIRON["OLD"])
-        $0 = substr($0, 1, at - 1) ENVIRON["NEW"] substr($0, at + length(ENVIRON["OLD"]))
-        found = 1
+      { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); body[NR] = $0; trimmed[NR] = text }
+      END {
+        best = 0
+        for (i = 1; i <= NR; i++)
+          if (trimmed[i] == ENVIRON["OLD"] && (best == 0 || (i > n ? i - n : n - i) < (best > n ? best - n : n - best)))
+            best = i
+        if (best == 0) exit 1
+        for (i = 1; i <= NR; i++) {
+          if (i == best) {
+            at = index(body[i], ENVIRON["OLD"])
+            body[i] = substr(body[i], 1, at - 1) ENVIRON["NEW"] substr(body[i], at + length(ENVIRON["OLD"]))
+          }
+          print body[i]
+        }
       }
-      { print }
-      END { exit !found }
     ' "$file" >"$dir/$file.mutant"; then
-    printf 'stale\told text not found at line %s\n' "$line" >"$dir/status"
+    printf 'stale\told text not found in the file (drawn at line %s)\n' "$line" >"$dir/status"
   else
     mv "$dir/$file.mutant" "$dir/$file"
     (cd "$dir" && OUT=build/tests FIGURES=build/figures.txt TESTS=$tests JOBS=1 BUILD_JOBS=1 \
