@@ -4,6 +4,8 @@ set -euo pipefail
 
 count=${1:-30}
 seed=${2:-20261220}
+# Draw only from these units when UNITS is set (for example UNITS="rxd win")
+only_units=${UNITS:-}
 table=dv/mutants/mutants.tsv
 mapping=dv/mutants/unit_tests.tsv
 operators="eq ne lt gt ge add sub and or one zero not index"
@@ -74,6 +76,12 @@ function mutate(op, text,   code, comment, at, result) {
 
 # List candidate lines with their class
 units=$(find rtl -mindepth 1 -maxdepth 1 -type d ! -name common ! -name include | sort)
+if [ -n "$only_units" ]; then
+  units=$(for unit in $only_units; do
+    [ -d "rtl/$unit" ] || { echo "draw: no RTL folder rtl/$unit" >&2; exit 1; }
+    echo "rtl/$unit"
+  done) || exit 1
+fi
 [ -n "$units" ] || { echo "draw: no unit RTL under rtl/"; exit 1; }
 find $units -name '*.v' | sort | xargs awk -v ops="$operators" -v words="$control_words" "$mutate_awk"'
   BEGIN {
