@@ -134,6 +134,10 @@ reports free entries of ``GBF_CMP_FIFO_DEPTH``), places them by brick and
 writes 256-byte bursts, then the header when ``seq_vol_end`` has come and
 every event it started has delivered its last voxel or was aborted. It pulses
 ``cmp_vol_done`` after the header's B response.
+It also presents each output byte on ``cmp_fin_*`` (at most one per clock, no
+ready) with its line group, nappe and line, as the byte is formed in a
+single-pass volume or in the last pass of a compound volume, including the
+bytes of an attempt that later fails but not those dropped after an AXI error.
 
 Latencies
 ---------

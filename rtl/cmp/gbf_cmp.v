@@ -67,7 +67,12 @@ module gbf_cmp (
     input  wire [   3:0] m_axi_rid,
     input  wire [ 127:0] m_axi_rdata,
     input  wire [   1:0] m_axi_rresp,
-    input  wire          m_axi_rlast
+    input  wire          m_axi_rlast,
+    output wire          cmp_fin_valid,
+    output wire [   7:0] cmp_fin_group,
+    output wire [   8:0] cmp_fin_nappe,
+    output wire [   6:0] cmp_fin_line,
+    output wire [   7:0] cmp_fin_voxel
 );
 
 
@@ -114,6 +119,9 @@ module gbf_cmp (
   wire [  4:0] cmp_in_head_pass;
   wire [ 15:0] cmp_in_head_block;
   wire [  7:0] cmp_in_head_byte;
+  wire [  7:0] cmp_in_head_group;
+  wire [  8:0] cmp_in_head_nappe;
+  wire [  6:0] cmp_in_head_line;
   wire         cmp_hdr_busy;
   wire         cmp_slot_free;
   wire [  1:0] cmp_slot_fill;
@@ -154,6 +162,23 @@ module gbf_cmp (
   wire         cmp_cpd_wvalid;
   wire [127:0] cmp_cpd_wdata;
   wire         cmp_cpd_wlast;
+
+  // Final voxel tap
+  wire         cmp_wr_fin_valid;
+  wire [  7:0] cmp_wr_fin_group;
+  wire [  8:0] cmp_wr_fin_nappe;
+  wire [  6:0] cmp_wr_fin_line;
+  wire [  7:0] cmp_wr_fin_voxel;
+  wire         cmp_cpd_fin_valid;
+  wire [  7:0] cmp_cpd_fin_group;
+  wire [  8:0] cmp_cpd_fin_nappe;
+  wire [  6:0] cmp_cpd_fin_line;
+  wire [  7:0] cmp_cpd_fin_voxel;
+  reg          cmp_fin_valid_r;
+  reg  [  7:0] cmp_fin_group_r;
+  reg  [  8:0] cmp_fin_nappe_r;
+  reg  [  6:0] cmp_fin_line_r;
+  reg  [  7:0] cmp_fin_voxel_r;
 
   // Two or more passes of a compound volume go through the compounding engine
   assign cmp_cpd_select = (cfg_mode == MODE_COMPOUND) && (cfg_passes > 5'd1);
@@ -264,7 +289,10 @@ module gbf_cmp (
       .cmp_in_head_last (cmp_in_head_last),
       .cmp_in_head_pass (cmp_in_head_pass),
       .cmp_in_head_block(cmp_in_head_block),
-      .cmp_in_head_byte (cmp_in_head_byte)
+      .cmp_in_head_byte (cmp_in_head_byte),
+      .cmp_in_head_group(cmp_in_head_group),
+      .cmp_in_head_nappe(cmp_in_head_nappe),
+      .cmp_in_head_line (cmp_in_head_line)
   );
 
   gbf_cmp_wr u_wr (
@@ -280,6 +308,9 @@ module gbf_cmp (
       .cmp_in_head_last (cmp_in_head_last),
       .cmp_in_head_block(cmp_in_head_block),
       .cmp_in_head_byte (cmp_in_head_byte),
+      .cmp_in_head_group(cmp_in_head_group),
+      .cmp_in_head_nappe(cmp_in_head_nappe),
+      .cmp_in_head_line (cmp_in_head_line),
       .cmp_hdr_go       (cmp_hdr_go),
       .cmp_hdr_volume   (cmp_vol_number),
       .cmp_hdr_complete (!cmp_vol_aborted && !cmp_err && !cmp_cpd_err),
@@ -299,7 +330,12 @@ module gbf_cmp (
       .cmp_slot_mask    (cmp_slot_mask),
       .cmp_buf_wr_en    (cmp_buf_wr_en),
       .cmp_buf_wr_addr  (cmp_buf_wr_addr),
-      .cmp_buf_wr_data  (cmp_buf_wr_data)
+      .cmp_buf_wr_data  (cmp_buf_wr_data),
+      .cmp_wr_fin_valid (cmp_wr_fin_valid),
+      .cmp_wr_fin_group (cmp_wr_fin_group),
+      .cmp_wr_fin_nappe (cmp_wr_fin_nappe),
+      .cmp_wr_fin_line  (cmp_wr_fin_line),
+      .cmp_wr_fin_voxel (cmp_wr_fin_voxel)
   );
 
   gbf_cmp_axi u_axi (
@@ -363,6 +399,9 @@ module gbf_cmp (
       .cmp_in_head_last (cmp_in_head_last),
       .cmp_in_head_pass (cmp_in_head_pass),
       .cmp_in_head_byte (cmp_in_head_byte),
+      .cmp_in_head_group(cmp_in_head_group),
+      .cmp_in_head_nappe(cmp_in_head_nappe),
+      .cmp_in_head_line (cmp_in_head_line),
       .cpd_idle         (cmp_cpd_idle),
       .cpd_err          (cmp_cpd_err),
       .cpd_err_pulse    (cmp_cpd_err_pulse),
@@ -389,7 +428,12 @@ module gbf_cmp (
       .m_axi_rid        (m_axi_rid),
       .m_axi_rdata      (m_axi_rdata),
       .m_axi_rresp      (m_axi_rresp),
-      .m_axi_rlast      (m_axi_rlast)
+      .m_axi_rlast      (m_axi_rlast),
+      .cpd_fin_valid    (cmp_cpd_fin_valid),
+      .cpd_fin_group    (cmp_cpd_fin_group),
+      .cpd_fin_nappe    (cmp_cpd_fin_nappe),
+      .cpd_fin_line     (cmp_cpd_fin_line),
+      .cpd_fin_voxel    (cmp_cpd_fin_voxel)
   );
 
   assign cmp_in_pop = cmp_wr_pop || cmp_cpd_pop;
@@ -404,21 +448,44 @@ module gbf_cmp (
   assign cmp_rec_valid = cmp_sp_rec_valid || cmp_cpd_rec_valid;
   assign cmp_rec_data = cmp_sp_rec_valid ? cmp_sp_rec_data : cmp_cpd_rec_data;
 
-  assign cmp_axi_err = cmp_err_pulse || cmp_cpd_err_pulse;
-  assign cmp_vol_done = cmp_vol_done_r;
+  // Register the final voxel of whichever engine runs the volume
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmp_fin_valid_r <= 1'b0;
+      cmp_fin_group_r <= 8'd0;
+      cmp_fin_nappe_r <= 9'd0;
+      cmp_fin_line_r  <= 7'd0;
+      cmp_fin_voxel_r <= 8'd0;
+    end else begin
+      cmp_fin_valid_r <= cmp_cpd_select ? cmp_cpd_fin_valid : cmp_wr_fin_valid;
+      cmp_fin_group_r <= cmp_cpd_select ? cmp_cpd_fin_group : cmp_wr_fin_group;
+      cmp_fin_nappe_r <= cmp_cpd_select ? cmp_cpd_fin_nappe : cmp_wr_fin_nappe;
+      cmp_fin_line_r  <= cmp_cpd_select ? cmp_cpd_fin_line : cmp_wr_fin_line;
+      cmp_fin_voxel_r <= cmp_cpd_select ? cmp_cpd_fin_voxel : cmp_wr_fin_voxel;
+    end
+  end
+
+  assign cmp_fin_valid = cmp_fin_valid_r;
+  assign cmp_fin_group = cmp_fin_group_r;
+  assign cmp_fin_nappe = cmp_fin_nappe_r;
+  assign cmp_fin_line  = cmp_fin_line_r;
+  assign cmp_fin_voxel = cmp_fin_voxel_r;
+
+  assign cmp_axi_err   = cmp_err_pulse || cmp_cpd_err_pulse;
+  assign cmp_vol_done  = cmp_vol_done_r;
 
   // Fixed burst shape: 16 beats of 16 bytes, INCR, full strobes
-  assign m_axi_awlen = 8'd15;
-  assign m_axi_awsize = 3'd4;
+  assign m_axi_awlen   = 8'd15;
+  assign m_axi_awsize  = 3'd4;
   assign m_axi_awburst = 2'b01;
   assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot = 3'b000;
-  assign m_axi_wstrb = 16'hffff;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_wstrb   = 16'hffff;
 
-  assign m_axi_arlen = 8'd15;
-  assign m_axi_arsize = 3'd4;
+  assign m_axi_arlen   = 8'd15;
+  assign m_axi_arsize  = 3'd4;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot = 3'b000;
+  assign m_axi_arprot  = 3'b000;
 
 endmodule

@@ -25,6 +25,9 @@ module gbf_cmp_cpd (
     input  wire         cmp_in_head_last,
     input  wire [  4:0] cmp_in_head_pass,
     input  wire [  7:0] cmp_in_head_byte,
+    input  wire [  7:0] cmp_in_head_group,
+    input  wire [  8:0] cmp_in_head_nappe,
+    input  wire [  6:0] cmp_in_head_line,
     output wire         cpd_idle,
     output wire         cpd_err,
     output wire         cpd_err_pulse,
@@ -51,7 +54,12 @@ module gbf_cmp_cpd (
     input  wire [  3:0] m_axi_rid,
     input  wire [127:0] m_axi_rdata,
     input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast
+    input  wire         m_axi_rlast,
+    output wire         cpd_fin_valid,
+    output wire [  7:0] cpd_fin_group,
+    output wire [  8:0] cpd_fin_nappe,
+    output wire [  6:0] cpd_fin_line,
+    output wire [  7:0] cpd_fin_voxel
 );
 
   `include "gbf_faults.vh"
@@ -454,6 +462,9 @@ module gbf_cmp_cpd (
       .mrg_take_id   (cmp_in_head_id),
       .mrg_take_tag  (cmp_in_head_pass[0]),
       .mrg_take_last (cmp_in_head_last),
+      .mrg_take_group(cmp_in_head_group),
+      .mrg_take_nappe(cmp_in_head_nappe),
+      .mrg_take_line (cmp_in_head_line),
       .mrg_rd_data   (cpd_buf_rd_data),
       .mrg_wr_busy   (cpd_merge_wr),
       .mrg_wr_en     (cpd_mrg_wr_en),
@@ -467,7 +478,12 @@ module gbf_cmp_cpd (
       .mrg_rec_entry (cpd_mrg_rec_entry),
       .mrg_out_done  (cpd_mrg_out_done),
       .mrg_out_entry (cpd_mrg_out_entry),
-      .mrg_busy      (cpd_mrg_busy)
+      .mrg_busy      (cpd_mrg_busy),
+      .mrg_fin_valid (cpd_fin_valid),
+      .mrg_fin_group (cpd_fin_group),
+      .mrg_fin_nappe (cpd_fin_nappe),
+      .mrg_fin_line  (cpd_fin_line),
+      .mrg_fin_voxel (cpd_fin_voxel)
   );
 
   // ---------------------------------------------------------------------------

@@ -30,7 +30,10 @@ module gbf_cmp_in (
     output wire         cmp_in_head_last,
     output wire [  4:0] cmp_in_head_pass,
     output wire [ 15:0] cmp_in_head_block,
-    output wire [  7:0] cmp_in_head_byte
+    output wire [  7:0] cmp_in_head_byte,
+    output wire [  7:0] cmp_in_head_group,
+    output wire [  8:0] cmp_in_head_nappe,
+    output wire [  6:0] cmp_in_head_line
 );
 
   `include "gbf_params.vh"
@@ -40,7 +43,7 @@ module gbf_cmp_in (
   localparam integer DEPTH = GBF_CMP_FIFO_DEPTH;
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = PTR_W + 1;
-  localparam integer ENTRY_W = 46;
+  localparam integer ENTRY_W = 70;
   localparam integer BLOCKS_W = 9;
   localparam integer OFFSET_W = 16;
   localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
@@ -78,6 +81,9 @@ module gbf_cmp_in (
   reg     [             4:0] cmp_vox_pass_s2;
   reg     [            16:0] cmp_vox_base_s2;
   reg     [    OFFSET_W-1:0] cmp_vox_offset_s2;
+  reg     [             7:0] cmp_vox_group_s2;
+  reg     [             8:0] cmp_vox_nappe_s2;
+  reg     [             6:0] cmp_vox_line_s2;
 
   // FIFO
   reg     [       PTR_W-1:0] cmp_fifo_wr;
@@ -211,6 +217,9 @@ module gbf_cmp_in (
       cmp_vox_pass_s2   <= 5'd0;
       cmp_vox_base_s2   <= 17'd0;
       cmp_vox_offset_s2 <= {OFFSET_W{1'b0}};
+      cmp_vox_group_s2  <= 8'd0;
+      cmp_vox_nappe_s2  <= 9'd0;
+      cmp_vox_line_s2   <= 7'd0;
     end else begin
       cmp_vox_valid_s1 <= env_vox_valid;
       cmp_vox_data_s1 <= env_vox_data;
@@ -227,6 +236,9 @@ module gbf_cmp_in (
       cmp_vox_pass_s2 <= cmp_ring_pass[cmp_hit_slot_s1];
       cmp_vox_base_s2 <= cmp_ring_base[cmp_hit_slot_s1];
       cmp_vox_offset_s2 <= cmp_offset_s1;
+      cmp_vox_group_s2 <= cmp_ring_brick[cmp_hit_slot_s1];
+      cmp_vox_nappe_s2 <= cmp_vox_nappe_s1;
+      cmp_vox_line_s2 <= cmp_vox_line_s1;
     end
   end
 
@@ -240,7 +252,10 @@ module gbf_cmp_in (
     cmp_vox_last_s2,
     cmp_vox_pass_s2,
     cmp_block_s2[15:0],
-    cmp_vox_offset_s2[7:0]
+    cmp_vox_offset_s2[7:0],
+    cmp_vox_group_s2,
+    cmp_vox_nappe_s2,
+    cmp_vox_line_s2
   };
 
   // Read ahead into the output word whenever it is free or being taken
@@ -286,11 +301,14 @@ module gbf_cmp_in (
       (cmp_fifo_count != {CNT_W{1'b0}});
 
   assign cmp_in_head_valid = cmp_fifo_out_valid;
-  assign cmp_in_head_data = cmp_fifo_rd_data[45:38];
-  assign cmp_in_head_id = cmp_fifo_rd_data[37:30];
-  assign cmp_in_head_last = cmp_fifo_rd_data[29];
-  assign cmp_in_head_pass = cmp_fifo_rd_data[28:24];
-  assign cmp_in_head_block = cmp_fifo_rd_data[23:8];
-  assign cmp_in_head_byte = cmp_fifo_rd_data[7:0];
+  assign cmp_in_head_data = cmp_fifo_rd_data[69:62];
+  assign cmp_in_head_id = cmp_fifo_rd_data[61:54];
+  assign cmp_in_head_last = cmp_fifo_rd_data[53];
+  assign cmp_in_head_pass = cmp_fifo_rd_data[52:48];
+  assign cmp_in_head_block = cmp_fifo_rd_data[47:32];
+  assign cmp_in_head_byte = cmp_fifo_rd_data[31:24];
+  assign cmp_in_head_group = cmp_fifo_rd_data[23:16];
+  assign cmp_in_head_nappe = cmp_fifo_rd_data[15:7];
+  assign cmp_in_head_line = cmp_fifo_rd_data[6:0];
 
 endmodule

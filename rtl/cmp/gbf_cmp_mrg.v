@@ -19,6 +19,9 @@ module gbf_cmp_mrg (
     input  wire [  7:0] mrg_take_id,
     input  wire         mrg_take_tag,
     input  wire         mrg_take_last,
+    input  wire [  7:0] mrg_take_group,
+    input  wire [  8:0] mrg_take_nappe,
+    input  wire [  6:0] mrg_take_line,
     input  wire [127:0] mrg_rd_data,
     output wire         mrg_wr_busy,
     output wire         mrg_wr_en,
@@ -32,7 +35,12 @@ module gbf_cmp_mrg (
     output wire [  3:0] mrg_rec_entry,
     output wire         mrg_out_done,
     output wire [  3:0] mrg_out_entry,
-    output wire         mrg_busy
+    output wire         mrg_busy,
+    output wire         mrg_fin_valid,
+    output wire [  7:0] mrg_fin_group,
+    output wire [  8:0] mrg_fin_nappe,
+    output wire [  6:0] mrg_fin_line,
+    output wire [  7:0] mrg_fin_voxel
 );
 
   localparam integer IDX_W = 4;
@@ -106,6 +114,7 @@ module gbf_cmp_mrg (
   reg               mrg_s2_tag;
   reg               mrg_s2_last_voxel;
   reg  [ IDX_W-1:0] mrg_s2_out;
+  reg  [      23:0] mrg_s2_place;
   wire              mrg_s2_kill;
   wire [       3:0] mrg_s2_beat;
   wire [       1:0] mrg_s2_lane;
@@ -134,6 +143,7 @@ module gbf_cmp_mrg (
   reg  [       7:0] mrg_s3_byte;
   reg               mrg_s3_ends;
   reg  [ IDX_W-1:0] mrg_s3_out;
+  reg  [      23:0] mrg_s3_place;
   wire              mrg_s3_kill;
   wire [      12:0] mrg_s3_diff;
   reg               mrg_s4_valid;
@@ -143,6 +153,7 @@ module gbf_cmp_mrg (
   reg  [       7:0] mrg_s4_byte;
   reg               mrg_s4_ends;
   reg  [ IDX_W-1:0] mrg_s4_out;
+  reg  [      23:0] mrg_s4_place;
   wire              mrg_s4_kill;
   // The rounded product keeps 14 bits, of which only the range test uses the top
   /* verilator lint_off UNUSEDSIGNAL */
@@ -176,6 +187,7 @@ module gbf_cmp_mrg (
       mrg_s2_tag <= 1'b0;
       mrg_s2_last_voxel <= 1'b0;
       mrg_s2_out <= {IDX_W{1'b0}};
+      mrg_s2_place <= 24'd0;
     end else begin
       mrg_s2_valid <= mrg_take;
       if (mrg_take) begin
@@ -187,6 +199,7 @@ module gbf_cmp_mrg (
         mrg_s2_tag <= mrg_take_tag;
         mrg_s2_last_voxel <= mrg_take_last;
         mrg_s2_out <= mrg_take_out;
+        mrg_s2_place <= {mrg_take_group, mrg_take_nappe, mrg_take_line};
       end
     end
   end
@@ -241,6 +254,7 @@ module gbf_cmp_mrg (
       mrg_s3_byte <= 8'd0;
       mrg_s3_ends <= 1'b0;
       mrg_s3_out <= {IDX_W{1'b0}};
+      mrg_s3_place <= 24'd0;
       mrg_s4_valid <= 1'b0;
       mrg_s4_id <= 8'd0;
       mrg_s4_product <= 30'd0;
@@ -248,6 +262,7 @@ module gbf_cmp_mrg (
       mrg_s4_byte <= 8'd0;
       mrg_s4_ends <= 1'b0;
       mrg_s4_out <= {IDX_W{1'b0}};
+      mrg_s4_place <= 24'd0;
     end else begin
       mrg_fwd_valid <= mrg_s2_writes;
       mrg_fwd_addr <= {mrg_s2_entry, mrg_s2_beat};
@@ -260,6 +275,7 @@ module gbf_cmp_mrg (
       mrg_s3_byte <= mrg_s2_byte;
       mrg_s3_ends <= mrg_s2_ends_out;
       mrg_s3_out <= mrg_s2_out;
+      mrg_s3_place <= mrg_s2_place;
 
       mrg_s4_valid <= mrg_s3_valid && !mrg_s3_kill;
       mrg_s4_id <= mrg_s3_id;
@@ -268,6 +284,7 @@ module gbf_cmp_mrg (
       mrg_s4_byte <= mrg_s3_byte;
       mrg_s4_ends <= mrg_s3_ends;
       mrg_s4_out <= mrg_s3_out;
+      mrg_s4_place <= mrg_s3_place;
     end
   end
 
@@ -312,5 +329,12 @@ module gbf_cmp_mrg (
   assign mrg_out_done = mrg_s4_valid && mrg_s4_ends && !mrg_s4_kill;
   assign mrg_out_entry = mrg_s4_out;
   assign mrg_busy = mrg_s2_valid || mrg_s3_valid || mrg_s4_valid;
+
+  // Output bytes of the last pass as they are formed
+  assign mrg_fin_valid = mrg_s4_valid && !mrg_s4_kill;
+  assign mrg_fin_group = mrg_s4_place[23:16];
+  assign mrg_fin_nappe = mrg_s4_place[15:7];
+  assign mrg_fin_line = mrg_s4_place[6:0];
+  assign mrg_fin_voxel = mrg_s4_value;
 
 endmodule

@@ -14,6 +14,9 @@ module gbf_cmp_wr (
     input  wire         cmp_in_head_last,
     input  wire [ 15:0] cmp_in_head_block,
     input  wire [  7:0] cmp_in_head_byte,
+    input  wire [  7:0] cmp_in_head_group,
+    input  wire [  8:0] cmp_in_head_nappe,
+    input  wire [  6:0] cmp_in_head_line,
     input  wire         cmp_hdr_go,
     input  wire [ 15:0] cmp_hdr_volume,
     input  wire         cmp_hdr_complete,
@@ -33,7 +36,12 @@ module gbf_cmp_wr (
     output wire [ 15:0] cmp_slot_mask,
     output wire         cmp_buf_wr_en,
     output wire [  5:0] cmp_buf_wr_addr,
-    output wire [127:0] cmp_buf_wr_data
+    output wire [127:0] cmp_buf_wr_data,
+    output wire         cmp_wr_fin_valid,
+    output wire [  7:0] cmp_wr_fin_group,
+    output wire [  8:0] cmp_wr_fin_nappe,
+    output wire [  6:0] cmp_wr_fin_line,
+    output wire [  7:0] cmp_wr_fin_voxel
 );
 
   localparam [31:0] MAGIC = 32'h47424656;
@@ -196,6 +204,13 @@ module gbf_cmp_wr (
       ((cmp_head_take && (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf)) ?
        (16'd1 << cmp_head_beat) : 16'd0) |
       ((cmp_flush_only && cmp_beat_dirty) ? (16'd1 << cmp_beat_index) : 16'd0);
+
+  // Every voxel that lands in a beat is a final voxel
+  assign cmp_wr_fin_valid = cmp_head_take;
+  assign cmp_wr_fin_group = cmp_in_head_group;
+  assign cmp_wr_fin_nappe = cmp_in_head_nappe;
+  assign cmp_wr_fin_line = cmp_in_head_line;
+  assign cmp_wr_fin_voxel = cmp_in_head_data;
 
   assign cmp_buf_wr_en = cmp_wr_en;
   assign cmp_buf_wr_addr = {cmp_slot_fill, cmp_wr_beat};

@@ -238,6 +238,11 @@ module gbf_top (
   wire [GBF_CMP_ROOM_W-1:0] cmp_room;
   wire                      cmp_axi_err;
   wire                      cmp_vol_done;
+  wire                      cmp_fin_valid;
+  wire [   GBF_GROUP_W-1:0] cmp_fin_group;
+  wire [   GBF_NAPPE_W-1:0] cmp_fin_nappe;
+  wire [    GBF_LINE_W-1:0] cmp_fin_line;
+  wire [               7:0] cmp_fin_voxel;
 
   // Fault records
   wire                      lnk_rec_valid;
@@ -295,6 +300,13 @@ module gbf_top (
   // Inputs of the scan converter, and the included count kept for probing
   /* verilator lint_off UNUSEDSIGNAL */
   wire top_unused = &{1'b0, m_axis_tready, cfg_planes, das_fp_ninc};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The final voxel tap feeds the scan converter, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire top_fin_unused = &{
+    1'b0, cmp_fin_valid, cmp_fin_group, cmp_fin_nappe, cmp_fin_line, cmp_fin_voxel
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   gbf_reg u_reg (
@@ -772,7 +784,12 @@ module gbf_top (
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast)
+      .m_axi_rlast    (m_axi_rlast),
+      .cmp_fin_valid  (cmp_fin_valid),
+      .cmp_fin_group  (cmp_fin_group),
+      .cmp_fin_nappe  (cmp_fin_nappe),
+      .cmp_fin_line   (cmp_fin_line),
+      .cmp_fin_voxel  (cmp_fin_voxel)
   );
 
 endmodule

@@ -106,6 +106,11 @@ module tb_cmp;
   logic [127:0] m_axi_rdata;
   logic [1:0] m_axi_rresp;
   logic m_axi_rlast;
+  logic cmp_fin_valid;
+  logic [7:0] cmp_fin_group;
+  logic [8:0] cmp_fin_nappe;
+  logic [6:0] cmp_fin_line;
+  logic [7:0] cmp_fin_voxel;
 
   gbf_cmp u_cmp (
       .clk            (clk),
@@ -173,7 +178,12 @@ module tb_cmp;
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast)
+      .m_axi_rlast    (m_axi_rlast),
+      .cmp_fin_valid  (cmp_fin_valid),
+      .cmp_fin_group  (cmp_fin_group),
+      .cmp_fin_nappe  (cmp_fin_nappe),
+      .cmp_fin_line   (cmp_fin_line),
+      .cmp_fin_voxel  (cmp_fin_voxel)
   );
 
   // Test controls
@@ -217,6 +227,12 @@ module tb_cmp;
   bit [31:0] hdr_addr;
   bit [31:0] written_blocks[$];
   bit aw_waiting;
+
+  // Final voxel tap: the last value seen at each voxel of each brick
+  bit [7:0] tap_img[int][int];
+  int tap_count;
+  int tap_late;
+  int tap_err_cycle;
 
   // Stimulus state
   voxel_t pipe_q[$];
@@ -488,6 +504,51 @@ module tb_cmp;
   end
 
   // ---------------------------------------------------------------------------
+  // Final voxel tap
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_err_cycle = -1;
+    end else begin
+      if (cmp_fin_valid) begin
+        int index;
+        index = int'(cmp_fin_nappe) * int'(cfg_lines) + int'(cmp_fin_line);
+        if (int'(cmp_fin_line) >= int'(cfg_lines) || int'(cmp_fin_nappe) >= int'(cfg_nappes)) begin
+          fail($sformatf("tap voxel at nappe %0d line %0d is outside the brick", cmp_fin_nappe, cmp_fin_line));
+        end
+        // A single-pass voxel comes from an attempt at that brick
+        begin
+          bit known;
+          known = 0;
+          foreach (att_brick[a]) begin
+            if (att_brick[a] == int'(cmp_fin_group) && index < att_values[a].size() &&
+                att_values[a][index] == cmp_fin_voxel) known = 1;
+          end
+          if (!known) fail($sformatf("tap voxel %02x at brick %0d voxel %0d was never sent", cmp_fin_voxel,
+                                     cmp_fin_group, index));
+        end
+        tap_img[int'(cmp_fin_group)][index] = cmp_fin_voxel;
+        tap_count++;
+        if (tap_err_cycle >= 0 && cycle > tap_err_cycle + 2) tap_late++;
+      end
+      if (cmp_axi_err && tap_err_cycle < 0) tap_err_cycle = cycle;
+    end
+  end
+
+  // Compare the tap image of every brick with the bytes expected in memory
+  task automatic check_tap(int brick, int index, bit [7:0] want, inout int errors);
+    if (!tap_img.exists(brick) || !tap_img[brick].exists(index) || tap_img[brick][index] !== want) begin
+      if (errors < 8) begin
+        $display("tap brick %0d voxel %0d: got %02x expected %02x", brick, index,
+                 (tap_img.exists(brick) && tap_img[brick].exists(index)) ? tap_img[brick][index] : 8'hxx,
+                 want);
+      end
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequencer model
   // ---------------------------------------------------------------------------
 
@@ -523,6 +584,9 @@ module tb_cmp;
     hdr_b_cycle = -1;
     err_b_cycle = -1;
     axi_err_pulses = 0;
+    tap_img.delete();
+    tap_late = 0;
+    tap_err_cycle = -1;
     clocks(urand(2, 30));
   endtask
 
@@ -651,6 +715,7 @@ module tb_cmp;
             end
             errors++;
           end
+          if (i < exp_brick[b].size()) check_tap(b, i, want, errors);
         end
       end
     end
@@ -669,9 +734,14 @@ module tb_cmp;
         errors++;
       end
     end
+    if (tap_late != 0) begin
+      $display("%0d tap voxels later than two clocks after the error response", tap_late);
+      errors++;
+    end
     if (errors != 0) fail($sformatf("volume %0d: %0d mismatches", volume, errors));
-    $display("[%0d] volume %0d checked: %s, %0d events, %0d bricks", cycle, volume,
-             complete ? "complete" : "aborted", events, exp_brick.size());
+    $display("[%0d] volume %0d checked: %s, %0d events, %0d bricks, %0d tap voxels", cycle, volume,
+             complete ? "complete" : "aborted", events, exp_brick.size(), tap_count);
+    tap_count = 0;
   endtask
 
   // Run a whole volume of distinct bricks, with optional event aborts and retries
@@ -911,6 +981,9 @@ module tb_cmp;
     vol_base = 32'd0;
     next_id = 8'($urandom);
     rec_count = 0;
+    tap_count = 0;
+    tap_late = 0;
+    tap_err_cycle = -1;
     done_count = 0;
     hdr_addr = 32'hffffffff;
     err_b_cycle = -1;

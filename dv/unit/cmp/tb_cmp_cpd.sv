@@ -122,6 +122,11 @@ module tb_cmp_cpd;
   logic [127:0] m_axi_rdata;
   logic [1:0] m_axi_rresp;
   logic m_axi_rlast;
+  logic cmp_fin_valid;
+  logic [7:0] cmp_fin_group;
+  logic [8:0] cmp_fin_nappe;
+  logic [6:0] cmp_fin_line;
+  logic [7:0] cmp_fin_voxel;
 
   gbf_cmp u_cmp (
       .clk            (clk),
@@ -189,7 +194,12 @@ module tb_cmp_cpd;
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast)
+      .m_axi_rlast    (m_axi_rlast),
+      .cmp_fin_valid  (cmp_fin_valid),
+      .cmp_fin_group  (cmp_fin_group),
+      .cmp_fin_nappe  (cmp_fin_nappe),
+      .cmp_fin_line   (cmp_fin_line),
+      .cmp_fin_voxel  (cmp_fin_voxel)
   );
 
   // Test controls
@@ -246,6 +256,13 @@ module tb_cmp_cpd;
   bit [31:0] hdr_addr;
   bit [31:0] ar_blocks[$];
   bit [31:0] aw_after_err[$];
+
+  // Final voxel tap: the last value seen at each voxel of each brick
+  bit [7:0] tap_img[int][int];
+  int tap_count;
+  int tap_late;
+  int tap_err_cycle;
+  bit tap_last_pass;
 
   // Stimulus state
   voxel_t pipe_q[$];
@@ -536,6 +553,42 @@ module tb_cmp_cpd;
   end
 
   // ---------------------------------------------------------------------------
+  // Final voxel tap
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_err_cycle = -1;
+    end else begin
+      if (cmp_fin_valid) begin
+        int index;
+        index = int'(cmp_fin_nappe) * int'(cfg_lines) + int'(cmp_fin_line);
+        if (int'(cmp_fin_line) >= int'(cfg_lines) || int'(cmp_fin_nappe) >= int'(cfg_nappes)) begin
+          fail($sformatf("tap voxel at nappe %0d line %0d is outside the brick", cmp_fin_nappe, cmp_fin_line));
+        end
+        // Only the last pass presents voxels
+        if (!tap_last_pass) fail($sformatf("tap voxel at brick %0d before the last pass", cmp_fin_group));
+        tap_img[int'(cmp_fin_group)][index] = cmp_fin_voxel;
+        tap_count++;
+        if (tap_err_cycle >= 0 && cycle > tap_err_cycle + 2) tap_late++;
+      end
+      if (cmp_axi_err && tap_err_cycle < 0) tap_err_cycle = cycle;
+    end
+  end
+
+  // Compare the tap image of every brick with the bytes expected in memory
+  task automatic check_tap(int brick, int index, bit [7:0] want, inout int errors);
+    if (!tap_img.exists(brick) || !tap_img[brick].exists(index) || tap_img[brick][index] !== want) begin
+      if (errors < 8) begin
+        $display("tap brick %0d voxel %0d: got %02x expected %02x", brick, index,
+                 (tap_img.exists(brick) && tap_img[brick].exists(index)) ? tap_img[brick][index] : 8'hxx,
+                 want);
+      end
+      errors++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequencer model
   // ---------------------------------------------------------------------------
 
@@ -570,6 +623,10 @@ module tb_cmp_cpd;
     err_cycle = -1;
     axi_err_pulses = 0;
     rec_count = 0;
+    tap_img.delete();
+    tap_late = 0;
+    tap_err_cycle = -1;
+    tap_last_pass = 0;
     clocks(urand(2, 30));
   endtask
 
@@ -604,6 +661,7 @@ module tb_cmp_cpd;
     seq_evt_id <= id;
     seq_evt_brick <= 8'(brick);
     seq_evt_pass <= 5'(pass);
+    if (pass == int'(cfg_passes) - 1) tap_last_pass = 1;
     @(posedge clk);
     seq_evt_start <= 1'b0;
     clocks(urand(1, 8));
@@ -759,6 +817,7 @@ module tb_cmp_cpd;
             end
             errors++;
           end
+          if (i < voxels()) check_tap(b, i, want, errors);
           if (cfg_passes > 5'd1 && i < voxels()) begin
             got_rec = mem_word(rec_start + 4 * i);
             if (got_rec !== want_rec) begin
@@ -771,9 +830,14 @@ module tb_cmp_cpd;
         end
       end
     end
+    if (tap_late != 0) begin
+      $display("%0d tap voxels later than two clocks after the error response", tap_late);
+      errors++;
+    end
     if (errors != 0) fail($sformatf("volume %0d: %0d mismatches", volume, errors));
-    $display("[%0d] volume %0d checked: C = %0d, operator %0d, %s, %0d events", cycle, volume,
-             cfg_passes, cfg_op, complete ? "complete" : "aborted", events);
+    $display("[%0d] volume %0d checked: C = %0d, operator %0d, %s, %0d events, %0d tap voxels", cycle,
+             volume, cfg_passes, cfg_op, complete ? "complete" : "aborted", events, tap_count);
+    tap_count = 0;
   endtask
 
   // A whole compound volume: every event once per pass
@@ -1064,6 +1128,10 @@ module tb_cmp_cpd;
     last_start = 0;
     next_id = 8'($urandom);
     rec_count = 0;
+    tap_count = 0;
+    tap_late = 0;
+    tap_err_cycle = -1;
+    tap_last_pass = 0;
     done_count = 0;
     hdr_addr = 32'hffffffff;
     err_cycle = -1;
