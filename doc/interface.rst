@@ -407,15 +407,153 @@ focal point gives exactly one voxel, in the order ``[n][l]``.
 Channel health
 --------------
 
-The health unit is not built yet, and the health mask is zero in this
-release. When it lands it works as follows. Over a window of ``2^k`` samples
-per event, every channel keeps the sum, the energy of the upper 8 bits, the
-saturation count and the stuck-at-0 and stuck-at-1 bit masks, from samples of
-verified frames only. At the end of an event a channel is checked against the
-thresholds and for stuck bits. A port's channels are not checked in an event
-in which the port's statistics window was incomplete or held an erased slot,
-so a short link fault never masks good channels. A failing channel joins the
-health mask at the next event boundary and writes a record.
+The health unit keeps statistics of the raw samples of every channel over a
+window of ``2^K`` samples per event. After each completed event it checks
+every channel of every port whose window was clean against the thresholds.
+A channel that fails is set in the health mask, which excludes it from the
+delay-and-sum exactly like ``CHMASK``, and a record is written for it.
+
+The window covers the sample indices ``W0`` to ``W0 + 2^K - 1``, where
+``W0 = HLTH_START`` with bits 3:0 taken as zero and ``K`` is
+``HLTH_WINDOW`` bits 3:0 limited to the range 4 to 13 (0 to 3 act as 4, 14
+and 15 act as 13). The window therefore holds whole slots, ``W0 / 16`` to
+``W0 / 16 + 2^(K-4) - 1``. Only samples of verified frames count. The
+samples of a frame are counted once the frame's slot is verified, so a frame
+that fails its CRC, or is erased for any other reason, never reaches the
+statistics.
+
+Statistics
+~~~~~~~~~~
+
+For each channel, with ``x`` the raw 14-bit signed sample of a verified frame
+in the window (before weighting) and ``t = x >> 6`` (an arithmetic shift, so
+``t`` is the top 8 bits as a signed value from -128 to 127):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Statistic
+     - Definition
+     - Width
+   * - ``S``
+     - sum of ``x``
+     - 27 bits, signed
+   * - ``E``
+     - sum of ``t * t``
+     - 28 bits, unsigned
+   * - ``C``
+     - number of samples with ``x = 8191`` or ``x = -8192``
+     - 14 bits
+   * - ``Z``
+     - bit ``b`` set when bit ``b`` of ``x`` is 0 in every sample (stuck at 0)
+     - 14 bits
+   * - ``O``
+     - bit ``b`` set when bit ``b`` of ``x`` is 1 in every sample (stuck at 1)
+     - 14 bits
+
+None of the statistics can overflow within ``2^13`` samples.
+
+Check
+~~~~~
+
+With ``M = HLTH_MEAN_MAX`` (unsigned Q14.4 samples), ``EL =
+HLTH_ENERGY_MIN`` and ``EH = HLTH_ENERGY_MAX`` (unsigned Q15.4 of the mean of
+``t * t``), ``SM = HLTH_SAT_MAX`` and ``SC = HLTH_STUCK_CHECK``, a channel
+fails for each of the reasons below that holds. The thresholds are scaled by
+``2^(K-4)`` so that no division is needed, and every comparison is on exact
+integers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detail bit
+     - Reason
+     - Fails when
+   * - 0
+     - mean offset
+     - ``|S| > M << (K - 4)``
+   * - 1
+     - energy too low
+     - ``E < EL << (K - 4)``
+   * - 2
+     - energy too high
+     - ``E > EH << (K - 4)``
+   * - 3
+     - saturation
+     - ``C > SM``
+   * - 4
+     - stuck at 0
+     - ``(Z & SC) != 0``
+   * - 5
+     - stuck at 1
+     - ``(O & SC) != 0``
+
+A channel exactly at a limit passes, and one past it fails. For example, with
+``K = 8`` and ``M = 40`` (2.5 samples), ``|S| = 640`` passes and
+``|S| = 641`` fails.
+
+A port is clean in an event, and its 64 channels are checked, only when all
+of the following hold:
+
+* the event completed (a failed attempt is never checked);
+* every slot of the window was verified before the event ended, so the
+  window lies below ``SAMPLES`` and no slot in it was erased;
+* fewer than 64 of the port's slots below the window were erased in the
+  event.
+
+The last rule exists because the unit holds the statistics of two frames of a
+port while their verdicts wait, and a run of 64 erased slots can delay a
+verdict by more than a frame. A port that is not clean is skipped, so a port
+that is silent for one event never masks its channels. Note that an event
+completes at the last window read of its deepest nappe, so a window slot above
+``hi(N - 1)`` may not be verified before the end. Keep ``W0 + 2^K`` at or below
+``16 floor((hi(N - 1) + 1) / 16)`` for every event you want checked.
+
+Checking is on while ``HLTH_CTRL`` bit 0 is set, as sampled when the event
+completes. The statistics are kept, and ``HLTH_STATUS`` reports clean ports,
+whether checking is on or not.
+
+Health mask
+~~~~~~~~~~~
+
+A channel that fails the check of event ``e`` is excluded from every focal
+point of event ``e + 1`` and later. Its mask bit is set at the start of event
+``e + 1``, or, when the check is still running then, during the first 96
+clocks of event ``e + 1``, which is before its first focal point. The mask
+never changes while the focal points of an event are formed. The check of an
+event ends at most 96 clocks after the event completes.
+
+A bit stays set until you clear it. Writing 1 to a bit of an ``HMASK`` word
+clears that channel, and ``HLTH_CLEAR`` bit 0 clears the whole mask. Either
+clear also drops a failure of that channel that waits for the next event. A
+failure that is set in the clock of a clear stays set.
+
+Each failing channel writes one record of type 0x50 from unit 7, with the
+element number in the index field, the ID of the checked event, and the failed
+reasons in the detail bits. The record is queued within 64 clocks of the
+check. The unit buffers four records. A failing channel found while four of
+its records wait is still masked, but its record is dropped and counted in
+``HLTH_LOST``.
+
+Statistics readback
+~~~~~~~~~~~~~~~~~~~
+
+``HLTH_SUM``, ``HLTH_ENERGY``, ``HLTH_SAT`` and ``HLTH_STUCK`` show the
+statistics of the channel in ``HLTH_SEL`` from the last completed event. They
+are loaded after each write to ``HLTH_SEL`` and after each check, and
+``HLTH_STATUS`` bit 31 is set until they are, for at most 16 clocks. They hold
+meaning only for a port that ``HLTH_STATUS`` reports clean. ``HLTH_STATUS``,
+``HLTH_EVENT`` and the statistics change when the check of a completed event
+ends.
+
+Reset
+~~~~~
+
+``rst_n`` clears the health mask, the failures that wait for an event, the
+check in progress, the record buffer and every health register, so checking
+is off after reset. The statistics RAMs are not cleared. Each port's
+statistics are written afresh from its first verified window frame of each
+event, so nothing from before the reset is counted.
 
 Live view
 ---------
@@ -621,15 +759,62 @@ registers, get SLVERR with no effect.
      - ``EMPTY_COUNT``
      - RO
      - focal points emitted empty since reset (saturating)
+   * - 0x080
+     - ``HLTH_CTRL``
+     - RW
+     - bit 0 checking on
+   * - 0x084
+     - ``HLTH_CLEAR``
+     - WO
+     - bit 0 clears the whole health mask, bit 1 clears ``HLTH_LOST``
+   * - 0x088
+     - ``HLTH_STATUS``
+     - RO
+     - bits 15:0 port ``p`` clean in the last completed event, bits 26:16
+       channels that failed its check, bit 31 statistics loading
+   * - 0x08C
+     - ``HLTH_LOST``
+     - RO
+     - bits 15:0 health records dropped because four were waiting (saturating)
+   * - 0x090
+     - ``HLTH_SEL``
+     - RW
+     - bits 9:0 element whose statistics the next four registers show
+   * - 0x094
+     - ``HLTH_SUM``
+     - RO
+     - ``S``, sign-extended to 32 bits
+   * - 0x098
+     - ``HLTH_ENERGY``
+     - RO
+     - bits 27:0 ``E``
+   * - 0x09C
+     - ``HLTH_SAT``
+     - RO
+     - bits 13:0 ``C``
+   * - 0x0A0
+     - ``HLTH_STUCK``
+     - RO
+     - bits 13:0 ``Z``, bits 29:16 ``O``
+   * - 0x0A4
+     - ``HLTH_EVENT``
+     - RO
+     - bits 7:0 event ID of the last completed event
+   * - 0x280 to 0x2FC
+     - ``HMASK``
+     - W1C
+     - health mask, bit ``c`` of word ``k`` set when channel ``32k + c`` is
+       excluded; writing 1 clears it
 
 Every register resets to 0 except ``ID`` and ``BUILD``. Address bits 1:0 are
 ignored. In a storage register a byte with its strobe clear keeps its value.
 In an action register (``CTRL``, ``COMMIT``, ``IRQ_STATUS``, ``FAULT_POP``,
-``TBL_DATA``, ``TBL_CRC``) a byte with its strobe clear is taken as zero. A
-read of a write-only register returns 0 with OKAY. ``CHMASK`` words at and
-above ``N_CH / 32`` are unmapped. An interrupt that is set in the clock of its
-W1C clear stays set, and ``irq`` follows ``IRQ_STATUS`` one clock later. A
-read returns its data three clocks after the address is taken.
+``TBL_DATA``, ``TBL_CRC``, ``HLTH_CLEAR``, ``HMASK``) a byte with its strobe
+clear is taken as zero. A read of a write-only register returns 0 with OKAY.
+``CHMASK`` and ``HMASK`` words at and above ``N_CH / 32`` are unmapped, and so
+are 0x0A8 to 0x0BC and 0x174 to 0x17C. An interrupt that is set in the clock
+of its W1C clear stays set, and ``irq`` follows ``IRQ_STATUS`` one clock later.
+A read returns its data three clocks after the address is taken.
 
 Tables may be loaded only while the engine is stopped. A write to
 ``TBL_SEL``, ``TBL_ADDR``, ``TBL_DATA`` or ``TBL_CRC`` while it runs gets
@@ -748,6 +933,34 @@ copy waits for the next boundary.
      - 5:0, 13:8
      - elevation index of the azimuth plane, azimuth index of the elevation
        plane
+   * - 0x158
+     - ``HLTH_WINDOW``
+     - 3:0
+     - health window length exponent ``K``, 4 to 13
+   * - 0x15C
+     - ``HLTH_START``
+     - 12:4
+     - first sample index of the health window, a multiple of 16
+   * - 0x160
+     - ``HLTH_MEAN_MAX``
+     - 17:0
+     - largest mean offset, Q14.4 samples
+   * - 0x164
+     - ``HLTH_ENERGY_MIN``
+     - 18:0
+     - smallest mean energy of the top 8 bits, Q15.4
+   * - 0x168
+     - ``HLTH_ENERGY_MAX``
+     - 18:0
+     - largest mean energy of the top 8 bits, Q15.4
+   * - 0x16C
+     - ``HLTH_SAT_MAX``
+     - 13:0
+     - largest number of saturated samples in the window
+   * - 0x170
+     - ``HLTH_STUCK_CHECK``
+     - 13:0
+     - sample bits checked for stuck values
    * - 0x180 to 0x18C
      - ``FIR_I``
      - 15:0, 31:16
@@ -884,7 +1097,7 @@ The fault queue holds 32 records of two words.
    * - 0
      - 23:20
      - unit (1 link, 2 window, 3 delay-and-sum, 4 sequencer, 5 memory
-       writer, 6 registers)
+       writer, 6 registers, 7 health)
    * - 0
      - 19:8
      - index: port, channel, table or line group
@@ -973,6 +1186,11 @@ The fault queue holds 32 records of two words.
      - AXI DECERR
      - 0
      - address bits 23:8
+   * - 0x50
+     - channel health
+     - element
+     - failed reasons (bit 0 mean, 1 energy low, 2 energy high, 3 saturation,
+       4 stuck at 0, 5 stuck at 1)
 
 Every record is queued within 64 core clocks of the detection. A record
 pushed while the queue is full is dropped and counted, unless a pop happens in
@@ -1011,6 +1229,11 @@ Requests that meet
      - Ignored.
    * - Two AXI4-Lite requests in one clock (a read and a write)
      - The write is served first.
+   * - Health mask bit cleared by the host in the clock that a failure sets it
+     - The bit stays set.
+   * - ``HLTH_SEL`` written while a check runs
+     - The statistics are loaded once the check ends, and ``HLTH_STATUS``
+       bit 31 stays set until then.
 
 Resets
 ------

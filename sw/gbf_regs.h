@@ -37,6 +37,16 @@
 /* Channel health, 0x080 to 0x0BC */
 #define GBF_REG_HLTH_BASE 0x080u
 #define GBF_REG_HLTH_LAST 0x0BCu
+#define GBF_REG_HLTH_CTRL 0x080u
+#define GBF_REG_HLTH_CLEAR 0x084u
+#define GBF_REG_HLTH_STATUS 0x088u
+#define GBF_REG_HLTH_LOST 0x08Cu
+#define GBF_REG_HLTH_SEL 0x090u
+#define GBF_REG_HLTH_SUM 0x094u
+#define GBF_REG_HLTH_ENERGY 0x098u
+#define GBF_REG_HLTH_SAT 0x09Cu
+#define GBF_REG_HLTH_STUCK 0x0A0u
+#define GBF_REG_HLTH_EVENT 0x0A4u
 
 /* Record loss counters, 0x0C0 to 0x0DC */
 #define GBF_REG_DROP_BASE 0x0C0u
@@ -73,6 +83,13 @@
 /* Channel health thresholds, shadow, 0x158 to 0x17C */
 #define GBF_REG_HLTH_CFG_BASE 0x158u
 #define GBF_REG_HLTH_CFG_LAST 0x17Cu
+#define GBF_REG_HLTH_WINDOW 0x158u
+#define GBF_REG_HLTH_START 0x15Cu
+#define GBF_REG_HLTH_MEAN_MAX 0x160u
+#define GBF_REG_HLTH_ENERGY_MIN 0x164u
+#define GBF_REG_HLTH_ENERGY_MAX 0x168u
+#define GBF_REG_HLTH_SAT_MAX 0x16Cu
+#define GBF_REG_HLTH_STUCK_CHECK 0x170u
 #define GBF_REG_FIR_I 0x180u
 #define GBF_REG_FIR_Q 0x190u
 
@@ -100,6 +117,19 @@
 #define GBF_IRQ_TABLE_DBE 4u
 #define GBF_IRQ_W 5u
 #define GBF_FAULT_DEPTH 32u
+
+/* Channel health fields and record detail bits */
+#define GBF_HLTH_CTRL_ENABLE 0u
+#define GBF_HLTH_CLEAR_MASK 0u
+#define GBF_HLTH_CLEAR_LOST 1u
+#define GBF_HLTH_ST_LOADING 31u
+#define GBF_HLTH_FAIL_MEAN 0u
+#define GBF_HLTH_FAIL_ENERGY_LOW 1u
+#define GBF_HLTH_FAIL_ENERGY_HIGH 2u
+#define GBF_HLTH_FAIL_SAT 3u
+#define GBF_HLTH_FAIL_STUCK0 4u
+#define GBF_HLTH_FAIL_STUCK1 5u
+#define GBF_HLTH_REASONS 6u
 
 /* Modes and operators */
 #define GBF_MODE_SIRI 0u

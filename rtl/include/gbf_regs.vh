@@ -33,6 +33,16 @@ localparam [11:0] GBF_R_EMPTY_COUNT = 12'h078;
 // Channel health, 0x080 to 0x0BC
 localparam [11:0] GBF_R_HLTH_BASE = 12'h080;
 localparam [11:0] GBF_R_HLTH_LAST = 12'h0BC;
+localparam [11:0] GBF_R_HLTH_CTRL = 12'h080;
+localparam [11:0] GBF_R_HLTH_CLEAR = 12'h084;
+localparam [11:0] GBF_R_HLTH_STATUS = 12'h088;
+localparam [11:0] GBF_R_HLTH_LOST = 12'h08C;
+localparam [11:0] GBF_R_HLTH_SEL = 12'h090;
+localparam [11:0] GBF_R_HLTH_SUM = 12'h094;
+localparam [11:0] GBF_R_HLTH_ENERGY = 12'h098;
+localparam [11:0] GBF_R_HLTH_SAT = 12'h09C;
+localparam [11:0] GBF_R_HLTH_STUCK = 12'h0A0;
+localparam [11:0] GBF_R_HLTH_EVENT = 12'h0A4;
 
 // Record loss counters, 0x0C0 to 0x0DC
 localparam [11:0] GBF_R_DROP_BASE = 12'h0C0;
@@ -69,6 +79,13 @@ localparam [11:0] GBF_R_PLANES = 12'h154;
 // Channel health thresholds, shadow, 0x158 to 0x17C
 localparam [11:0] GBF_R_HLTH_CFG_BASE = 12'h158;
 localparam [11:0] GBF_R_HLTH_CFG_LAST = 12'h17C;
+localparam [11:0] GBF_R_HLTH_WINDOW = 12'h158;
+localparam [11:0] GBF_R_HLTH_START = 12'h15C;
+localparam [11:0] GBF_R_HLTH_MEAN_MAX = 12'h160;
+localparam [11:0] GBF_R_HLTH_ENERGY_MIN = 12'h164;
+localparam [11:0] GBF_R_HLTH_ENERGY_MAX = 12'h168;
+localparam [11:0] GBF_R_HLTH_SAT_MAX = 12'h16C;
+localparam [11:0] GBF_R_HLTH_STUCK_CHECK = 12'h170;
 localparam [11:0] GBF_R_FIR_I = 12'h180;
 localparam [11:0] GBF_R_FIR_Q = 12'h190;
 
@@ -96,6 +113,19 @@ localparam integer GBF_IRQ_FAULT_OVERFLOW = 3;
 localparam integer GBF_IRQ_TABLE_DBE = 4;
 localparam integer GBF_IRQ_W = 5;
 localparam integer GBF_FAULT_DEPTH = 32;
+
+// Channel health fields and record detail bits
+localparam integer GBF_HLTH_CTRL_ENABLE = 0;
+localparam integer GBF_HLTH_CLEAR_MASK = 0;
+localparam integer GBF_HLTH_CLEAR_LOST = 1;
+localparam integer GBF_HLTH_ST_LOADING = 31;
+localparam integer GBF_HLTH_FAIL_MEAN = 0;
+localparam integer GBF_HLTH_FAIL_ENERGY_LOW = 1;
+localparam integer GBF_HLTH_FAIL_ENERGY_HIGH = 2;
+localparam integer GBF_HLTH_FAIL_SAT = 3;
+localparam integer GBF_HLTH_FAIL_STUCK0 = 4;
+localparam integer GBF_HLTH_FAIL_STUCK1 = 5;
+localparam integer GBF_HLTH_REASONS = 6;
 
 // Modes and operators
 localparam [1:0] GBF_MODE_SIRI = 2'd0;
