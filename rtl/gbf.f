@@ -46,4 +46,7 @@ rtl/cmp/gbf_cmp_cpd.v
 rtl/cmp/gbf_cmp_mrg.v
 rtl/cmp/gbf_cmp_in.v
 rtl/cmp/gbf_cmp_wr.v
+rtl/hlth/gbf_hlth.v
+rtl/hlth/gbf_hlth_port.v
+rtl/hlth/gbf_hlth_rec.v
 rtl/top/gbf_top.v

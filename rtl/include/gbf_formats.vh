@@ -40,3 +40,45 @@ localparam integer GBF_TBL_ADDR_W = 18;
 
 // Record bus from a unit: {type, index, event ID, detail}
 localparam integer GBF_REC_W = 44;
+
+// Channel health statistics, one lane of a main word
+localparam integer GBF_HS_SUM_W = 27;
+localparam integer GBF_HS_ENERGY_W = 28;
+localparam integer GBF_HS_SAT_W = 14;
+localparam integer GBF_HS_SUM_LSB = 0;
+localparam integer GBF_HS_ENERGY_LSB = GBF_HS_SUM_LSB + GBF_HS_SUM_W;
+localparam integer GBF_HS_SAT_LSB = GBF_HS_ENERGY_LSB + GBF_HS_ENERGY_W;
+localparam integer GBF_HS_ZERO_LSB = GBF_HS_SAT_LSB + GBF_HS_SAT_W;
+localparam integer GBF_HS_ONE_LSB = GBF_HS_ZERO_LSB + GBF_RAW_W;
+localparam integer GBF_HS_W = GBF_HS_ONE_LSB + GBF_RAW_W;
+
+// Channel health statistics of one frame, one lane of a partial word
+localparam integer GBF_HP_SUM_W = 18;
+localparam integer GBF_HP_ENERGY_W = 19;
+localparam integer GBF_HP_SAT_W = 5;
+localparam integer GBF_HP_SUM_LSB = 0;
+localparam integer GBF_HP_ENERGY_LSB = GBF_HP_SUM_LSB + GBF_HP_SUM_W;
+localparam integer GBF_HP_SAT_LSB = GBF_HP_ENERGY_LSB + GBF_HP_ENERGY_W;
+localparam integer GBF_HP_ZERO_LSB = GBF_HP_SAT_LSB + GBF_HP_SAT_W;
+localparam integer GBF_HP_ONE_LSB = GBF_HP_ZERO_LSB + GBF_RAW_W;
+localparam integer GBF_HP_W = GBF_HP_ONE_LSB + GBF_RAW_W;
+
+// Channel health thresholds, working set bus
+localparam integer GBF_HC_K_LSB = 0;
+localparam integer GBF_HC_START_LSB = 4;
+localparam integer GBF_HC_MEAN_LSB = 13;
+localparam integer GBF_HC_EMIN_LSB = 31;
+localparam integer GBF_HC_EMAX_LSB = 50;
+localparam integer GBF_HC_SAT_LSB = 69;
+localparam integer GBF_HC_STUCK_LSB = 83;
+localparam integer GBF_HC_W = 97;
+localparam integer GBF_HC_MEAN_W = 18;
+localparam integer GBF_HC_ENERGY_W = 19;
+
+// Channel health limits, scaled by the window length
+localparam integer GBF_HL_MEAN_LSB = 0;
+localparam integer GBF_HL_EMIN_LSB = GBF_HL_MEAN_LSB + GBF_HS_SUM_W;
+localparam integer GBF_HL_EMAX_LSB = GBF_HL_EMIN_LSB + GBF_HS_ENERGY_W;
+localparam integer GBF_HL_SAT_LSB = GBF_HL_EMAX_LSB + GBF_HS_ENERGY_W;
+localparam integer GBF_HL_STUCK_LSB = GBF_HL_SAT_LSB + GBF_HS_SAT_W;
+localparam integer GBF_HL_W = GBF_HL_STUCK_LSB + GBF_RAW_W;

@@ -102,7 +102,17 @@ module gbf_reg (
     input  wire [         31:0] win_dbe_count,
     input  wire [         31:0] empty_count,
     input  wire [         31:0] busy_cycles,
-    input  wire [         31:0] budget_cycles
+    input  wire [         31:0] budget_cycles,
+    output wire [         96:0] cfg_hlth,
+    output wire                 hlth_wr,
+    output wire [         11:0] hlth_wr_addr,
+    output wire [         31:0] hlth_wr_data,
+    output wire [         31:0] hlth_wr_mask,
+    output wire [         11:0] hlth_rd_addr,
+    input  wire [         31:0] hlth_rd_value,
+    input  wire                 hlth_rec_valid,
+    output wire                 hlth_rec_ready,
+    input  wire [       44-1:0] hlth_rec_data
 );
 
   `include "gbf_params.vh"
@@ -212,6 +222,7 @@ module gbf_reg (
   wire reg_wr_fir_i = reg_wr_addr[11:4] == GBF_R_FIR_I[11:4];
   wire reg_wr_fir_q = reg_wr_addr[11:4] == GBF_R_FIR_Q[11:4];
   wire        reg_wr_chmask = reg_wr_addr[11:7] == GBF_R_CHMASK[11:7] && {1'b0, reg_wr_addr[6:2]} < CHMASK_LIMIT;
+  wire        reg_wr_hmask = reg_wr_addr[11:7] == GBF_R_HMASK[11:7] && {1'b0, reg_wr_addr[6:2]} < CHMASK_LIMIT;
 
   // Merge the written bytes into a register value
   function [31:0] merge;
@@ -245,9 +256,13 @@ module gbf_reg (
       GBF_R_LOG_GAIN, GBF_R_LOG_OFFSET, GBF_R_VOL_BASE, GBF_R_VOL_STRIDE, GBF_R_VOL_RING,
       GBF_R_TRIG_TIMEOUT, GBF_R_EVT_TIMEOUT, GBF_R_GRID, GBF_R_PLANES:
       reg_wr_shadow = 1'b1;
+      GBF_R_HLTH_CTRL, GBF_R_HLTH_CLEAR, GBF_R_HLTH_SEL: ;
+      GBF_R_HLTH_WINDOW, GBF_R_HLTH_START, GBF_R_HLTH_MEAN_MAX, GBF_R_HLTH_ENERGY_MIN,
+      GBF_R_HLTH_ENERGY_MAX, GBF_R_HLTH_SAT_MAX, GBF_R_HLTH_STUCK_CHECK:
+      reg_wr_shadow = 1'b1;
       default: begin
-        reg_wr_mapped = reg_wr_fir_i || reg_wr_fir_q || reg_wr_chmask;
-        reg_wr_shadow = reg_wr_mapped;
+        reg_wr_shadow = reg_wr_fir_i || reg_wr_fir_q || reg_wr_chmask;
+        reg_wr_mapped = reg_wr_shadow || reg_wr_hmask;
       end
     endcase
     if (reg_wr_shadow) reg_wr_refused = reg_commit_pending;
@@ -360,7 +375,8 @@ module gbf_reg (
       .cfg_planes      (cfg_planes),
       .cfg_fir_i       (cfg_fir_i),
       .cfg_fir_q       (cfg_fir_q),
-      .cfg_chmask      (cfg_chmask)
+      .cfg_chmask      (cfg_chmask),
+      .cfg_hlth        (cfg_hlth)
   );
 
   // Table load port
@@ -423,6 +439,9 @@ module gbf_reg (
       .cmp_rec_valid (cmp_rec_valid),
       .cmp_rec_ready (cmp_rec_ready),
       .cmp_rec_data  (cmp_rec_data),
+      .hlth_rec_valid(hlth_rec_valid),
+      .hlth_rec_ready(hlth_rec_ready),
+      .hlth_rec_data (hlth_rec_data),
       .reg_crc_fail  (reg_crc_fail),
       .reg_crc_table (reg_crc_table),
       .reg_dbe       (tbl_dbe[7:0]),
@@ -439,6 +458,13 @@ module gbf_reg (
       .reg_pushed    (reg_fault_pushed),
       .reg_dropped   (reg_fault_dropped)
   );
+
+  // Channel health registers live in the health unit
+  assign hlth_wr      = reg_wr_ok && !reg_wr_shadow;
+  assign hlth_wr_addr = reg_wr_addr;
+  assign hlth_wr_data = reg_wr_bits;
+  assign hlth_wr_mask = reg_wr_mask;
+  assign hlth_rd_addr = reg_rd_addr;
 
   // Count corrected table words
   reg     [31:0] reg_tbl_sbe_count;
@@ -481,6 +507,7 @@ module gbf_reg (
   wire reg_rd_fir_i = reg_rd_addr[11:4] == GBF_R_FIR_I[11:4];
   wire reg_rd_fir_q = reg_rd_addr[11:4] == GBF_R_FIR_Q[11:4];
   wire       reg_rd_chmask = reg_rd_addr[11:7] == GBF_R_CHMASK[11:7] && {1'b0, reg_rd_addr[6:2]} < CHMASK_LIMIT;
+  wire       reg_rd_hmask = reg_rd_addr[11:7] == GBF_R_HMASK[11:7] && {1'b0, reg_rd_addr[6:2]} < CHMASK_LIMIT;
 
   always @(*) begin
     reg_rd_value  = 32'd0;
@@ -527,9 +554,15 @@ module gbf_reg (
       GBF_R_LOG_GAIN, GBF_R_LOG_OFFSET, GBF_R_VOL_BASE, GBF_R_VOL_STRIDE, GBF_R_VOL_RING,
       GBF_R_TRIG_TIMEOUT, GBF_R_EVT_TIMEOUT, GBF_R_GRID, GBF_R_PLANES:
       reg_rd_value = reg_shadow_value;
+      GBF_R_HLTH_CTRL, GBF_R_HLTH_CLEAR, GBF_R_HLTH_STATUS, GBF_R_HLTH_LOST, GBF_R_HLTH_SEL,
+      GBF_R_HLTH_SUM, GBF_R_HLTH_ENERGY, GBF_R_HLTH_SAT, GBF_R_HLTH_STUCK, GBF_R_HLTH_EVENT:
+      reg_rd_value = hlth_rd_value;
+      GBF_R_HLTH_WINDOW, GBF_R_HLTH_START, GBF_R_HLTH_MEAN_MAX, GBF_R_HLTH_ENERGY_MIN,
+      GBF_R_HLTH_ENERGY_MAX, GBF_R_HLTH_SAT_MAX, GBF_R_HLTH_STUCK_CHECK:
+      reg_rd_value = reg_shadow_value;
       default: begin
-        reg_rd_mapped = reg_rd_fir_i || reg_rd_fir_q || reg_rd_chmask;
-        reg_rd_value  = reg_rd_mapped ? reg_shadow_value : 32'd0;
+        reg_rd_mapped = reg_rd_fir_i || reg_rd_fir_q || reg_rd_chmask || reg_rd_hmask;
+        reg_rd_value  = reg_rd_hmask ? hlth_rd_value : reg_rd_mapped ? reg_shadow_value : 32'd0;
       end
     endcase
   end

@@ -38,10 +38,12 @@ module gbf_reg_cfg (
     output wire [         13:0] cfg_planes,
     output wire [        127:0] cfg_fir_i,
     output wire [        127:0] cfg_fir_q,
-    output wire [`GBF_N_CH-1:0] cfg_chmask
+    output wire [`GBF_N_CH-1:0] cfg_chmask,
+    output wire [         96:0] cfg_hlth
 );
 
   `include "gbf_params.vh"
+  `include "gbf_formats.vh"
   `include "gbf_regs.vh"
 
   localparam integer CHMASK_WORDS = GBF_N_CH / 32;
@@ -64,6 +66,11 @@ module gbf_reg_cfg (
   localparam [31:0] MASK_TRIG = 32'h00FF_FFFF;
   localparam [31:0] MASK_GRID = 32'h0000_7F7F;
   localparam [31:0] MASK_PLANES = 32'h0000_3F3F;
+  localparam [31:0] MASK_HLTH_WINDOW = 32'h0000_000F;
+  localparam [31:0] MASK_HLTH_START = 32'h0000_1FF0;
+  localparam [31:0] MASK_HLTH_MEAN = 32'h0003_FFFF;
+  localparam [31:0] MASK_HLTH_ENERGY = 32'h0007_FFFF;
+  localparam [31:0] MASK_HLTH_14 = 32'h0000_3FFF;
 
   integer word;
   integer read_word;
@@ -191,6 +198,82 @@ module gbf_reg_cfg (
       endcase
     end
   end
+
+  // Channel health thresholds, shadow and working copies
+  reg [31:0] shd_hlth_window;
+  reg [31:0] shd_hlth_start;
+  reg [31:0] shd_hlth_mean_max;
+  reg [31:0] shd_hlth_energy_min;
+  reg [31:0] shd_hlth_energy_max;
+  reg [31:0] shd_hlth_sat_max;
+  reg [31:0] shd_hlth_stuck_check;
+  reg [GBF_HC_W-1:0] wrk_hlth;
+  reg [31:0] hlth_shadow_value;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shd_hlth_window <= 32'd0;
+      shd_hlth_start <= 32'd0;
+      shd_hlth_mean_max <= 32'd0;
+      shd_hlth_energy_min <= 32'd0;
+      shd_hlth_energy_max <= 32'd0;
+      shd_hlth_sat_max <= 32'd0;
+      shd_hlth_stuck_check <= 32'd0;
+    end else if (reg_shadow_we) begin
+      case (reg_wr_addr)
+        GBF_R_HLTH_WINDOW:
+        shd_hlth_window <= merge(shd_hlth_window, reg_w_data, reg_wr_mask, MASK_HLTH_WINDOW);
+        GBF_R_HLTH_START:
+        shd_hlth_start <= merge(shd_hlth_start, reg_w_data, reg_wr_mask, MASK_HLTH_START);
+        GBF_R_HLTH_MEAN_MAX:
+        shd_hlth_mean_max <= merge(shd_hlth_mean_max, reg_w_data, reg_wr_mask, MASK_HLTH_MEAN);
+        GBF_R_HLTH_ENERGY_MIN:
+        shd_hlth_energy_min <= merge(
+            shd_hlth_energy_min, reg_w_data, reg_wr_mask, MASK_HLTH_ENERGY
+        );
+        GBF_R_HLTH_ENERGY_MAX:
+        shd_hlth_energy_max <= merge(
+            shd_hlth_energy_max, reg_w_data, reg_wr_mask, MASK_HLTH_ENERGY
+        );
+        GBF_R_HLTH_SAT_MAX:
+        shd_hlth_sat_max <= merge(shd_hlth_sat_max, reg_w_data, reg_wr_mask, MASK_HLTH_14);
+        GBF_R_HLTH_STUCK_CHECK:
+        shd_hlth_stuck_check <= merge(shd_hlth_stuck_check, reg_w_data, reg_wr_mask, MASK_HLTH_14);
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrk_hlth <= {GBF_HC_W{1'b0}};
+    end else if (seq_swap) begin
+      wrk_hlth <= {
+        shd_hlth_stuck_check[13:0],
+        shd_hlth_sat_max[13:0],
+        shd_hlth_energy_max[18:0],
+        shd_hlth_energy_min[18:0],
+        shd_hlth_mean_max[17:0],
+        shd_hlth_start[12:4],
+        shd_hlth_window[3:0]
+      };
+    end
+  end
+
+  always @(*) begin
+    case (reg_rd_addr)
+      GBF_R_HLTH_WINDOW: hlth_shadow_value = shd_hlth_window;
+      GBF_R_HLTH_START: hlth_shadow_value = shd_hlth_start;
+      GBF_R_HLTH_MEAN_MAX: hlth_shadow_value = shd_hlth_mean_max;
+      GBF_R_HLTH_ENERGY_MIN: hlth_shadow_value = shd_hlth_energy_min;
+      GBF_R_HLTH_ENERGY_MAX: hlth_shadow_value = shd_hlth_energy_max;
+      GBF_R_HLTH_SAT_MAX: hlth_shadow_value = shd_hlth_sat_max;
+      GBF_R_HLTH_STUCK_CHECK: hlth_shadow_value = shd_hlth_stuck_check;
+      default: hlth_shadow_value = 32'd0;
+    endcase
+  end
+
+  assign cfg_hlth = wrk_hlth;
 
   // Working set, copied in the clock after the swap
   reg [1:0] wrk_mode;
@@ -341,6 +424,9 @@ module gbf_reg_cfg (
       GBF_R_EVT_TIMEOUT: reg_shadow_value = shd_evt_timeout;
       GBF_R_GRID: reg_shadow_value = shd_grid;
       GBF_R_PLANES: reg_shadow_value = shd_planes;
+      GBF_R_HLTH_WINDOW, GBF_R_HLTH_START, GBF_R_HLTH_MEAN_MAX, GBF_R_HLTH_ENERGY_MIN,
+      GBF_R_HLTH_ENERGY_MAX, GBF_R_HLTH_SAT_MAX, GBF_R_HLTH_STUCK_CHECK:
+      reg_shadow_value = hlth_shadow_value;
       default: begin
         for (read_word = 0; read_word < FIR_WORDS; read_word = read_word + 1) begin
           if (reg_rd_fir_i && reg_rd_addr[3:2] == read_word[1:0])

@@ -18,6 +18,9 @@ module gbf_reg_fault (
     input  wire        cmp_rec_valid,
     output wire        cmp_rec_ready,
     input  wire [43:0] cmp_rec_data,
+    input  wire        hlth_rec_valid,
+    output wire        hlth_rec_ready,
+    input  wire [43:0] hlth_rec_data,
     input  wire        reg_crc_fail,
     input  wire [ 3:0] reg_crc_table,
     input  wire [ 7:0] reg_dbe,
@@ -40,13 +43,14 @@ module gbf_reg_fault (
   `include "gbf_faults.vh"
   `include "gbf_regs.vh"
 
-  localparam integer SOURCES = 6;
+  localparam integer SOURCES = 7;
   localparam integer SRC_LNK = 0;
   localparam integer SRC_WIN = 1;
   localparam integer SRC_DAS = 2;
   localparam integer SRC_SEQ = 3;
   localparam integer SRC_CMP = 4;
   localparam integer SRC_OWN = 5;
+  localparam integer SRC_HLTH = 6;
   localparam integer SKID_DEPTH = 4;
   localparam [2:0] SKID_FULL = 3'd4;
   localparam [2:0] SKID_URGENT = 3'd3;
@@ -145,6 +149,7 @@ module gbf_reg_fault (
       {GBF_FT_TBL_DBE, 9'd0, reg_dbe_table, reg_evt_id, reg_dbe_addr_held[16*reg_dbe_table+:16]};
 
   assign reg_req = {
+    hlth_rec_valid,
     reg_crc_pending || (reg_dbe_pending != 8'd0),
     cmp_rec_valid,
     reg_skid_count != 3'd0,
@@ -154,7 +159,13 @@ module gbf_reg_fault (
   };
 
   assign reg_req_data = {
-    reg_own_data, cmp_rec_data, reg_skid_data[reg_skid_rd], das_rec_data, win_rec_data, lnk_rec_data
+    hlth_rec_data,
+    reg_own_data,
+    cmp_rec_data,
+    reg_skid_data[reg_skid_rd],
+    das_rec_data,
+    win_rec_data,
+    lnk_rec_data
   };
 
   // Grant round robin from the source after the last grant
@@ -169,12 +180,13 @@ module gbf_reg_fault (
   reg     [          3:0] reg_grant_unit;
   integer                 source;
 
-  assign lnk_rec_ready = reg_grant[SRC_LNK];
-  assign win_rec_ready = reg_grant[SRC_WIN];
-  assign das_rec_ready = reg_grant[SRC_DAS];
-  assign cmp_rec_ready = reg_grant[SRC_CMP];
-  assign reg_skid_take = reg_grant[SRC_SEQ];
-  assign reg_own_take  = reg_grant[SRC_OWN];
+  assign lnk_rec_ready  = reg_grant[SRC_LNK];
+  assign win_rec_ready  = reg_grant[SRC_WIN];
+  assign das_rec_ready  = reg_grant[SRC_DAS];
+  assign cmp_rec_ready  = reg_grant[SRC_CMP];
+  assign reg_skid_take  = reg_grant[SRC_SEQ];
+  assign reg_own_take   = reg_grant[SRC_OWN];
+  assign hlth_rec_ready = reg_grant[SRC_HLTH];
 
   always @(*) begin
     reg_grant_data = {GBF_REC_W{1'b0}};
@@ -183,12 +195,13 @@ module gbf_reg_fault (
           (reg_req_data[source*GBF_REC_W+:GBF_REC_W] & {GBF_REC_W{reg_grant[source]}});
     end
     case (1'b1)
-      reg_grant[SRC_LNK]: reg_grant_unit = GBF_UNIT_LNK;
-      reg_grant[SRC_WIN]: reg_grant_unit = GBF_UNIT_WIN;
-      reg_grant[SRC_DAS]: reg_grant_unit = GBF_UNIT_DAS;
-      reg_grant[SRC_SEQ]: reg_grant_unit = GBF_UNIT_SEQ;
-      reg_grant[SRC_CMP]: reg_grant_unit = GBF_UNIT_CMP;
-      default:            reg_grant_unit = GBF_UNIT_REG;
+      reg_grant[SRC_LNK]:  reg_grant_unit = GBF_UNIT_LNK;
+      reg_grant[SRC_WIN]:  reg_grant_unit = GBF_UNIT_WIN;
+      reg_grant[SRC_DAS]:  reg_grant_unit = GBF_UNIT_DAS;
+      reg_grant[SRC_SEQ]:  reg_grant_unit = GBF_UNIT_SEQ;
+      reg_grant[SRC_CMP]:  reg_grant_unit = GBF_UNIT_CMP;
+      reg_grant[SRC_HLTH]: reg_grant_unit = GBF_UNIT_HLTH;
+      default:             reg_grant_unit = GBF_UNIT_REG;
     endcase
   end
 

@@ -256,6 +256,19 @@ module gbf_top (
   wire                      cmp_rec_ready;
   wire [     GBF_REC_W-1:0] cmp_rec_data;
 
+  // Channel health
+  wire [              96:0] cfg_hlth;
+  wire                      hlth_wr;
+  wire [              11:0] hlth_wr_addr;
+  wire [              31:0] hlth_wr_data;
+  wire [              31:0] hlth_wr_mask;
+  wire [              11:0] hlth_rd_addr;
+  wire [              31:0] hlth_rd_value;
+  wire                      hlth_rec_valid;
+  wire                      hlth_rec_ready;
+  wire [     GBF_REC_W-1:0] hlth_rec_data;
+  wire [           NCH-1:0] hlth_mask;
+
   // Table errors, one bit per table
   wire [              15:0] wgt_tbl_sbe;
   wire [              15:0] wgt_tbl_dbe;
@@ -282,10 +295,7 @@ module gbf_top (
   // Sequencer records are one-clock strobes that gbf_reg always buffers
   assign seq_rec_ready = 1'b1;
 
-  // Health mask and live view, not built yet
-  wire [NCH-1:0] hlth_mask;
-
-  assign hlth_mask     = {NCH{1'b0}};
+  // Live view, not built yet
   assign m_axis_tdata  = 8'd0;
   assign m_axis_tvalid = 1'b0;
   assign m_axis_tlast  = 1'b0;
@@ -398,7 +408,17 @@ module gbf_top (
       .win_dbe_count   (das_win_dbe_count),
       .empty_count     (das_empty_count),
       .busy_cycles     (txd_busy_cycles),
-      .budget_cycles   (txd_budget_cycles)
+      .budget_cycles   (txd_budget_cycles),
+      .cfg_hlth        (cfg_hlth),
+      .hlth_wr         (hlth_wr),
+      .hlth_wr_addr    (hlth_wr_addr),
+      .hlth_wr_data    (hlth_wr_data),
+      .hlth_wr_mask    (hlth_wr_mask),
+      .hlth_rd_addr    (hlth_rd_addr),
+      .hlth_rd_value   (hlth_rd_value),
+      .hlth_rec_valid  (hlth_rec_valid),
+      .hlth_rec_ready  (hlth_rec_ready),
+      .hlth_rec_data   (hlth_rec_data)
   );
 
   gbf_seq u_seq (
@@ -503,6 +523,33 @@ module gbf_top (
       .lnk_stat_dropped(lnk_stat_dropped),
       .lnk_stat_late   (lnk_stat_late),
       .lnk_stat_hwm    (lnk_stat_hwm)
+  );
+
+  gbf_hlth u_hlth (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .seq_evt_start (seq_evt_start),
+      .seq_evt_active(seq_evt_active),
+      .seq_evt_abort (seq_evt_abort),
+      .seq_evt_id    (seq_evt_id),
+      .cfg_hlth      (cfg_hlth),
+      .lnk_wr_valid  (lnk_wr_valid),
+      .lnk_wr_index  (lnk_wr_index),
+      .lnk_wr_group  (lnk_wr_group),
+      .lnk_wr_data   (lnk_wr_data),
+      .lnk_slot_valid(lnk_slot_valid),
+      .lnk_slot_erase(lnk_slot_erase),
+      .lnk_slot_index(lnk_slot_index),
+      .hlth_wr       (hlth_wr),
+      .hlth_wr_addr  (hlth_wr_addr),
+      .hlth_wr_data  (hlth_wr_data),
+      .hlth_wr_mask  (hlth_wr_mask),
+      .hlth_rd_addr  (hlth_rd_addr),
+      .hlth_rd_value (hlth_rd_value),
+      .hlth_rec_valid(hlth_rec_valid),
+      .hlth_rec_ready(hlth_rec_ready),
+      .hlth_rec_data (hlth_rec_data),
+      .hlth_mask     (hlth_mask)
   );
 
   gbf_wgt u_wgt (

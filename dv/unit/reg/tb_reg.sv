@@ -34,6 +34,8 @@ module tb_reg;
   localparam int K_RW = 3;
   localparam int K_SHADOW = 4;
   localparam int K_W1C = 5;
+  localparam int K_HLTH = 6;
+  localparam int K_HLTH_RO = 7;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -100,6 +102,19 @@ module tb_reg;
   logic [       127:0] cfg_fir_i;
   logic [       127:0] cfg_fir_q;
   logic [GBF_N_CH-1:0] cfg_chmask;
+
+  // Health unit side, answered with a value made from the address
+  logic [96:0] cfg_hlth;
+  logic hlth_wr;
+  logic [11:0] hlth_wr_addr;
+  logic [31:0] hlth_wr_data;
+  logic [31:0] hlth_wr_mask;
+  logic [11:0] hlth_rd_addr;
+  logic hlth_rec_ready;
+
+  function automatic logic [31:0] hlth_value(input logic [11:0] addr);
+    return {20'hC0DE5, addr};
+  endfunction
   logic                tbl_ld_en;
   logic [         3:0] tbl_ld_sel;
   logic [        17:0] tbl_ld_addr;
@@ -239,7 +254,17 @@ module tb_reg;
       .win_dbe_count   (win_dbe_count),
       .empty_count     (empty_count),
       .busy_cycles     (busy_cycles),
-      .budget_cycles   (budget_cycles)
+      .budget_cycles   (budget_cycles),
+      .cfg_hlth        (cfg_hlth),
+      .hlth_wr         (hlth_wr),
+      .hlth_wr_addr    (hlth_wr_addr),
+      .hlth_wr_data    (hlth_wr_data),
+      .hlth_wr_mask    (hlth_wr_mask),
+      .hlth_rd_addr    (hlth_rd_addr),
+      .hlth_rd_value   (hlth_value(hlth_rd_addr)),
+      .hlth_rec_valid  (1'b0),
+      .hlth_rec_ready  (hlth_rec_ready),
+      .hlth_rec_data   (44'd0)
   );
 
   // Test control
@@ -301,10 +326,13 @@ module tb_reg;
       12'h008, 12'h02C, 12'h038, 12'h03C: return K_WO;
       12'h010, 12'h018, 12'h030, 12'h034, 12'h050: return K_RW;
       12'h014: return K_W1C;
+      12'h080, 12'h084, 12'h090: return K_HLTH;
+      12'h088, 12'h08C, 12'h094, 12'h098, 12'h09C, 12'h0A0, 12'h0A4: return K_HLTH_RO;
       default: begin
-        if (addr >= 12'h100 && addr <= 12'h154) return K_SHADOW;
+        if (addr >= 12'h100 && addr <= 12'h170) return K_SHADOW;
         if (addr >= 12'h180 && addr <= 12'h19C) return K_SHADOW;
         if (addr >= 12'h200 && addr < 12'h200 + 4 * CHMASK_WORDS) return K_SHADOW;
+        if (addr >= 12'h280 && addr < 12'h280 + 4 * CHMASK_WORDS) return K_HLTH;
         return K_NONE;
       end
     endcase
@@ -331,6 +359,11 @@ module tb_reg;
       12'h148: return 32'h00FF_FFFF;
       12'h150: return 32'h0000_7F7F;
       12'h154: return 32'h0000_3F3F;
+      12'h158: return 32'h0000_000F;
+      12'h15C: return 32'h0000_1FF0;
+      12'h160: return 32'h0003_FFFF;
+      12'h164, 12'h168: return 32'h0007_FFFF;
+      12'h16C, 12'h170: return 32'h0000_3FFF;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -455,6 +488,7 @@ module tb_reg;
       12'h078: return empty_count;
       default: begin
         if (kind_of(addr) == K_SHADOW) return m_shadow[addr];
+        if (kind_of(addr) == K_HLTH || kind_of(addr) == K_HLTH_RO) return hlth_value(addr);
         return 32'd0;
       end
     endcase
@@ -467,7 +501,8 @@ module tb_reg;
     logic [31:0] merged;
     logic busy = seq_running;
     int kind = kind_of(addr);
-    if (kind == K_NONE || kind == K_RO) return SLVERR;
+    if (kind == K_NONE || kind == K_RO || kind == K_HLTH_RO) return SLVERR;
+    if (kind == K_HLTH) return OKAY;
     if (kind == K_SHADOW) begin
       if (m_commit) return SLVERR;
       merged = ((m_shadow[addr] & ~strobe_mask(strb)) | bits) & shadow_mask(addr);
@@ -734,6 +769,15 @@ module tb_reg;
       ok &= cfg_fir_q[32*k+:32] == m_work[12'h190+4*k];
     end
     for (int k = 0; k < CHMASK_WORDS; k++) ok &= cfg_chmask[32*k+:32] == m_work[12'h200+4*k];
+    ok &= cfg_hlth == {
+      m_work[12'h170][13:0],
+      m_work[12'h16C][13:0],
+      m_work[12'h168][18:0],
+      m_work[12'h164][18:0],
+      m_work[12'h160][17:0],
+      m_work[12'h15C][12:4],
+      m_work[12'h158][3:0]
+    };
     if (!ok) fail("working set differs from the copied shadow set");
   endtask
 

@@ -1,0 +1,457 @@
+// Channel health
+`include "gbf_build.vh"
+
+module gbf_hlth (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      seq_evt_start,
+    input  wire                      seq_evt_active,
+    input  wire                      seq_evt_abort,
+    input  wire [               7:0] seq_evt_id,
+    input  wire [              96:0] cfg_hlth,
+    input  wire [    `GBF_PORTS-1:0] lnk_wr_valid,
+    input  wire [ `GBF_PORTS*14-1:0] lnk_wr_index,
+    input  wire [  `GBF_PORTS*3-1:0] lnk_wr_group,
+    input  wire [`GBF_PORTS*112-1:0] lnk_wr_data,
+    input  wire [    `GBF_PORTS-1:0] lnk_slot_valid,
+    input  wire [    `GBF_PORTS-1:0] lnk_slot_erase,
+    input  wire [  `GBF_PORTS*9-1:0] lnk_slot_index,
+    input  wire                      hlth_wr,
+    input  wire [              11:0] hlth_wr_addr,
+    input  wire [              31:0] hlth_wr_data,
+    input  wire [              31:0] hlth_wr_mask,
+    input  wire [              11:0] hlth_rd_addr,
+    output reg  [              31:0] hlth_rd_value,
+    output wire                      hlth_rec_valid,
+    input  wire                      hlth_rec_ready,
+    output wire [              43:0] hlth_rec_data,
+    output wire [     `GBF_N_CH-1:0] hlth_mask
+);
+
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_regs.vh"
+
+  localparam integer P = GBF_PORTS;
+  localparam integer NCH = GBF_N_CH;
+  localparam integer LANES = GBF_SMP_PER_WORD;
+  localparam integer RW = GBF_HLTH_REASONS;
+  localparam integer MW = GBF_HS_W;
+  localparam integer X_W = GBF_RAW_W;
+  localparam integer PAIRS = (P + 1) / 2;
+  localparam integer PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
+  localparam integer SCAN_W = PAIR_W + 3;
+  localparam integer SCAN_STEPS = PAIRS * GBF_GROUPS;
+  localparam [SCAN_W-1:0] SCAN_LAST = SCAN_STEPS[SCAN_W-1:0] - 1'b1;
+  localparam integer WORDS = NCH / LANES;
+  localparam integer MASK_WORDS = NCH / 32;
+  localparam [5:0] MASK_LIMIT = MASK_WORDS[5:0];
+  localparam [4:0] DRAIN = 5'd16;
+  localparam [15:0] LOST_MAX = 16'hFFFF;
+  localparam [10:0] CHANNELS = NCH[10:0];
+
+  integer port;
+  integer word;
+
+  // Window and limits of the working set
+  wire [3:0] cfg_k = cfg_hlth[GBF_HC_K_LSB+:4];
+  wire [3:0] win_k = (cfg_k < 4'd4) ? 4'd4 : (cfg_k > 4'd13) ? 4'd13 : cfg_k;
+  wire [3:0] win_shift = win_k - 4'd4;
+  reg [8:0] win_first;
+  reg [9:0] win_slots;
+  reg [GBF_HL_W-1:0] limits;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_first <= 9'd0;
+      win_slots <= 10'd1;
+      limits <= {GBF_HL_W{1'b0}};
+    end else begin
+      win_first <= cfg_hlth[GBF_HC_START_LSB+:9];
+      win_slots <= 10'd1 << win_shift;
+      limits[GBF_HL_MEAN_LSB+:GBF_HS_SUM_W] <= {
+        {(GBF_HS_SUM_W - GBF_HC_MEAN_W) {1'b0}}, cfg_hlth[GBF_HC_MEAN_LSB+:GBF_HC_MEAN_W]
+      } << win_shift;
+      limits[GBF_HL_EMIN_LSB+:GBF_HS_ENERGY_W] <= {
+        {(GBF_HS_ENERGY_W - GBF_HC_ENERGY_W) {1'b0}}, cfg_hlth[GBF_HC_EMIN_LSB+:GBF_HC_ENERGY_W]
+      } << win_shift;
+      limits[GBF_HL_EMAX_LSB+:GBF_HS_ENERGY_W] <= {
+        {(GBF_HS_ENERGY_W - GBF_HC_ENERGY_W) {1'b0}}, cfg_hlth[GBF_HC_EMAX_LSB+:GBF_HC_ENERGY_W]
+      } << win_shift;
+      limits[GBF_HL_SAT_LSB+:GBF_HS_SAT_W] <= cfg_hlth[GBF_HC_SAT_LSB+:GBF_HS_SAT_W];
+      limits[GBF_HL_STUCK_LSB+:X_W] <= cfg_hlth[GBF_HC_STUCK_LSB+:X_W];
+    end
+  end
+
+  // Host register writes
+  wire wr_ctrl = hlth_wr && hlth_wr_addr == GBF_R_HLTH_CTRL;
+  wire wr_clear = hlth_wr && hlth_wr_addr == GBF_R_HLTH_CLEAR;
+  wire wr_sel = hlth_wr && hlth_wr_addr == GBF_R_HLTH_SEL;
+  wire wr_hmask = hlth_wr && hlth_wr_addr[11:7] == GBF_R_HMASK[11:7] &&
+      {1'b0, hlth_wr_addr[6:2]} < MASK_LIMIT;
+  wire clear_all = wr_clear && hlth_wr_data[GBF_HLTH_CLEAR_MASK];
+  wire clear_lost = wr_clear && hlth_wr_data[GBF_HLTH_CLEAR_LOST];
+  reg check_enable;
+  reg [9:0] stat_sel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_enable <= 1'b0;
+      stat_sel <= 10'd0;
+    end else begin
+      if (wr_ctrl && hlth_wr_mask[GBF_HLTH_CTRL_ENABLE]) begin
+        check_enable <= hlth_wr_data[GBF_HLTH_CTRL_ENABLE];
+      end
+      if (wr_sel) stat_sel <= (stat_sel & ~hlth_wr_mask[9:0]) | (hlth_wr_data[9:0]);
+    end
+  end
+
+  // Event boundaries
+  reg evt_active_d;
+  reg [7:0] evt_id;
+  reg acc_bank;
+  wire evt_done = evt_active_d && !seq_evt_active && !seq_evt_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_active_d <= 1'b0;
+      evt_id <= 8'd0;
+      acc_bank <= 1'b0;
+    end else begin
+      evt_active_d <= seq_evt_active;
+      if (seq_evt_start) evt_id <= seq_evt_id;
+      if (evt_done) acc_bank <= !acc_bank;
+    end
+  end
+
+  // Ports
+  wire [P-1:0] port_clean;
+  wire [P-1:0] port_idle;
+  wire [P-1:0] scan_port;
+  wire [P*LANES-1:0] port_fail;
+  wire [P*LANES*RW-1:0] port_reason;
+  wire [P-1:0] host_req;
+  wire [P-1:0] host_grant;
+  wire [P-1:0] host_valid;
+  wire [P*MW-1:0] host_data;
+  reg check_busy;
+  reg check_bank;
+  reg [SCAN_W-1:0] scan_count;
+  reg scan_on;
+  reg [3:0] snap_addr;
+  reg [2:0] snap_lane;
+
+  genvar port_index;
+  generate
+    for (port_index = 0; port_index < P; port_index = port_index + 1) begin : g_port
+      gbf_hlth_port u_port (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .seq_evt_start  (seq_evt_start),
+          .hlth_bank      (acc_bank),
+          .hlth_first_slot(win_first),
+          .hlth_slots     (win_slots),
+          .hlth_limits    (limits),
+          .lnk_wr_valid   (lnk_wr_valid[port_index]),
+          .lnk_wr_index   (lnk_wr_index[14*port_index+:14]),
+          .lnk_wr_group   (lnk_wr_group[3*port_index+:3]),
+          .lnk_wr_data    (lnk_wr_data[112*port_index+:112]),
+          .lnk_slot_valid (lnk_slot_valid[port_index]),
+          .lnk_slot_erase (lnk_slot_erase[port_index]),
+          .lnk_slot_index (lnk_slot_index[9*port_index+:9]),
+          .port_clean     (port_clean[port_index]),
+          .port_idle      (port_idle[port_index]),
+          .scan_en        (scan_port[port_index]),
+          .scan_bank      (check_bank),
+          .scan_group     (scan_count[2:0]),
+          .scan_fail      (port_fail[LANES*port_index+:LANES]),
+          .scan_reason    (port_reason[LANES*RW*port_index+:LANES*RW]),
+          .host_req       (host_req[port_index]),
+          .host_addr      (snap_addr),
+          .host_lane      (snap_lane),
+          .host_grant     (host_grant[port_index]),
+          .host_valid     (host_valid[port_index]),
+          .host_data      (host_data[MW*port_index+:MW])
+      );
+    end
+  endgenerate
+
+  // Run the check a fixed time after the event completes, when every fold
+  // of the event has landed, two ports at a time.
+  reg [4:0] drain;
+  reg check_on;
+  reg [7:0] check_evt;
+  reg [P-1:0] check_clean;
+  reg scan_valid_a;
+  reg scan_valid_b;
+  reg scan_last_a;
+  reg scan_last_b;
+  reg [SCAN_W-1:0] scan_count_a;
+  reg [SCAN_W-1:0] scan_count_b;
+  wire scan_last = scan_on && scan_count == SCAN_LAST;
+  wire check_end = scan_valid_b && scan_last_b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_busy <= 1'b0;
+      check_bank <= 1'b0;
+      check_on <= 1'b0;
+      check_evt <= 8'd0;
+      check_clean <= {P{1'b0}};
+      drain <= 5'd0;
+      scan_on <= 1'b0;
+      scan_count <= {SCAN_W{1'b0}};
+      scan_valid_a <= 1'b0;
+      scan_valid_b <= 1'b0;
+      scan_last_a <= 1'b0;
+      scan_last_b <= 1'b0;
+    end else begin
+      if (evt_done) begin
+        check_busy <= 1'b1;
+        check_bank <= acc_bank;
+        check_on <= check_enable;
+        check_evt <= evt_id;
+        check_clean <= port_clean;
+        drain <= DRAIN;
+      end else if (drain != 5'd0) begin
+        drain   <= drain - 5'd1;
+        scan_on <= drain == 5'd1;
+      end else if (scan_last) begin
+        scan_on <= 1'b0;
+      end
+      if (scan_on) scan_count <= scan_last ? {SCAN_W{1'b0}} : scan_count + 1'b1;
+      if (check_end) check_busy <= 1'b0;
+      scan_valid_a <= scan_on;
+      scan_valid_b <= scan_valid_a;
+      scan_last_a  <= scan_last;
+      scan_last_b  <= scan_last_a;
+    end
+  end
+
+  always @(posedge clk) begin
+    scan_count_a <= scan_count;
+    scan_count_b <= scan_count_a;
+  end
+
+  generate
+    for (port_index = 0; port_index < P; port_index = port_index + 1) begin : g_scan
+      localparam integer PAIR_INDEX = port_index / 2;
+      localparam [PAIR_W-1:0] PAIR = PAIR_INDEX[PAIR_W-1:0];
+      assign scan_port[port_index] = scan_on && scan_count[SCAN_W-1:3] == PAIR;
+    end
+  endgenerate
+
+  // Gather the failures of the two ports of the pair
+  reg [2*LANES-1:0] fail_pair;
+  reg [2*LANES*RW-1:0] reason_pair;
+
+  always @(*) begin
+    fail_pair   = {2 * LANES{1'b0}};
+    reason_pair = {2 * LANES * RW{1'b0}};
+    for (port = 0; port < P; port = port + 1) begin
+      if (check_on && check_clean[port]) begin
+        fail_pair[LANES*(port%2)+:LANES] = fail_pair[LANES*(port%2)+:LANES] |
+            port_fail[LANES*port+:LANES];
+        reason_pair[LANES*RW*(port%2)+:LANES*RW] = reason_pair[LANES*RW*(port%2)+:LANES*RW] |
+            port_reason[LANES*RW*port+:LANES*RW];
+      end
+    end
+  end
+
+  // Locate the two checked words
+  wire [11:0] word_low = {
+    {(12 - SCAN_W - 1) {1'b0}}, scan_count_b[SCAN_W-1:3], 1'b0, scan_count_b[2:0]
+  };
+  wire [11:0] word_high = word_low + 12'd8;
+  reg [NCH-1:0] fail_set;
+
+  always @(*) begin
+    fail_set = {NCH{1'b0}};
+    for (word = 0; word < WORDS; word = word + 1) begin
+      if (word_low == word[11:0]) fail_set[LANES*word+:LANES] = fail_pair[0+:LANES];
+      if (word_high == word[11:0]) fail_set[LANES*word+:LANES] = fail_pair[LANES+:LANES];
+    end
+  end
+
+  // Count the failures of the check
+  reg [ 4:0] fail_bits;
+  reg [10:0] check_failures;
+
+  always @(*) begin
+    fail_bits = 5'd0;
+    for (word = 0; word < 2 * LANES; word = word + 1) begin
+      fail_bits = fail_bits + {4'd0, fail_pair[word]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_failures <= 11'd0;
+    else if (evt_done) check_failures <= 11'd0;
+    else check_failures <= check_failures + {6'd0, fail_bits};
+  end
+
+  // Health mask. Failures found before the next event wait for its start.
+  // The check ends well before the first focal point of that event, so
+  // failures found after the start go straight into the mask.
+  reg [NCH-1:0] mask;
+  reg [NCH-1:0] pending;
+  reg direct;
+  reg [NCH-1:0] clear_bits;
+
+  always @(*) begin
+    clear_bits = {NCH{clear_all}};
+    for (word = 0; word < MASK_WORDS; word = word + 1) begin
+      if (wr_hmask && hlth_wr_addr[6:2] == word[4:0]) clear_bits[32*word+:32] = hlth_wr_data;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask <= {NCH{1'b0}};
+      pending <= {NCH{1'b0}};
+      direct <= 1'b0;
+    end else begin
+      if (seq_evt_start) begin
+        mask <= (mask & ~clear_bits) | (pending & ~clear_bits) | fail_set;
+        pending <= {NCH{1'b0}};
+      end else if (direct) begin
+        mask <= (mask & ~clear_bits) | fail_set;
+      end else begin
+        mask <= mask & ~clear_bits;
+        pending <= (pending & ~clear_bits) | fail_set;
+      end
+      if (seq_evt_start) direct <= check_busy && !check_end;
+      else if (check_end) direct <= 1'b0;
+    end
+  end
+
+  assign hlth_mask = mask;
+
+  // Records
+  wire [ 4:0] rec_lost;
+  reg  [15:0] lost;
+
+  gbf_hlth_rec u_rec (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rec_fail      (fail_pair),
+      .rec_reason    (reason_pair),
+      .rec_base_low  ({word_low[8:0], 3'd0}),
+      .rec_base_high ({word_high[8:0], 3'd0}),
+      .rec_evt_id    (check_evt),
+      .hlth_rec_valid(hlth_rec_valid),
+      .hlth_rec_ready(hlth_rec_ready),
+      .hlth_rec_data (hlth_rec_data),
+      .rec_lost      (rec_lost)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost <= 16'd0;
+    end else if (clear_lost) begin
+      lost <= {11'd0, rec_lost};
+    end else if (lost > LOST_MAX - {11'd0, rec_lost}) begin
+      lost <= LOST_MAX;
+    end else begin
+      lost <= lost + {11'd0, rec_lost};
+    end
+  end
+
+  // Status of the last check
+  reg [15:0] status_clean;
+  reg [10:0] status_failures;
+  reg [ 7:0] status_evt;
+  reg        last_bank;
+  reg        checked;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_clean <= 16'd0;
+      status_failures <= 11'd0;
+      status_evt <= 8'd0;
+      last_bank <= 1'b0;
+      checked <= 1'b0;
+    end else if (check_end) begin
+      status_clean <= {{(16 - P) {1'b0}}, check_clean};
+      status_failures <= check_failures + {6'd0, fail_bits};
+      status_evt <= check_evt;
+      last_bank <= check_bank;
+      checked <= 1'b1;
+    end
+  end
+
+  // Load the selected channel's statistics after a selection or a check
+  reg snap_request;
+  reg snap_wait;
+  reg [MW-1:0] snap;
+  wire snap_exists = {1'b0, stat_sel} < CHANNELS;
+  wire snap_read = snap_request && !snap_wait && !check_busy && checked && snap_exists;
+  wire snap_zero = snap_request && !snap_wait && !check_busy && !(checked && snap_exists);
+  wire snap_granted = (host_grant & host_req) != {P{1'b0}};
+  wire snap_back = host_valid != {P{1'b0}};
+  reg [MW-1:0] snap_data;
+
+  generate
+    for (port_index = 0; port_index < P; port_index = port_index + 1) begin : g_host
+      localparam [3:0] PORT_ID = port_index;
+      assign host_req[port_index] = snap_read && stat_sel[9:6] == PORT_ID;
+    end
+  endgenerate
+
+  always @(*) begin
+    snap_addr = {last_bank, stat_sel[5:3]};
+    snap_lane = stat_sel[2:0];
+    snap_data = {MW{1'b0}};
+    for (port = 0; port < P; port = port + 1) begin
+      if (host_valid[port]) snap_data = snap_data | host_data[MW*port+:MW];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_request <= 1'b0;
+      snap_wait <= 1'b0;
+      snap <= {MW{1'b0}};
+    end else begin
+      if (wr_sel || check_end) snap_request <= 1'b1;
+      else if (snap_granted || snap_zero) snap_request <= 1'b0;
+      if (snap_granted) snap_wait <= 1'b1;
+      else if (snap_back) snap_wait <= 1'b0;
+      if (snap_back) snap <= snap_data;
+      else if (snap_zero) snap <= {MW{1'b0}};
+    end
+  end
+
+  // Register reads
+  wire [GBF_HS_SUM_W-1:0] snap_sum = snap[GBF_HS_SUM_LSB+:GBF_HS_SUM_W];
+
+  always @(*) begin
+    hlth_rd_value = 32'd0;
+    case (hlth_rd_addr)
+      GBF_R_HLTH_CTRL: hlth_rd_value = {31'd0, check_enable};
+      GBF_R_HLTH_STATUS:
+      hlth_rd_value = {snap_request || snap_wait, 4'd0, status_failures, status_clean};
+      GBF_R_HLTH_LOST: hlth_rd_value = {16'd0, lost};
+      GBF_R_HLTH_SEL: hlth_rd_value = {22'd0, stat_sel};
+      GBF_R_HLTH_SUM: hlth_rd_value = {{(32 - GBF_HS_SUM_W) {snap_sum[GBF_HS_SUM_W-1]}}, snap_sum};
+      GBF_R_HLTH_ENERGY: hlth_rd_value = {4'd0, snap[GBF_HS_ENERGY_LSB+:GBF_HS_ENERGY_W]};
+      GBF_R_HLTH_SAT: hlth_rd_value = {18'd0, snap[GBF_HS_SAT_LSB+:GBF_HS_SAT_W]};
+      GBF_R_HLTH_STUCK:
+      hlth_rd_value = {2'd0, snap[GBF_HS_ONE_LSB+:X_W], 2'd0, snap[GBF_HS_ZERO_LSB+:X_W]};
+      GBF_R_HLTH_EVENT: hlth_rd_value = {24'd0, status_evt};
+      default: begin
+        for (word = 0; word < MASK_WORDS; word = word + 1) begin
+          if (hlth_rd_addr[11:7] == GBF_R_HMASK[11:7] && hlth_rd_addr[6:2] == word[4:0]) begin
+            hlth_rd_value = mask[32*word+:32];
+          end
+        end
+      end
+    endcase
+  end
+
+  // The idle flags are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hlth_unused = &{1'b0, port_idle};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

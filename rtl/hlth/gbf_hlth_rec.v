@@ -1,0 +1,122 @@
+// Channel health records
+`include "gbf_build.vh"
+
+module gbf_hlth_rec (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [15:0] rec_fail,
+    input  wire [95:0] rec_reason,
+    input  wire [11:0] rec_base_low,
+    input  wire [11:0] rec_base_high,
+    input  wire [ 7:0] rec_evt_id,
+    output reg         hlth_rec_valid,
+    input  wire        hlth_rec_ready,
+    output reg  [43:0] hlth_rec_data,
+    output reg  [ 4:0] rec_lost
+);
+
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_faults.vh"
+  `include "gbf_regs.vh"
+
+  localparam integer BITS = 16;
+  localparam integer RW = GBF_HLTH_REASONS;
+  localparam integer DEPTH = 4;
+  localparam [2:0] OWED_MAX = 3'd4;
+
+  integer bit_index;
+
+  // Accept failures in channel order while fewer than four records are owed
+  reg [2:0] owed;
+  reg [BITS-1:0] accept;
+  reg [4:0] seen;
+  reg [4:0] taken;
+  wire [2:0] room = OWED_MAX - owed;
+
+  always @(*) begin
+    accept = {BITS{1'b0}};
+    seen   = 5'd0;
+    taken  = 5'd0;
+    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+      if (rec_fail[bit_index]) begin
+        if (seen < {2'd0, room}) begin
+          accept[bit_index] = 1'b1;
+          taken = taken + 5'd1;
+        end
+        seen = seen + 5'd1;
+      end
+    end
+  end
+
+  // Entries of accepted failures, one per checked word pair
+  reg [BITS-1:0] entry_bits[0:DEPTH-1];
+  reg [BITS*RW-1:0] entry_reason[0:DEPTH-1];
+  reg [11:0] entry_base_low[0:DEPTH-1];
+  reg [11:0] entry_base_high[0:DEPTH-1];
+  reg [7:0] entry_evt[0:DEPTH-1];
+  reg [1:0] wr_ptr;
+  reg [1:0] rd_ptr;
+  reg [2:0] count;
+  wire push = accept != {BITS{1'b0}};
+
+  // Pick the lowest failure of the head entry
+  wire [BITS-1:0] head_bits = entry_bits[rd_ptr];
+  wire [BITS-1:0] head_pick = head_bits & (~head_bits + 1'b1);
+  wire [BITS-1:0] head_rest = head_bits & ~head_pick;
+  reg [3:0] head_lane;
+  wire head_ready = count != 3'd0;
+  wire load = head_ready && (!hlth_rec_valid || hlth_rec_ready);
+  wire pop = load && head_rest == {BITS{1'b0}};
+  wire sent = hlth_rec_valid && hlth_rec_ready;
+
+  always @(*) begin
+    head_lane = 4'd0;
+    for (bit_index = BITS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (head_pick[bit_index]) head_lane = bit_index[3:0];
+    end
+  end
+
+  wire [11:0] head_channel = head_lane[3] ? entry_base_high[rd_ptr] + {9'd0, head_lane[2:0]} :
+      entry_base_low[rd_ptr] + {9'd0, head_lane[2:0]};
+  wire [RW-1:0] head_reason = entry_reason[rd_ptr][RW*head_lane+:RW];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= 2'd0;
+      rd_ptr <= 2'd0;
+      count <= 3'd0;
+      owed <= 3'd0;
+      rec_lost <= 5'd0;
+      hlth_rec_valid <= 1'b0;
+      hlth_rec_data <= {GBF_REC_W{1'b0}};
+    end else begin
+      if (push) wr_ptr <= wr_ptr + 2'd1;
+      if (pop) rd_ptr <= rd_ptr + 2'd1;
+      count <= count + {2'd0, push} - {2'd0, pop};
+      owed <= owed + taken[2:0] - {2'd0, sent};
+      rec_lost <= seen - taken;
+      if (load) begin
+        hlth_rec_valid <= 1'b1;
+        hlth_rec_data <= {
+          GBF_FT_HLTH, head_channel, entry_evt[rd_ptr], {(16 - RW) {1'b0}}, head_reason
+        };
+      end else if (sent) begin
+        hlth_rec_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Clear each failure as its record leaves
+  always @(posedge clk) begin
+    if (load && !pop) entry_bits[rd_ptr] <= head_rest;
+    if (push) begin
+      entry_bits[wr_ptr] <= accept;
+      entry_reason[wr_ptr] <= rec_reason;
+      entry_base_low[wr_ptr] <= rec_base_low;
+      entry_base_high[wr_ptr] <= rec_base_high;
+      entry_evt[wr_ptr] <= rec_evt_id;
+    end
+  end
+
+endmodule
