@@ -541,8 +541,10 @@ Statistics readback
 ``HLTH_SUM``, ``HLTH_ENERGY``, ``HLTH_SAT`` and ``HLTH_STUCK`` show the
 statistics of the channel in ``HLTH_SEL`` from the last completed event. They
 are loaded after each write to ``HLTH_SEL`` and after each check, and
-``HLTH_STATUS`` bit 31 is set until they are, for at most 16 clocks. They hold
-meaning only for a port that ``HLTH_STATUS`` reports clean. ``HLTH_STATUS``,
+``HLTH_STATUS`` bit 31 is set until they are, for at most 24 clocks when no
+check runs. They hold meaning only for a port that ``HLTH_STATUS`` reports
+clean. They read 0 for an element at or above ``N_CH`` and until the first
+check after reset. ``HLTH_STATUS``,
 ``HLTH_EVENT`` and the statistics change when the check of a completed event
 ends.
 
