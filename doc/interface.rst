@@ -420,13 +420,224 @@ health mask at the next event boundary and writes a record.
 Live view
 ---------
 
-The scan converter is not built yet, and ``m_axis_tvalid`` stays low in this
-release. When it lands, each plane buffer keeps a valid bit per line. The bits
-clear when a volume starts and are set for the lines of a line group when the
-group's final event succeeds. Invalid lines are converted as zero, so a line
-group that keeps failing is shown dark rather than frozen. Each plane is sent
-as 512 rows of 512 pixels, with ``m_axis_tlast`` on the last pixel of a row
-and ``m_axis_tuser`` on the first pixel of the plane.
+The scan converter shows two orthogonal cross-sections of every volume. It
+captures the final voxels of the azimuth plane and the elevation plane as the
+volume is formed, and after the volume completes it converts each plane from
+nappes and lines to 512 x 512 pixels by bilinear interpolation and sends both
+planes on the AXI4-Stream port. It never stalls the beamformer or the memory
+writer. The live view is off after reset. Set ``LV_CTRL.enable`` and write
+the geometry registers below before you start the engine.
+
+Plane selection
+~~~~~~~~~~~~~~~
+
+``PLANES`` selects the lines of each plane. The azimuth plane contains the
+lines whose elevation index equals ``PLANES[5:0]``, and line ``a`` of the
+plane is the line at azimuth index ``a`` (0 to ``GRID[6:0] - 1``). The
+elevation plane contains the lines whose azimuth index equals
+``PLANES[13:8]``, and line ``e`` of the plane is the line at elevation index
+``e`` (0 to ``GRID[14:8] - 1``). The line at the crossing of the two planes
+belongs to both.
+
+For a grid with an odd number ``n`` of lines in one direction, the centre
+plane is index ``(n - 1) / 2``. A grid with an even ``n`` has no line on the
+axis, so you choose index ``n / 2 - 1`` or ``n / 2``. The plane shown is then
+the plane of that line, not an average of the two lines beside the axis.
+
+A voxel of line ``l`` of an event belongs to the line at azimuth index
+``az0 + l mod W`` and elevation index ``el0 + l div W`` of the event's line
+group. The converter keeps the geometry of each line group from the start of
+its event, so voxels that leave the memory writer after the next event has
+started are placed correctly.
+
+The voxel captured is the final byte of the volume. In SIRI and zone modes it
+is the output byte of the single pass, and in compound mode the output byte of
+the last pass. A voxel presented again by a retry replaces the earlier one.
+``PLANES``, ``GRID``, ``NAPPES`` and ``NAPPE_R0`` are taken from the working set
+of the volume being captured, together with ``LV_CTRL`` and the ``LV_*``
+geometry registers. A later commit does not change the conversion of a volume
+already captured.
+
+Line valid bits
+~~~~~~~~~~~~~~~
+
+Each plane buffer keeps a valid bit per line. The bits clear when a volume
+starts. When a line group becomes valid in the volume header (its final event
+succeeded, possibly after retries), the bits of the lines of its tile that lie
+in the plane are set. An invalid line reads as zero during the conversion, so
+a line group that fails every retry is drawn dark rather than with the
+samples of an earlier volume.
+
+Geometry registers
+~~~~~~~~~~~~~~~~~~
+
+The geometry registers are shadow registers. Coordinates are in samples, as
+in the rest of this document. In each plane the lateral coordinate ``X`` and
+the depth ``Z`` are measured from the array centre, and a pixel lies at the
+angle ``atan2(X, Z)``, so positive ``X`` lies at positive angles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Description
+   * - 0x1A0
+     - ``LV_CTRL``
+     - 0
+     - enable, sampled when a volume starts
+   * - 0x1A4
+     - ``LV_NAPPE_SCALE``
+     - 15:0
+     - nappes per sample ``NS``, unsigned Q2.14, normally
+       ``round(2^18 / NAPPE_DR)``
+   * - 0x1A8
+     - ``LV_AZ_X0``
+     - 23:0
+     - ``X`` of the centre of pixel column 0, signed Q12.12
+   * - 0x1AC
+     - ``LV_AZ_Z0``
+     - 23:0
+     - ``Z`` of the centre of pixel row 0, signed Q12.12
+   * - 0x1B0
+     - ``LV_AZ_PIXEL``
+     - 15:0
+     - pixel pitch ``PIX`` in both directions, unsigned Q4.12
+   * - 0x1B4
+     - ``LV_AZ_A0``
+     - 18:0
+     - angle of line 0 in radians, signed Q2.16
+   * - 0x1B8
+     - ``LV_AZ_LSCALE``
+     - 15:0
+     - lines per radian ``LS``, unsigned Q8.8
+   * - 0x1BC to 0x1CC
+     - ``LV_EL_X0``, ``LV_EL_Z0``, ``LV_EL_PIXEL``, ``LV_EL_A0``,
+       ``LV_EL_LSCALE``
+     - as above
+     - the same fields for the elevation plane
+
+The converter assumes that the lines of a plane are equally spaced in angle,
+with line ``k`` at angle ``A0 + k / LS``. Load the ``AZ`` and ``EL`` tables to
+match.
+
+Coordinate transform
+~~~~~~~~~~~~~~~~~~~~
+
+Every step below is exact integer arithmetic on the stated formats. A shift
+``>>`` is arithmetic and rounds towards minus infinity. For the pixel in row
+``y`` and column ``x`` (0 to 511) of a plane with ``M`` lines and ``N`` nappes
+(``NAPPES``), the converter computes:
+
+#. The pixel centre, ``X = X0 + x PIX`` and ``Z = Z0 + y PIX``, both Q.12.
+#. The CORDIC inputs ``cx = Z >> 4`` and ``cy = X >> 4`` (Q.8) and the angle
+   ``ca = 0``. The pixel is zero when ``Z < 0``.
+#. Sixteen CORDIC vectoring iterations, ``i`` from 0 to 15, each from the
+   values of the previous one:
+
+   * if ``cy >= 0``: ``cx' = cx + (cy >> i)``, ``cy' = cy - (cx >> i)``,
+     ``ca' = ca + T[i]``;
+   * otherwise: ``cx' = cx - (cy >> i)``, ``cy' = cy + (cx >> i)``,
+     ``ca' = ca - T[i]``.
+
+   ``T[i] = floor(atan(2^-i) 2^16 + 1/2)``, that is 51472, 30386, 16055, 8150,
+   4091, 2047, 1024, 512, 256, 128, 64, 32, 16, 8, 4 and 2. After the last
+   iteration ``cx`` is the radius times the CORDIC gain (Q.8) and ``ca`` the
+   angle ``atan2(X, Z)`` in radians (Q.16).
+#. The radius with the gain removed, ``r = (cx 39797 + 2^19) >> 20`` (Q.4).
+   39797 is ``round(2^16 / K)`` for the gain ``K = 1.64676`` of sixteen
+   iterations.
+#. The nappe coordinate ``nf = ((r - NAPPE_R0) NS) >> 10`` (Q.8), with
+   ``n0 = nf >> 8`` and ``wn = nf mod 256``.
+#. The line coordinate ``lf = ((ca - A0) LS) >> 16`` (Q.8), with
+   ``l0 = lf >> 8`` and ``wl = lf mod 256``.
+
+The pixel is zero when it lies outside the sector or outside the nappes, that
+is when ``lf < 0``, ``lf > 256 (M - 1)``, ``nf < 0`` or ``nf > 256 (N - 1)``.
+
+Bilinear weights
+~~~~~~~~~~~~~~~~
+
+Otherwise the pixel is interpolated from the four voxels ``v00 = v(n0, l0)``,
+``v01 = v(n0, l0 + 1)``, ``v10 = v(n0 + 1, l0)`` and ``v11 = v(n0 + 1, l0 +
+1)``, where ``v(n, l)`` is the captured voxel when line ``l`` is valid,
+``l < M`` and ``n < N``, and zero otherwise::
+
+    near  = (256 - wl) v00 + wl v01
+    far   = (256 - wl) v10 + wl v11
+    pixel = ((256 - wn) near + wn far + 2^15) >> 16
+
+The result is never above 255. A neighbour with a zero weight never changes
+the pixel, so a pixel on the last nappe or the last line needs no voxel
+beyond it.
+
+Stream format
+~~~~~~~~~~~~~
+
+Each volume is sent as its azimuth plane and then its elevation plane. A
+plane is 512 rows from ``y = 0`` to 511, and each row is 512 pixels from
+``x = 0`` to 511.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``m_axis_tdata``
+     - pixel value
+   * - ``m_axis_tlast``
+     - 1 on the pixel with ``x = 511``
+   * - ``m_axis_tuser``
+     - 1 on the pixel with ``x = 0`` and ``y = 0``
+   * - ``m_axis_tid``
+     - 0 for the azimuth plane, 1 for the elevation plane
+
+``m_axis_tdata`` and the sidebands hold while ``m_axis_tvalid`` is high and
+``m_axis_tready`` is low. While ``m_axis_tready`` stays high the converter
+offers one pixel per clock, apart from a pipeline fill of at most 64 clocks at
+the start of a volume. In the 1x64 build only the azimuth plane is captured
+and sent, and ``m_axis_tid`` is always 0.
+
+Double buffering and drops
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each plane has two buffers. One fills with the volume being formed while the
+other is converted and sent. A volume completes when the memory writer has
+written its header. If the previous volume has been sent in full at that
+clock, including a last transfer in that same clock, the buffers swap and the
+new volume is sent. Otherwise the new volume is dropped, ``LV_DROPPED``
+counts it, and the next volume fills the same buffer. An aborted volume (AXI
+error or table double-bit error) is neither sent nor counted, because the
+voxels after the abort were never presented. A volume that starts with
+``LV_CTRL.enable`` clear is neither captured nor sent.
+
+.. list-table:: Live view status registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x0E0
+     - ``LV_STATUS``
+     - RO
+     - bit 0 a volume is being sent, bits 31:16 volumes whose sending started
+       since reset (wrapping)
+   * - 0x0E4
+     - ``LV_DROPPED``
+     - RO
+     - bits 15:0 volumes dropped because the previous volume was still being
+       sent (saturating)
+
+Core reset
+~~~~~~~~~~
+
+A core reset empties both buffers, clears the valid bits and the status
+registers and abandons the volume being sent. No transfer is offered while
+``rst_n`` is low. After the reset, nothing is sent until a volume captured
+after the reset completes, and the first pixel sent is the first pixel of an
+azimuth plane, with ``m_axis_tuser`` set.
 
 Volumes in memory
 -----------------
