@@ -1,0 +1,508 @@
+// Live view scan converter
+`include "gbf_build.vh"
+
+module gbf_scv (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 13:0] cfg_grid,
+    input  wire [ 13:0] cfg_planes,
+    input  wire [  9:0] cfg_nappes,
+    input  wire [ 15:0] cfg_r0,
+    input  wire         cfg_lv_enable,
+    input  wire [ 15:0] cfg_lv_nscale,
+    input  wire [ 23:0] cfg_lv_az_x0,
+    input  wire [ 23:0] cfg_lv_az_z0,
+    input  wire [ 15:0] cfg_lv_az_pixel,
+    input  wire [ 18:0] cfg_lv_az_a0,
+    input  wire [ 15:0] cfg_lv_az_lscale,
+    input  wire [ 23:0] cfg_lv_el_x0,
+    input  wire [ 23:0] cfg_lv_el_z0,
+    input  wire [ 15:0] cfg_lv_el_pixel,
+    input  wire [ 18:0] cfg_lv_el_a0,
+    input  wire [ 15:0] cfg_lv_el_lscale,
+    input  wire         seq_vol_start,
+    input  wire         seq_vol_aborted,
+    input  wire         seq_evt_start,
+    input  wire [  7:0] seq_evt_brick,
+    input  wire [  5:0] seq_evt_az0,
+    input  wire [  5:0] seq_evt_el0,
+    input  wire [  6:0] seq_evt_width,
+    input  wire [  6:0] seq_evt_height,
+    input  wire [255:0] seq_group_valid,
+    input  wire         cmp_vol_done,
+    input  wire         cmp_fin_valid,
+    input  wire [  7:0] cmp_fin_group,
+    input  wire [  8:0] cmp_fin_nappe,
+    input  wire [  6:0] cmp_fin_line,
+    input  wire [  7:0] cmp_fin_voxel,
+    output wire [  7:0] m_axis_tdata,
+    output wire         m_axis_tvalid,
+    input  wire         m_axis_tready,
+    output wire         m_axis_tlast,
+    output wire         m_axis_tuser,
+    output wire         m_axis_tid,
+    output wire [ 31:0] scv_status,
+    output wire [ 15:0] scv_dropped
+);
+
+  `include "gbf_params.vh"
+
+  localparam integer TWO_PLANES = (GBF_ROWS > 1) ? 1 : 0;
+  localparam integer PIX_W = 9;
+  localparam [PIX_W-1:0] PIX_LAST = 9'd511;
+  localparam integer COORD_W = 27;
+  localparam integer TAG_W = 4;
+  localparam integer TAG_EL = 0;
+  localparam integer TAG_LAST = 1;
+  localparam integer TAG_USER = 2;
+  localparam integer TAG_FINAL = 3;
+  localparam integer FIFO_DEPTH = 64;
+  localparam integer FIFO_AW = 6;
+  localparam integer ENTRY_W = TAG_W + 8;
+  localparam [FIFO_AW:0] FIFO_FULL = 7'd64;
+
+  // Volume being captured
+  reg                scv_f_enable;
+  reg  [       13:0] scv_f_grid;
+  reg  [       13:0] scv_f_planes;
+  reg  [        9:0] scv_f_nappes;
+  reg  [       15:0] scv_f_r0;
+  reg  [       15:0] scv_f_nscale;
+  reg  [       23:0] scv_f_az_x0;
+  reg  [       23:0] scv_f_az_z0;
+  reg  [       15:0] scv_f_az_pixel;
+  reg  [       18:0] scv_f_az_a0;
+  reg  [       15:0] scv_f_az_lscale;
+  reg  [       23:0] scv_f_el_x0;
+  reg  [       23:0] scv_f_el_z0;
+  reg  [       15:0] scv_f_el_pixel;
+  reg  [       18:0] scv_f_el_a0;
+  reg  [       15:0] scv_f_el_lscale;
+  reg  [       63:0] scv_f_az_valid;
+  reg  [       63:0] scv_f_el_valid;
+  reg                scv_fill_buf;
+
+  // Volume being converted
+  reg  [       13:0] scv_c_grid;
+  reg  [        9:0] scv_c_nappes;
+  reg  [       15:0] scv_c_r0;
+  reg  [       15:0] scv_c_nscale;
+  reg  [       23:0] scv_c_el_x0;
+  reg  [       23:0] scv_c_el_z0;
+  reg  [       15:0] scv_c_az_pixel;
+  reg  [       15:0] scv_c_el_pixel;
+  reg  [       23:0] scv_c_az_x0;
+  reg  [       18:0] scv_c_az_a0;
+  reg  [       15:0] scv_c_az_lscale;
+  reg  [       18:0] scv_c_el_a0;
+  reg  [       15:0] scv_c_el_lscale;
+  reg  [       63:0] scv_c_az_valid;
+  reg  [       63:0] scv_c_el_valid;
+  reg                scv_conv_buf;
+  reg                scv_busy;
+  reg  [       15:0] scv_vol_count;
+  reg  [       15:0] scv_drop_count;
+
+  // Line valid bits
+  reg                scv_grp_prev;
+  wire               scv_grp_now;
+  wire               scv_grp_rise;
+  wire [        7:0] scv_evt_az_end;
+  wire [        7:0] scv_evt_el_end;
+  wire               scv_evt_in_az;
+  wire               scv_evt_in_el;
+  wire [       63:0] scv_az_span;
+  wire [       63:0] scv_el_span;
+
+  // Pixel issue
+  reg                scv_issuing;
+  reg                scv_plane;
+  reg  [  PIX_W-1:0] scv_px;
+  reg  [  PIX_W-1:0] scv_py;
+  reg  [COORD_W-1:0] scv_px_x;
+  reg  [COORD_W-1:0] scv_px_z;
+  reg  [  FIFO_AW:0] scv_reserved;
+  wire               scv_issue;
+  wire [  TAG_W-1:0] scv_issue_tag;
+  wire [       15:0] scv_pitch;
+  wire [       23:0] scv_next_x0;
+
+  // Capture and plane buffers
+  wire               cap_az_we;
+  wire               cap_el_we;
+  wire               cap_wr_buf;
+  wire [        8:0] cap_wr_nappe;
+  wire [        5:0] cap_az_line;
+  wire [        5:0] cap_el_line;
+  wire [        7:0] cap_wr_voxel;
+  wire               scv_rd_en;
+  wire [        8:0] scv_rd_nappe;
+  wire [        5:0] scv_rd_line;
+  wire [        7:0] scv_az_v00;
+  wire [        7:0] scv_az_v01;
+  wire [        7:0] scv_az_v10;
+  wire [        7:0] scv_az_v11;
+  wire [        7:0] scv_el_v00;
+  wire [        7:0] scv_el_v01;
+  wire [        7:0] scv_el_v10;
+  wire [        7:0] scv_el_v11;
+
+  // Conversion pipeline
+  wire               map_valid;
+  wire [  TAG_W-1:0] map_tag;
+  wire               map_zero;
+  wire [        8:0] map_nappe;
+  wire [        7:0] map_nappe_frac;
+  wire [        5:0] map_line;
+  wire [        7:0] map_line_frac;
+  wire               pix_valid;
+  wire [  TAG_W-1:0] pix_tag;
+  wire [        7:0] pix_data;
+
+  // Output FIFO
+  reg  [ENTRY_W-1:0] scv_fifo        [0:FIFO_DEPTH-1];
+  reg  [FIFO_AW-1:0] scv_fifo_wr;
+  reg  [FIFO_AW-1:0] scv_fifo_rd;
+  reg  [  FIFO_AW:0] scv_fifo_count;
+  wire [ENTRY_W-1:0] scv_head;
+  wire               scv_pop;
+  wire               scv_last_xfer;
+  wire               scv_done_ok;
+  wire               scv_take;
+  wire               scv_drop;
+
+  // Latch the working set when a volume starts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_f_enable <= 1'b0;
+      scv_f_grid <= 14'd0;
+      scv_f_planes <= 14'd0;
+      scv_f_nappes <= 10'd0;
+      scv_f_r0 <= 16'd0;
+      scv_f_nscale <= 16'd0;
+      scv_f_az_x0 <= 24'd0;
+      scv_f_az_z0 <= 24'd0;
+      scv_f_az_pixel <= 16'd0;
+      scv_f_az_a0 <= 19'd0;
+      scv_f_az_lscale <= 16'd0;
+      scv_f_el_x0 <= 24'd0;
+      scv_f_el_z0 <= 24'd0;
+      scv_f_el_pixel <= 16'd0;
+      scv_f_el_a0 <= 19'd0;
+      scv_f_el_lscale <= 16'd0;
+    end else if (seq_vol_start) begin
+      scv_f_enable <= cfg_lv_enable;
+      scv_f_grid <= cfg_grid;
+      scv_f_planes <= cfg_planes;
+      scv_f_nappes <= cfg_nappes;
+      scv_f_r0 <= cfg_r0;
+      scv_f_nscale <= cfg_lv_nscale;
+      scv_f_az_x0 <= cfg_lv_az_x0;
+      scv_f_az_z0 <= cfg_lv_az_z0;
+      scv_f_az_pixel <= cfg_lv_az_pixel;
+      scv_f_az_a0 <= cfg_lv_az_a0;
+      scv_f_az_lscale <= cfg_lv_az_lscale;
+      scv_f_el_x0 <= cfg_lv_el_x0;
+      scv_f_el_z0 <= cfg_lv_el_z0;
+      scv_f_el_pixel <= cfg_lv_el_pixel;
+      scv_f_el_a0 <= cfg_lv_el_a0;
+      scv_f_el_lscale <= cfg_lv_el_lscale;
+    end
+  end
+
+  // Find the line group that just became valid
+  assign scv_grp_now = seq_group_valid[seq_evt_brick];
+  assign scv_grp_rise = scv_grp_now && !scv_grp_prev;
+  assign scv_evt_az_end = {2'b00, seq_evt_az0} + {1'b0, seq_evt_width};
+  assign scv_evt_el_end = {2'b00, seq_evt_el0} + {1'b0, seq_evt_height};
+  assign scv_evt_in_az = scv_f_planes[5:0] >= seq_evt_el0 &&
+      {2'b00, scv_f_planes[5:0]} < scv_evt_el_end;
+  assign scv_evt_in_el = scv_f_planes[13:8] >= seq_evt_az0 &&
+      {2'b00, scv_f_planes[13:8]} < scv_evt_az_end;
+  assign scv_az_span = ~({64{1'b1}} << scv_evt_az_end) & ({64{1'b1}} << seq_evt_az0);
+  assign scv_el_span = ~({64{1'b1}} << scv_evt_el_end) & ({64{1'b1}} << seq_evt_el0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_grp_prev   <= 1'b0;
+      scv_f_az_valid <= 64'd0;
+      scv_f_el_valid <= 64'd0;
+    end else begin
+      scv_grp_prev <= scv_grp_now;
+      if (seq_vol_start) begin
+        scv_f_az_valid <= 64'd0;
+        scv_f_el_valid <= 64'd0;
+      end else if (scv_grp_rise) begin
+        if (scv_evt_in_az) scv_f_az_valid <= scv_f_az_valid | scv_az_span;
+        if (scv_evt_in_el) scv_f_el_valid <= scv_f_el_valid | scv_el_span;
+      end
+    end
+  end
+
+  // Hand a complete volume to the converter, or drop it
+  assign scv_done_ok = cmp_vol_done && scv_f_enable && !seq_vol_aborted;
+  assign scv_take = scv_done_ok && (!scv_busy || scv_last_xfer);
+  assign scv_drop = scv_done_ok && !scv_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_fill_buf <= 1'b0;
+      scv_conv_buf <= 1'b1;
+      scv_busy <= 1'b0;
+      scv_vol_count <= 16'd0;
+      scv_drop_count <= 16'd0;
+      scv_c_grid <= 14'd0;
+      scv_c_nappes <= 10'd0;
+      scv_c_r0 <= 16'd0;
+      scv_c_nscale <= 16'd0;
+      scv_c_az_x0 <= 24'd0;
+      scv_c_az_pixel <= 16'd0;
+      scv_c_az_a0 <= 19'd0;
+      scv_c_az_lscale <= 16'd0;
+      scv_c_el_x0 <= 24'd0;
+      scv_c_el_z0 <= 24'd0;
+      scv_c_el_pixel <= 16'd0;
+      scv_c_el_a0 <= 19'd0;
+      scv_c_el_lscale <= 16'd0;
+      scv_c_az_valid <= 64'd0;
+      scv_c_el_valid <= 64'd0;
+    end else begin
+      if (scv_take) begin
+        scv_fill_buf <= !scv_fill_buf;
+        scv_conv_buf <= scv_fill_buf;
+        scv_busy <= 1'b1;
+        scv_vol_count <= scv_vol_count + 16'd1;
+        scv_c_grid <= scv_f_grid;
+        scv_c_nappes <= scv_f_nappes;
+        scv_c_r0 <= scv_f_r0;
+        scv_c_nscale <= scv_f_nscale;
+        scv_c_az_x0 <= scv_f_az_x0;
+        scv_c_az_pixel <= scv_f_az_pixel;
+        scv_c_az_a0 <= scv_f_az_a0;
+        scv_c_az_lscale <= scv_f_az_lscale;
+        scv_c_el_x0 <= scv_f_el_x0;
+        scv_c_el_z0 <= scv_f_el_z0;
+        scv_c_el_pixel <= scv_f_el_pixel;
+        scv_c_el_a0 <= scv_f_el_a0;
+        scv_c_el_lscale <= scv_f_el_lscale;
+        scv_c_az_valid <= scv_f_az_valid;
+        scv_c_el_valid <= scv_f_el_valid;
+      end else if (scv_last_xfer) begin
+        scv_busy <= 1'b0;
+      end
+      if (scv_drop && scv_drop_count != 16'hFFFF) scv_drop_count <= scv_drop_count + 16'd1;
+    end
+  end
+
+  // Walk the pixels of both planes
+  assign scv_issue = scv_issuing && scv_reserved != FIFO_FULL;
+  assign scv_pitch = scv_plane ? scv_c_el_pixel : scv_c_az_pixel;
+  assign scv_next_x0 = scv_plane ? scv_c_el_x0 : scv_c_az_x0;
+  assign scv_issue_tag[TAG_EL] = scv_plane;
+  assign scv_issue_tag[TAG_LAST] = scv_px == PIX_LAST;
+  assign scv_issue_tag[TAG_USER] = scv_px == {PIX_W{1'b0}} && scv_py == {PIX_W{1'b0}};
+  assign scv_issue_tag[TAG_FINAL] = scv_px == PIX_LAST && scv_py == PIX_LAST &&
+      (scv_plane || TWO_PLANES == 0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_issuing <= 1'b0;
+      scv_plane <= 1'b0;
+      scv_px <= {PIX_W{1'b0}};
+      scv_py <= {PIX_W{1'b0}};
+      scv_px_x <= {COORD_W{1'b0}};
+      scv_px_z <= {COORD_W{1'b0}};
+    end else if (scv_take) begin
+      scv_issuing <= 1'b1;
+      scv_plane <= 1'b0;
+      scv_px <= {PIX_W{1'b0}};
+      scv_py <= {PIX_W{1'b0}};
+      scv_px_x <= {{(COORD_W - 24) {scv_f_az_x0[23]}}, scv_f_az_x0};
+      scv_px_z <= {{(COORD_W - 24) {scv_f_az_z0[23]}}, scv_f_az_z0};
+    end else if (scv_issue) begin
+      if (scv_px != PIX_LAST) begin
+        scv_px   <= scv_px + 9'd1;
+        scv_px_x <= scv_px_x + {{(COORD_W - 16) {1'b0}}, scv_pitch};
+      end else if (scv_py != PIX_LAST) begin
+        scv_px   <= {PIX_W{1'b0}};
+        scv_py   <= scv_py + 9'd1;
+        scv_px_x <= {{(COORD_W - 24) {scv_next_x0[23]}}, scv_next_x0};
+        scv_px_z <= scv_px_z + {{(COORD_W - 16) {1'b0}}, scv_pitch};
+      end else if (!scv_plane && TWO_PLANES != 0) begin
+        scv_px <= {PIX_W{1'b0}};
+        scv_py <= {PIX_W{1'b0}};
+        scv_plane <= 1'b1;
+        scv_px_x <= {{(COORD_W - 24) {scv_c_el_x0[23]}}, scv_c_el_x0};
+        scv_px_z <= {{(COORD_W - 24) {scv_c_el_z0[23]}}, scv_c_el_z0};
+      end else begin
+        scv_issuing <= 1'b0;
+      end
+    end
+  end
+
+  // Reserve a FIFO entry for every pixel in flight
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scv_reserved <= {(FIFO_AW + 1) {1'b0}};
+    else if (scv_issue && !scv_pop) scv_reserved <= scv_reserved + 1'b1;
+    else if (!scv_issue && scv_pop) scv_reserved <= scv_reserved - 1'b1;
+  end
+
+  gbf_scv_map u_map (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_az_a0     (scv_c_az_a0),
+      .cfg_az_lscale (scv_c_az_lscale),
+      .cfg_el_a0     (scv_c_el_a0),
+      .cfg_el_lscale (scv_c_el_lscale),
+      .cfg_r0        (scv_c_r0),
+      .cfg_nscale    (scv_c_nscale),
+      .cfg_nappes    (scv_c_nappes),
+      .cfg_az_lines  (scv_c_grid[6:0]),
+      .cfg_el_lines  (scv_c_grid[13:7]),
+      .pix_valid     (scv_issue),
+      .pix_x         (scv_px_x),
+      .pix_z         (scv_px_z),
+      .pix_tag       (scv_issue_tag),
+      .map_valid     (map_valid),
+      .map_tag       (map_tag),
+      .map_zero      (map_zero),
+      .map_nappe     (map_nappe),
+      .map_nappe_frac(map_nappe_frac),
+      .map_line      (map_line),
+      .map_line_frac (map_line_frac)
+  );
+
+  gbf_scv_interp u_interp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_nappes    (scv_c_nappes),
+      .cfg_az_lines  (scv_c_grid[6:0]),
+      .cfg_el_lines  (scv_c_grid[13:7]),
+      .cfg_az_valid  (scv_c_az_valid),
+      .cfg_el_valid  (scv_c_el_valid),
+      .map_valid     (map_valid),
+      .map_tag       (map_tag),
+      .map_zero      (map_zero),
+      .map_nappe     (map_nappe),
+      .map_nappe_frac(map_nappe_frac),
+      .map_line      (map_line),
+      .map_line_frac (map_line_frac),
+      .rd_en         (scv_rd_en),
+      .rd_nappe      (scv_rd_nappe),
+      .rd_line       (scv_rd_line),
+      .az_v00        (scv_az_v00),
+      .az_v01        (scv_az_v01),
+      .az_v10        (scv_az_v10),
+      .az_v11        (scv_az_v11),
+      .el_v00        (scv_el_v00),
+      .el_v01        (scv_el_v01),
+      .el_v10        (scv_el_v10),
+      .el_v11        (scv_el_v11),
+      .pix_valid     (pix_valid),
+      .pix_tag       (pix_tag),
+      .pix_data      (pix_data)
+  );
+
+  gbf_scv_cap u_cap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cap_enable   (scv_f_enable),
+      .cap_buf      (scv_fill_buf),
+      .cap_planes   (scv_f_planes),
+      .seq_evt_start(seq_evt_start),
+      .seq_evt_brick(seq_evt_brick),
+      .seq_evt_az0  (seq_evt_az0),
+      .seq_evt_el0  (seq_evt_el0),
+      .seq_evt_width(seq_evt_width),
+      .cmp_fin_valid(cmp_fin_valid),
+      .cmp_fin_group(cmp_fin_group),
+      .cmp_fin_nappe(cmp_fin_nappe),
+      .cmp_fin_line (cmp_fin_line),
+      .cmp_fin_voxel(cmp_fin_voxel),
+      .cap_az_we    (cap_az_we),
+      .cap_el_we    (cap_el_we),
+      .cap_wr_buf   (cap_wr_buf),
+      .cap_wr_nappe (cap_wr_nappe),
+      .cap_az_line  (cap_az_line),
+      .cap_el_line  (cap_el_line),
+      .cap_wr_voxel (cap_wr_voxel)
+  );
+
+  gbf_scv_plane u_az (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (cap_az_we),
+      .wr_buf  (cap_wr_buf),
+      .wr_nappe(cap_wr_nappe),
+      .wr_line (cap_az_line),
+      .wr_voxel(cap_wr_voxel),
+      .rd_en   (scv_rd_en),
+      .rd_buf  (scv_conv_buf),
+      .rd_nappe(scv_rd_nappe),
+      .rd_line (scv_rd_line),
+      .rd_v00  (scv_az_v00),
+      .rd_v01  (scv_az_v01),
+      .rd_v10  (scv_az_v10),
+      .rd_v11  (scv_az_v11)
+  );
+
+  // The 1x64 build has no elevation plane
+  generate
+    if (TWO_PLANES != 0) begin : g_el
+      gbf_scv_plane u_el (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .wr_en   (cap_el_we),
+          .wr_buf  (cap_wr_buf),
+          .wr_nappe(cap_wr_nappe),
+          .wr_line (cap_el_line),
+          .wr_voxel(cap_wr_voxel),
+          .rd_en   (scv_rd_en),
+          .rd_buf  (scv_conv_buf),
+          .rd_nappe(scv_rd_nappe),
+          .rd_line (scv_rd_line),
+          .rd_v00  (scv_el_v00),
+          .rd_v01  (scv_el_v01),
+          .rd_v10  (scv_el_v10),
+          .rd_v11  (scv_el_v11)
+      );
+    end else begin : g_no_el
+      wire unused_el = &{1'b0, cap_el_we, cap_el_line};
+      assign scv_el_v00 = 8'd0;
+      assign scv_el_v01 = 8'd0;
+      assign scv_el_v10 = 8'd0;
+      assign scv_el_v11 = 8'd0;
+    end
+  endgenerate
+
+  // Output FIFO
+  assign scv_head = scv_fifo[scv_fifo_rd];
+  assign scv_pop = scv_fifo_count != {(FIFO_AW + 1) {1'b0}} && m_axis_tready;
+  assign scv_last_xfer = scv_pop && scv_head[8+TAG_FINAL];
+
+  always @(posedge clk) begin
+    if (pix_valid) scv_fifo[scv_fifo_wr] <= {pix_tag, pix_data};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_fifo_wr <= {FIFO_AW{1'b0}};
+      scv_fifo_rd <= {FIFO_AW{1'b0}};
+      scv_fifo_count <= {(FIFO_AW + 1) {1'b0}};
+    end else begin
+      if (pix_valid) scv_fifo_wr <= scv_fifo_wr + 1'b1;
+      if (scv_pop) scv_fifo_rd <= scv_fifo_rd + 1'b1;
+      if (pix_valid && !scv_pop) scv_fifo_count <= scv_fifo_count + 1'b1;
+      else if (!pix_valid && scv_pop) scv_fifo_count <= scv_fifo_count - 1'b1;
+    end
+  end
+
+  assign m_axis_tvalid = scv_fifo_count != {(FIFO_AW + 1) {1'b0}};
+  assign m_axis_tdata  = scv_head[7:0];
+  assign m_axis_tlast  = scv_head[8+TAG_LAST];
+  assign m_axis_tuser  = scv_head[8+TAG_USER];
+  assign m_axis_tid    = scv_head[8+TAG_EL];
+  assign scv_status    = {scv_vol_count, 15'd0, scv_busy};
+  assign scv_dropped   = scv_drop_count;
+
+endmodule
