@@ -40,10 +40,16 @@ rtl/reg/gbf_reg.v
 rtl/reg/gbf_reg_cfg.v
 rtl/reg/gbf_reg_fault.v
 rtl/reg/gbf_reg_tbl.v
+rtl/reg/gbf_reg_lv.v
 rtl/cmp/gbf_cmp.v
 rtl/cmp/gbf_cmp_axi.v
 rtl/cmp/gbf_cmp_cpd.v
 rtl/cmp/gbf_cmp_mrg.v
 rtl/cmp/gbf_cmp_in.v
 rtl/cmp/gbf_cmp_wr.v
+rtl/scv/gbf_scv_cap.v
+rtl/scv/gbf_scv_plane.v
+rtl/scv/gbf_scv_map.v
+rtl/scv/gbf_scv_interp.v
+rtl/scv/gbf_scv.v
 rtl/top/gbf_top.v

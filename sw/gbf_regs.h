@@ -45,6 +45,8 @@
 /* Live view status, 0x0E0 to 0x0FC */
 #define GBF_REG_SCV_BASE 0x0E0u
 #define GBF_REG_SCV_LAST 0x0FCu
+#define GBF_REG_LV_STATUS 0x0E0u
+#define GBF_REG_LV_DROPPED 0x0E4u
 
 /* Shadow registers */
 #define GBF_REG_MODE 0x100u
@@ -79,6 +81,18 @@
 /* Live view geometry, shadow, 0x1A0 to 0x1FC */
 #define GBF_REG_SCV_CFG_BASE 0x1A0u
 #define GBF_REG_SCV_CFG_LAST 0x1FCu
+#define GBF_REG_LV_CTRL 0x1A0u
+#define GBF_REG_LV_NAPPE_SCALE 0x1A4u
+#define GBF_REG_LV_AZ_X0 0x1A8u
+#define GBF_REG_LV_AZ_Z0 0x1ACu
+#define GBF_REG_LV_AZ_PIXEL 0x1B0u
+#define GBF_REG_LV_AZ_A0 0x1B4u
+#define GBF_REG_LV_AZ_LSCALE 0x1B8u
+#define GBF_REG_LV_EL_X0 0x1BCu
+#define GBF_REG_LV_EL_Z0 0x1C0u
+#define GBF_REG_LV_EL_PIXEL 0x1C4u
+#define GBF_REG_LV_EL_A0 0x1C8u
+#define GBF_REG_LV_EL_LSCALE 0x1CCu
 #define GBF_REG_CHMASK 0x200u
 
 /* Health mask, 0x280 to 0x2FC */

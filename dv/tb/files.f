@@ -14,6 +14,8 @@ dv/checkers/gbf_reg_chk.sv
 dv/checkers/gbf_reg_bind.sv
 dv/checkers/gbf_rst_sync_checker.sv
 dv/checkers/gbf_rxd_chk.sv
+dv/checkers/gbf_scv_chk.sv
+dv/checkers/gbf_scv_bind.sv
 dv/checkers/gbf_secded_dec_checker.sv
 dv/checkers/gbf_seq_chk.sv
 dv/checkers/gbf_seq_bind.sv

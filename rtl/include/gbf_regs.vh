@@ -41,6 +41,8 @@ localparam [11:0] GBF_R_DROP_LAST = 12'h0DC;
 // Live view status, 0x0E0 to 0x0FC
 localparam [11:0] GBF_R_SCV_BASE = 12'h0E0;
 localparam [11:0] GBF_R_SCV_LAST = 12'h0FC;
+localparam [11:0] GBF_R_LV_STATUS = 12'h0E0;
+localparam [11:0] GBF_R_LV_DROPPED = 12'h0E4;
 
 // Shadow registers
 localparam [11:0] GBF_R_MODE = 12'h100;
@@ -75,6 +77,18 @@ localparam [11:0] GBF_R_FIR_Q = 12'h190;
 // Live view geometry, shadow, 0x1A0 to 0x1FC
 localparam [11:0] GBF_R_SCV_CFG_BASE = 12'h1A0;
 localparam [11:0] GBF_R_SCV_CFG_LAST = 12'h1FC;
+localparam [11:0] GBF_R_LV_CTRL = 12'h1A0;
+localparam [11:0] GBF_R_LV_NAPPE_SCALE = 12'h1A4;
+localparam [11:0] GBF_R_LV_AZ_X0 = 12'h1A8;
+localparam [11:0] GBF_R_LV_AZ_Z0 = 12'h1AC;
+localparam [11:0] GBF_R_LV_AZ_PIXEL = 12'h1B0;
+localparam [11:0] GBF_R_LV_AZ_A0 = 12'h1B4;
+localparam [11:0] GBF_R_LV_AZ_LSCALE = 12'h1B8;
+localparam [11:0] GBF_R_LV_EL_X0 = 12'h1BC;
+localparam [11:0] GBF_R_LV_EL_Z0 = 12'h1C0;
+localparam [11:0] GBF_R_LV_EL_PIXEL = 12'h1C4;
+localparam [11:0] GBF_R_LV_EL_A0 = 12'h1C8;
+localparam [11:0] GBF_R_LV_EL_LSCALE = 12'h1CC;
 localparam [11:0] GBF_R_CHMASK = 12'h200;
 
 // Health mask, 0x280 to 0x2FC

@@ -102,7 +102,21 @@ module gbf_reg (
     input  wire [         31:0] win_dbe_count,
     input  wire [         31:0] empty_count,
     input  wire [         31:0] busy_cycles,
-    input  wire [         31:0] budget_cycles
+    input  wire [         31:0] budget_cycles,
+    output wire                 cfg_lv_enable,
+    output wire [         15:0] cfg_lv_nscale,
+    output wire [         23:0] cfg_lv_az_x0,
+    output wire [         23:0] cfg_lv_az_z0,
+    output wire [         15:0] cfg_lv_az_pixel,
+    output wire [         18:0] cfg_lv_az_a0,
+    output wire [         15:0] cfg_lv_az_lscale,
+    output wire [         23:0] cfg_lv_el_x0,
+    output wire [         23:0] cfg_lv_el_z0,
+    output wire [         15:0] cfg_lv_el_pixel,
+    output wire [         18:0] cfg_lv_el_a0,
+    output wire [         15:0] cfg_lv_el_lscale,
+    input  wire [         31:0] scv_status,
+    input  wire [         15:0] scv_dropped
 );
 
   `include "gbf_params.vh"
@@ -207,6 +221,9 @@ module gbf_reg (
   reg reg_wr_mapped;
   reg reg_wr_refused;
   reg reg_wr_shadow;
+  wire reg_lv_wr_hit;
+  wire reg_lv_rd_hit;
+  wire [31:0] reg_lv_value;
 
   // Find the filter and channel mask words
   wire reg_wr_fir_i = reg_wr_addr[11:4] == GBF_R_FIR_I[11:4];
@@ -250,6 +267,13 @@ module gbf_reg (
         reg_wr_shadow = reg_wr_mapped;
       end
     endcase
+
+    // Live view geometry
+    if (reg_lv_wr_hit) begin
+      reg_wr_mapped = 1'b1;
+      reg_wr_shadow = 1'b1;
+    end
+
     if (reg_wr_shadow) reg_wr_refused = reg_commit_pending;
   end
 
@@ -361,6 +385,32 @@ module gbf_reg (
       .cfg_fir_i       (cfg_fir_i),
       .cfg_fir_q       (cfg_fir_q),
       .cfg_chmask      (cfg_chmask)
+  );
+
+  gbf_reg_lv u_lv (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_shadow_we   (reg_shadow_we),
+      .reg_wr_addr     (reg_wr_addr),
+      .reg_w_data      (reg_w_data),
+      .reg_wr_mask     (reg_wr_mask),
+      .reg_rd_addr     (reg_rd_addr),
+      .reg_lv_wr_hit   (reg_lv_wr_hit),
+      .reg_lv_rd_hit   (reg_lv_rd_hit),
+      .reg_lv_value    (reg_lv_value),
+      .seq_swap        (seq_swap),
+      .cfg_lv_enable   (cfg_lv_enable),
+      .cfg_lv_nscale   (cfg_lv_nscale),
+      .cfg_lv_az_x0    (cfg_lv_az_x0),
+      .cfg_lv_az_z0    (cfg_lv_az_z0),
+      .cfg_lv_az_pixel (cfg_lv_az_pixel),
+      .cfg_lv_az_a0    (cfg_lv_az_a0),
+      .cfg_lv_az_lscale(cfg_lv_az_lscale),
+      .cfg_lv_el_x0    (cfg_lv_el_x0),
+      .cfg_lv_el_z0    (cfg_lv_el_z0),
+      .cfg_lv_el_pixel (cfg_lv_el_pixel),
+      .cfg_lv_el_a0    (cfg_lv_el_a0),
+      .cfg_lv_el_lscale(cfg_lv_el_lscale)
   );
 
   // Table load port
@@ -532,6 +582,18 @@ module gbf_reg (
         reg_rd_value  = reg_rd_mapped ? reg_shadow_value : 32'd0;
       end
     endcase
+
+    // Live view status and geometry
+    if (reg_lv_rd_hit) begin
+      reg_rd_mapped = 1'b1;
+      reg_rd_value  = reg_lv_value;
+    end else if (reg_rd_addr == GBF_R_LV_STATUS) begin
+      reg_rd_mapped = 1'b1;
+      reg_rd_value  = scv_status;
+    end else if (reg_rd_addr == GBF_R_LV_DROPPED) begin
+      reg_rd_mapped = 1'b1;
+      reg_rd_value  = {16'd0, scv_dropped};
+    end
   end
 
   // Read in two clocks, the second one for the fault queue RAM

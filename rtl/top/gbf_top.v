@@ -112,6 +112,27 @@ module gbf_top (
   wire [             127:0] cfg_fir_q;
   wire [           NCH-1:0] cfg_chmask;
 
+  // Live view geometry, status and final voxels
+  wire                      cfg_lv_enable;
+  wire [              15:0] cfg_lv_nscale;
+  wire [              23:0] cfg_lv_az_x0;
+  wire [              23:0] cfg_lv_az_z0;
+  wire [              15:0] cfg_lv_az_pixel;
+  wire [              18:0] cfg_lv_az_a0;
+  wire [              15:0] cfg_lv_az_lscale;
+  wire [              23:0] cfg_lv_el_x0;
+  wire [              23:0] cfg_lv_el_z0;
+  wire [              15:0] cfg_lv_el_pixel;
+  wire [              18:0] cfg_lv_el_a0;
+  wire [              15:0] cfg_lv_el_lscale;
+  wire [              31:0] scv_status;
+  wire [              15:0] scv_dropped;
+  wire                      cmp_fin_valid;
+  wire [               7:0] cmp_fin_group;
+  wire [               8:0] cmp_fin_nappe;
+  wire [               6:0] cmp_fin_line;
+  wire [               7:0] cmp_fin_voxel;
+
   // Table load port
   wire                      tbl_ld_en;
   wire [               3:0] tbl_ld_sel;
@@ -282,19 +303,14 @@ module gbf_top (
   // Sequencer records are one-clock strobes that gbf_reg always buffers
   assign seq_rec_ready = 1'b1;
 
-  // Health mask and live view, not built yet
+  // Health mask, not built yet
   wire [NCH-1:0] hlth_mask;
 
-  assign hlth_mask     = {NCH{1'b0}};
-  assign m_axis_tdata  = 8'd0;
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tlast  = 1'b0;
-  assign m_axis_tuser  = 1'b0;
-  assign m_axis_tid    = 1'b0;
+  assign hlth_mask = {NCH{1'b0}};
 
-  // Inputs of the scan converter, and the included count kept for probing
+  // The included count is kept for probing
   /* verilator lint_off UNUSEDSIGNAL */
-  wire top_unused = &{1'b0, m_axis_tready, cfg_planes, das_fp_ninc};
+  wire top_unused = &{1'b0, das_fp_ninc};
   /* verilator lint_on UNUSEDSIGNAL */
 
   gbf_reg u_reg (
@@ -398,7 +414,21 @@ module gbf_top (
       .win_dbe_count   (das_win_dbe_count),
       .empty_count     (das_empty_count),
       .busy_cycles     (txd_busy_cycles),
-      .budget_cycles   (txd_budget_cycles)
+      .budget_cycles   (txd_budget_cycles),
+      .cfg_lv_enable   (cfg_lv_enable),
+      .cfg_lv_nscale   (cfg_lv_nscale),
+      .cfg_lv_az_x0    (cfg_lv_az_x0),
+      .cfg_lv_az_z0    (cfg_lv_az_z0),
+      .cfg_lv_az_pixel (cfg_lv_az_pixel),
+      .cfg_lv_az_a0    (cfg_lv_az_a0),
+      .cfg_lv_az_lscale(cfg_lv_az_lscale),
+      .cfg_lv_el_x0    (cfg_lv_el_x0),
+      .cfg_lv_el_z0    (cfg_lv_el_z0),
+      .cfg_lv_el_pixel (cfg_lv_el_pixel),
+      .cfg_lv_el_a0    (cfg_lv_el_a0),
+      .cfg_lv_el_lscale(cfg_lv_el_lscale),
+      .scv_status      (scv_status),
+      .scv_dropped     (scv_dropped)
   );
 
   gbf_seq u_seq (
@@ -772,7 +802,56 @@ module gbf_top (
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast)
+      .m_axi_rlast    (m_axi_rlast),
+      .cmp_fin_valid  (cmp_fin_valid),
+      .cmp_fin_group  (cmp_fin_group),
+      .cmp_fin_nappe  (cmp_fin_nappe),
+      .cmp_fin_line   (cmp_fin_line),
+      .cmp_fin_voxel  (cmp_fin_voxel)
+  );
+
+  gbf_scv u_scv (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .cfg_grid        (cfg_grid),
+      .cfg_planes      (cfg_planes),
+      .cfg_nappes      (cfg_nappes),
+      .cfg_r0          (cfg_r0),
+      .cfg_lv_enable   (cfg_lv_enable),
+      .cfg_lv_nscale   (cfg_lv_nscale),
+      .cfg_lv_az_x0    (cfg_lv_az_x0),
+      .cfg_lv_az_z0    (cfg_lv_az_z0),
+      .cfg_lv_az_pixel (cfg_lv_az_pixel),
+      .cfg_lv_az_a0    (cfg_lv_az_a0),
+      .cfg_lv_az_lscale(cfg_lv_az_lscale),
+      .cfg_lv_el_x0    (cfg_lv_el_x0),
+      .cfg_lv_el_z0    (cfg_lv_el_z0),
+      .cfg_lv_el_pixel (cfg_lv_el_pixel),
+      .cfg_lv_el_a0    (cfg_lv_el_a0),
+      .cfg_lv_el_lscale(cfg_lv_el_lscale),
+      .seq_vol_start   (seq_vol_start),
+      .seq_vol_aborted (seq_vol_aborted),
+      .seq_evt_start   (seq_evt_start),
+      .seq_evt_brick   (seq_evt_brick),
+      .seq_evt_az0     (seq_evt_az0),
+      .seq_evt_el0     (seq_evt_el0),
+      .seq_evt_width   (seq_evt_width),
+      .seq_evt_height  (seq_evt_height),
+      .seq_group_valid (seq_group_valid),
+      .cmp_vol_done    (cmp_vol_done),
+      .cmp_fin_valid   (cmp_fin_valid),
+      .cmp_fin_group   (cmp_fin_group),
+      .cmp_fin_nappe   (cmp_fin_nappe),
+      .cmp_fin_line    (cmp_fin_line),
+      .cmp_fin_voxel   (cmp_fin_voxel),
+      .m_axis_tdata    (m_axis_tdata),
+      .m_axis_tvalid   (m_axis_tvalid),
+      .m_axis_tready   (m_axis_tready),
+      .m_axis_tlast    (m_axis_tlast),
+      .m_axis_tuser    (m_axis_tuser),
+      .m_axis_tid      (m_axis_tid),
+      .scv_status      (scv_status),
+      .scv_dropped     (scv_dropped)
   );
 
 endmodule
