@@ -112,7 +112,7 @@ module gbf_top (
   wire [             127:0] cfg_fir_q;
   wire [           NCH-1:0] cfg_chmask;
 
-  // Live view geometry, status and final voxels
+  // Live view geometry and status
   wire                      cfg_lv_enable;
   wire [              15:0] cfg_lv_nscale;
   wire [              23:0] cfg_lv_az_x0;
@@ -127,11 +127,6 @@ module gbf_top (
   wire [              15:0] cfg_lv_el_lscale;
   wire [              31:0] scv_status;
   wire [              15:0] scv_dropped;
-  wire                      cmp_fin_valid;
-  wire [               7:0] cmp_fin_group;
-  wire [               8:0] cmp_fin_nappe;
-  wire [               6:0] cmp_fin_line;
-  wire [               7:0] cmp_fin_voxel;
 
   // Table load port
   wire                      tbl_ld_en;
@@ -259,6 +254,11 @@ module gbf_top (
   wire [GBF_CMP_ROOM_W-1:0] cmp_room;
   wire                      cmp_axi_err;
   wire                      cmp_vol_done;
+  wire                      cmp_fin_valid;
+  wire [   GBF_GROUP_W-1:0] cmp_fin_group;
+  wire [   GBF_NAPPE_W-1:0] cmp_fin_nappe;
+  wire [    GBF_LINE_W-1:0] cmp_fin_line;
+  wire [               7:0] cmp_fin_voxel;
 
   // Fault records
   wire                      lnk_rec_valid;
