@@ -139,6 +139,27 @@ ready) with its line group, nappe and line, as the byte is formed in a
 single-pass volume or in the last pass of a compound volume, including the
 bytes of an attempt that later fails but not those dropped after an AXI error.
 
+Live view
+---------
+
+gbf_scv takes every byte on ``cmp_fin_*``. A 256-entry table, written at
+``seq_evt_start`` and indexed by the line group, gives the tile of the byte's
+event, and a multiply by a reciprocal of the tile width splits the event line
+into its tile row and column without a divide. Bytes on the two centre planes
+are written into the fill half of two plane buffers. Each plane has four
+``gbf_ram_1r1w`` banks, one per parity of nappe and line, so the four
+bilinear neighbours come out in one clock, and the two halves of the double
+buffer share each bank through the top address bit. The valid bits of a
+plane's lines are set when ``seq_group_valid`` rises for the group of the
+current event. At ``cmp_vol_done`` the fill half and its latched working set
+pass to the converter, or the volume is counted as dropped.
+
+The converter walks the pixels of both planes with accumulated coordinates
+and feeds a fixed pipeline (16 CORDIC stages, 6 stages of gain, scaling and
+range checks, 4 of RAM read and interpolation). It reserves an entry of a
+64-entry output FIFO for every pixel it issues, so the pipeline never stalls
+and ``m_axis_tready`` reaches only the FIFO.
+
 Latencies
 ---------
 

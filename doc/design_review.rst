@@ -126,9 +126,11 @@ test that covers it. A row whose test is not written yet says so.
        after a depth change.
      - moderate
      - A valid bit per line in each plane buffer, cleared at volume start,
-       set when the group's final event succeeds. Invalid lines are drawn as
-       zero.
-     - Not written yet: the scan converter is not built. The rule is in the specification and ``scv_invalid_group`` is in the test plan.
+       set for the lines of a group's tile when the group becomes valid in
+       the volume header. The converter reads an invalid line as zero, and
+       the bits pass to the converter with the buffer and the volume's own
+       geometry.
+     - ``scv_stream_8x8``, ``scv_stream_1x64`` (the third volume changes the depth and its group on the azimuth plane fails every retry, in the buffer that the first volume filled: its lines are checked as zero pixel by pixel). The top-level ``scv_invalid_group`` is not written yet.
    * - S6
      - With an erasure map of one bit per slot modulo D/16, a new frame
        clears the erasure bit of the slot it replaces while a pending nappe
