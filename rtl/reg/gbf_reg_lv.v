@@ -76,6 +76,8 @@ module gbf_reg_lv (
     end
   end
 
+  wire reg_unused = &{1'b0, reg_wr_addr[1:0], reg_rd_addr[1:0]};
+
   assign reg_lv_value     = reg_lv_rd_hit ? shd_lv[reg_lv_rd_index] : 32'd0;
 
   assign cfg_lv_enable    = wrk_lv[0][0];

@@ -477,7 +477,7 @@ module gbf_scv (
 
   // Output FIFO
   assign scv_head = scv_fifo[scv_fifo_rd];
-  assign scv_pop = scv_fifo_count != {(FIFO_AW + 1) {1'b0}} && m_axis_tready;
+  assign scv_pop = m_axis_tvalid && m_axis_tready;
   assign scv_last_xfer = scv_pop && scv_head[8+TAG_FINAL];
 
   always @(posedge clk) begin
@@ -497,7 +497,9 @@ module gbf_scv (
     end
   end
 
-  assign m_axis_tvalid = scv_fifo_count != {(FIFO_AW + 1) {1'b0}};
+  // Gate the valid with the reset itself, so that nothing is offered before
+  // the first clock edge of a reset that was asserted without a clock.
+  assign m_axis_tvalid = rst_n && scv_fifo_count != {(FIFO_AW + 1) {1'b0}};
   assign m_axis_tdata  = scv_head[7:0];
   assign m_axis_tlast  = scv_head[8+TAG_LAST];
   assign m_axis_tuser  = scv_head[8+TAG_USER];

@@ -38,9 +38,9 @@ module gbf_scv_map (
 
   // Arctangents of 2^-i, Q.16 radians
   function [AW-1:0] atan_step;
-    input integer i;
+    input integer step;
     begin
-      case (i)
+      case (step)
         0: atan_step = 19'd51472;
         1: atan_step = 19'd30386;
         2: atan_step = 19'd16055;

@@ -19,21 +19,42 @@ module gbf_scv_plane (
 );
 
   localparam integer BANKS = 4;
+  localparam integer RAMS = 2 * BANKS;
+  localparam integer WORD_W = 64;
   localparam integer NAPPE_ADDR_W = 8;
   localparam integer LINE_ADDR_W = 5;
-  localparam integer ADDR_W = 1 + LINE_ADDR_W + NAPPE_ADDR_W;
+  localparam integer BYTE_W = 3;
+  localparam integer ADDR_W = LINE_ADDR_W + NAPPE_ADDR_W - BYTE_W;
   localparam integer DEPTH = 1 << ADDR_W;
 
-  wire [      ADDR_W-1:0] scv_wr_addr;
+  // Read side
   wire [NAPPE_ADDR_W-1:0] scv_rd_nappe_even;
   wire [NAPPE_ADDR_W-1:0] scv_rd_nappe_odd;
   wire [ LINE_ADDR_W-1:0] scv_rd_line_even;
   wire [ LINE_ADDR_W-1:0] scv_rd_line_odd;
-  wire [             7:0] scv_bank_data     [0:BANKS-1];
+  wire [      WORD_W-1:0] scv_ram_data      [ 0:RAMS-1];
+  wire [             7:0] scv_bank_byte     [0:BANKS-1];
+  reg                     scv_rd_buf_s1;
   reg                     scv_nappe_odd_s1;
   reg                     scv_line_odd_s1;
 
-  assign scv_wr_addr = {wr_buf, wr_line[5:1], wr_nappe[8:1]};
+  // Write side, a read-modify-write of one 8-byte word
+  wire [      ADDR_W-1:0] scv_wr_addr;
+  wire [             1:0] scv_wr_bank;
+  reg                     scv_wr_valid_s1;
+  reg                     scv_wr_buf_s1;
+  reg  [             1:0] scv_wr_bank_s1;
+  reg  [      ADDR_W-1:0] scv_wr_addr_s1;
+  reg  [      BYTE_W-1:0] scv_wr_byte_s1;
+  reg  [             7:0] scv_wr_voxel_s1;
+  reg                     scv_last_valid;
+  reg                     scv_last_buf;
+  reg  [             1:0] scv_last_bank;
+  reg  [      ADDR_W-1:0] scv_last_addr;
+  reg  [      WORD_W-1:0] scv_last_word;
+  wire [      WORD_W-1:0] scv_old_word_s1;
+  reg  [      WORD_W-1:0] scv_new_word_s1;
+  wire                    scv_forward_s1;
 
   // Neighbour rows in the even and odd banks
   assign scv_rd_nappe_even = rd_nappe[8:1] + {{(NAPPE_ADDR_W - 1) {1'b0}}, rd_nappe[0]};
@@ -41,46 +62,108 @@ module gbf_scv_plane (
   assign scv_rd_line_even = rd_line[5:1] + {{(LINE_ADDR_W - 1) {1'b0}}, rd_line[0]};
   assign scv_rd_line_odd = rd_line[5:1];
 
-  // Bank b holds nappe parity b[0] and line parity b[1]
-  genvar bank;
+  // Word and bank of the voxel
+  assign scv_wr_addr = {wr_line[5:1], wr_nappe[8:4]};
+  assign scv_wr_bank = {wr_line[0], wr_nappe[0]};
+
+  // Merge the voxel into the word read, or into the word written last clock
+  assign scv_forward_s1 = scv_last_valid && scv_last_buf == scv_wr_buf_s1 &&
+      scv_last_bank == scv_wr_bank_s1 && scv_last_addr == scv_wr_addr_s1;
+  assign scv_old_word_s1 = scv_forward_s1 ? scv_last_word :
+      scv_ram_data[{scv_wr_buf_s1, scv_wr_bank_s1}];
+
+  always @(*) begin
+    scv_new_word_s1 = scv_old_word_s1;
+    scv_new_word_s1[8*scv_wr_byte_s1+:8] = scv_wr_voxel_s1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_wr_valid_s1 <= 1'b0;
+      scv_last_valid  <= 1'b0;
+    end else begin
+      scv_wr_valid_s1 <= wr_en;
+      scv_last_valid  <= scv_wr_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    scv_wr_buf_s1   <= wr_buf;
+    scv_wr_bank_s1  <= scv_wr_bank;
+    scv_wr_addr_s1  <= scv_wr_addr;
+    scv_wr_byte_s1  <= wr_nappe[3:1];
+    scv_wr_voxel_s1 <= wr_voxel;
+    scv_last_buf    <= scv_wr_buf_s1;
+    scv_last_bank   <= scv_wr_bank_s1;
+    scv_last_addr   <= scv_wr_addr_s1;
+    scv_last_word   <= scv_new_word_s1;
+  end
+
+  // RAM r holds buffer r[2] of bank r[1:0], with nappe parity r[0] and line
+  // parity r[1]. A RAM serves either the conversion or the fill, never both.
+  genvar ram;
   generate
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      localparam [1:0] BANK_ID = bank;
-      localparam NAPPE_PARITY = BANK_ID[0];
-      localparam LINE_PARITY = BANK_ID[1];
+    for (ram = 0; ram < RAMS; ram = ram + 1) begin : g_ram
+      localparam [2:0] RAM_ID = ram;
+      localparam NAPPE_PARITY = RAM_ID[0];
+      localparam LINE_PARITY = RAM_ID[1];
+      localparam BUF_ID = RAM_ID[2];
       wire [NAPPE_ADDR_W-1:0] bank_nappe = NAPPE_PARITY ? scv_rd_nappe_odd : scv_rd_nappe_even;
       wire [LINE_ADDR_W-1:0] bank_line = LINE_PARITY ? scv_rd_line_odd : scv_rd_line_even;
-      wire bank_wr = wr_en && wr_nappe[0] == NAPPE_PARITY && wr_line[0] == LINE_PARITY;
+      wire conv_rd = rd_en && rd_buf == BUF_ID;
+      wire fill_rd = wr_en && wr_buf == BUF_ID && scv_wr_bank == RAM_ID[1:0];
+      wire fill_wr = scv_wr_valid_s1 && scv_wr_buf_s1 == BUF_ID && scv_wr_bank_s1 == RAM_ID[1:0];
+      wire [ADDR_W-1:0] read_addr = conv_rd ? {bank_line, bank_nappe[7:3]} : scv_wr_addr;
+      wire bank_unused = &{1'b0, bank_nappe[2:0]};
 
       gbf_ram_1r1w #(
-          .WIDTH(8),
+          .WIDTH(WORD_W),
           .DEPTH(DEPTH)
       ) u_bank (
           .clk    (clk),
-          .wr_en  (bank_wr),
-          .wr_addr(scv_wr_addr),
-          .wr_data(wr_voxel),
-          .rd_en  (rd_en),
-          .rd_addr({rd_buf, bank_line, bank_nappe}),
-          .rd_data(scv_bank_data[bank])
+          .wr_en  (fill_wr),
+          .wr_addr(scv_wr_addr_s1),
+          .wr_data(scv_new_word_s1),
+          .rd_en  (conv_rd || fill_rd),
+          .rd_addr(read_addr),
+          .rd_data(scv_ram_data[ram])
       );
     end
   endgenerate
 
-  // Remember which bank holds the base neighbour
+  // Remember the bytes of the neighbours
+  reg [BYTE_W-1:0] scv_byte_even_s1;
+  reg [BYTE_W-1:0] scv_byte_odd_s1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      scv_rd_buf_s1    <= 1'b0;
       scv_nappe_odd_s1 <= 1'b0;
       scv_line_odd_s1  <= 1'b0;
+      scv_byte_even_s1 <= {BYTE_W{1'b0}};
+      scv_byte_odd_s1  <= {BYTE_W{1'b0}};
     end else if (rd_en) begin
+      scv_rd_buf_s1    <= rd_buf;
       scv_nappe_odd_s1 <= rd_nappe[0];
       scv_line_odd_s1  <= rd_line[0];
+      scv_byte_even_s1 <= scv_rd_nappe_even[BYTE_W-1:0];
+      scv_byte_odd_s1  <= scv_rd_nappe_odd[BYTE_W-1:0];
     end
   end
 
-  assign rd_v00 = scv_bank_data[{scv_line_odd_s1, scv_nappe_odd_s1}];
-  assign rd_v01 = scv_bank_data[{!scv_line_odd_s1, scv_nappe_odd_s1}];
-  assign rd_v10 = scv_bank_data[{scv_line_odd_s1, !scv_nappe_odd_s1}];
-  assign rd_v11 = scv_bank_data[{!scv_line_odd_s1, !scv_nappe_odd_s1}];
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_byte
+      localparam [1:0] BANK_ID = bank;
+      wire [WORD_W-1:0] word = scv_ram_data[{scv_rd_buf_s1, BANK_ID}];
+      wire [BYTE_W-1:0] byte_sel = BANK_ID[0] ? scv_byte_odd_s1 : scv_byte_even_s1;
+      assign scv_bank_byte[bank] = word[8*byte_sel+:8];
+    end
+  endgenerate
+
+  assign rd_v00 = scv_bank_byte[{scv_line_odd_s1, scv_nappe_odd_s1}];
+  assign rd_v01 = scv_bank_byte[{!scv_line_odd_s1, scv_nappe_odd_s1}];
+  assign rd_v10 = scv_bank_byte[{scv_line_odd_s1, !scv_nappe_odd_s1}];
+  assign rd_v11 = scv_bank_byte[{!scv_line_odd_s1, !scv_nappe_odd_s1}];
 
 endmodule

@@ -550,25 +550,23 @@ module tb_scv;
     #0.3 rst_n = 1'b1;
   endtask
 
-  // Two volumes, a failing and a retried group, a geometry change while sending
+  // Three volumes with retried groups, then a failing group after a depth change
   task automatic run_stream();
-    volume_c v1 = make_volume(1);
-    volume_c v2 = make_volume(2);
+    volume_c v[3];
     ready_percent = 60;
-    v1.fail_group = group_on_az_plane(v1);
-    v1.retry_group = 0;
-    $display("stream: volume 1, grid %0dx%0d, %0d nappes, group %0d fails", v1.grid_az,
-             v1.grid_el, v1.nappes, v1.fail_group);
-    capture_volume(v1, 1'b0);
-    complete_volume(v1);
-    v2.retry_group = group_on_az_plane(v2);
-    $display("stream: volume 2, grid %0dx%0d, %0d nappes, group %0d retried", v2.grid_az,
-             v2.grid_el, v2.nappes, v2.retry_group);
-    capture_volume(v2, 1'b0);
+    for (int k = 0; k < 3; k++) begin
+      v[k] = make_volume(k + 1);
+      if (k == 0) v[k].retry_group = 0;
+      if (k == 1) v[k].retry_group = group_on_az_plane(v[k]);
+      if (k == 2) v[k].fail_group = group_on_az_plane(v[k]);
+      $display("stream: volume %0d, grid %0dx%0d, %0d nappes, retried group %0d, failing group %0d",
+               k + 1, v[k].grid_az, v[k].grid_el, v[k].nappes, v[k].retry_group, v[k].fail_group);
+      capture_volume(v[k], 1'b0);
+      wait_sent();
+      complete_volume(v[k]);
+    end
     wait_sent();
-    complete_volume(v2);
-    wait_sent();
-    if (volumes_sent != 2) fail($sformatf("%0d volumes sent, expected 2", volumes_sent));
+    if (volumes_sent != 3) fail($sformatf("%0d volumes sent, expected 3", volumes_sent));
   endtask
 
   // Newer volumes while one is being sent: dropped, aborted, disabled, then kept
