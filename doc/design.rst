@@ -147,9 +147,13 @@ gbf_scv takes every byte on ``cmp_fin_*``. A 256-entry table, written at
 event, and a multiply by a reciprocal of the tile width splits the event line
 into its tile row and column without a divide. Bytes on the two centre planes
 are written into the fill half of two plane buffers. Each plane has four
-``gbf_ram_1r1w`` banks, one per parity of nappe and line, so the four
-bilinear neighbours come out in one clock, and the two halves of the double
-buffer share each bank through the top address bit. The valid bits of a
+banks, one per parity of nappe and line, so the four bilinear neighbours come
+out in one clock. Each bank is two ``gbf_ram_1r1w`` of 1024 x 64 bits, one per
+half of the double buffer, and a word holds eight nappes of one line. A byte
+is written by read-modify-write on the fill half, whose read port the
+conversion never uses, and the word written in the previous clock is
+forwarded because the macros leave a read of the address being written
+undefined. The valid bits of a
 plane's lines are set when ``seq_group_valid`` rises for the group of the
 current event. At ``cmp_vol_done`` the fill half and its latched working set
 pass to the converter, or the volume is counted as dropped.
