@@ -40,6 +40,7 @@ rtl/reg/gbf_reg.v
 rtl/reg/gbf_reg_cfg.v
 rtl/reg/gbf_reg_fault.v
 rtl/reg/gbf_reg_tbl.v
+rtl/reg/gbf_reg_lv.v
 rtl/cmp/gbf_cmp.v
 rtl/cmp/gbf_cmp_axi.v
 rtl/cmp/gbf_cmp_cpd.v
@@ -49,4 +50,9 @@ rtl/cmp/gbf_cmp_wr.v
 rtl/hlth/gbf_hlth.v
 rtl/hlth/gbf_hlth_port.v
 rtl/hlth/gbf_hlth_rec.v
+rtl/scv/gbf_scv_cap.v
+rtl/scv/gbf_scv_plane.v
+rtl/scv/gbf_scv_map.v
+rtl/scv/gbf_scv_interp.v
+rtl/scv/gbf_scv.v
 rtl/top/gbf_top.v
