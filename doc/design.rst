@@ -135,6 +135,49 @@ writes 256-byte bursts, then the header when ``seq_vol_end`` has come and
 every event it started has delivered its last voxel or was aborted. It pulses
 ``cmp_vol_done`` after the header's B response.
 
+Channel health
+--------------
+
+gbf_hlth taps the core side of gbf_lnk ahead of the weighting. Each port has
+its own slice: a partial RAM per slot parity that accumulates the statistics
+of the frame being written, a fold engine that adds a frame's partial word by
+word into the port's main RAM when its verify event comes, and a checker for
+eight channels. An erase event drops the frame's partial word. The main RAM
+holds two banks, one for the event that accumulates and one for the last
+completed event, which the check and the host read. Sixteen clocks after an
+event completes, the check reads two ports per clock, group by group, and
+finishes within 96 clocks of the completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Use
+   * - ``lnk_wr_*``, ``lnk_slot_*``
+     - gbf_lnk to gbf_hlth
+     - raw samples of written frames, and the slot verdicts
+   * - ``seq_evt_start``, ``seq_evt_active``, ``seq_evt_abort``, ``seq_evt_id``
+     - gbf_seq to gbf_hlth
+     - event boundaries. A fall of ``seq_evt_active`` without
+       ``seq_evt_abort`` is a completion.
+   * - ``cfg_hlth``
+     - gbf_reg to gbf_hlth
+     - working copy of the health thresholds, fields at ``GBF_HC_*``
+   * - ``hlth_wr``, ``hlth_wr_addr``, ``hlth_wr_data``, ``hlth_wr_mask``
+     - gbf_reg to gbf_hlth
+     - every accepted write outside the shadow set, data already masked by
+       the strobes
+   * - ``hlth_rd_addr``, ``hlth_rd_value``
+     - gbf_reg to gbf_hlth and back
+     - read value of the health registers, combinational from the address
+   * - ``hlth_rec_valid``, ``hlth_rec_ready``, ``hlth_rec_data``
+     - gbf_hlth to gbf_reg
+     - health records, source 6 of the round robin
+   * - ``hlth_mask``
+     - gbf_hlth to gbf_das
+     - health mask, one bit per element
+
 Latencies
 ---------
 

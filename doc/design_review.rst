@@ -101,8 +101,17 @@ test that covers it. A row whose test is not written yet says so.
        fail the CRC also feed the statistics.
      - serious
      - A port's channels are not checked in an event with an erased slot or
-       an incomplete statistics window, and only verified frames count.
-     - Not written yet: the health unit is not built. The rule is in the specification and ``hlth_short_fault`` is in the test plan.
+       an incomplete statistics window, and only verified frames count. The
+       health unit holds each frame's statistics in a partial RAM per slot
+       parity and folds them in only at the frame's verified verdict, and it
+       checks a port only when every window slot was verified in a completed
+       event.
+     - ``hlth_crc_1x64``, ``hlth_crc_16x16`` (saturated frames that fail
+       their CRC before, after and inside the window), ``hlth_erased_1x64``,
+       ``hlth_erased_16x16`` (an erased window slot, a silent port, a window
+       past the event's last slot, a burst of 33 and a run of 64 erased slots
+       below the window). The top-level ``hlth_short_fault`` is not written
+       yet.
    * - S3
      - The host writes a new log gain, a volume boundary copies the shadow
        set, then the host writes the new offset, so a whole volume uses a

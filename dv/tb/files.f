@@ -7,6 +7,8 @@ dv/checkers/gbf_das_bind.sv
 dv/checkers/gbf_env_chk.sv
 dv/checkers/gbf_env_bind.sv
 dv/checkers/gbf_lnk_chk.sv
+dv/checkers/gbf_hlth_chk.sv
+dv/checkers/gbf_hlth_port_chk.sv
 dv/checkers/gbf_ram_1p_checker.sv
 dv/checkers/gbf_ram_1r1w_checker.sv
 dv/checkers/gbf_ram_win_checker.sv

@@ -52,6 +52,7 @@ module gbf_hlth (
 
   integer port;
   integer word;
+  integer read_word;
 
   // Window and limits of the working set
   wire [3:0] cfg_k = cfg_hlth[GBF_HC_K_LSB+:4];
@@ -177,7 +178,8 @@ module gbf_hlth (
   endgenerate
 
   // Run the check a fixed time after the event completes, when every fold
-  // of the event has landed, two ports at a time.
+  // of the event has landed, two ports at a time. The clean flags are taken
+  // a clock late, so that a verdict in the last clock of the event counts.
   reg [4:0] drain;
   reg check_on;
   reg [7:0] check_evt;
@@ -211,9 +213,9 @@ module gbf_hlth (
         check_bank <= acc_bank;
         check_on <= check_enable;
         check_evt <= evt_id;
-        check_clean <= port_clean;
         drain <= DRAIN;
       end else if (drain != 5'd0) begin
+        if (drain == DRAIN) check_clean <= port_clean;
         drain   <= drain - 5'd1;
         scan_on <= drain == 5'd1;
       end else if (scan_last) begin
@@ -427,6 +429,7 @@ module gbf_hlth (
 
   always @(*) begin
     hlth_rd_value = 32'd0;
+    read_word = 0;
     case (hlth_rd_addr)
       GBF_R_HLTH_CTRL: hlth_rd_value = {31'd0, check_enable};
       GBF_R_HLTH_STATUS:
@@ -440,9 +443,9 @@ module gbf_hlth (
       hlth_rd_value = {2'd0, snap[GBF_HS_ONE_LSB+:X_W], 2'd0, snap[GBF_HS_ZERO_LSB+:X_W]};
       GBF_R_HLTH_EVENT: hlth_rd_value = {24'd0, status_evt};
       default: begin
-        for (word = 0; word < MASK_WORDS; word = word + 1) begin
-          if (hlth_rd_addr[11:7] == GBF_R_HMASK[11:7] && hlth_rd_addr[6:2] == word[4:0]) begin
-            hlth_rd_value = mask[32*word+:32];
+        for (read_word = 0; read_word < MASK_WORDS; read_word = read_word + 1) begin
+          if (hlth_rd_addr[11:7] == GBF_R_HMASK[11:7] && hlth_rd_addr[6:2] == read_word[4:0]) begin
+            hlth_rd_value = mask[32*read_word+:32];
           end
         end
       end

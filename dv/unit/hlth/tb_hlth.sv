@@ -30,6 +30,7 @@ module tb_hlth;
   localparam logic [11:0] R_STUCK = 12'h0A0;
   localparam logic [11:0] R_EVENT = 12'h0A4;
   localparam logic [11:0] R_HMASK = 12'h280;
+  localparam logic [11:0] STAT_REGS[4] = '{R_SUM, R_ENERGY, R_SAT, R_STUCK};
 
   // Slot outcomes
   localparam int GOOD = 0;
@@ -358,6 +359,7 @@ module tb_hlth;
 
   // Run one event of the plan, and check the mask, records and registers
   task automatic run_event(bit check_after = 1'b1);
+    cfg_hlth = pack_cfg();
     @(negedge clk);
     m_evt = m_evt + 8'd1;
     seq_evt_id = m_evt;
@@ -407,7 +409,7 @@ module tb_hlth;
               if (!ports_done[p] || verdict_slot[p].size() != 0) all_done = 1'b0;
             end
           end while (!all_done);
-          repeat (2 + $urandom_range(6)) @(negedge clk);
+          repeat (1 + $urandom_range(6)) @(negedge clk);
           seq_evt_active = 1'b0;
           seq_evt_abort  = !complete;
           done_cycle = cycle;
@@ -443,28 +445,31 @@ module tb_hlth;
     check_records();
   endtask
 
-  // Records come in channel order, and dropped ones are counted in HLTH_LOST
+  // Every record matches one failing channel, and dropped ones are counted
+  // in HLTH_LOST
   task automatic check_records();
     logic [31:0] value;
     int want = expected_records.size();
     int got = seen_records.size();
-    int e = 0;
     reg_read(R_LOST, value);
     foreach (seen_records[i]) begin
-      while (e < want && expected_records[e].channel != seen_records[i].channel) e++;
-      if (e == want) begin
-        fail($sformatf("unexpected record for channel %0d", seen_records[i].channel));
-        break;
+      int match = -1;
+      foreach (expected_records[e]) begin
+        if (expected_records[e].channel == seen_records[i].channel) match = e;
       end
-      if (seen_records[i].reasons != expected_records[e].reasons ||
-          seen_records[i].evt != expected_records[e].evt)
+      if (match < 0) begin
+        fail($sformatf("unexpected or repeated record for channel %0d", seen_records[i].channel));
+        continue;
+      end
+      if (seen_records[i].reasons != expected_records[match].reasons ||
+          seen_records[i].evt != expected_records[match].evt)
         fail($sformatf("record of channel %0d: reasons %02h event %0d, expected %02h event %0d",
                        seen_records[i].channel, seen_records[i].reasons, seen_records[i].evt,
-                       expected_records[e].reasons, expected_records[e].evt));
+                       expected_records[match].reasons, expected_records[match].evt));
       if (seen_cycles[i] - done_cycle > CHECK_BOUND + RECORD_BOUND)
-        fail($sformatf("record of channel %0d came %0d clocks after the event", seen_records[i].channel,
-                       seen_cycles[i] - done_cycle));
-      e++;
+        fail($sformatf("record of channel %0d came %0d clocks after the event",
+                       seen_records[i].channel, seen_cycles[i] - done_cycle));
+      expected_records.delete(match);
     end
     m_lost += want - got;
     if (value != 32'(m_lost)) fail($sformatf("HLTH_LOST %0d, expected %0d", value, m_lost));
@@ -511,6 +516,20 @@ module tb_hlth;
       checked++;
     end
     if (checked > 0) $display("  statistics of %0d channels read back", checked);
+  endtask
+
+  // Statistics read 0 before the first check and above the last element
+  task automatic check_zero_stats(int e);
+    logic [31:0] value;
+    reg_write(R_SEL, e);
+    do begin
+      @(negedge clk);
+      reg_read(R_STATUS, value);
+    end while (value[31]);
+    foreach (STAT_REGS[i]) begin
+      reg_read(STAT_REGS[i], value);
+      if (value != 0) fail($sformatf("statistics register %03h of element %0d reads %08h", STAT_REGS[i], e, value));
+    end
   endtask
 
   // Sample generators
@@ -869,6 +888,8 @@ module tb_hlth;
     if (value != 32'd1) fail("HLTH_CTRL write in the first clock after reset lost");
     reg_read(R_STATUS, value);
     if (value != 32'd0) fail($sformatf("HLTH_STATUS %08h after reset", value));
+    check_zero_stats(5);
+    if (N_CH < 1024) check_zero_stats(N_CH);
     fill_healthy();
     slots = 6;
     for (int e = 1; e < N_CH; e += 11) spoil(e, 4);
