@@ -83,6 +83,14 @@ Unit tests
      - C = 1 to 25 with each operator, retries in any pass, every
        counterexample the protocol models found, SLVERR on a read beat in
        mid read-modify-write
+   * - gbf_hlth
+     - ``hlth_random``, ``hlth_collide``, ``hlth_thresholds``, ``hlth_crc``,
+       ``hlth_erased``, ``hlth_clear``, ``hlth_lost``, ``hlth_reset`` (each
+       in ``_1x64`` and ``_16x16`` builds)
+     - Statistics and checks against the model, back-to-back updates of one
+       partial word, each threshold at its limit and one past it, CRC-failed
+       saturated frames, erased and incomplete windows, mask clears, record
+       loss, core reset in mid-event with an access in the first clock after
 
 Top-level tests
 ---------------
