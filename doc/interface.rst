@@ -531,8 +531,8 @@ failure that is set in the clock of a clear stays set.
 Each failing channel writes one record of type 0x50 from unit 7, with the
 element number in the index field, the ID of the checked event, and the failed
 reasons in the detail bits. The record is queued within 64 clocks of the
-check. The unit buffers four records. A failing channel found while four of
-its records wait is still masked, but its record is dropped and counted in
+check. The unit buffers four records. A failing channel found while four
+health records wait is still masked, but its record is dropped and counted in
 ``HLTH_LOST``.
 
 Statistics readback
@@ -544,9 +544,8 @@ are loaded after each write to ``HLTH_SEL`` and after each check, and
 ``HLTH_STATUS`` bit 31 is set until they are, for at most 24 clocks when no
 check runs. They hold meaning only for a port that ``HLTH_STATUS`` reports
 clean. They read 0 for an element at or above ``N_CH`` and until the first
-check after reset. ``HLTH_STATUS``,
-``HLTH_EVENT`` and the statistics change when the check of a completed event
-ends.
+check after reset. ``HLTH_STATUS``, ``HLTH_EVENT`` and the statistics change
+when the check of a completed event ends.
 
 Reset
 ~~~~~
