@@ -179,6 +179,7 @@ module tb_hlth;
   record_t seen_records[$];
   longint seen_cycles[$];
   longint done_cycle;
+  longint latency_max;
   int ready_percent;
 
   function automatic int top8(int x);
@@ -466,6 +467,7 @@ module tb_hlth;
         fail($sformatf("record of channel %0d: reasons %02h event %0d, expected %02h event %0d",
                        seen_records[i].channel, seen_records[i].reasons, seen_records[i].evt,
                        expected_records[match].reasons, expected_records[match].evt));
+      if (seen_cycles[i] - done_cycle > latency_max) latency_max = seen_cycles[i] - done_cycle;
       if (seen_cycles[i] - done_cycle > CHECK_BOUND + RECORD_BOUND)
         fail($sformatf("record of channel %0d came %0d clocks after the event",
                        seen_records[i].channel, seen_cycles[i] - done_cycle));
@@ -700,6 +702,7 @@ module tb_hlth;
       for (int i = 0; i < frame_length; i++) for (int c = 0; c < port_channels; c++) samples[P-1][2][i][c] = 8191;
       fate[P-1][2] = BAD;
     end
+    spoil(5, 2);
     spoil(N_CH - 1, 2);
     $display("crc: saturated frames fail their CRC before, after and inside the window");
     run_event();
@@ -930,6 +933,7 @@ module tb_hlth;
     hlth_wr_mask = '0;
     hlth_rd_addr = '0;
     ready_percent = 70;
+    latency_max = 0;
     gap_percent = 0;
     complete = 1'b1;
     m_mask = '0;
@@ -959,7 +963,8 @@ module tb_hlth;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    $display("FIGURE hlth_check_bound_clocks %0d", CHECK_BOUND);
+    $display("FIGURE hlth_record_after_event_max_clocks %0d limit %0d", latency_max,
+             CHECK_BOUND + RECORD_BOUND);
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;
