@@ -112,6 +112,20 @@ module tb_reg;
   logic [11:0] hlth_rd_addr;
   logic hlth_rec_ready;
 
+  // Live view side, with fixed status values
+  logic cfg_lv_enable;
+  logic [15:0] cfg_lv_nscale;
+  logic [23:0] cfg_lv_az_x0;
+  logic [23:0] cfg_lv_az_z0;
+  logic [15:0] cfg_lv_az_pixel;
+  logic [18:0] cfg_lv_az_a0;
+  logic [15:0] cfg_lv_az_lscale;
+  logic [23:0] cfg_lv_el_x0;
+  logic [23:0] cfg_lv_el_z0;
+  logic [15:0] cfg_lv_el_pixel;
+  logic [18:0] cfg_lv_el_a0;
+  logic [15:0] cfg_lv_el_lscale;
+
   function automatic logic [31:0] hlth_value(input logic [11:0] addr);
     return {20'hC0DE5, addr};
   endfunction
@@ -264,7 +278,21 @@ module tb_reg;
       .hlth_rd_value   (hlth_value(hlth_rd_addr)),
       .hlth_rec_valid  (1'b0),
       .hlth_rec_ready  (hlth_rec_ready),
-      .hlth_rec_data   (44'd0)
+      .hlth_rec_data   (44'd0),
+      .cfg_lv_enable   (cfg_lv_enable),
+      .cfg_lv_nscale   (cfg_lv_nscale),
+      .cfg_lv_az_x0    (cfg_lv_az_x0),
+      .cfg_lv_az_z0    (cfg_lv_az_z0),
+      .cfg_lv_az_pixel (cfg_lv_az_pixel),
+      .cfg_lv_az_a0    (cfg_lv_az_a0),
+      .cfg_lv_az_lscale(cfg_lv_az_lscale),
+      .cfg_lv_el_x0    (cfg_lv_el_x0),
+      .cfg_lv_el_z0    (cfg_lv_el_z0),
+      .cfg_lv_el_pixel (cfg_lv_el_pixel),
+      .cfg_lv_el_a0    (cfg_lv_el_a0),
+      .cfg_lv_el_lscale(cfg_lv_el_lscale),
+      .scv_status      (32'd0),
+      .scv_dropped     (16'd0)
   );
 
   // Test control
@@ -328,7 +356,9 @@ module tb_reg;
       12'h014: return K_W1C;
       12'h080, 12'h084, 12'h090: return K_HLTH;
       12'h088, 12'h08C, 12'h094, 12'h098, 12'h09C, 12'h0A0, 12'h0A4: return K_HLTH_RO;
+      12'h0E0, 12'h0E4: return K_RO;
       default: begin
+        if (addr >= 12'h1A0 && addr <= 12'h1CC) return K_SHADOW;
         if (addr >= 12'h100 && addr <= 12'h170) return K_SHADOW;
         if (addr >= 12'h180 && addr <= 12'h19C) return K_SHADOW;
         if (addr >= 12'h200 && addr < 12'h200 + 4 * CHMASK_WORDS) return K_SHADOW;
@@ -364,6 +394,10 @@ module tb_reg;
       12'h160: return 32'h0003_FFFF;
       12'h164, 12'h168: return 32'h0007_FFFF;
       12'h16C, 12'h170: return 32'h0000_3FFF;
+      12'h1A0: return 32'h0000_0001;
+      12'h1A4, 12'h1B0, 12'h1B8, 12'h1C4, 12'h1CC: return 32'h0000_FFFF;
+      12'h1A8, 12'h1AC, 12'h1BC, 12'h1C0: return 32'h00FF_FFFF;
+      12'h1B4, 12'h1C8: return 32'h0007_FFFF;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
@@ -486,6 +520,7 @@ module tb_reg;
       12'h070: return {11'd0, seq_evt_pass, seq_evt_index, seq_evt_id};
       12'h074: return {15'd0, m_last_complete, m_last_volume};
       12'h078: return empty_count;
+      12'h0E0, 12'h0E4: return 32'd0;
       default: begin
         if (kind_of(addr) == K_SHADOW) return m_shadow[addr];
         if (kind_of(addr) == K_HLTH || kind_of(addr) == K_HLTH_RO) return hlth_value(addr);
@@ -778,6 +813,13 @@ module tb_reg;
       m_work[12'h15C][12:4],
       m_work[12'h158][3:0]
     };
+    ok &= cfg_lv_enable == m_work[12'h1A0][0] && cfg_lv_nscale == m_work[12'h1A4][15:0];
+    ok &= cfg_lv_az_x0 == m_work[12'h1A8][23:0] && cfg_lv_az_z0 == m_work[12'h1AC][23:0];
+    ok &= cfg_lv_az_pixel == m_work[12'h1B0][15:0] && cfg_lv_az_a0 == m_work[12'h1B4][18:0];
+    ok &= cfg_lv_az_lscale == m_work[12'h1B8][15:0];
+    ok &= cfg_lv_el_x0 == m_work[12'h1BC][23:0] && cfg_lv_el_z0 == m_work[12'h1C0][23:0];
+    ok &= cfg_lv_el_pixel == m_work[12'h1C4][15:0] && cfg_lv_el_a0 == m_work[12'h1C8][18:0];
+    ok &= cfg_lv_el_lscale == m_work[12'h1CC][15:0];
     if (!ok) fail("working set differs from the copied shadow set");
   endtask
 
