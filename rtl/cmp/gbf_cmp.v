@@ -277,7 +277,6 @@ module gbf_cmp (
       .env_vox_line     (env_vox_line),
       .env_vox_evt_id   (env_vox_evt_id),
       .env_vox_last     (env_vox_last),
-      .cmp_in_vol_ending(cmp_vol_ending),
       .cmp_room         (cmp_room),
       .cmp_in_aborted   (cmp_in_aborted),
       .cmp_in_pending   (cmp_in_pending),

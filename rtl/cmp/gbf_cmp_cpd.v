@@ -202,6 +202,14 @@ module gbf_cmp_cpd (
   wire                  cpd_ord_is_out;
   wire                  cpd_merge_take;
   wire                  cpd_head_ends_rec;
+  wire                  cpd_close;
+  wire    [        7:0] cpd_close_id;
+  wire                  cpd_end_now;
+  wire    [        7:0] cpd_end_id;
+  reg                   cpd_closed_valid;
+  reg     [        7:0] cpd_closed_id;
+  wire                  cpd_gone_valid;
+  wire    [        7:0] cpd_gone_id;
   reg                   cpd_cur_out_valid;
   reg     [  IDX_W-1:0] cpd_cur_out;
   // Buffer ports
@@ -266,7 +274,7 @@ module gbf_cmp_cpd (
   assign cpd_go = cpd_enable && cpd_ready[1];
 
   assign cpd_evq_head_abort = cpd_evq_abort[cpd_evq_rd] ||
-      (seq_evt_abort && seq_evt_id == cpd_evq_id[cpd_evq_rd]);
+      (cpd_end_now && cpd_end_id == cpd_evq_id[cpd_evq_rd]);
   assign cpd_iss_first = cpd_iss_pass == 5'd0;
   assign cpd_iss_final = cpd_iss_pass == cfg_passes - 5'd1;
   assign cpd_iss_pair = cpd_iss_final && (cpd_iss_quad == 2'd0);
@@ -361,9 +369,9 @@ module gbf_cmp_cpd (
         cpd_evq_pass[entry] <= 5'd0;
       end
     end else begin
-      if (seq_evt_abort) begin
+      if (cpd_end_now) begin
         for (entry = 0; entry < EVQ; entry = entry + 1) begin
-          if (cpd_evq_id[entry] == seq_evt_id) cpd_evq_abort[entry] <= 1'b1;
+          if (cpd_evq_id[entry] == cpd_end_id) cpd_evq_abort[entry] <= 1'b1;
         end
       end
       if (seq_evt_start && cpd_select) begin
@@ -417,7 +425,8 @@ module gbf_cmp_cpd (
 
   // Voxels of an aborted event, and every voxel after an AXI error, are dropped
   assign cpd_head_kill = cpd_err_r || cmp_in_aborted[cmp_in_head_id] ||
-      (seq_evt_abort && seq_evt_id == cmp_in_head_id);
+      (seq_evt_abort && seq_evt_id == cmp_in_head_id) ||
+      (cpd_closed_valid && cpd_closed_id == cmp_in_head_id);
   assign cpd_head_kind_final = cmp_in_head_pass == cfg_passes - 5'd1;
   assign cpd_head_kind = cpd_head_kind_final ? KIND_FINAL :
       ((cmp_in_head_pass == 5'd0) ? KIND_FIRST : KIND_MIDDLE);
@@ -429,6 +438,20 @@ module gbf_cmp_cpd (
       (cpd_tbl_evt[cpd_ord_head] == cmp_in_head_id) && !cpd_w_fetch &&
       (!cpd_head_kind_final || cpd_cur_out_valid);
 
+  // A voxel of another event at the head ends the event whose chunk waits for voxels, because
+  // voxels arrive in event order. Its open chunks are then dropped as if it had been aborted.
+  assign cpd_close = cmp_in_head_valid && !cpd_head_kill && cpd_ord_nonempty && !cpd_ord_dead &&
+      !cpd_ord_is_out && (cpd_tbl_evt[cpd_ord_head] != cmp_in_head_id);
+  assign cpd_close_id = cpd_tbl_evt[cpd_ord_head];
+
+  // Event ends that drop chunks: the sequencer's abort, or a close
+  assign cpd_end_now = seq_evt_abort || cpd_close;
+  assign cpd_end_id = seq_evt_abort ? seq_evt_id : cpd_close_id;
+
+  // The merge pipeline still drops a closed event's voxels for a few clocks
+  assign cpd_gone_valid = cpd_close || cpd_closed_valid;
+  assign cpd_gone_id = cpd_close ? cpd_close_id : cpd_closed_id;
+
   assign cpd_in_pop = (cmp_in_head_valid && cpd_head_kill) || cpd_merge_take;
   assign cpd_ord_pop = cpd_ord_dead || cpd_ord_is_out || (cpd_merge_take && cpd_head_ends_rec);
 
@@ -436,7 +459,15 @@ module gbf_cmp_cpd (
     if (!rst_n) begin
       cpd_cur_out_valid <= 1'b0;
       cpd_cur_out <= {IDX_W{1'b0}};
+      cpd_closed_valid <= 1'b0;
+      cpd_closed_id <= 8'd0;
     end else begin
+      if (cpd_close) begin
+        cpd_closed_valid <= 1'b1;
+        cpd_closed_id <= cpd_close_id;
+      end else if (cpd_vol_clear || (seq_evt_start && seq_evt_id == cpd_closed_id)) begin
+        cpd_closed_valid <= 1'b0;
+      end
       if (cpd_ord_is_out) begin
         cpd_cur_out_valid <= 1'b1;
         cpd_cur_out <= cpd_ord_head;
@@ -452,6 +483,8 @@ module gbf_cmp_cpd (
       .seq_evt_abort (seq_evt_abort),
       .seq_evt_id    (seq_evt_id),
       .cmp_in_aborted(cmp_in_aborted),
+      .mrg_gone_valid(cpd_gone_valid),
+      .mrg_gone_id   (cpd_gone_id),
       .mrg_drop_all  (cpd_err_r),
       .mrg_take      (cpd_merge_take),
       .mrg_take_kind (cpd_head_kind),
@@ -678,7 +711,7 @@ module gbf_cmp_cpd (
         if (cpd_tbl_valid[entry] && (cpd_tbl_phase[entry] != PH_WRITE) && cpd_err_now) begin
           cpd_tbl_drop[entry] <= 1'b1;
         end
-        if (cpd_tbl_valid[entry] && seq_evt_abort && cpd_tbl_evt[entry] == seq_evt_id &&
+        if (cpd_tbl_valid[entry] && cpd_end_now && cpd_tbl_evt[entry] == cpd_end_id &&
             (cpd_tbl_phase[entry] == PH_READ || cpd_tbl_phase[entry] == PH_MERGE)) begin
           cpd_tbl_drop[entry] <= 1'b1;
         end

@@ -18,7 +18,6 @@ module gbf_cmp_in (
     input  wire [  6:0] env_vox_line,
     input  wire [  7:0] env_vox_evt_id,
     input  wire         env_vox_last,
-    input  wire         cmp_in_vol_ending,
     output wire [ 10:0] cmp_room,
     output wire [255:0] cmp_in_aborted,
     output wire         cmp_in_pending,
@@ -47,7 +46,6 @@ module gbf_cmp_in (
   localparam integer BLOCKS_W = 9;
   localparam integer OFFSET_W = 16;
   localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
-  localparam integer WAIT_W = 12;
 
   // Brick size in 256-byte blocks
   reg     [            16:0] cmp_brick_bytes;
@@ -64,8 +62,8 @@ module gbf_cmp_in (
   reg     [        RING-1:0] cmp_ring_base_due;
   reg     [      RING_W-1:0] cmp_ring_wr;
   reg     [      RING_W-1:0] cmp_ring_last;
+  reg     [      RING_W-1:0] cmp_ring_age          [0:RING-1];
   reg     [           255:0] cmp_abort_map;
-  reg     [      WAIT_W-1:0] cmp_last_wait;
 
   // Input pipeline
   reg                        cmp_vox_valid_s1;
@@ -130,6 +128,13 @@ module gbf_cmp_in (
     end
   end
 
+  // Starts since each slot's own, zero for the latest
+  always @(*) begin
+    for (slot = 0; slot < RING; slot = slot + 1) begin
+      cmp_ring_age[slot] = cmp_ring_last - slot[RING_W-1:0];
+    end
+  end
+
   assign cmp_offset_product_s1 = cmp_vox_nappe_s1 * cfg_lines;
   assign cmp_offset_s1 = cmp_offset_product_s1[OFFSET_W-1:0] + {9'd0, cmp_vox_line_s1};
 
@@ -143,7 +148,6 @@ module gbf_cmp_in (
       cmp_ring_wr <= {RING_W{1'b0}};
       cmp_ring_last <= {RING_W{1'b0}};
       cmp_abort_map <= 256'd0;
-      cmp_last_wait <= {WAIT_W{1'b0}};
       for (slot = 0; slot < RING; slot = slot + 1) begin
         cmp_ring_id[slot] <= {GBF_EVT_ID_W{1'b0}};
         cmp_ring_brick[slot] <= 8'd0;
@@ -159,18 +163,12 @@ module gbf_cmp_in (
       end
       cmp_ring_base_due <= {RING{1'b0}};
 
-      // Close an event at its last voxel
-      if (cmp_vox_valid_s1 && cmp_vox_last_s1 && cmp_hit_s1) begin
-        cmp_ring_pending[cmp_hit_slot_s1] <= 1'b0;
-      end
-
-      // Stop waiting for last voxels after 4096 quiet clocks at volume end, so a lost last flag cannot hold the header
-      if (!(|cmp_ring_pending) || env_vox_valid || !cmp_in_vol_ending) begin
-        cmp_last_wait <= {WAIT_W{1'b0}};
-      end else if (&cmp_last_wait) begin
-        cmp_ring_pending <= {RING{1'b0}};
-      end else begin
-        cmp_last_wait <= cmp_last_wait + 1'b1;
+      // Close an event at its last voxel, and every older event at a voxel of a later one
+      if (cmp_vox_valid_s1 && cmp_hit_s1) begin
+        for (slot = 0; slot < RING; slot = slot + 1) begin
+          if (cmp_ring_age[slot] > cmp_ring_age[cmp_hit_slot_s1]) cmp_ring_pending[slot] <= 1'b0;
+        end
+        if (cmp_vox_last_s1) cmp_ring_pending[cmp_hit_slot_s1] <= 1'b0;
       end
 
       if (seq_evt_abort) begin

@@ -9,6 +9,8 @@ module gbf_cmp_mrg (
     input  wire         seq_evt_abort,
     input  wire [  7:0] seq_evt_id,
     input  wire [255:0] cmp_in_aborted,
+    input  wire         mrg_gone_valid,
+    input  wire [  7:0] mrg_gone_id,
     input  wire         mrg_drop_all,
     input  wire         mrg_take,
     input  wire [  1:0] mrg_take_kind,
@@ -206,7 +208,7 @@ module gbf_cmp_mrg (
 
   // Record fold. The word written last clock is forwarded, because its read met the write
   assign mrg_s2_kill = mrg_drop_all || cmp_in_aborted[mrg_s2_id] ||
-      (seq_evt_abort && seq_evt_id == mrg_s2_id);
+      (seq_evt_abort && seq_evt_id == mrg_s2_id) || (mrg_gone_valid && mrg_gone_id == mrg_s2_id);
   assign mrg_s2_beat = mrg_s2_byte[5:2];
   assign mrg_s2_lane = mrg_s2_byte[1:0];
   assign mrg_s2_ends_rec = mrg_s2_last_voxel || (&mrg_s2_byte[5:0]);
@@ -236,10 +238,10 @@ module gbf_cmp_mrg (
   end
 
   assign mrg_s3_kill = mrg_drop_all || cmp_in_aborted[mrg_s3_id] ||
-      (seq_evt_abort && seq_evt_id == mrg_s3_id);
+      (seq_evt_abort && seq_evt_id == mrg_s3_id) || (mrg_gone_valid && mrg_gone_id == mrg_s3_id);
   assign mrg_s3_diff = mrg_s3_sum - {5'd0, mrg_s3_ext};
   assign mrg_s4_kill = mrg_drop_all || cmp_in_aborted[mrg_s4_id] ||
-      (seq_evt_abort && seq_evt_id == mrg_s4_id);
+      (seq_evt_abort && seq_evt_id == mrg_s4_id) || (mrg_gone_valid && mrg_gone_id == mrg_s4_id);
 
   // Output byte: sum and extreme, then the scaled difference, then rounding
   always @(posedge clk or negedge rst_n) begin

@@ -278,7 +278,11 @@ module tb_cmp_cpd;
   int abort_mode;
   int abort_value;
   int hold_at;
+  int lose_at;
   int last_start;
+
+  // Valid line groups of the volume being run
+  bit [255:0] vol_valid;
 
   // Reference: the values of the attempt that completed, per pass and brick
   bit [7:0] pass_values[int][int][$];
@@ -615,6 +619,7 @@ module tb_cmp_cpd;
     @(posedge clk);
     seq_vol_start <= 1'b0;
     pass_values.delete();
+    vol_valid = '1;
     ar_blocks.delete();
     aw_after_err.delete();
     hdr_addr = buffer_base(volume);
@@ -685,7 +690,7 @@ module tb_cmp_cpd;
         v.line = 7'(issued % int'(cfg_lines));
         v.id = id;
         v.last = (issued == total - 1);
-        pipe_q.push_back(v);
+        if (lose_at < 0 || issued < lose_at) pipe_q.push_back(v);
         values.push_back(v.data);
         issued++;
       end
@@ -694,6 +699,7 @@ module tb_cmp_cpd;
     if (!aborted) pass_values[pass][brick] = values;
     abort_mode = ABORT_NONE;
     hold_at = -1;
+    lose_at = -1;
     $display("[%0d] event id %0d pass %0d brick %0d %s after %0d of %0d voxels", cycle, id, pass,
              brick, aborted ? "aborted" : "done", issued, total);
   endtask
@@ -702,7 +708,7 @@ module tb_cmp_cpd;
     @(posedge clk);
     seq_vol_end <= 1'b1;
     seq_vol_aborted <= aborted;
-    seq_group_valid <= '1;
+    seq_group_valid <= vol_valid;
     @(posedge clk);
     seq_vol_end <= 1'b0;
   endtask
@@ -788,7 +794,7 @@ module tb_cmp_cpd;
     expect_word[1] = 32'(volume);
     expect_word[2] = {7'd0, cfg_events, 6'd0, cfg_mode, 7'd0, complete};
     expect_word[3] = {6'd0, cfg_nappes, 8'd0, cfg_lines};
-    for (int g = 8; g < 16; g++) expect_word[g] = 32'hffffffff;
+    for (int g = 0; g < 256; g++) expect_word[8+g/32][g%32] = vol_valid[g];
     for (int i = 0; i < 64; i++) begin
       bit [31:0] got;
       got = mem_word(base + 4 * i);
@@ -801,6 +807,7 @@ module tb_cmp_cpd;
       foreach (pass_values[0][b]) begin
         bit [31:0] out_start;
         bit [31:0] rec_start;
+        if (!vol_valid[b]) continue;
         out_start = base + 256 + b * brick_bytes();
         rec_start = base + 256 + 256 * brick_bytes() + 4 * b * brick_bytes();
         for (int i = 0; i < brick_bytes(); i++) begin
@@ -974,6 +981,150 @@ module tb_cmp_cpd;
     end
   endtask
 
+  // Run one event until it completes or has failed three times
+  task automatic run_group(int brick, int pass, int fail_at, output bit failed_all);
+    bit aborted;
+    int tries;
+    tries = 0;
+    failed_all = 0;
+    do begin
+      if (axi_err_pulses > 0) return;
+      if (fail_at >= 0) begin
+        abort_mode = ABORT_VOXEL;
+        abort_value = fail_at;
+      end
+      run_event(brick, pass, aborted);
+      tries++;
+    end while (aborted && tries < 3);
+    failed_all = aborted && axi_err_pulses == 0;
+  endtask
+
+  // The last line group fails every attempt, in every pass or only in the last one
+  task automatic scenario_last_group_fails();
+    int v;
+    bit failed_all;
+    set_traffic(70, 70, 60, 2, 80, 5, 80);
+    v = 0;
+    for (int variant = 0; variant < 4; variant++) begin
+      int bricks[$];
+      int events;
+      int passes;
+      for (int i = 0; i < 256; i++) bricks.push_back(i);
+      bricks.shuffle();
+      set_shape(variant[0] ? 8'd24 : 8'd16, variant[0] ? 10'd11 : 10'd8);
+      events = 3;
+      passes = variant[1] ? 4 : 3;
+      cfg_mode = 2'd2;
+      cfg_op = 2'(variant % 3);
+      cfg_passes = 5'(passes);
+      cfg_events = 9'(events);
+      clocks(4);
+      start_volume(v);
+      for (int k = 0; k < passes; k++) begin
+        for (int e = 0; e < events; e++) begin
+          int fail_at;
+          fail_at = -1;
+          if (e == events - 1 && (variant < 2 || k == passes - 1)) begin
+            // The abort comes with every voxel but the last delivered, or early in the event
+            fail_at = variant[0] ? urand(0, voxels() - 1) : voxels() - 1;
+          end
+          run_group(bricks[e], k, fail_at, failed_all);
+          if (failed_all) vol_valid[bricks[e]] = 1'b0;
+        end
+      end
+      $display("[%0d] volume %0d: line group %0d failed every attempt", cycle, v, bricks[events-1]);
+      clocks(urand(0, 4));
+      end_volume(0);
+      wait_done(v);
+      check_volume(v, 1, events);
+      v++;
+      run_volume(v++, passes, 2'(variant % 3), events);
+    end
+  endtask
+
+  // An event that the sequencer ends without an abort loses its last voxels on the way
+  task automatic scenario_lost_voxels();
+    int v;
+    bit failed_all;
+    set_traffic(70, 70, 60, 2, 80, 5, 80);
+    v = 0;
+    for (int variant = 0; variant < 6; variant++) begin
+      int bricks[$];
+      int lose_pass;
+      int lose_event;
+      for (int i = 0; i < 256; i++) bricks.push_back(i);
+      bricks.shuffle();
+      set_shape(variant[0] ? 8'd24 : 8'd16, variant[0] ? 10'd11 : 10'd8);
+      lose_pass = variant / 2;
+      lose_event = variant % 2;
+      cfg_mode = 2'd2;
+      cfg_op = 2'(variant % 3);
+      cfg_passes = 5'd3;
+      cfg_events = 9'd3;
+      clocks(4);
+      start_volume(v);
+      for (int k = 0; k < 3; k++) begin
+        for (int e = 0; e < 3; e++) begin
+          if (k == lose_pass && e == lose_event) begin
+            lose_at = variant[0] ? urand(1, voxels() - 1) : voxels() - 1;
+            $display("[%0d] pass %0d brick %0d loses voxels %0d on", cycle, k, bricks[e], lose_at);
+            vol_valid[bricks[e]] = 1'b0;
+          end
+          run_group(bricks[e], k, -1, failed_all);
+          if (failed_all) fail("an event without a planned abort failed");
+        end
+      end
+      clocks(urand(0, 4));
+      end_volume(0);
+      wait_done(v);
+      check_volume(v, 1, 3);
+      v++;
+      run_volume(v++, 3, 2'(variant % 3), 3);
+    end
+  endtask
+
+  // An SLVERR on a B response, then on an R beat, of a middle pass
+  task automatic scenario_slverr_middle_pass();
+    int v;
+    bit failed_all;
+    set_traffic(70, 70, 60, 2, 80, 5, 80);
+    set_shape(16, 16);
+    v = 0;
+    for (int variant = 0; variant < 2; variant++) begin
+      int bricks[$];
+      for (int i = 0; i < 256; i++) bricks.push_back(i);
+      bricks.shuffle();
+      cfg_mode = 2'd2;
+      cfg_op = 2'd0;
+      cfg_passes = 5'd4;
+      cfg_events = 9'd3;
+      clocks(4);
+      start_volume(v);
+      for (int k = 0; k < 4 && axi_err_pulses == 0; k++) begin
+        if (k == 1 && variant == 0) b_err_index = aw_count + 5;
+        if (k == 2 && variant == 1) begin
+          r_err_index = ar_count + 5;
+          r_err_beat = 3;
+        end
+        for (int e = 0; e < 3 && axi_err_pulses == 0; e++) begin
+          run_group(bricks[e], k, -1, failed_all);
+          if (failed_all) fail("an event without a planned abort failed");
+        end
+      end
+      if (axi_err_pulses == 0) fail("no AXI error in the middle passes");
+      clocks(urand(0, 4));
+      end_volume(1);
+      wait_done(v);
+      check_volume(v, 0, 3);
+      check_error_record();
+      b_err_index = -1;
+      r_err_index = -1;
+      v++;
+      run_volume(v++, 4, 2'd0, 3);
+      run_volume(v++, 3, 2'd1, 2);
+    end
+  endtask
+
   // C = 3, one event per pass, with the pass-specific stimulus of one protocol case
   task automatic run_case(int volume, string name);
     // The attempts' outcomes are checked through the data
@@ -1125,6 +1276,7 @@ module tb_cmp_cpd;
     abort_mode = ABORT_NONE;
     abort_value = 0;
     hold_at = -1;
+    lose_at = -1;
     last_start = 0;
     next_id = 8'($urandom);
     rec_count = 0;
@@ -1155,6 +1307,9 @@ module tb_cmp_cpd;
 
     if (scenario == "operators") scenario_operators();
     else if (scenario == "retries") scenario_retries();
+    else if (scenario == "last_group_fails") scenario_last_group_fails();
+    else if (scenario == "slverr_middle_pass") scenario_slverr_middle_pass();
+    else if (scenario == "lost_voxels") scenario_lost_voxels();
     else scenario_case(scenario);
 
     clocks(20);
