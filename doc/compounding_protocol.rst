@@ -69,10 +69,66 @@ ready, writing) and a drop flag. The table follows these rules:
 
 Because every burst belongs to an open chunk, the table also bounds the
 bursts in flight to 16, the specification's limit. A chunk stays in the
-table for its read latency, the time its voxels take to arrive (78 clocks for
-64 voxels at 0.82 voxel per clock) and its write latency. Sixteen entries
+table for its read latency, the time its voxels take to arrive (64 clocks for
+64 voxels at one voxel per clock) and its write latency. Sixteen entries
 therefore keep up with the voxel rate while the read and write latencies add
-up to less than about 1,170 clocks.
+up to less than about 960 clocks.
+
+Chunk buffer
+------------
+
+The chunk buffer has one read port and one write port, 16 beats per entry.
+The merge stage holds the beat of four records that it is working on in a
+register. It reads the buffer only for the first voxel of a beat in the middle
+and last passes (never in the first pass) and writes the beat back once, after
+its fourth voxel or after the last voxel of the event. The ports are shared as
+follows:
+
+.. list-table:: Port use per 64-voxel record chunk
+   :header-rows: 1
+
+   * - Pass
+     - Read port
+     - Write port
+   * - first
+     - 16 W beats
+     - 16 merge writes
+   * - middle
+     - 16 merge reads, 16 W beats
+     - 16 R beats, 16 merge writes
+   * - last
+     - 16 merge reads, 4 W beats of the output chunk
+     - 16 R beats, 4 output beats
+
+A merge read goes ahead of a W beat, and a merge write goes ahead of an R beat
+(``rready`` is low in that clock). Each port is therefore busy in at most half
+of the clocks, and the merge takes one voxel per clock in every pass, with two
+exceptions. The last pass gives up one clock per output chunk, in which the
+output chunk leaves the head of the open order. A pass whose chunks are read
+also waits at its start for the read of its first chunk, unless the issue
+stage read it during the pass before.
+
+You measure the rate with ``make test TESTS=cmp_rate``, which prints it per
+pass for one event of 64 lines and 64 nappes with every AXI ready high.
+
+.. list-table:: Voxel rate from ``cmp_rate``
+   :header-rows: 1
+
+   * - Pass
+     - Wait for the first voxel
+     - Voxels per clock after it
+   * - first
+     - 0 clocks
+     - 1.0000
+   * - middle, first one
+     - 197 and 205 clocks (16 reads with interleaved R beats)
+     - 1.0000
+   * - middle, later ones
+     - 0 clocks
+     - 1.0000
+   * - last
+     - 1 clock
+     - 0.9964 (15 turnarounds in 4,111 clocks)
 
 Bursts
 ------
@@ -105,6 +161,16 @@ written normally. A chunk whose last voxel is still in the merge register when
 the abort arrives is dropped. Either outcome is correct because of the tag
 rule. A partial chunk is never written.
 
+Voxels arrive in the order of the events that gbf_seq started. The first
+voxel of a later event therefore also ends an event at the merge stage, even
+when that event's last voxel never came and it was not aborted. The merge
+stage treats the chunk at the head of the open order as ended when the voxel
+at the head of the input FIFO carries another event ID and is not dropped.
+That event's chunks that are reading or merging are then dropped, and its
+remaining voxels, as for an abort. The data of such a line group is left
+undefined, and no record is written, because gbf_env delivers the last voxel
+of every event that is not aborted.
+
 The retry is a new event with its own ID. Its chunks are opened by the issue
 stage as usual. A chunk that the failed attempt is still writing holds its
 address, so the retry's read of that block waits for the B response of that
@@ -125,7 +191,10 @@ applies also to a burst of a dropped chunk.
    whose AW was presented are sent. Every R beat up to ``rlast`` and every B
    response is taken.
 #. Voxels are dropped until the volume ends, which is when ``seq_vol_end`` has
-   come and every started event has delivered its last voxel or was aborted.
+   come and every started event has ended. An event ends at its last voxel,
+   at its ``seq_evt_abort`` or at the first voxel of a later event. Line
+   groups that failed every attempt, and passes that never ran after an
+   abort, leave nothing to wait for. No timer ends a volume.
 #. When the volume has ended and the table is empty, the header is written
    with the aborted status.
 
@@ -363,6 +432,11 @@ The models leave out the following:
   you so),
 * the values of the fold and of the output formula, which doc/interface.rst
   gives,
+* an event that loses voxels without an abort, which ends at the first voxel
+  of a later event (the environment of both models delivers every voxel of an
+  event that is not aborted, so this rule never applies in them),
+* the beat register of the merge stage, because the models have one record
+  per beat,
 * the header's contents other than its status, the fault record contents and
   their 64-clock limit,
 * reset during traffic, which abandons all outstanding transactions.
@@ -431,6 +505,37 @@ chunk, as in the models) and a memory model with random latency.
      - Beats 9 to 15 are taken, no AW goes to that block afterwards, the fault
        record appears within 64 clocks, and the header is aborted and follows
        the last B. The next volume matches the model bit for bit.
+
+The following cases check the volume end and the rate. They use the same
+testbench and reference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected outcome
+   * - cmp_last_group_fails
+     - Four volumes of three line groups. The last group fails all three
+       attempts, with every voxel but the last delivered or at a random voxel,
+       in every pass or only in the last pass (``C = 3`` and ``C = 4``).
+     - Each volume ends with the group's valid bit clear, the other groups
+       match the model, and so does the next volume bit for bit.
+   * - cmp_slverr_middle_pass
+     - ``C = 4``, three groups. SLVERR on a B response of the second pass,
+       then on beat 3 of an R burst of the third pass.
+     - The volume ends aborted after the drain, with one fault record. The
+       next two volumes match the model bit for bit.
+   * - cmp_lost_voxels
+     - Six volumes in which one event, not the last of the volume, loses its
+       last voxel or its last voxels from a random one on, in each pass.
+     - Each volume ends, the other groups match the model, and so does the
+       next volume bit for bit.
+   * - cmp_rate
+     - One event of 64 lines and 64 nappes per pass, ``C = 3`` and ``C = 4``,
+       every AXI ready high and a voxel offered in every clock.
+     - The rate per pass is printed. The merge misses no offered voxel
+       except at the documented turnarounds (with a margin of two clocks).
 
 cmp_slverr_mid_rmw covers a corner case that the specification names. The
 models check that path but found no counterexample on it.

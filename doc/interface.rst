@@ -468,9 +468,11 @@ single-pass volume are written in full 256-byte bursts.
    * - 8 to 15
      - valid bit of line group ``g`` at bit ``g mod 32`` of word ``8 + g div 32``
 
-The header is written after the last B response of the volume's voxel writes.
-A line group is valid when every event that uses it completed, possibly after
-retries.
+The header is written after the last B response of the volume's voxel writes,
+once ``seq_vol_end`` has come and every event that was started has ended. An
+event ends at its last voxel, at its abort, or at the first voxel of a later
+event. A line group is valid when every event that uses it completed, possibly
+after retries.
 
 Compounding records
 -------------------

@@ -220,6 +220,7 @@ module gbf_cmp_cpd (
   reg     [        7:0] cpd_buf_wr_addr;
   reg     [ BEAT_W-1:0] cpd_buf_wr_data;
   wire                  cpd_merge_wr;
+  wire                  cpd_merge_read;
 
   // Merge results
   wire                  cpd_mrg_wr_en;
@@ -435,7 +436,7 @@ module gbf_cmp_cpd (
   // Take a voxel when its record chunk heads the open order and has its data
   assign cpd_merge_take = cmp_in_head_valid && !cpd_head_kill && cpd_ord_nonempty &&
       !cpd_ord_dead && !cpd_ord_is_out && (cpd_tbl_phase[cpd_ord_head] == PH_MERGE) &&
-      (cpd_tbl_evt[cpd_ord_head] == cmp_in_head_id) && !cpd_w_fetch &&
+      (cpd_tbl_evt[cpd_ord_head] == cmp_in_head_id) &&
       (!cpd_head_kind_final || cpd_cur_out_valid);
 
   // A voxel of another event at the head ends the event whose chunk waits for voxels, because
@@ -499,6 +500,7 @@ module gbf_cmp_cpd (
       .mrg_take_nappe(cmp_in_head_nappe),
       .mrg_take_line (cmp_in_head_line),
       .mrg_rd_data   (cpd_buf_rd_data),
+      .mrg_take_read (cpd_merge_read),
       .mrg_wr_busy   (cpd_merge_wr),
       .mrg_wr_en     (cpd_mrg_wr_en),
       .mrg_wr_addr   (cpd_mrg_wr_addr),
@@ -523,14 +525,15 @@ module gbf_cmp_cpd (
   // Buffer
   // ---------------------------------------------------------------------------
 
+  // The merge reads once per beat and goes first, and W beats take the other clocks
   always @(*) begin
     cpd_buf_rd_en   = 1'b0;
     cpd_buf_rd_addr = {cpd_ord_head, cmp_in_head_byte[5:2]};
-    if (cpd_w_fetch) begin
+    if (cpd_merge_read) begin
+      cpd_buf_rd_en = 1'b1;
+    end else if (cpd_w_fetch) begin
       cpd_buf_rd_en   = 1'b1;
       cpd_buf_rd_addr = {cpd_src_entry, cpd_src_beat};
-    end else if (cpd_merge_take) begin
-      cpd_buf_rd_en = 1'b1;
     end
   end
 
@@ -638,7 +641,7 @@ module gbf_cmp_cpd (
 
   // W beats from the buffer, sent for every presented AW, also during a drain
   assign cpd_w_fire   = cpd_w_valid && m_axi_wready;
-  assign cpd_w_fetch  = cpd_src_valid && (!cpd_w_valid || cpd_w_fire);
+  assign cpd_w_fetch  = cpd_src_valid && (!cpd_w_valid || cpd_w_fire) && !cpd_merge_read;
   assign cpd_src_load = !cpd_src_valid && (cpd_wf_count != 0);
 
   always @(posedge clk or negedge rst_n) begin

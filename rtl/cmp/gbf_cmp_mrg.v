@@ -25,6 +25,7 @@ module gbf_cmp_mrg (
     input  wire [  8:0] mrg_take_nappe,
     input  wire [  6:0] mrg_take_line,
     input  wire [127:0] mrg_rd_data,
+    output wire         mrg_take_read,
     output wire         mrg_wr_busy,
     output wire         mrg_wr_en,
     output wire [  7:0] mrg_wr_addr,
@@ -133,9 +134,16 @@ module gbf_cmp_mrg (
   reg  [ REC_W-1:0] mrg_s2_new;
   reg  [BEAT_W-1:0] mrg_s2_merged;
   wire              mrg_s2_writes;
-  reg               mrg_fwd_valid;
-  reg  [       7:0] mrg_fwd_addr;
-  reg  [BEAT_W-1:0] mrg_fwd_word;
+  wire              mrg_s2_ends_beat;
+  reg               mrg_s2_held;
+
+  // Beat held between its voxels, so that the buffer is read and written once per beat
+  reg               mrg_hb_valid;
+  reg  [       7:0] mrg_hb_addr;
+  reg  [       7:0] mrg_hb_id;
+  reg  [BEAT_W-1:0] mrg_hb_word;
+  wire              mrg_hb_kill;
+  wire              mrg_take_held;
 
   // Output stages
   reg               mrg_s3_valid;
@@ -190,8 +198,10 @@ module gbf_cmp_mrg (
       mrg_s2_last_voxel <= 1'b0;
       mrg_s2_out <= {IDX_W{1'b0}};
       mrg_s2_place <= 24'd0;
+      mrg_s2_held <= 1'b0;
     end else begin
       mrg_s2_valid <= mrg_take;
+      mrg_s2_held  <= mrg_take_held;
       if (mrg_take) begin
         mrg_s2_kind <= mrg_take_kind;
         mrg_s2_entry <= mrg_take_entry;
@@ -206,24 +216,32 @@ module gbf_cmp_mrg (
     end
   end
 
-  // Record fold. The word written last clock is forwarded, because its read met the write
+  // Record fold, on the held beat or on the word read for the first voxel of a beat
   assign mrg_s2_kill = mrg_drop_all || cmp_in_aborted[mrg_s2_id] ||
       (seq_evt_abort && seq_evt_id == mrg_s2_id) || (mrg_gone_valid && mrg_gone_id == mrg_s2_id);
   assign mrg_s2_beat = mrg_s2_byte[5:2];
   assign mrg_s2_lane = mrg_s2_byte[1:0];
   assign mrg_s2_ends_rec = mrg_s2_last_voxel || (&mrg_s2_byte[5:0]);
   assign mrg_s2_ends_out = mrg_s2_last_voxel || (&mrg_s2_byte);
-  assign mrg_s2_word = (mrg_fwd_valid && mrg_fwd_addr == {mrg_s2_entry, mrg_s2_beat}) ?
-      mrg_fwd_word : mrg_rd_data;
-  assign mrg_s2_base = (mrg_s2_kind == KIND_FIRST && mrg_s2_lane == 2'd0) ? {BEAT_W{1'b0}} :
-      mrg_s2_word;
+  assign mrg_s2_ends_beat = mrg_s2_last_voxel || (&mrg_s2_lane);
+  assign mrg_s2_word = mrg_s2_held ? mrg_hb_word : mrg_rd_data;
+  assign mrg_s2_base = (mrg_s2_kind == KIND_FIRST && !mrg_s2_held) ? {BEAT_W{1'b0}} : mrg_s2_word;
   assign mrg_s2_rec = mrg_s2_word[mrg_s2_lane*REC_W+:REC_W];
   assign mrg_s2_sum = mrg_s2_rec[29:17];
   assign mrg_s2_ext = mrg_s2_rec[16:9];
   assign mrg_s2_last = mrg_s2_rec[8:1];
   assign mrg_s2_old_tag = mrg_s2_rec[0];
   assign mrg_s2_fold = fold(cfg_op, mrg_s2_ext, mrg_s2_last);
-  assign mrg_s2_writes = mrg_s2_valid && (mrg_s2_kind != KIND_FINAL);
+  assign mrg_s2_writes = mrg_s2_valid && (mrg_s2_kind != KIND_FINAL) && mrg_s2_ends_beat;
+
+  // A voxel after the first of its beat finds the beat held, or in the record stage now
+  assign mrg_hb_kill = mrg_drop_all || cmp_in_aborted[mrg_hb_id] ||
+      (seq_evt_abort && seq_evt_id == mrg_hb_id) || (mrg_gone_valid && mrg_gone_id == mrg_hb_id);
+  assign mrg_take_held = (mrg_take_byte[1:0] != 2'd0) &&
+      (mrg_s2_valid ? (!mrg_s2_kill && !mrg_s2_ends_beat &&
+                       {mrg_s2_entry, mrg_s2_beat} == {mrg_take_entry, mrg_take_byte[5:2]}) :
+       (mrg_hb_valid && !mrg_hb_kill && mrg_hb_addr == {mrg_take_entry, mrg_take_byte[5:2]}));
+  assign mrg_take_read = mrg_take && !mrg_take_held && (mrg_take_kind != KIND_FIRST);
 
   always @(*) begin
     if (mrg_s2_kind == KIND_FIRST) begin
@@ -246,9 +264,10 @@ module gbf_cmp_mrg (
   // Output byte: sum and extreme, then the scaled difference, then rounding
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mrg_fwd_valid <= 1'b0;
-      mrg_fwd_addr <= 8'd0;
-      mrg_fwd_word <= {BEAT_W{1'b0}};
+      mrg_hb_valid <= 1'b0;
+      mrg_hb_addr <= 8'd0;
+      mrg_hb_id <= 8'd0;
+      mrg_hb_word <= {BEAT_W{1'b0}};
       mrg_s3_valid <= 1'b0;
       mrg_s3_id <= 8'd0;
       mrg_s3_sum <= 13'd0;
@@ -266,9 +285,15 @@ module gbf_cmp_mrg (
       mrg_s4_out <= {IDX_W{1'b0}};
       mrg_s4_place <= 24'd0;
     end else begin
-      mrg_fwd_valid <= mrg_s2_writes;
-      mrg_fwd_addr <= {mrg_s2_entry, mrg_s2_beat};
-      mrg_fwd_word <= mrg_s2_merged;
+      // Hold an unfinished beat, and forget it at its end or when its event is dropped
+      if (mrg_s2_valid) begin
+        mrg_hb_valid <= !mrg_s2_kill && !mrg_s2_ends_beat;
+        mrg_hb_addr <= {mrg_s2_entry, mrg_s2_beat};
+        mrg_hb_id <= mrg_s2_id;
+        mrg_hb_word <= (mrg_s2_kind == KIND_FINAL) ? mrg_s2_word : mrg_s2_merged;
+      end else if (mrg_hb_kill) begin
+        mrg_hb_valid <= 1'b0;
+      end
 
       mrg_s3_valid <= mrg_s2_valid && (mrg_s2_kind == KIND_FINAL) && !mrg_s2_kill;
       mrg_s3_id <= mrg_s2_id;
@@ -320,7 +345,7 @@ module gbf_cmp_mrg (
   assign mrg_wr_en = mrg_s2_writes ? !mrg_s2_kill : (mrg_s4_write && !mrg_s4_kill);
   assign mrg_wr_addr = mrg_s2_writes ? {mrg_s2_entry, mrg_s2_beat} : {mrg_s4_out, mrg_s4_byte[7:4]};
   assign mrg_wr_data = mrg_s2_writes ? mrg_s2_merged : mrg_ob_merged;
-  assign mrg_mask_en = (mrg_s2_valid && mrg_s2_kind == KIND_FIRST && !mrg_s2_kill) ||
+  assign mrg_mask_en = (mrg_s2_writes && mrg_s2_kind == KIND_FIRST && !mrg_s2_kill) ||
       (mrg_s4_write && !mrg_s4_kill);
   assign mrg_mask_entry = mrg_s2_writes ? mrg_s2_entry : mrg_s4_out;
   assign mrg_mask_beat = mrg_s2_writes ? mrg_s2_beat : mrg_s4_byte[7:4];

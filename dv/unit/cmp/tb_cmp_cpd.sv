@@ -281,6 +281,11 @@ module tb_cmp_cpd;
   int lose_at;
   int last_start;
 
+  // Voxel rate per pass: takes, clocks offered before the first take and after it
+  int rate_takes[int];
+  int rate_wait[int];
+  int rate_lost[int];
+
   // Valid line groups of the volume being run
   bit [255:0] vol_valid;
 
@@ -591,6 +596,28 @@ module tb_cmp_cpd;
       errors++;
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Voxel rate
+  // ---------------------------------------------------------------------------
+
+  // Count the clocks in which the compounding engine is offered a live voxel and takes none
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_takes.delete();
+    end else if (u_cmp.cmp_cpd_select && u_cmp.cmp_in_head_valid && !u_cmp.u_cpd.cpd_head_kill) begin
+      int k;
+      k = int'(u_cmp.cmp_in_head_pass);
+      if (!rate_takes.exists(k)) begin
+        rate_takes[k] = 0;
+        rate_wait[k] = 0;
+        rate_lost[k] = 0;
+      end
+      if (u_cmp.u_cpd.cpd_merge_take) rate_takes[k]++;
+      else if (rate_takes[k] == 0) rate_wait[k]++;
+      else rate_lost[k]++;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sequencer model
@@ -1083,6 +1110,47 @@ module tb_cmp_cpd;
     end
   endtask
 
+  // One large event per pass with every AXI ready high: the rate at which voxels are taken
+  task automatic scenario_rate();
+    bit failed_all;
+    int turnarounds;
+    set_traffic(100, 100, 100, 2, 4, 4, 8);
+    r_beat_pct = 100;
+    vox_rate = 100;
+    for (int variant = 0; variant < 2; variant++) begin
+      int passes;
+      passes = variant == 0 ? 3 : 4;
+      set_shape(8'd64, 10'd64);
+      cfg_mode = 2'd2;
+      cfg_op = 2'(variant);
+      cfg_passes = 5'(passes);
+      cfg_events = 9'd1;
+      clocks(4);
+      rate_takes.delete();
+      start_volume(variant);
+      for (int k = 0; k < passes; k++) begin
+        run_group(7, k, -1, failed_all);
+        if (failed_all) fail("an event without a planned abort failed");
+      end
+      clocks(4);
+      end_volume(0);
+      wait_done(variant);
+      check_volume(variant, 1, 1);
+      for (int k = 0; k < passes; k++) begin
+        real rate;
+        rate = real'(rate_takes[k]) / real'(rate_takes[k] + rate_lost[k]);
+        $display("rate: C = %0d pass %0d: first voxel taken after %0d clocks, then %0d voxels in %0d clocks, %.4f voxel per clock",
+                 passes, k, rate_wait[k], rate_takes[k], rate_takes[k] + rate_lost[k], rate);
+        // The last pass gives up one clock per output chunk to open it
+        turnarounds = (k == passes - 1) ? voxels() / 256 : 0;
+        if (rate_lost[k] > turnarounds + 2) begin
+          fail($sformatf("pass %0d lost %0d clocks with a voxel offered, more than %0d turnarounds", k,
+                         rate_lost[k], turnarounds));
+        end
+      end
+    end
+  endtask
+
   // An SLVERR on a B response, then on an R beat, of a middle pass
   task automatic scenario_slverr_middle_pass();
     int v;
@@ -1310,6 +1378,7 @@ module tb_cmp_cpd;
     else if (scenario == "last_group_fails") scenario_last_group_fails();
     else if (scenario == "slverr_middle_pass") scenario_slverr_middle_pass();
     else if (scenario == "lost_voxels") scenario_lost_voxels();
+    else if (scenario == "rate") scenario_rate();
     else scenario_case(scenario);
 
     clocks(20);
