@@ -121,10 +121,10 @@ pass for one event of 64 lines and 64 nappes with every AXI ready high.
      - 0 clocks
      - 1.0000
    * - middle, first one
-     - 197 and 205 clocks (16 reads with interleaved R beats)
+     - 189 and 209 clocks (16 reads with interleaved R beats)
      - 1.0000
-   * - middle, later ones
-     - 0 clocks
+   * - middle, second one (``C = 4``)
+     - 53 clocks
      - 1.0000
    * - last
      - 1 clock
@@ -133,8 +133,9 @@ pass for one event of 64 lines and 64 nappes with every AXI ready high.
 Bursts
 ------
 
-gbf_cmp drives ``arid`` and ``awid`` as 0, so R beats and B responses come
-back in issue order and the read and write bookkeeping are FIFOs. The table
+gbf_cmp drives ``arid`` and ``awid`` with the index of the chunk's table
+entry. R beats of different chunks can therefore interleave and B responses
+can come back in any order, and each entry counts its own R beats. The table
 rule alone keeps the data correct for any ID assignment. The message model
 checks this with the ID of every burst chosen freely from two values.
 
@@ -169,7 +170,8 @@ at the head of the input FIFO carries another event ID and is not dropped.
 That event's chunks that are reading or merging are then dropped, and its
 remaining voxels, as for an abort. The data of such a line group is left
 undefined, and no record is written, because gbf_env delivers the last voxel
-of every event that is not aborted.
+of every event that is not aborted. The last event of a volume has no later
+event, so the volume waits for its last voxel or its abort.
 
 The retry is a new event with its own ID. Its chunks are opened by the issue
 stage as usual. A chunk that the failed attempt is still writing holds its
@@ -285,7 +287,8 @@ the gbf_cmp unit testbench.
 
 The following points are decided here without a counterexample:
 
-* ``arid`` and ``awid`` are constant.
+* ``arid`` and ``awid`` name the table entry, and no order between bursts
+  is assumed.
 * A chunk is merged only after ``rlast``, so no data of an erroneous burst is
   ever merged.
 * A partial chunk is dropped, never written with partial strobes.

@@ -136,3 +136,26 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - The erasure map is indexed by the slot modulo 2D/16.
      - ``win_erasure_map`` (the D = 512 case on port 3)
+   * - C1
+     - In a compound volume, an event that is not aborted but whose last
+       voxels never reach the memory writer leaves its record chunk open. The
+       merge waits for those voxels while the next event's voxels queue behind
+       them, the table never empties and the header is never written. The
+       single-pass path had a 4,096-clock give-up on the same wait.
+     - serious
+     - An event also ends at the first voxel of a later event, because
+       voxels arrive in event order, and its open chunks are then dropped as
+       for an abort. The volume ends when ``seq_vol_end`` has come and every
+       started event has ended at its last voxel, its abort or a later
+       voxel. The give-up timer is removed. The last event of a volume has
+       no later event, so its last voxel or its abort must still come.
+     - ``cmp_lost_voxels`` (hangs before the fix), ``cmp_last_group_fails``, ``cmp_slverr_middle_pass`` (both end and the next volume matches bit for bit)
+   * - C2
+     - The first and middle compounding passes take about 0.8 voxel per
+       clock, because every voxel reads and writes its beat of the chunk
+       buffer and the W beats and R beats share those ports.
+     - moderate
+     - The merge holds the beat of four records in a register, reads it once
+       and writes it once per four voxels, and goes ahead of W and R beats
+       on the buffer ports.
+     - ``cmp_rate`` (1.0000 voxel per clock in the first and middle passes, 0.9964 in the last pass after its first voxel)

@@ -9,4 +9,5 @@ rtl/cmp/gbf_cmp_cpd.v
 rtl/cmp/gbf_cmp.v
 dv/checkers/gbf_ram_1r1w_checker.sv
 dv/checkers/gbf_cmp_chk.sv
+dv/unit/cmp/tb_cmp_bfm.sv
 dv/unit/cmp/tb_cmp_cpd.sv

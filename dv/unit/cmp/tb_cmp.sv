@@ -12,30 +12,6 @@ module tb_cmp;
   localparam int REC_LIMIT = 64;
   localparam bit [31:0] MAGIC = 32'h47424656;
 
-  typedef struct {
-    int due;
-    bit [7:0] data;
-    bit [8:0] nappe;
-    bit [6:0] line;
-    bit [7:0] id;
-    bit last;
-  } voxel_t;
-
-  typedef struct {
-    bit [3:0] id;
-    bit [31:0] addr;
-    int index;
-  } aw_t;
-
-  typedef struct {
-    bit [3:0] id;
-    bit [31:0] addr;
-    bit [1:0] resp;
-    int due;
-    int index;
-    bit [7:0] data[256];
-  } job_t;
-
   // Design ports
   logic clk;
   logic rst_n;
@@ -186,47 +162,57 @@ module tb_cmp;
       .cmp_fin_voxel  (cmp_fin_voxel)
   );
 
+  tb_cmp_bfm u_bfm (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cycle         (cycle),
+      .env_vox_valid (env_vox_valid),
+      .env_vox_data  (env_vox_data),
+      .env_vox_nappe (env_vox_nappe),
+      .env_vox_line  (env_vox_line),
+      .env_vox_evt_id(env_vox_evt_id),
+      .env_vox_last  (env_vox_last),
+      .cmp_rec_valid (cmp_rec_valid),
+      .cmp_rec_ready (cmp_rec_ready),
+      .cmp_rec_data  (cmp_rec_data),
+      .cmp_axi_err   (cmp_axi_err),
+      .cmp_vol_done  (cmp_vol_done),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast)
+  );
+
   // Test controls
   string scenario;
   string test_name;
   int unsigned seed;
   int cycle;
   bit failed;
-
-  // Memory model controls
-  int aw_ready_pct;
-  int w_ready_pct;
-  int b_gap_pct;
-  int lat_min;
-  int lat_max;
-  int stall_pct;
-  int stall_len;
-  int stall_left;
-  int err_burst;
-  bit [1:0] err_resp;
-  int slow_burst;
-  int slow_latency;
-  int aw_hold_left;
-
-  // Memory model state
-  bit [7:0] mem[bit [31:0]];
-  aw_t aw_q[$];
-  bit [7:0] w_data_q[$][256];
-  bit [7:0] w_cur[256];
-  int w_beat;
-  job_t jobs[$];
-  int aw_count;
-  int b_count;
-  int outstanding;
-  job_t b_cur;
-  bit b_busy;
-  int err_b_cycle;
-  bit [31:0] err_b_addr;
-  int hdr_aw_count;
-  int hdr_b_cycle;
-  bit [31:0] hdr_addr;
-  bit [31:0] written_blocks[$];
-  bit aw_waiting;
 
   // Final voxel tap: the last value seen at each voxel of each brick
   bit [7:0] tap_img[int][int];
@@ -235,15 +221,8 @@ module tb_cmp;
   int tap_err_cycle;
 
   // Stimulus state
-  voxel_t pipe_q[$];
   int vox_rate;
   bit [7:0] next_id;
-  int axi_err_pulses;
-  int rec_count;
-  bit [43:0] rec_last;
-  int rec_cycle;
-  int done_count;
-  int done_cycle;
 
   // Expected contents of the volume being run, and every attempt's voxels so far
   bit [7:0] exp_brick[int][$];
@@ -279,43 +258,8 @@ module tb_cmp;
   end
 
   // ---------------------------------------------------------------------------
-  // AXI4 memory model
+  // AXI4 write checks
   // ---------------------------------------------------------------------------
-
-  // Pair completed W bursts with their AW in order
-  task automatic pair_bursts();
-    while (aw_q.size() > 0 && w_data_q.size() > 0) begin
-      job_t job;
-      aw_t aw;
-      aw = aw_q.pop_front();
-      job.id = aw.id;
-      job.addr = aw.addr;
-      job.index = aw.index;
-      job.resp = (aw.index == err_burst) ? err_resp : 2'b00;
-      job.due = cycle + ((aw.index == slow_burst) ? slow_latency : urand(lat_min, lat_max));
-      job.data = w_data_q[0];
-      w_data_q.delete(0);
-      check_chunk(job.addr, job.data);
-      jobs.push_back(job);
-    end
-  endtask
-
-  // Pick a due response, oldest first within an ID, any order across IDs
-  function automatic int pick_job();
-    int candidates[$];
-    int pick;
-    bit [15:0] seen;
-    seen = 16'd0;
-    foreach (jobs[i]) begin
-      if (!seen[jobs[i].id]) begin
-        seen[jobs[i].id] = 1'b1;
-        if (jobs[i].due <= cycle) candidates.push_back(i);
-      end
-    end
-    if (candidates.size() == 0) return -1;
-    pick = int'($urandom % candidates.size());
-    return candidates[pick];
-  endfunction
 
   // A chunk goes out whole: every byte from one attempt that had issued all of it
   task automatic check_chunk(bit [31:0] addr, bit [7:0] data[256]);
@@ -324,7 +268,7 @@ module tb_cmp;
     int block;
     int total;
     bit match;
-    if (addr == hdr_addr) return;
+    if (addr == u_bfm.hdr_addr) return;
     offset = int'(addr - vol_base) - 256;
     if (offset < 0) begin
       fail($sformatf("write to %08x below the output area", addr));
@@ -354,152 +298,20 @@ module tb_cmp;
                                addr, brick, block));
   endtask
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_awready <= 1'b0;
-      m_axi_wready <= 1'b0;
-      m_axi_bvalid <= 1'b0;
-      m_axi_bid <= 4'd0;
-      m_axi_bresp <= 2'b00;
-      m_axi_arready <= 1'b0;
-      m_axi_rvalid <= 1'b0;
-      m_axi_rid <= 4'd0;
-      m_axi_rdata <= 128'd0;
-      m_axi_rresp <= 2'b00;
-      m_axi_rlast <= 1'b0;
-      aw_q.delete();
-      w_data_q.delete();
-      jobs.delete();
-      w_beat = 0;
-      b_busy = 0;
-      outstanding = 0;
-      aw_waiting = 0;
-      aw_hold_left = 0;
-      stall_left = 0;
-    end else begin
-      // No new AW after an error response, except the header
-      if (m_axi_awvalid && !aw_waiting && err_b_cycle >= 0 && m_axi_awaddr != hdr_addr) begin
-        fail($sformatf("AW to %08x presented after the error response", m_axi_awaddr));
-      end
-      aw_waiting = m_axi_awvalid && !m_axi_awready;
-
-      // AW
-      if (m_axi_awvalid && (m_axi_awlen != 8'd15 || m_axi_awsize != 3'd4 || m_axi_awburst != 2'b01 ||
-                            m_axi_awcache != 4'b0011 || m_axi_awprot != 3'b000 ||
-                            m_axi_awaddr[7:0] != 8'd0)) begin
-        fail($sformatf("AW of the wrong shape at %08x", m_axi_awaddr));
-      end
-      if (m_axi_awvalid && m_axi_awready) begin
-        aw_t aw;
-        aw.id = m_axi_awid;
-        aw.addr = m_axi_awaddr;
-        aw.index = aw_count;
-        aw_count++;
-        outstanding++;
-        if (m_axi_awaddr == hdr_addr) begin
-          hdr_aw_count++;
-          if (outstanding != 1) begin
-            fail($sformatf("header AW with %0d other bursts outstanding", outstanding - 1));
-          end
-        end
-        written_blocks.push_back(m_axi_awaddr);
-        if (aw_count - 1 == err_burst) aw_hold_left = 900;
-        aw_q.push_back(aw);
-      end
-
-      // W
-      if (m_axi_wvalid && m_axi_wready) begin
-        for (int b = 0; b < 16; b++) w_cur[w_beat*16+b] = m_axi_wdata[b*8+:8];
-        if (m_axi_wstrb != 16'hffff) fail($sformatf("write strobes %04x", m_axi_wstrb));
-        if (m_axi_wlast != (w_beat == 15)) fail($sformatf("wlast %0d on beat %0d", m_axi_wlast, w_beat));
-        if (w_beat == 15) begin
-          w_data_q.push_back(w_cur);
-          w_beat = 0;
-        end else begin
-          w_beat++;
-        end
-      end
-      pair_bursts();
-
-      // B, committed to memory at the handshake
-      if (b_busy && m_axi_bready) begin
-        b_busy = 0;
-        b_count++;
-        outstanding--;
-        if (b_cur.resp == 2'b00) begin
-          for (int i = 0; i < 256; i++) mem[b_cur.addr+i] = b_cur.data[i];
-        end else begin
-          err_b_cycle = cycle;
-          err_b_addr  = b_cur.addr;
-          $display("[%0d] error response on burst %0d at %08x with %0d bursts outstanding", cycle,
-                   b_cur.index, b_cur.addr, outstanding);
-        end
-        if (b_cur.addr == hdr_addr) hdr_b_cycle = cycle;
-      end
-      if (!b_busy && urand(1, 100) > b_gap_pct) begin
-        int k;
-        k = pick_job();
-        if (k >= 0) begin
-          b_cur  = jobs[k];
-          b_busy = 1;
-          jobs.delete(k);
-        end
-      end
-      m_axi_bvalid <= b_busy;
-      m_axi_bid <= b_cur.id;
-      m_axi_bresp <= b_cur.resp;
-
-      // Ready signals, with long stalls of AW and W when asked
-      if (stall_left > 0) begin
-        stall_left--;
-      end else if (urand(1, 1000) <= stall_pct) begin
-        stall_left = stall_len;
-      end
-      if (aw_hold_left > 0) aw_hold_left--;
-      m_axi_awready <= (stall_left == 0) && (aw_hold_left == 0) && (urand(1, 100) <= aw_ready_pct);
-      m_axi_wready <= (stall_left == 0) && (urand(1, 100) <= w_ready_pct);
-      m_axi_arready <= urand(0, 1) != 0;
-
-      if (m_axi_arvalid) fail("read issued in a single-pass volume");
+  // Check every write burst as the memory model pairs it with its AW
+  task automatic check_bursts();
+    while (u_bfm.bursts.size() > 0) begin
+      check_chunk(u_bfm.bursts[0].addr, u_bfm.bursts[0].data);
+      u_bfm.bursts.delete(0);
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Voxel pipeline and record port
-  // ---------------------------------------------------------------------------
+  endtask
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      env_vox_valid <= 1'b0;
-      env_vox_data <= 8'd0;
-      env_vox_nappe <= 9'd0;
-      env_vox_line <= 7'd0;
-      env_vox_evt_id <= 8'd0;
-      env_vox_last <= 1'b0;
-      cmp_rec_ready <= 1'b0;
+      check_bursts();
     end else begin
-      env_vox_valid <= 1'b0;
-      if (pipe_q.size() > 0 && pipe_q[0].due <= cycle) begin
-        voxel_t v;
-        v = pipe_q.pop_front();
-        env_vox_valid <= 1'b1;
-        env_vox_data <= v.data;
-        env_vox_nappe <= v.nappe;
-        env_vox_line <= v.line;
-        env_vox_evt_id <= v.id;
-        env_vox_last <= v.last;
-      end
-      cmp_rec_ready <= urand(0, 3) != 0;
-      if (cmp_rec_valid && cmp_rec_ready) begin
-        rec_count++;
-        rec_last  = cmp_rec_data;
-        rec_cycle = cycle;
-      end
-      if (cmp_axi_err) axi_err_pulses++;
-      if (cmp_vol_done) begin
-        done_count++;
-        done_cycle = cycle;
-      end
+      check_bursts();
+      if (m_axi_arvalid) fail("read issued in a single-pass volume");
     end
   end
 
@@ -577,13 +389,8 @@ module tb_cmp;
     att_values.delete();
     att_brick.delete();
     att_count = 0;
-    written_blocks.delete();
     vol_base = buffer_base(volume);
-    hdr_addr = buffer_base(volume);
-    hdr_aw_count = 0;
-    hdr_b_cycle = -1;
-    err_b_cycle = -1;
-    axi_err_pulses = 0;
+    u_bfm.new_volume(buffer_base(volume));
     tap_img.delete();
     tap_late = 0;
     tap_err_cycle = -1;
@@ -616,7 +423,7 @@ module tb_cmp;
     issued = 0;
     while (issued < total) begin
       @(posedge clk);
-      if (axi_err_pulses > 0 || issued == abort_at) begin
+      if (u_bfm.axi_err_pulses > 0 || issued == abort_at) begin
         seq_evt_abort <= 1'b1;
         @(posedge clk);
         seq_evt_abort <= 1'b0;
@@ -626,16 +433,12 @@ module tb_cmp;
       if (int'(cmp_room) < room_min) room_min = int'(cmp_room);
       if (int'(cmp_room) < 4 * int'(cfg_lines) + MARGIN) gate_stalls++;
       if (urand(1, 100) <= vox_rate && int'(cmp_room) >= 4 * int'(cfg_lines) + MARGIN) begin
-        voxel_t v;
-        v.due = cycle + PIPE;
-        v.data = 8'($urandom);
-        v.nappe = 9'(issued / int'(cfg_lines));
-        v.line = 7'(issued % int'(cfg_lines));
-        v.id = id;
-        v.last = (issued == total - 1);
-        pipe_q.push_back(v);
-        values.push_back(v.data);
-        att_values[attempt].push_back(v.data);
+        bit [7:0] data;
+        data = 8'($urandom);
+        u_bfm.push_voxel(cycle + PIPE, data, 9'(issued / int'(cfg_lines)), 7'(issued % int'(cfg_lines)),
+                         id, issued == total - 1);
+        values.push_back(data);
+        att_values[attempt].push_back(data);
         issued++;
       end
     end
@@ -660,22 +463,22 @@ module tb_cmp;
     int start;
     int done_before;
     start  = cycle;
-    done_before = done_count;
-    while (done_count == done_before) begin
+    done_before = u_bfm.done_count;
+    while (u_bfm.done_count == done_before) begin
       @(posedge clk);
       if (cycle - start > VOL_TIMEOUT) fail($sformatf("volume %0d never completed", volume));
     end
-    if (hdr_b_cycle < 0 || done_cycle <= hdr_b_cycle) begin
-      fail($sformatf("cmp_vol_done at %0d is not after the header B at %0d", done_cycle, hdr_b_cycle));
+    if (u_bfm.hdr_b_cycle < 0 || u_bfm.done_cycle <= u_bfm.hdr_b_cycle) begin
+      fail($sformatf("cmp_vol_done at %0d is not after the header B at %0d", u_bfm.done_cycle, u_bfm.hdr_b_cycle));
     end
-    if (hdr_aw_count != 1) fail($sformatf("header written %0d times", hdr_aw_count));
+    if (u_bfm.hdr_aw_count != 1) fail($sformatf("header written %0d times", u_bfm.hdr_aw_count));
   endtask
 
   function automatic bit [31:0] mem_word(bit [31:0] addr);
     bit [31:0] w;
     for (int i = 0; i < 4; i++) begin
-      if (!mem.exists(addr + i)) return 32'hxxxxxxxx;
-      w[i*8+:8] = mem[addr+i];
+      if (!u_bfm.mem.exists(addr + i)) return 32'hxxxxxxxx;
+      w[i*8+:8] = u_bfm.mem[addr+i];
     end
     return w;
   endfunction
@@ -708,10 +511,10 @@ module tb_cmp;
         for (int i = 0; i < brick_bytes(); i++) begin
           bit [7:0] want;
           want = (i < exp_brick[b].size()) ? exp_brick[b][i] : 8'd0;
-          if (!mem.exists(start + i) || mem[start+i] !== want) begin
+          if (!u_bfm.mem.exists(start + i) || u_bfm.mem[start+i] !== want) begin
             if (errors < 8) begin
               $display("brick %0d byte %0d: got %02x expected %02x", b, i,
-                       mem.exists(start + i) ? mem[start+i] : 8'hxx, want);
+                       u_bfm.mem.exists(start + i) ? u_bfm.mem[start+i] : 8'hxx, want);
             end
             errors++;
           end
@@ -721,10 +524,10 @@ module tb_cmp;
     end
 
     // Every write lands in the header or a brick of this volume
-    foreach (written_blocks[i]) begin
+    foreach (u_bfm.written_blocks[i]) begin
       bit [31:0] a;
       bit in_volume;
-      a = written_blocks[i];
+      a = u_bfm.written_blocks[i];
       in_volume = (a == base);
       foreach (evt_of_brick[b]) begin
         if (a >= base + 256 + b * brick_bytes() && a < base + 256 + (b + 1) * brick_bytes()) in_volume = 1;
@@ -766,8 +569,8 @@ module tb_cmp;
         abort_at = (tries < 2 && urand(1, 100) <= abort_pct) ? urand(0, total - 1) : -1;
         run_event(bricks[e], abort_at, aborted);
         tries++;
-      end while (aborted && tries < 3 && axi_err_pulses == 0);
-      if (axi_err_pulses > 0) begin
+      end while (aborted && tries < 3 && u_bfm.axi_err_pulses == 0);
+      if (u_bfm.axi_err_pulses > 0) begin
         vol_aborted = 1;
         break;
       end
@@ -779,16 +582,16 @@ module tb_cmp;
     clocks(urand(0, 4));
     end_volume(vol_aborted, valid);
     wait_done(volume);
-    check_volume(volume, !vol_aborted && axi_err_pulses == 0, valid, events);
+    check_volume(volume, !vol_aborted && u_bfm.axi_err_pulses == 0, valid, events);
   endtask
 
   // Memory model settings
   task automatic set_traffic(int aw_pct, int w_pct, int gap_pct, int lmin, int lmax);
-    aw_ready_pct = aw_pct;
-    w_ready_pct = w_pct;
-    b_gap_pct = gap_pct;
-    lat_min = lmin;
-    lat_max = lmax;
+    u_bfm.aw_ready_pct = aw_pct;
+    u_bfm.w_ready_pct = w_pct;
+    u_bfm.b_gap_pct = gap_pct;
+    u_bfm.b_lat_min = lmin;
+    u_bfm.b_lat_max = lmax;
   endtask
 
   task automatic set_shape(bit [7:0] lines, bit [9:0] nappes);
@@ -803,7 +606,7 @@ module tb_cmp;
     seq_vol_end = 1'b0;
     seq_evt_start = 1'b0;
     seq_evt_abort = 1'b0;
-    pipe_q.delete();
+    u_bfm.pipe_q.delete();
     #23;
     rst_n = 1'b1;
     clocks(3);
@@ -855,14 +658,14 @@ module tb_cmp;
     valid = '1;
     cfg_events = 9'd1;
     start_volume(1);
-    slow_burst = aw_count;
-    slow_latency = 1500;
+    u_bfm.b_slow_index = u_bfm.aw_count;
+    u_bfm.b_slow_latency = 1500;
     run_event(9, 300, aborted);
     run_event(9, -1, aborted);
     end_volume(0, valid);
     wait_done(1);
     check_volume(1, 1, valid, 1);
-    slow_burst = -1;
+    u_bfm.b_slow_index = -1;
 
     // Random aborts and retries over several volumes
     for (int v = 2; v < 6; v++) begin
@@ -875,38 +678,38 @@ module tb_cmp;
     int limit;
     set_traffic(70, 70, 20, 10, 150);
     set_shape(32, 40);
-    err_resp = resp;
+    u_bfm.b_err_resp = resp;
 
     // A clean volume first, then an error midway through the next one
     run_volume(0, 3, 0, 0);
-    err_burst = aw_count + 9;
-    slow_burst = err_burst;
-    slow_latency = 800;
-    rec_count = 0;
+    u_bfm.b_err_index = u_bfm.aw_count + 9;
+    u_bfm.b_slow_index = u_bfm.b_err_index;
+    u_bfm.b_slow_latency = 800;
+    u_bfm.rec_count = 0;
     run_volume(1, 6, 0, 0);
-    if (axi_err_pulses != 1) fail($sformatf("%0d cmp_axi_err pulses", axi_err_pulses));
-    if (rec_count != 1) fail($sformatf("%0d fault records", rec_count));
-    if (rec_last[43:36] != (resp[0] ? 8'h41 : 8'h40)) fail($sformatf("record type %02x", rec_last[43:36]));
-    if (rec_last[35:24] != 12'd0) fail("record index not 0");
-    if (rec_last[15:0] != err_b_addr[23:8]) begin
-      fail($sformatf("record detail %04x, address %08x", rec_last[15:0], err_b_addr));
+    if (u_bfm.axi_err_pulses != 1) fail($sformatf("%0d cmp_axi_err pulses", u_bfm.axi_err_pulses));
+    if (u_bfm.rec_count != 1) fail($sformatf("%0d fault records", u_bfm.rec_count));
+    if (u_bfm.rec_last[43:36] != (resp[0] ? 8'h41 : 8'h40)) fail($sformatf("record type %02x", u_bfm.rec_last[43:36]));
+    if (u_bfm.rec_last[35:24] != 12'd0) fail("record index not 0");
+    if (u_bfm.rec_last[15:0] != u_bfm.err_addr[23:8]) begin
+      fail($sformatf("record detail %04x, address %08x", u_bfm.rec_last[15:0], u_bfm.err_addr));
     end
-    limit = rec_cycle - err_b_cycle;
+    limit = u_bfm.rec_cycle - u_bfm.err_cycle;
     if (limit > REC_LIMIT) fail($sformatf("record %0d clocks after the error", limit));
-    $display("[%0d] error record %011x, %0d clocks after the response", cycle, rec_last, limit);
+    $display("[%0d] error record %011x, %0d clocks after the response", cycle, u_bfm.rec_last, limit);
 
     // The next volume bit for bit
-    err_burst = -1;
-    slow_burst = -1;
+    u_bfm.b_err_index = -1;
+    u_bfm.b_slow_index = -1;
     run_volume(2, 6, 0, 0);
-    if (axi_err_pulses != 0) fail("cmp_axi_err after the error volume");
+    if (u_bfm.axi_err_pulses != 0) fail("cmp_axi_err after the error volume");
     run_volume(3, 4, 0, 0);
   endtask
 
   task automatic scenario_backpressure();
     set_traffic(50, 50, 50, 1, 300);
-    stall_pct = 2;
-    stall_len = 1500;
+    u_bfm.stall_pct = 2;
+    u_bfm.stall_len = 1500;
     vox_rate = 100;
     set_shape(64, 40);
     run_volume(0, 4, 0, 0);
@@ -914,7 +717,7 @@ module tb_cmp;
     run_volume(1, 3, 20, 0);
     set_shape(7, 9);
     run_volume(2, 6, 0, 0);
-    stall_pct = 0;
+    u_bfm.stall_pct = 0;
     $display("[%0d] lowest cmp_room %0d, %0d clocks held by the room gate", cycle, room_min, gate_stalls);
     if (gate_stalls == 0) fail("the room gate never closed");
   endtask
@@ -935,14 +738,14 @@ module tb_cmp;
         run_event(4, aborted ? 0 : -1, aborted);
       end
       begin
-        wait (outstanding >= 3);
+        wait (u_bfm.outstanding >= 3);
         clocks(urand(0, 20));
       end
     join_any
     disable fork;
-    $display("[%0d] reset with %0d bursts outstanding and %0d voxels in flight", cycle, outstanding,
-             pipe_q.size());
-    if (outstanding < 3) fail("reset found too little traffic in flight");
+    $display("[%0d] reset with %0d bursts u_bfm.outstanding and %0d voxels in flight", cycle, u_bfm.outstanding,
+             u_bfm.pipe_q.size());
+    if (u_bfm.outstanding < 3) fail("reset found too little traffic in flight");
     apply_reset();
     next_id = 8'd0;
 
@@ -963,30 +766,37 @@ module tb_cmp;
     if (!$value$plusargs("test=%s", test_name)) test_name = {"cmp_", scenario};
     void'($urandom(seed));
     $display("tb_cmp: scenario %s, seed %0d", scenario, seed);
+    u_bfm.set_defaults();
+    u_bfm.test_name = test_name;
+    u_bfm.check_shape = 1;
+    u_bfm.check_after_err = 1;
+    u_bfm.keep_bursts = 1;
+    u_bfm.aw_hold_after_err = 900;
+    u_bfm.ar_ready_pct = 50;
 
     failed = 0;
     cycle = 0;
-    aw_count = 0;
-    b_count = 0;
-    err_burst = -1;
-    err_resp = 2'b10;
-    slow_burst = -1;
-    slow_latency = 0;
-    stall_pct = 0;
-    stall_len = 0;
+    u_bfm.aw_count = 0;
+    u_bfm.b_count = 0;
+    u_bfm.b_err_index = -1;
+    u_bfm.b_err_resp = 2'b10;
+    u_bfm.b_slow_index = -1;
+    u_bfm.b_slow_latency = 0;
+    u_bfm.stall_pct = 0;
+    u_bfm.stall_len = 0;
     vox_rate = 85;
     room_min = 1 << 20;
     gate_stalls = 0;
     att_count = 0;
     vol_base = 32'd0;
     next_id = 8'($urandom);
-    rec_count = 0;
+    u_bfm.rec_count = 0;
     tap_count = 0;
     tap_late = 0;
     tap_err_cycle = -1;
-    done_count = 0;
-    hdr_addr = 32'hffffffff;
-    err_b_cycle = -1;
+    u_bfm.done_count = 0;
+    u_bfm.hdr_addr = 32'hffffffff;
+    u_bfm.err_cycle = -1;
     cfg_mode = 2'd0;
     cfg_op = 2'd0;
     cfg_passes = 5'd1;

@@ -21,38 +21,6 @@ module tb_cmp_cpd;
   localparam int ABORT_AW = 3;
   localparam int ABORT_AR = 4;
 
-  typedef struct {
-    int due;
-    bit [7:0] data;
-    bit [8:0] nappe;
-    bit [6:0] line;
-    bit [7:0] id;
-    bit last;
-  } voxel_t;
-
-  typedef struct {
-    bit [3:0] id;
-    bit [31:0] addr;
-    int index;
-  } aw_t;
-
-  typedef struct {
-    bit [3:0] id;
-    bit [31:0] addr;
-    bit [1:0] resp;
-    int due;
-    int index;
-    bit [7:0] data[256];
-  } job_t;
-
-  typedef struct {
-    bit [3:0] id;
-    bit [31:0] addr;
-    int index;
-    int due;
-    int beat;
-  } rjob_t;
-
   // Design ports
   logic clk;
   logic rst_n;
@@ -202,60 +170,58 @@ module tb_cmp_cpd;
       .cmp_fin_voxel  (cmp_fin_voxel)
   );
 
+  tb_cmp_bfm u_bfm (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cycle         (cycle),
+      .env_vox_valid (env_vox_valid),
+      .env_vox_data  (env_vox_data),
+      .env_vox_nappe (env_vox_nappe),
+      .env_vox_line  (env_vox_line),
+      .env_vox_evt_id(env_vox_evt_id),
+      .env_vox_last  (env_vox_last),
+      .cmp_rec_valid (cmp_rec_valid),
+      .cmp_rec_ready (cmp_rec_ready),
+      .cmp_rec_data  (cmp_rec_data),
+      .cmp_axi_err   (cmp_axi_err),
+      .cmp_vol_done  (cmp_vol_done),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast)
+  );
+
   // Test controls
   string scenario;
   string test_name;
   int unsigned seed;
   int cycle;
   bit failed;
-
-  // Memory model controls
-  int aw_ready_pct;
-  int w_ready_pct;
-  int ar_ready_pct;
-  int b_lat_min;
-  int b_lat_max;
-  int r_lat_min;
-  int r_lat_max;
-  int r_beat_pct;
-  int aw_hold_until;
-  int w_hold_until;
-  int w_hold_after_aw;
-  int w_hold_len;
-  int b_err_index;
-  int b_slow_index;
-  int b_slow_latency;
-  int r_err_index;
-  int r_err_beat;
-  int r_hold_index;
-  int r_hold_cycle;
   int r_hold_offset;
-
-  // Memory model state
-  bit [7:0] mem[bit [31:0]];
-  aw_t aw_q[$];
-  bit [7:0] w_data_q[$][256];
-  bit [7:0] w_cur[256];
-  int w_beat;
-  job_t jobs[$];
-  rjob_t rjobs[$];
-  int aw_count;
-  int w_bursts;
-  int ar_count;
-  int b_count;
-  int outstanding;
-  job_t b_cur;
-  bit b_busy;
-  int r_cur;
-  bit r_busy;
-  int err_cycle;
-  bit [31:0] err_addr;
-  int hdr_aw_count;
-  int hdr_b_cycle;
-  int last_b_cycle;
-  bit [31:0] hdr_addr;
-  bit [31:0] ar_blocks[$];
-  bit [31:0] aw_after_err[$];
 
   // Final voxel tap: the last value seen at each voxel of each brick
   bit [7:0] tap_img[int][int];
@@ -265,16 +231,9 @@ module tb_cmp_cpd;
   bit tap_last_pass;
 
   // Stimulus state
-  voxel_t pipe_q[$];
   int vox_pipe;
   int vox_rate;
   bit [7:0] next_id;
-  int axi_err_pulses;
-  int rec_count;
-  bit [43:0] rec_last;
-  int rec_cycle;
-  int done_count;
-  int done_cycle;
   int abort_mode;
   int abort_value;
   int hold_at;
@@ -324,241 +283,6 @@ module tb_cmp_cpd;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) fail($sformatf("watchdog at cycle %0d", cycle));
-  end
-
-  // ---------------------------------------------------------------------------
-  // AXI4 memory model
-  // ---------------------------------------------------------------------------
-
-  // Pair completed W bursts with their AW in order
-  task automatic pair_bursts();
-    while (aw_q.size() > 0 && w_data_q.size() > 0) begin
-      job_t job;
-      aw_t aw;
-      aw = aw_q.pop_front();
-      job.id = aw.id;
-      job.addr = aw.addr;
-      job.index = aw.index;
-      job.resp = (aw.index == b_err_index) ? 2'b10 : 2'b00;
-      job.due = cycle + ((aw.index == b_slow_index) ? b_slow_latency : urand(b_lat_min, b_lat_max));
-      job.data = w_data_q[0];
-      w_data_q.delete(0);
-      jobs.push_back(job);
-    end
-  endtask
-
-  // Pick a due B response, oldest first within an ID, any order across IDs
-  function automatic int pick_job();
-    int candidates[$];
-    bit [15:0] seen;
-    seen = 16'd0;
-    foreach (jobs[i]) begin
-      if (!seen[jobs[i].id]) begin
-        seen[jobs[i].id] = 1'b1;
-        if (jobs[i].due <= cycle) candidates.push_back(i);
-      end
-    end
-    if (candidates.size() == 0) return -1;
-    return candidates[$urandom%candidates.size()];
-  endfunction
-
-  // Pick a due read, oldest first within an ID, so that beats of different IDs interleave
-  function automatic int pick_read();
-    int candidates[$];
-    bit [15:0] seen;
-    seen = 16'd0;
-    foreach (rjobs[i]) begin
-      if (!seen[rjobs[i].id]) begin
-        seen[rjobs[i].id] = 1'b1;
-        if (rjobs[i].due <= cycle) begin
-          if (!(rjobs[i].index == r_hold_index && rjobs[i].beat == 15 && cycle < r_hold_cycle)) begin
-            candidates.push_back(i);
-          end
-        end
-      end
-    end
-    if (candidates.size() == 0) return -1;
-    return candidates[$urandom%candidates.size()];
-  endfunction
-
-  // Memory is sampled at each beat; a byte never written reads as random data
-  function automatic bit [127:0] read_beat(bit [31:0] addr);
-    bit [127:0] d;
-    for (int b = 0; b < 16; b++) d[b*8+:8] = mem.exists(addr + b) ? mem[addr+b] : 8'($urandom);
-    return d;
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_axi_awready <= 1'b0;
-      m_axi_wready <= 1'b0;
-      m_axi_bvalid <= 1'b0;
-      m_axi_bid <= 4'd0;
-      m_axi_bresp <= 2'b00;
-      m_axi_arready <= 1'b0;
-      m_axi_rvalid <= 1'b0;
-      m_axi_rid <= 4'd0;
-      m_axi_rdata <= 128'd0;
-      m_axi_rresp <= 2'b00;
-      m_axi_rlast <= 1'b0;
-      aw_q.delete();
-      w_data_q.delete();
-      jobs.delete();
-      rjobs.delete();
-      w_beat = 0;
-      b_busy = 0;
-      r_busy = 0;
-      outstanding = 0;
-    end else begin
-      // AW
-      if (m_axi_awvalid && m_axi_awready) begin
-        aw_t aw;
-        aw.id = m_axi_awid;
-        aw.addr = m_axi_awaddr;
-        aw.index = aw_count;
-        aw_count++;
-        outstanding++;
-        if (m_axi_awaddr == hdr_addr) begin
-          hdr_aw_count++;
-          if (outstanding != 1) fail($sformatf("header AW with %0d bursts outstanding", outstanding - 1));
-        end else if (err_cycle >= 0) begin
-          aw_after_err.push_back(m_axi_awaddr);
-        end
-        if (aw.index == w_hold_after_aw) w_hold_until = cycle + w_hold_len;
-        aw_q.push_back(aw);
-      end
-
-      // W
-      if (m_axi_wvalid && m_axi_wready) begin
-        for (int b = 0; b < 16; b++) w_cur[w_beat*16+b] = m_axi_wdata[b*8+:8];
-        if (m_axi_wlast != (w_beat == 15)) fail($sformatf("wlast %0d on beat %0d", m_axi_wlast, w_beat));
-        if (w_beat == 15) begin
-          w_data_q.push_back(w_cur);
-          w_bursts++;
-          w_beat = 0;
-        end else begin
-          w_beat++;
-        end
-      end
-      pair_bursts();
-
-      // B, committed to memory at the handshake
-      if (b_busy && m_axi_bready) begin
-        b_busy = 0;
-        b_count++;
-        outstanding--;
-        last_b_cycle = cycle;
-        if (b_cur.resp == 2'b00) begin
-          for (int i = 0; i < 256; i++) mem[b_cur.addr+i] = b_cur.data[i];
-        end else if (err_cycle < 0) begin
-          err_cycle = cycle;
-          err_addr  = b_cur.addr;
-          $display("[%0d] SLVERR on B of burst %0d at %08x", cycle, b_cur.index, b_cur.addr);
-        end
-        if (b_cur.addr == hdr_addr) hdr_b_cycle = cycle;
-      end
-      if (!b_busy) begin
-        int k;
-        k = pick_job();
-        if (k >= 0) begin
-          b_cur  = jobs[k];
-          b_busy = 1;
-          jobs.delete(k);
-        end
-      end
-      m_axi_bvalid <= b_busy;
-      m_axi_bid <= b_cur.id;
-      m_axi_bresp <= b_cur.resp;
-
-      // AR
-      if (m_axi_arvalid && m_axi_arready) begin
-        rjob_t r;
-        r.id = m_axi_arid;
-        r.addr = m_axi_araddr;
-        r.index = ar_count;
-        r.due = cycle + urand(r_lat_min, r_lat_max);
-        r.beat = 0;
-        ar_count++;
-        ar_blocks.push_back(m_axi_araddr);
-        rjobs.push_back(r);
-      end
-
-      // R, one beat at a time, interleaved across IDs
-      if (r_busy && m_axi_rready) begin
-        r_busy = 0;
-        if (rjobs[r_cur].index == r_hold_index && rjobs[r_cur].beat == 14) begin
-          r_hold_cycle = cycle + 20;
-          if (abort_mode == ABORT_CYCLE) abort_value = r_hold_cycle + r_hold_offset;
-        end
-        if (m_axi_rresp != 2'b00 && err_cycle < 0) begin
-          err_cycle = cycle;
-          err_addr  = rjobs[r_cur].addr;
-          $display("[%0d] SLVERR on R beat %0d of read %0d at %08x", cycle, rjobs[r_cur].beat,
-                   rjobs[r_cur].index, rjobs[r_cur].addr);
-        end
-        if (rjobs[r_cur].index == r_hold_index && rjobs[r_cur].beat == 15) begin
-          $display("[%0d] rlast of read %0d taken", cycle, r_hold_index);
-        end
-        rjobs[r_cur].beat++;
-        if (rjobs[r_cur].beat == 16) rjobs.delete(r_cur);
-      end
-      if (!r_busy && urand(1, 100) <= r_beat_pct) begin
-        int k;
-        k = pick_read();
-        if (k >= 0) begin
-          r_cur = k;
-          r_busy = 1;
-          m_axi_rid <= rjobs[k].id;
-          m_axi_rdata <= read_beat(rjobs[k].addr + 32'(rjobs[k].beat * 16));
-          m_axi_rresp <= (rjobs[k].index == r_err_index && rjobs[k].beat == r_err_beat) ? 2'b10 : 2'b00;
-          m_axi_rlast <= rjobs[k].beat == 15;
-        end
-      end
-      m_axi_rvalid <= r_busy;
-
-      m_axi_awready <= (cycle >= aw_hold_until) && (urand(1, 100) <= aw_ready_pct);
-      m_axi_wready <= (cycle >= w_hold_until) && (urand(1, 100) <= w_ready_pct);
-      m_axi_arready <= urand(1, 100) <= ar_ready_pct;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Voxel pipeline and record port
-  // ---------------------------------------------------------------------------
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      env_vox_valid <= 1'b0;
-      env_vox_data <= 8'd0;
-      env_vox_nappe <= 9'd0;
-      env_vox_line <= 7'd0;
-      env_vox_evt_id <= 8'd0;
-      env_vox_last <= 1'b0;
-      cmp_rec_ready <= 1'b0;
-    end else begin
-      env_vox_valid <= 1'b0;
-      if (pipe_q.size() > 0 && pipe_q[0].due <= cycle) begin
-        voxel_t v;
-        v = pipe_q.pop_front();
-        env_vox_valid <= 1'b1;
-        env_vox_data <= v.data;
-        env_vox_nappe <= v.nappe;
-        env_vox_line <= v.line;
-        env_vox_evt_id <= v.id;
-        env_vox_last <= v.last;
-      end
-      cmp_rec_ready <= urand(0, 3) != 0;
-      if (cmp_rec_valid && cmp_rec_ready) begin
-        rec_count++;
-        rec_last  = cmp_rec_data;
-        rec_cycle = cycle;
-      end
-      if (cmp_axi_err) axi_err_pulses++;
-      if (cmp_vol_done) begin
-        done_count++;
-        done_cycle = cycle;
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -647,14 +371,8 @@ module tb_cmp_cpd;
     seq_vol_start <= 1'b0;
     pass_values.delete();
     vol_valid = '1;
-    ar_blocks.delete();
-    aw_after_err.delete();
-    hdr_addr = buffer_base(volume);
-    hdr_aw_count = 0;
-    hdr_b_cycle = -1;
-    err_cycle = -1;
-    axi_err_pulses = 0;
-    rec_count = 0;
+    u_bfm.new_volume(buffer_base(volume));
+    u_bfm.rec_count = 0;
     tap_img.delete();
     tap_late = 0;
     tap_err_cycle = -1;
@@ -665,9 +383,9 @@ module tb_cmp_cpd;
   function automatic bit abort_due(int issued, int ar_base, int aw_base);
     case (abort_mode)
       ABORT_VOXEL: return issued == abort_value;
-      ABORT_CYCLE: return cycle >= abort_value;
-      ABORT_AW: return aw_count >= aw_base + abort_value;
-      ABORT_AR: return ar_count >= ar_base + abort_value;
+      ABORT_CYCLE: return u_bfm.r_hold_seen && cycle >= u_bfm.r_hold_cycle + r_hold_offset;
+      ABORT_AW: return u_bfm.aw_count >= aw_base + abort_value;
+      ABORT_AR: return u_bfm.ar_count >= ar_base + abort_value;
       default: return 0;
     endcase
   endfunction
@@ -685,8 +403,8 @@ module tb_cmp_cpd;
     total = voxels();
     aborted = 0;
     while (cycle < last_start + EVENT_GAP) @(posedge clk);
-    ar_base = ar_count;
-    aw_base = aw_count;
+    ar_base = u_bfm.ar_count;
+    aw_base = u_bfm.aw_count;
     @(posedge clk);
     last_start = cycle;
     seq_evt_start <= 1'b1;
@@ -700,7 +418,7 @@ module tb_cmp_cpd;
     issued = 0;
     while (issued < total || (abort_mode != ABORT_NONE && hold_at >= total)) begin
       @(posedge clk);
-      if (axi_err_pulses > 0 || abort_due(issued, ar_base, aw_base)) begin
+      if (u_bfm.axi_err_pulses > 0 || abort_due(issued, ar_base, aw_base)) begin
         $display("[%0d] abort of event id %0d", cycle, id);
         seq_evt_abort <= 1'b1;
         @(posedge clk);
@@ -710,15 +428,13 @@ module tb_cmp_cpd;
       end
       if (issued < total && issued != hold_at && urand(1, 100) <= vox_rate &&
           int'(cmp_room) >= 4 * int'(cfg_lines) + MARGIN) begin
-        voxel_t v;
-        v.due = cycle + vox_pipe;
-        v.data = 8'($urandom);
-        v.nappe = 9'(issued / int'(cfg_lines));
-        v.line = 7'(issued % int'(cfg_lines));
-        v.id = id;
-        v.last = (issued == total - 1);
-        if (lose_at < 0 || issued < lose_at) pipe_q.push_back(v);
-        values.push_back(v.data);
+        bit [7:0] data;
+        data = 8'($urandom);
+        if (lose_at < 0 || issued < lose_at) begin
+          u_bfm.push_voxel(cycle + vox_pipe, data, 9'(issued / int'(cfg_lines)),
+                           7'(issued % int'(cfg_lines)), id, issued == total - 1);
+        end
+        values.push_back(data);
         issued++;
       end
       if (cycle > WATCHDOG) break;
@@ -744,25 +460,25 @@ module tb_cmp_cpd;
     int start;
     int done_before;
     start = cycle;
-    done_before = done_count;
-    while (done_count == done_before) begin
+    done_before = u_bfm.done_count;
+    while (u_bfm.done_count == done_before) begin
       @(posedge clk);
       if (cycle - start > VOL_TIMEOUT) fail($sformatf("volume %0d never completed", volume));
     end
-    if (hdr_b_cycle < 0 || done_cycle <= hdr_b_cycle) begin
-      fail($sformatf("cmp_vol_done at %0d is not after the header B at %0d", done_cycle, hdr_b_cycle));
+    if (u_bfm.hdr_b_cycle < 0 || u_bfm.done_cycle <= u_bfm.hdr_b_cycle) begin
+      fail($sformatf("cmp_vol_done at %0d is not after the header B at %0d", u_bfm.done_cycle, u_bfm.hdr_b_cycle));
     end
-    if (hdr_aw_count != 1) fail($sformatf("header written %0d times", hdr_aw_count));
+    if (u_bfm.hdr_aw_count != 1) fail($sformatf("header written %0d times", u_bfm.hdr_aw_count));
     if (u_cmp.u_cpd.cpd_tbl_valid != 16'd0) fail("in-flight table not empty after the volume");
-    if (w_bursts != aw_count) fail($sformatf("%0d W bursts for %0d AWs", w_bursts, aw_count));
-    if (b_count != aw_count) fail($sformatf("%0d B responses for %0d AWs", b_count, aw_count));
+    if (u_bfm.w_bursts != u_bfm.aw_count) fail($sformatf("%0d W bursts for %0d AWs", u_bfm.w_bursts, u_bfm.aw_count));
+    if (u_bfm.b_count != u_bfm.aw_count) fail($sformatf("%0d B responses for %0d AWs", u_bfm.b_count, u_bfm.aw_count));
   endtask
 
   function automatic bit [31:0] mem_word(bit [31:0] addr);
     bit [31:0] w;
     for (int i = 0; i < 4; i++) begin
-      if (!mem.exists(addr + i)) return 32'hxxxxxxxx;
-      w[i*8+:8] = mem[addr+i];
+      if (!u_bfm.mem.exists(addr + i)) return 32'hxxxxxxxx;
+      w[i*8+:8] = u_bfm.mem[addr+i];
     end
     return w;
   endfunction
@@ -844,10 +560,10 @@ module tb_cmp_cpd;
           want = 8'd0;
           want_rec = 32'd0;
           if (i < voxels()) expect_voxel(b, i, want, want_rec);
-          if (!mem.exists(out_start + i) || mem[out_start+i] !== want) begin
+          if (!u_bfm.mem.exists(out_start + i) || u_bfm.mem[out_start+i] !== want) begin
             if (errors < 8) begin
               $display("brick %0d byte %0d: got %02x expected %02x", b, i,
-                       mem.exists(out_start + i) ? mem[out_start+i] : 8'hxx, want);
+                       u_bfm.mem.exists(out_start + i) ? u_bfm.mem[out_start+i] : 8'hxx, want);
             end
             errors++;
           end
@@ -898,18 +614,18 @@ module tb_cmp_cpd;
     end_volume(0);
     wait_done(volume);
     check_volume(volume, 1, events);
-    if (passes == 1 && ar_blocks.size() != 0) fail("read issued with a single pass");
+    if (passes == 1 && u_bfm.ar_blocks.size() != 0) fail("read issued with a single pass");
   endtask
 
   // Memory model settings
   task automatic set_traffic(int aw_pct, int w_pct, int ar_pct, int bmin, int bmax, int rmin, int rmax);
-    aw_ready_pct = aw_pct;
-    w_ready_pct = w_pct;
-    ar_ready_pct = ar_pct;
-    b_lat_min = bmin;
-    b_lat_max = bmax;
-    r_lat_min = rmin;
-    r_lat_max = rmax;
+    u_bfm.aw_ready_pct = aw_pct;
+    u_bfm.w_ready_pct = w_pct;
+    u_bfm.ar_ready_pct = ar_pct;
+    u_bfm.b_lat_min = bmin;
+    u_bfm.b_lat_max = bmax;
+    u_bfm.r_lat_min = rmin;
+    u_bfm.r_lat_max = rmax;
   endtask
 
   task automatic set_shape(bit [7:0] lines, bit [9:0] nappes);
@@ -924,7 +640,7 @@ module tb_cmp_cpd;
     seq_vol_end = 1'b0;
     seq_evt_start = 1'b0;
     seq_evt_abort = 1'b0;
-    pipe_q.delete();
+    u_bfm.pipe_q.delete();
     #23;
     rst_n = 1'b1;
     clocks(3);
@@ -933,15 +649,15 @@ module tb_cmp_cpd;
   // Fault record of an error response, and its timing
   task automatic check_error_record();
     int limit;
-    if (axi_err_pulses != 1) fail($sformatf("%0d cmp_axi_err pulses", axi_err_pulses));
-    if (rec_count != 1) fail($sformatf("%0d fault records", rec_count));
-    if (rec_last[43:36] != 8'h40) fail($sformatf("record type %02x", rec_last[43:36]));
-    if (rec_last[15:0] != err_addr[23:8]) fail($sformatf("record detail %04x, address %08x",
-                                                          rec_last[15:0], err_addr));
-    limit = rec_cycle - err_cycle;
+    if (u_bfm.axi_err_pulses != 1) fail($sformatf("%0d cmp_axi_err pulses", u_bfm.axi_err_pulses));
+    if (u_bfm.rec_count != 1) fail($sformatf("%0d fault records", u_bfm.rec_count));
+    if (u_bfm.rec_last[43:36] != 8'h40) fail($sformatf("record type %02x", u_bfm.rec_last[43:36]));
+    if (u_bfm.rec_last[15:0] != u_bfm.err_addr[23:8]) fail($sformatf("record detail %04x, address %08x",
+                                                          u_bfm.rec_last[15:0], u_bfm.err_addr));
+    limit = u_bfm.rec_cycle - u_bfm.err_cycle;
     if (limit > REC_LIMIT) fail($sformatf("record %0d clocks after the error", limit));
-    if (hdr_b_cycle < last_b_cycle) fail("header B is not the last B of the volume");
-    $display("[%0d] fault record %011x, %0d clocks after the response", cycle, rec_last, limit);
+    if (u_bfm.hdr_b_cycle < u_bfm.last_b_cycle) fail("header B is not the last B of the volume");
+    $display("[%0d] fault record %011x, %0d clocks after the response", cycle, u_bfm.rec_last, limit);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1015,7 +731,7 @@ module tb_cmp_cpd;
     tries = 0;
     failed_all = 0;
     do begin
-      if (axi_err_pulses > 0) return;
+      if (u_bfm.axi_err_pulses > 0) return;
       if (fail_at >= 0) begin
         abort_mode = ABORT_VOXEL;
         abort_value = fail_at;
@@ -1023,7 +739,7 @@ module tb_cmp_cpd;
       run_event(brick, pass, aborted);
       tries++;
     end while (aborted && tries < 3);
-    failed_all = aborted && axi_err_pulses == 0;
+    failed_all = aborted && u_bfm.axi_err_pulses == 0;
   endtask
 
   // The last line group fails every attempt, in every pass or only in the last one
@@ -1115,7 +831,7 @@ module tb_cmp_cpd;
     bit failed_all;
     int turnarounds;
     set_traffic(100, 100, 100, 2, 4, 4, 8);
-    r_beat_pct = 100;
+    u_bfm.r_beat_pct = 100;
     vox_rate = 100;
     for (int variant = 0; variant < 2; variant++) begin
       int passes;
@@ -1168,25 +884,25 @@ module tb_cmp_cpd;
       cfg_events = 9'd3;
       clocks(4);
       start_volume(v);
-      for (int k = 0; k < 4 && axi_err_pulses == 0; k++) begin
-        if (k == 1 && variant == 0) b_err_index = aw_count + 5;
+      for (int k = 0; k < 4 && u_bfm.axi_err_pulses == 0; k++) begin
+        if (k == 1 && variant == 0) u_bfm.b_err_index = u_bfm.aw_count + 5;
         if (k == 2 && variant == 1) begin
-          r_err_index = ar_count + 5;
-          r_err_beat = 3;
+          u_bfm.r_err_index = u_bfm.ar_count + 5;
+          u_bfm.r_err_beat = 3;
         end
-        for (int e = 0; e < 3 && axi_err_pulses == 0; e++) begin
+        for (int e = 0; e < 3 && u_bfm.axi_err_pulses == 0; e++) begin
           run_group(bricks[e], k, -1, failed_all);
           if (failed_all) fail("an event without a planned abort failed");
         end
       end
-      if (axi_err_pulses == 0) fail("no AXI error in the middle passes");
+      if (u_bfm.axi_err_pulses == 0) fail("no AXI error in the middle passes");
       clocks(urand(0, 4));
       end_volume(1);
       wait_done(v);
       check_volume(v, 0, 3);
       check_error_record();
-      b_err_index = -1;
-      r_err_index = -1;
+      u_bfm.b_err_index = -1;
+      u_bfm.r_err_index = -1;
       v++;
       run_volume(v++, 4, 2'd0, 3);
       run_volume(v++, 3, 2'd1, 2);
@@ -1207,18 +923,18 @@ module tb_cmp_cpd;
     start_volume(volume);
     case (name)
       "abort_wdata": begin
-        b_err_index = aw_count;
-        b_slow_index = aw_count;
-        b_slow_latency = 150;
-        w_hold_after_aw = aw_count + 1;
-        w_hold_len = 40;
+        u_bfm.b_err_index = u_bfm.aw_count;
+        u_bfm.b_slow_index = u_bfm.aw_count;
+        u_bfm.b_slow_latency = 150;
+        u_bfm.w_hold_after_aw = u_bfm.aw_count + 1;
+        u_bfm.w_hold_len = 40;
         run_event(5, 0, aborted);
       end
       "read_before_aw": begin
         abort_mode = ABORT_VOXEL;
         abort_value = 65;
         run_event(5, 0, aborted);
-        aw_hold_until = cycle + 200;
+        u_bfm.aw_hold_until = cycle + 200;
         run_event(5, 0, aborted);
         run_event(5, 1, aborted);
         run_event(5, 2, aborted);
@@ -1230,8 +946,8 @@ module tb_cmp_cpd;
         run_event(5, 2, aborted);
       end
       "retry_first_pass": begin
-        b_slow_index = aw_count;
-        b_slow_latency = 500;
+        u_bfm.b_slow_index = u_bfm.aw_count;
+        u_bfm.b_slow_latency = 500;
         abort_mode = ABORT_AW;
         abort_value = 1;
         hold_at = 100;
@@ -1242,9 +958,9 @@ module tb_cmp_cpd;
       end
       "abort_at_rlast": begin
         run_event(5, 0, aborted);
-        r_hold_index = ar_count + 1;
+        u_bfm.r_hold_index = u_bfm.ar_count + 1;
+        u_bfm.r_hold_seen = 0;
         abort_mode = ABORT_CYCLE;
-        abort_value = 1 << 30;
         hold_at = 100;
         run_event(5, 1, aborted);
         run_event(5, 1, aborted);
@@ -1272,16 +988,16 @@ module tb_cmp_cpd;
       end
       "slverr_mid_rmw": begin
         run_event(5, 0, aborted);
-        r_err_index = ar_count + 1;
-        r_err_beat = 8;
+        u_bfm.r_err_index = u_bfm.ar_count + 1;
+        u_bfm.r_err_beat = 8;
         run_event(5, 1, aborted);
       end
       default: fail({"unknown case ", name});
     endcase
     clocks(urand(0, 4));
-    end_volume(axi_err_pulses != 0);
+    end_volume(u_bfm.axi_err_pulses != 0);
     wait_done(volume);
-    check_volume(volume, axi_err_pulses == 0, 1);
+    check_volume(volume, u_bfm.axi_err_pulses == 0, 1);
   endtask
 
   task automatic scenario_case(string name);
@@ -1293,16 +1009,16 @@ module tb_cmp_cpd;
     for (int r = 0; r < runs; r++) begin
       r_hold_offset = r - 3;
       run_case(2 * r, name);
-      r_hold_index = -1;
+      u_bfm.r_hold_index = -1;
       if (name == "abort_wdata" || name == "slverr_mid_rmw") begin
         check_error_record();
-        foreach (aw_after_err[i]) begin
-          if (aw_after_err[i] == err_addr) fail($sformatf("AW to %08x after its read error", err_addr));
+        foreach (u_bfm.aw_after_err[i]) begin
+          if (u_bfm.aw_after_err[i] == u_bfm.err_addr) fail($sformatf("AW to %08x after its read error", u_bfm.err_addr));
         end
-        b_err_index = -1;
-        b_slow_index = -1;
-        r_err_index = -1;
-        w_hold_after_aw = -1;
+        u_bfm.b_err_index = -1;
+        u_bfm.b_slow_index = -1;
+        u_bfm.r_err_index = -1;
+        u_bfm.w_hold_after_aw = -1;
       end
       set_traffic(70, 70, 60, 2, 80, 5, 80);
       run_volume(2 * r + 1, 3, 0, 1);
@@ -1319,25 +1035,27 @@ module tb_cmp_cpd;
     if (!$value$plusargs("test=%s", test_name)) test_name = {"cmp_", scenario};
     void'($urandom(seed));
     $display("tb_cmp_cpd: scenario %s, seed %0d", scenario, seed);
+    u_bfm.set_defaults();
+    u_bfm.test_name = test_name;
 
     failed = 0;
     cycle = 0;
-    aw_count = 0;
-    w_bursts = 0;
-    ar_count = 0;
-    b_count = 0;
-    r_beat_pct = 80;
-    aw_hold_until = 0;
-    w_hold_until = 0;
-    w_hold_after_aw = -1;
-    w_hold_len = 0;
-    b_err_index = -1;
-    b_slow_index = -1;
-    b_slow_latency = 0;
-    r_err_index = -1;
-    r_err_beat = 0;
-    r_hold_index = -1;
-    r_hold_cycle = 0;
+    u_bfm.aw_count = 0;
+    u_bfm.w_bursts = 0;
+    u_bfm.ar_count = 0;
+    u_bfm.b_count = 0;
+    u_bfm.r_beat_pct = 80;
+    u_bfm.aw_hold_until = 0;
+    u_bfm.w_hold_until = 0;
+    u_bfm.w_hold_after_aw = -1;
+    u_bfm.w_hold_len = 0;
+    u_bfm.b_err_index = -1;
+    u_bfm.b_slow_index = -1;
+    u_bfm.b_slow_latency = 0;
+    u_bfm.r_err_index = -1;
+    u_bfm.r_err_beat = 0;
+    u_bfm.r_hold_index = -1;
+    u_bfm.r_hold_cycle = 0;
     r_hold_offset = 0;
     vox_pipe = PIPE;
     vox_rate = 85;
@@ -1347,15 +1065,15 @@ module tb_cmp_cpd;
     lose_at = -1;
     last_start = 0;
     next_id = 8'($urandom);
-    rec_count = 0;
+    u_bfm.rec_count = 0;
     tap_count = 0;
     tap_late = 0;
     tap_err_cycle = -1;
     tap_last_pass = 0;
-    done_count = 0;
-    hdr_addr = 32'hffffffff;
-    err_cycle = -1;
-    last_b_cycle = 0;
+    u_bfm.done_count = 0;
+    u_bfm.hdr_addr = 32'hffffffff;
+    u_bfm.err_cycle = -1;
+    u_bfm.last_b_cycle = 0;
     cfg_mode = 2'd2;
     cfg_op = 2'd0;
     cfg_passes = 5'd3;
