@@ -445,7 +445,7 @@ module gbf_cmp_cpd (
       !cpd_ord_is_out && (cpd_tbl_evt[cpd_ord_head] != cmp_in_head_id);
   assign cpd_close_id = cpd_tbl_evt[cpd_ord_head];
 
-  // Event ends that drop chunks: the sequencer's abort, or a close
+  // Event ends that drop chunks
   assign cpd_end_now = seq_evt_abort || cpd_close;
   assign cpd_end_id = seq_evt_abort ? seq_evt_id : cpd_close_id;
 
