@@ -130,7 +130,7 @@ test that covers it. A row whose test is not written yet says so.
        the volume header. The converter reads an invalid line as zero, and
        the bits pass to the converter with the buffer and the volume's own
        geometry.
-     - ``scv_stream_8x8``, ``scv_stream_1x64`` (the third volume changes the depth and its group on the azimuth plane fails every retry, in the buffer that the first volume filled: its lines are checked as zero pixel by pixel). The top-level ``scv_invalid_group`` is not written yet.
+     - ``scv_stream_8x8``, ``scv_stream_1x64`` (the third volume changes the depth and its group on the azimuth plane fails every retry, in the buffer that the first volume filled: its lines are checked as zero pixel by pixel), ``scv_invalid_group_8x8`` (top level)
    * - S6
      - With an erasure map of one bit per slot modulo D/16, a new frame
        clears the erasure bit of the slot it replaces while a pending nappe
