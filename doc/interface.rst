@@ -360,13 +360,22 @@ The beamformed value ``b`` is:
 
 * 0 with the empty flag set when ``W_inc = 0``;
 * ``S`` when ``W_inc = W_tot``;
-* otherwise, with ``e = floor(log2 W_inc)``,
-  ``mant = W_inc >> (e - 9)`` for ``e >= 9`` and ``W_inc << (9 - e)``
-  otherwise, ``RECIP[mant] = (2^20 + mant) div (2 mant)``,
-  ``t = W_tot * RECIP[mant]``, ``sh = e - 2``,
-  ``g = (t + 2^(sh-1)) >> sh`` for ``sh > 0``, ``t`` for ``sh = 0`` and
-  ``t << -sh`` for ``sh < 0``, then ``g = min(g, 2^24 - 1)`` and
-  ``b = sat28((S * g + 2^11) >> 12)``.
+* otherwise ``b = sat28((S * g + 2^11) >> 12)``, where the unsigned gain
+  ``g`` (12 fraction bits) is ``W_tot / W_inc`` from one Newton-Raphson step
+  on the reciprocal ROM::
+
+    e    = floor(log2 W_inc)
+    M    = W_inc >> (e - 15) for e >= 15, W_inc << (15 - e) otherwise
+    RECIP[m] = (2^20 + m) div (2 m)            for m = 512 .. 1023
+    r0   = RECIP[M >> 6]
+    u    = M * r0 - 2^25                        (signed, -2^17 <= u < 2^17)
+    r1   = 64 r0 + ((2^18 - r0 * u) >> 19)      (2^15 <= r1 <= 2^16)
+    t    = W_tot * r1
+    g    = min((t + 2^(e + 3)) >> (e + 4), 2^24 - 1)
+
+  Every ``>>`` here is an arithmetic shift that rounds toward minus
+  infinity. ``M`` is the 16-bit mantissa of ``W_inc`` (``2^15 <= M < 2^16``)
+  and ``r1`` is ``2^31 / M`` within a relative error of ``2^-15``.
 
 The gain is restored by weight rather than by element count, so an echo of
 equal amplitude on every element gives the same ``b`` whatever the aperture,
