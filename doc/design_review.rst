@@ -136,3 +136,13 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - The erasure map is indexed by the slot modulo 2D/16.
      - ``win_erasure_map`` (the D = 512 case on port 3)
+   * - S7
+     - On focal points with part of the aperture included, the included
+       weight was cut to 10 bits before the reciprocal ROM. The gain error
+       alone held the beamformed SNR of these points near the 60 dB target,
+       at about 61 dB (1x64) and 60 dB (16x16) in ``model_snr_target``.
+     - moderate
+     - The gain takes the 16-bit mantissa of the included weight and refines
+       the ROM value with one Newton-Raphson step, so the reciprocal is
+       within ``2^-15`` of exact and the ROM is unchanged.
+     - ``model_snr_target`` (renormalized focal points of 1x64 and 16x16), ``das_random_1x64``, ``das_random_8x8``, ``das_random_16x16`` (bit-exact gain against the specification)

@@ -32,7 +32,7 @@ module gbf_das_chk (
 );
 
   localparam int N_CH = `GBF_N_CH;
-  localparam int LATENCY = 12 + ($clog2(N_CH) + 1) / 2;
+  localparam int LATENCY = 16 + ($clog2(N_CH) + 1) / 2;
   localparam int CH_W = $clog2(N_CH);
   localparam logic [7:0] REC_WIN_DBE = 8'h11;
   localparam logic [11:0] CHANNELS = 12'(N_CH);

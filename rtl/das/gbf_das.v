@@ -46,7 +46,7 @@ module gbf_das (
 
   localparam integer LEVELS = $clog2(GBF_N_CH);
   localparam integer TREE_STAGES = (LEVELS + 1) / 2;
-  localparam integer NORM_STAGES = 9;
+  localparam integer NORM_STAGES = 13;
   localparam integer GATHER_STAGES = 3;
   localparam integer TREE_OUT = GATHER_STAGES + TREE_STAGES;
   localparam integer DAS_LATENCY = TREE_OUT + NORM_STAGES;

@@ -13,7 +13,7 @@ module tb_das;
   localparam int ROWS = `GBF_ARRAY_ROWS;
   localparam int COLS = `GBF_ARRAY_COLS;
   localparam int N_CH = ROWS * COLS;
-  localparam int LATENCY = 12 + ($clog2(N_CH) + 1) / 2;
+  localparam int LATENCY = 16 + ($clog2(N_CH) + 1) / 2;
   localparam int WIN_LATENCY = 2;
   localparam int CODE_W = 24;
   localparam int DATA_W = 18;
@@ -242,11 +242,12 @@ module tb_das;
                                          output bit empty);
     int exponent;
     longint mant;
-    longint recip;
+    longint estimate;
+    longint dev;
+    longint inverse;
     longint t;
     longint gain;
     longint product;
-    int shift;
     empty = 1'b0;
     if (w_inc == 0) begin
       empty = 1'b1;
@@ -255,13 +256,15 @@ module tb_das;
     if (w_inc == total) return sum;
     exponent = 0;
     while ((w_inc >> (exponent + 1)) != 0) exponent++;
-    mant = (exponent >= 9) ? (w_inc >> (exponent - 9)) : (w_inc << (9 - exponent));
-    recip = ((64'd1 << 20) + mant) / (2 * mant);
-    t = total * recip;
-    shift = exponent - 2;
-    if (shift > 0) gain = (t + (64'd1 << (shift - 1))) >> shift;
-    else if (shift == 0) gain = t;
-    else gain = t << (-shift);
+    mant = (exponent >= 15) ? (w_inc >> (exponent - 15)) : (w_inc << (15 - exponent));
+
+    // Refine the ROM seed by one Newton-Raphson step
+    estimate = ((64'd1 << 20) + (mant >> 6)) / (2 * (mant >> 6));
+    dev = mant * estimate - (64'sd1 <<< 25);
+    inverse = 64 * estimate + (((64'sd1 <<< 18) - estimate * dev) >>> 19);
+
+    t = total * inverse;
+    gain = (t + (64'sd1 <<< (exponent + 3))) >>> (exponent + 4);
     if (gain > GAIN_MAX) gain = GAIN_MAX;
     product = (sum * gain + 2048) >>> 12;
     if (product > SUM_MAX) product = SUM_MAX;
