@@ -78,8 +78,9 @@ test that covers it. A row whose test is not written yet says so.
        a register two samples 512 apart would share an address.
      - moderate
      - D is a build parameter. A bank maps to fakeregfile 128x64 macros with
-       two samples per row and a hold register for the even sample.
-     - ``win_1x64_d256`` to ``win_16x16_d1024`` (depth sweep), ``ram_win_macro`` (the macro mapping with the hold register). The full-size ``make synth`` with its macro count has not been run.
+       two samples per row, each written into its half of the row through the
+       write mask.
+     - ``win_1x64_d256`` to ``win_16x16_d1024`` (depth sweep), ``ram_win_macro`` (the macro mapping with half-row writes). The full-size ``make synth`` with its macro count has not been run.
    * - R9
      - The deepest nappes issue when the last sample commits, and elements
        whose index lies past the last sample add stale bank contents.

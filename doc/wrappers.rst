@@ -211,28 +211,21 @@ already encoded.
      - out
      - read data, two clocks after ``rd_en``
 
-The bank stores two words per row, the word at an even address in bits 23:0
-and the word at the following odd address in bits 47:24, because the macro
-row is written whole. A write to an even address goes into a hold register
-and replaces any word held there. A write to an odd address whose even
-partner (address minus one) is held writes both words to their row in that
-clock and empties the hold register. A write to an odd address whose partner
-is not held is discarded. This never happens in the window, which writes each
-bank in increasing address order, and the checker reports it.
-
-An even word therefore becomes readable only in the clock after its odd
-partner is written. Until then a read of the even address returns the word
-that the row held before. A held word that a new even write replaces is never
-written.
+A write with ``wr_en`` high stores ``wr_data`` at ``wr_addr`` on the clock
+edge, in any order of addresses. The bank stores two words per row, the word
+at an even address in bits 23:0 and the word at the following odd address in
+bits 47:24, and each write changes only its own half of the row through the
+macro's write mask. A word is readable from the clock after its write.
 
 A read with ``rd_en`` high on edge ``k`` shows the word on ``rd_data`` after
 edge ``k + 2``, that is in the second clock after the read, and ``rd_data``
 keeps it until the next read result. A read of either word of a row in the
-same clock as the odd write that fills that row is undefined. The window
+same clock as a write to either word of that row is undefined. The window
 never does it, and the checker reports it.
 
-While ``rst_n`` is low the hold register is empty, writes are ignored and
-reads give no result. ``rd_data`` and the stored rows are not reset.
+While ``rst_n`` is low reads give no result. A write while ``rst_n`` is low is
+still stored, because the array has no reset, so hold writes off during
+reset. ``rd_data`` and the stored rows are not reset.
 
 gbf_tbl_ram
 ~~~~~~~~~~~
@@ -389,14 +382,14 @@ halo on each side, and the fewer macros on a tie. It tiles the shape across
 the width, with the unused bits written as zero, and down the depth, with the
 upper address bits selecting the macro row. ``gbf_ram_win`` always uses
 ``DEPTH / 256`` fakeregfile_128x64 macros, with row ``r`` of the bank in macro
-``r / 128`` and bits 63:48 written as zero.
+``r / 128`` and bits 63:48 never written.
 
 The macro outputs are defined only in the clock after an enabled read. The
 one-clock wrappers therefore keep the last word read in a register and show
 it in every other clock, and the two-clock wrappers register the macro output
 only after a read. The fakeregfile macros also have a per-bit write mask
-(``wmask_in``). The wrappers tie it high and write whole rows, and the window
-bank keeps its hold register.
+(``wmask_in``). ``gbf_ram_1r1w`` ties it high and writes whole rows, and
+``gbf_ram_win`` sets it over the half row of the word it writes.
 
 The simulation models in ``rtl/common/macros`` have the pin names of the LEF
 files. Synthesis sees the macros as black boxes. The Liberty files do not give
@@ -421,8 +414,8 @@ your file list.
    * - ``gbf_ram_1r1w_checker.sv``, ``gbf_ram_1p_checker.sv``
      - addresses below ``DEPTH``
    * - ``gbf_ram_win_checker.sv``
-     - an odd write finds its even partner held, no read of the row being
-       written, cover of a held word replaced
+     - no read of the row being written, cover of an even word read before
+       its odd partner is written
    * - ``gbf_tbl_ram_checker.sv``
      - ``rd_valid`` exactly two clocks after ``rd_en``, ``rd_sbe`` and
        ``rd_dbe`` never together, write-back only in an idle clock and taken
@@ -468,9 +461,10 @@ takes ``+seed`` and ``+test``, and ends with ``PASS <test>`` or
        (tiled), 40x600 (uneven depth) and 16x64 (flops)
    * - ``ram_win``, ``ram_win_macro``
      - ``tb_ram_win``
-     - in-order writes with gaps, skipped partners and skipped slots, reads of
-       held words, a reset with a word held and an access in the first clock
-       after it, and discarded odd words, at depths 256, 512 and 1024
+     - in-order writes with gaps, skipped partners and skipped slots, writes
+       in random order, reads of an even word before its odd partner, a reset
+       with a write during it and an access in the first clock after it, at
+       depths 256, 512 and 1024
    * - ``secded``
      - ``tb_secded``
      - encoding, every single-bit error and every double-bit error for 16 and

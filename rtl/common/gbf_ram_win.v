@@ -19,32 +19,13 @@ module gbf_ram_win #(
   localparam ROW_AW = AW - 1;
   localparam ROWS = DEPTH / 2;
 
-  reg hold_valid;
-  reg [ROW_AW-1:0] hold_row;
-  reg [WORD_W-1:0] hold_data;
   wire [ROW_AW-1:0] wr_row = wr_addr[AW-1:1];
   wire [ROW_AW-1:0] rd_row = rd_addr[AW-1:1];
-  wire wr_even = wr_en && !wr_addr[0];
-  wire row_wr_en = wr_en && wr_addr[0] && hold_valid && hold_row == wr_row;
-  wire [PAIR_W-1:0] row_wr_data = {wr_data, hold_data};
+  wire wr_odd = wr_addr[0];
   wire [PAIR_W-1:0] row_rd_data_s1;
   reg rd_en_s1;
   reg rd_odd_s1;
   reg [WORD_W-1:0] rd_data_s2;
-
-  // Hold an even word until its odd partner arrives
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hold_valid <= 1'b0;
-    else if (wr_even) hold_valid <= 1'b1;
-    else if (row_wr_en) hold_valid <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (wr_even) begin
-      hold_row  <= wr_row;
-      hold_data <= wr_data;
-    end
-  end
 
   // Track the read through the RAM stage
   always @(posedge clk or negedge rst_n) begin
@@ -69,7 +50,10 @@ module gbf_ram_win #(
       wire [SELECT_W-1:0] rd_select;
       reg [SELECT_W-1:0] rd_select_s1;
       wire [MACROS*MACRO_W-1:0] macro_data;
-      wire [MACRO_W-1:0] padded_data = {{(MACRO_W - PAIR_W) {1'b0}}, row_wr_data};
+      wire [MACRO_W-1:0] row_wr_data = {{(MACRO_W - PAIR_W) {1'b0}}, wr_data, wr_data};
+      wire [MACRO_W-1:0] row_wr_mask = {
+        {(MACRO_W - PAIR_W) {1'b0}}, {WORD_W{wr_odd}}, {WORD_W{!wr_odd}}
+      };
 
       // Pick the macro from the upper row bits
       if (MACROS > 1) begin : g_select
@@ -84,22 +68,21 @@ module gbf_ram_win #(
         if (rd_en) rd_select_s1 <= rd_select;
       end
 
-      // Place two words in each 64-bit row
+      // Write each word into its half of the 64-bit row through the mask
       genvar index;
       for (index = 0; index < MACROS; index = index + 1) begin : g_bank
         localparam [SELECT_W-1:0] SELECT_ID = index;
 
-        gbf_ram_1r1w_macro #(
-            .WIDTH(MACRO_W),
-            .DEPTH(MACRO_D)
-        ) u_macro (
-            .clk(clk),
-            .wr_en(row_wr_en && wr_select == SELECT_ID),
-            .wr_addr(wr_row[MACRO_AW-1:0]),
-            .wr_data(padded_data),
-            .rd_en(rd_en && rd_select == SELECT_ID),
-            .rd_addr(rd_row[MACRO_AW-1:0]),
-            .rd_data(macro_data[index*MACRO_W+:MACRO_W])
+        fakeregfile_128x64 u_macro (
+            .rclk(clk),
+            .ren_in(rd_en && rd_select == SELECT_ID),
+            .raddr_in(rd_row[MACRO_AW-1:0]),
+            .rdata_out(macro_data[index*MACRO_W+:MACRO_W]),
+            .wclk(clk),
+            .wen_in(wr_en && wr_select == SELECT_ID),
+            .waddr_in(wr_row[MACRO_AW-1:0]),
+            .wdata_in(row_wr_data),
+            .wmask_in(row_wr_mask)
         );
       end
 
@@ -112,7 +95,8 @@ module gbf_ram_win #(
 
       // Read the old row when both ports meet on one row
       always @(posedge clk) begin
-        if (row_wr_en) mem[wr_row] <= row_wr_data;
+        if (wr_en && wr_odd) mem[wr_row][PAIR_W-1:WORD_W] <= wr_data;
+        if (wr_en && !wr_odd) mem[wr_row][WORD_W-1:0] <= wr_data;
         if (rd_en) row_s1 <= mem[rd_row];
       end
 

@@ -125,10 +125,9 @@ module gbf_win_port (
   end
 
   // Stop the port after an overrun. The pointer holds, so no nappe reads a slot that lost
-  // a write, and no odd sample reaches a bank whose even partner was refused.
+  // a write.
   reg  win_frozen;
   wire win_wr_do_s1 = win_wr_valid_s1 && win_wr_ok_s1 && !win_frozen;
-  wire win_row_wr_s1 = win_wr_do_s1 && win_wr_index_s1[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,7 +182,7 @@ module gbf_win_port (
 
       // Skip the read of a row being written. Only an element out of window can meet a
       // write, and its data is discarded, but the macro row is undefined in that clock.
-      assign row_hit = win_row_wr_s1 && (win_wr_group_s1 == GROUP_ID) &&
+      assign row_hit = win_wr_do_s1 && (win_wr_group_s1 == GROUP_ID) &&
           (rd_index[ch*IW+1+:GBF_D_W-1] == win_wr_index_s1[GBF_D_W-1:1]);
 
       gbf_ram_win #(

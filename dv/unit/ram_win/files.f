@@ -1,8 +1,5 @@
 +incdir+rtl/include
 rtl/common/gbf_ram_win.v
-rtl/common/gbf_ram_1r1w_macro.v
-rtl/common/macros/fakeregfile_32x46.v
-rtl/common/macros/fakeregfile_64x64.v
 rtl/common/macros/fakeregfile_128x64.v
 dv/checkers/gbf_ram_win_checker.sv
 dv/unit/ram_win/ram_win_harness.sv

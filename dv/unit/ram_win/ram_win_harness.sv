@@ -7,15 +7,10 @@ module ram_win_harness #(
 ) (
     input clk,
     input start,
-    output logic ready,
-    input misuse_start,
-    output logic misuse_done,
-    input resume,
     output logic done
 );
 
   localparam int AW = $clog2(DEPTH);
-  localparam int ROWS = DEPTH / 2;
 
   typedef struct {
     bit valid;
@@ -32,21 +27,18 @@ module ram_win_harness #(
   logic [AW-1:0] rd_addr;
   wire [23:0] rd_data;
 
-  // Model of the rows and the hold register
+  // Model of the words
   logic [23:0] word_model[DEPTH];
   bit known[DEPTH];
-  bit hold_valid;
-  int hold_addr;
-  logic [23:0] hold_data;
+  int unpaired;
   read_t pipe[2];
   read_t visible;
 
   int reads;
   int writes;
   int checks;
-  int held_reads;
-  int replaced;
-  int dropped;
+  int lone_reads;
+  int reset_writes;
   int next_sample;
   int wait_cycles;
   int last_even;
@@ -72,20 +64,9 @@ module ram_win_harness #(
 
   // Apply the sampled write to the model
   function automatic void model_write(input int addr, input logic [23:0] data);
-    if (addr % 2 == 0) begin
-      if (hold_valid) replaced++;
-      hold_valid = 1'b1;
-      hold_addr  = addr;
-      hold_data  = data;
-    end else if (hold_valid && hold_addr == addr - 1) begin
-      word_model[addr-1] = hold_data;
-      word_model[addr] = data;
-      known[addr-1] = 1'b1;
-      known[addr] = 1'b1;
-      hold_valid = 1'b0;
-    end else begin
-      dropped++;
-    end
+    word_model[addr] = data;
+    known[addr] = 1'b1;
+    unpaired = (addr % 2 == 0) ? addr : -1;
   endfunction
 
   // Check the output, apply the sampled operations, drive the next ones
@@ -110,13 +91,14 @@ module ram_win_harness #(
     sampled.addr  = int'(rd_addr);
     if (sampled.valid) begin
       reads++;
-      if (hold_valid && int'(rd_addr) == hold_addr) held_reads++;
+      if (int'(rd_addr) == unpaired) lone_reads++;
     end
     pipe[1] = pipe[0];
     pipe[0] = sampled;
-    if (wr_en && rst_n) begin
+    if (wr_en) begin
       model_write(int'(wr_addr), wr_data);
       writes++;
+      if (!rst_n) reset_writes++;
     end
 
     wr_en   <= next_wr_en;
@@ -144,35 +126,45 @@ module ram_win_harness #(
         wait_cycles--;
       end
 
-      // Read around the words being written
+      // Read around the words being written, never the row of this write
       if (choice < 30) read_addr = last_even;
       else if (choice < 50) read_addr = last_even + 1;
       else read_addr = $urandom_range(DEPTH - 1);
-      if (do_write && write_addr % 2 == 1 && read_addr / 2 == write_addr / 2)
-        read_addr = (read_addr + 2) % DEPTH;
+      if (do_write && read_addr / 2 == write_addr / 2) read_addr = (read_addr + 2) % DEPTH;
       step(do_write, write_addr, $urandom_range(99) < 80, read_addr);
     end
   endtask
 
-  // Reset in mid-traffic while a word is held
+  // Write and read anywhere, in any order
+  task automatic scatter(input int cycles);
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      automatic bit do_write = $urandom_range(99) < 50;
+      automatic int write_addr = $urandom_range(DEPTH - 1);
+      automatic int read_addr = $urandom_range(DEPTH - 1);
+      if ($urandom_range(99) < 30) read_addr = write_addr ^ 1;
+      if (do_write && read_addr / 2 == write_addr / 2) read_addr = (read_addr + 2) % DEPTH;
+      step(do_write, write_addr, $urandom_range(99) < 80, read_addr);
+    end
+  endtask
+
+  // Reset in mid-traffic, after an even word without its partner
   task automatic reset_pulse();
     automatic int even = (next_sample + 1) / 2 * 2 % DEPTH;
-    step(1'b1, even, 1'b1, even);
+    step(1'b1, even, 1'b0, 0);
     step(1'b0, 0, 1'b1, even);
+    step(1'b0, 0, 1'b0, 0);
+    step(1'b0, 0, 1'b0, 0);
     repeat ($urandom_range(1000, 100)) #1ps;
     rst_n = 1'b0;
-    hold_valid = 1'b0;
     pipe[0].valid = 1'b0;
-    $display("[%s] D%0d: reset with word %0d held", TEST, DEPTH, even);
+    $display("[%s] D%0d: reset after the lone even word %0d", TEST, DEPTH, even);
 
-    // Accesses during reset are ignored
+    // Reads during reset give no result, and writes are still stored
     step(1'b1, even + 1, 1'b1, even);
-    step(1'b1, (even + 2) % DEPTH, 1'b0, 0);
-    @(posedge clk);
+    step(1'b1, (even + 2) % DEPTH, 1'b1, even);
     rst_n <= 1'b1;
 
     // Access in the first clock after reset
-    step(1'b1, (even + 2) % DEPTH, 1'b1, even);
     step(1'b1, (even + 3) % DEPTH, 1'b1, even + 1);
     step(1'b0, 0, 1'b1, (even + 2) % DEPTH);
     step(1'b0, 0, 1'b1, (even + 3) % DEPTH);
@@ -185,33 +177,15 @@ module ram_win_harness #(
     repeat (3) step(1'b0, 0, 1'b0, 0);
   endtask
 
-  // Odd words without their partner are dropped
-  task automatic misuse();
-    automatic int row = ((next_sample + 1) / 2 + 3) % ROWS;
-    automatic int odd = 2 * row + 1;
-    automatic int other = 2 * ((row + 2) % ROWS) + 1;
-    step(1'b1, odd, 1'b0, 0);
-    step(1'b1, odd - 1, 1'b1, odd);
-    step(1'b1, other, 1'b0, 0);
-    step(1'b1, odd, 1'b1, other);
-    step(1'b0, 0, 1'b1, odd);
-    step(1'b0, 0, 1'b1, odd - 1);
-    step(1'b0, 0, 1'b1, other);
-    idle();
-    next_sample = (odd + 1) % DEPTH;
-  endtask
-
   initial begin
     rst_n = 1'b0;
-    ready = 1'b0;
-    misuse_done = 1'b0;
     wr_en = 1'b0;
     wr_addr = '0;
     wr_data = '0;
     rd_en = 1'b0;
     rd_addr = '0;
     done = 1'b0;
-    hold_valid = 1'b0;
+    unpaired = -1;
     visible = '{default: 0};
     pipe[0] = '{default: 0};
     pipe[1] = '{default: 0};
@@ -219,9 +193,8 @@ module ram_win_harness #(
     reads = 0;
     writes = 0;
     checks = 0;
-    held_reads = 0;
-    replaced = 0;
-    dropped = 0;
+    lone_reads = 0;
+    reset_writes = 0;
     next_sample = 0;
     wait_cycles = 0;
     last_even = 0;
@@ -231,24 +204,18 @@ module ram_win_harness #(
     @(posedge clk);
     rst_n <= 1'b1;
 
-    // Fill back to back, then window traffic
+    // Fill back to back, then window traffic and random order
     traffic(DEPTH + 8, 0);
     traffic(CYCLES / 2, 9);
     reset_pulse();
     traffic(CYCLES / 2, 3);
-    idle();
-    ready = 1'b1;
-    wait (misuse_start);
-    misuse();
-    misuse_done = 1'b1;
-    wait (resume);
-    traffic(200, 9);
+    scatter(CYCLES / 2);
     idle();
 
-    if (dropped != 2) fail($sformatf("D%0d: %0d odd words dropped, expected 2", DEPTH, dropped));
-    if (held_reads == 0 || replaced == 0) fail("hold register cases not reached");
-    $display("[%s] D%0d: %0d writes, %0d reads, %0d checks, %0d reads of held words, %0d replaced",
-             TEST, DEPTH, writes, reads, checks, held_reads, replaced);
+    if (lone_reads == 0) fail("no read of an even word before its odd partner");
+    if (reset_writes != 1) fail($sformatf("%0d writes during reset, expected 1", reset_writes));
+    $display("[%s] D%0d: %0d writes, %0d reads, %0d checks, %0d reads of an even word alone", TEST,
+             DEPTH, writes, reads, checks, lone_reads);
     done = 1'b1;
   end
 
