@@ -2,43 +2,43 @@
 `include "gbf_build.vh"
 
 module gbf_das (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    tbl_ld_en,
-    input  wire [             3:0] tbl_ld_sel,
-    input  wire [            17:0] tbl_ld_addr,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              tbl_ld_en,
+    input  wire [        `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    input  wire [       `GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
     // Only bits 15:0 of a word belong to the apodization table
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [            31:0] tbl_ld_data,
+    input  wire [       `GBF_TBL_DATA_W-1:0] tbl_ld_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                    seq_evt_start,
-    input  wire [   `GBF_N_CH-1:0] cfg_chmask,
-    input  wire [   `GBF_N_CH-1:0] hlth_mask,
-    input  wire                    rxd_rd_valid,
-    input  wire [   `GBF_N_CH-1:0] rxd_rd_outwin,
-    input  wire [   `GBF_N_CH-1:0] rxd_rd_outap,
-    input  wire [             8:0] rxd_fp_nappe,
-    input  wire [             6:0] rxd_fp_line,
-    input  wire [             7:0] rxd_fp_evt_id,
-    input  wire                    rxd_fp_first,
-    input  wire                    rxd_fp_last,
-    input  wire [`GBF_N_CH*24-1:0] win_rd_data,
-    input  wire [   `GBF_N_CH-1:0] win_rd_erased,
-    output wire                    das_fp_valid,
-    output wire [            27:0] das_fp_value,
-    output wire                    das_fp_empty,
-    output wire [            10:0] das_fp_ninc,
-    output wire [             8:0] das_fp_nappe,
-    output wire [             6:0] das_fp_line,
-    output wire [             7:0] das_fp_evt_id,
-    output wire                    das_fp_first,
-    output wire                    das_fp_last,
-    output wire                    das_rec_valid,
-    input  wire                    das_rec_ready,
-    output wire [          44-1:0] das_rec_data,
-    output wire [            31:0] das_win_sbe_count,
-    output wire [            31:0] das_win_dbe_count,
-    output wire [            31:0] das_empty_count
+    input  wire                              seq_evt_start,
+    input  wire [             `GBF_N_CH-1:0] cfg_chmask,
+    input  wire [             `GBF_N_CH-1:0] hlth_mask,
+    input  wire                              rxd_rd_valid,
+    input  wire [             `GBF_N_CH-1:0] rxd_rd_outwin,
+    input  wire [             `GBF_N_CH-1:0] rxd_rd_outap,
+    input  wire [          `GBF_NAPPE_W-1:0] rxd_fp_nappe,
+    input  wire [           `GBF_LINE_W-1:0] rxd_fp_line,
+    input  wire [         `GBF_EVT_ID_W-1:0] rxd_fp_evt_id,
+    input  wire                              rxd_fp_first,
+    input  wire                              rxd_fp_last,
+    input  wire [`GBF_N_CH*`GBF_WCODE_W-1:0] win_rd_data,
+    input  wire [             `GBF_N_CH-1:0] win_rd_erased,
+    output wire                              das_fp_valid,
+    output wire [            `GBF_SUM_W-1:0] das_fp_value,
+    output wire                              das_fp_empty,
+    output wire [           `GBF_NINC_W-1:0] das_fp_ninc,
+    output wire [          `GBF_NAPPE_W-1:0] das_fp_nappe,
+    output wire [           `GBF_LINE_W-1:0] das_fp_line,
+    output wire [         `GBF_EVT_ID_W-1:0] das_fp_evt_id,
+    output wire                              das_fp_first,
+    output wire                              das_fp_last,
+    output wire                              das_rec_valid,
+    input  wire                              das_rec_ready,
+    output wire [            `GBF_REC_W-1:0] das_rec_data,
+    output wire [          `GBF_COUNT_W-1:0] das_win_sbe_count,
+    output wire [          `GBF_COUNT_W-1:0] das_win_dbe_count,
+    output wire [          `GBF_COUNT_W-1:0] das_empty_count
 );
 
   `include "gbf_params.vh"
@@ -92,7 +92,7 @@ module gbf_das (
   wire    [            COUNT_W-1:0] das_tree_dbe;
   wire    [          GBF_SUM_W-1:0] das_sum;
   reg     [         GBF_WSUM_W-1:0] das_w_inc;
-  reg     [                   10:0] das_ninc;
+  reg     [        `GBF_NINC_W-1:0] das_ninc;
   reg     [         GBF_WSUM_W-1:0] das_w_tot;
   wire    [          GBF_SUM_W-1:0] das_value;
   wire                              das_empty;
@@ -244,7 +244,7 @@ module gbf_das (
   always @(*) begin
     das_w_inc = {GBF_WSUM_W{1'b0}};
     das_w_inc[GBF_APOD_W+LEVELS-1:0] = das_tree_weight;
-    das_ninc = 11'd0;
+    das_ninc = {`GBF_NINC_W{1'b0}};
     das_ninc[COUNT_W-1:0] = das_ninc_s[DAS_LATENCY];
   end
 

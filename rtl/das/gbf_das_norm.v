@@ -1,17 +1,18 @@
 // Weight renormalization
+`include "gbf_build.vh"
 
 module gbf_das_norm (
-    input         clk,
-    input  [27:0] norm_sum,
-    input  [25:0] norm_w_inc,
-    input  [25:0] norm_w_tot,
-    output [27:0] norm_value,
-    output        norm_empty
+    input                    clk,
+    input  [ `GBF_SUM_W-1:0] norm_sum,
+    input  [`GBF_WSUM_W-1:0] norm_w_inc,
+    input  [`GBF_WSUM_W-1:0] norm_w_tot,
+    output [ `GBF_SUM_W-1:0] norm_value,
+    output                   norm_empty
 );
 
   localparam integer STAGES = 13;
-  localparam integer SUM_W = 28;
-  localparam integer WSUM_W = 26;
+  localparam integer SUM_W = `GBF_SUM_W;
+  localparam integer WSUM_W = `GBF_WSUM_W;
   localparam integer EXP_W = 5;
   localparam integer MANT_W = 16;
   localparam integer INDEX_W = 9;

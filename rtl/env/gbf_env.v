@@ -2,34 +2,34 @@
 `include "gbf_build.vh"
 
 module gbf_env (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  7:0] cfg_lines,
-    input  wire [  9:0] cfg_nappes,
-    input  wire [  3:0] cfg_env_shift,
-    input  wire [127:0] cfg_fir_i,
-    input  wire [127:0] cfg_fir_q,
-    input  wire [ 15:0] cfg_log_gain,
-    input  wire [ 31:0] cfg_log_offset,
-    input  wire         seq_evt_abort,
-    input  wire [  7:0] seq_evt_id,
-    input  wire         das_fp_valid,
-    input  wire [ 27:0] das_fp_value,
-    input  wire         das_fp_empty,
-    input  wire [  8:0] das_fp_nappe,
-    input  wire [  6:0] das_fp_line,
-    input  wire [  7:0] das_fp_evt_id,
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire [            `GBF_LINES_W-1:0] cfg_lines,
+    input  wire [           `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [        `GBF_ENV_SHIFT_W-1:0] cfg_env_shift,
+    input  wire [`GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_i,
+    input  wire [`GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_q,
+    input  wire [         `GBF_LOG_GAIN_W-1:0] cfg_log_gain,
+    input  wire [       `GBF_LOG_OFFSET_W-1:0] cfg_log_offset,
+    input  wire                                seq_evt_abort,
+    input  wire [           `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input  wire                                das_fp_valid,
+    input  wire [              `GBF_SUM_W-1:0] das_fp_value,
+    input  wire                                das_fp_empty,
+    input  wire [            `GBF_NAPPE_W-1:0] das_fp_nappe,
+    input  wire [             `GBF_LINE_W-1:0] das_fp_line,
+    input  wire [           `GBF_EVT_ID_W-1:0] das_fp_evt_id,
     // The event's first focal point is nappe 0, line 0, which the nappe alone shows
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire         das_fp_first,
+    input  wire                                das_fp_first,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire         das_fp_last,
-    output wire         env_vox_valid,
-    output wire [  7:0] env_vox_data,
-    output wire [  8:0] env_vox_nappe,
-    output wire [  6:0] env_vox_line,
-    output wire [  7:0] env_vox_evt_id,
-    output wire         env_vox_last
+    input  wire                                das_fp_last,
+    output wire                                env_vox_valid,
+    output wire [              `GBF_VOX_W-1:0] env_vox_data,
+    output wire [            `GBF_NAPPE_W-1:0] env_vox_nappe,
+    output wire [             `GBF_LINE_W-1:0] env_vox_line,
+    output wire [           `GBF_EVT_ID_W-1:0] env_vox_evt_id,
+    output wire                                env_vox_last
 );
 
   `include "gbf_params.vh"
@@ -106,8 +106,8 @@ module gbf_env (
   reg     [   GBF_EVT_ID_W-1:0] env_evt_s           [1:OUT_STAGE];
 
   // Datapath
-  wire    [               19:0] env_fir_i;
-  wire    [               19:0] env_fir_q;
+  wire    [      `GBF_IQ_W-1:0] env_fir_i;
+  wire    [      `GBF_IQ_W-1:0] env_fir_q;
   wire    [                7:0] env_voxel;
 
   integer                       stage;

@@ -1,12 +1,13 @@
 // Quadrature FIR pair
+`include "gbf_build.vh"
 
 module gbf_env_fir (
-    input          clk,
-    input  [143:0] fir_taps,
-    input  [127:0] cfg_fir_i,
-    input  [127:0] cfg_fir_q,
-    output [ 19:0] fir_i,
-    output [ 19:0] fir_q
+    input                                    clk,
+    input  [`GBF_FIR_TAPS*`GBF_ENV_IN_W-1:0] fir_taps,
+    input  [   `GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_i,
+    input  [   `GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_q,
+    output [                  `GBF_IQ_W-1:0] fir_i,
+    output [                  `GBF_IQ_W-1:0] fir_q
 );
 
   localparam integer TAPS = 8;

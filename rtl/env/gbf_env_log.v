@@ -1,12 +1,13 @@
 // Power and log compression
+`include "gbf_build.vh"
 
 module gbf_env_log (
-    input         clk,
-    input  [19:0] log_i,
-    input  [19:0] log_q,
-    input  [15:0] cfg_log_gain,
-    input  [31:0] cfg_log_offset,
-    output [ 7:0] log_voxel
+    input                          clk,
+    input  [        `GBF_IQ_W-1:0] log_i,
+    input  [        `GBF_IQ_W-1:0] log_q,
+    input  [  `GBF_LOG_GAIN_W-1:0] cfg_log_gain,
+    input  [`GBF_LOG_OFFSET_W-1:0] cfg_log_offset,
+    output [       `GBF_VOX_W-1:0] log_voxel
 );
 
   localparam integer IQ_W = 20;

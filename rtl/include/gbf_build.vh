@@ -17,4 +17,67 @@
 `define GBF_PORTS (`GBF_N_CH / 64)
 `define GBF_D_W ($clog2(`GBF_WIN_DEPTH))
 
+// Link words and window
+`define GBF_CH_PER_PORT 64
+`define GBF_SMP_PER_WORD 8
+`define GBF_LNK_W 112
+`define GBF_WORD_GROUP_W 3
+`define GBF_IDX_W 14
+`define GBF_COMMIT_W 15
+`define GBF_SLOT_W 9
+`define GBF_SLOTS_W 10
+`define GBF_SKEW_W 8
+`define GBF_EVT_ID_W 8
+`define GBF_REC_W 44
+`define GBF_LINK_SEL_W 4
+`define GBF_LINK_STAT_W 16
+
+// Table load port and table errors
+`define GBF_TBL_SEL_W 4
+`define GBF_TBL_ADDR_W 18
+`define GBF_TBL_DATA_W 32
+`define GBF_TBL_ERR_W 16
+`define GBF_PORT_CH_W 6
+`define GBF_TGC_ADDR_W 9
+`define GBF_TGC_W 16
+
+// Events, lines and focal points
+`define GBF_ORIGIN_W 6
+`define GBF_ORIGIN_ADDR_W 8
+`define GBF_ORIGIN_WORD_W 31
+`define GBF_ANGLE_W 6
+`define GBF_ANGLE_WORD_W 32
+`define GBF_LINE_W 7
+`define GBF_LINES_W 8
+`define GBF_NAPPE_W 9
+`define GBF_NAPPES_W 10
+`define GBF_STEP_W 13
+`define GBF_SPAN_W 11
+`define GBF_LO0_W 13
+`define GBF_RADIUS_W 16
+`define GBF_RADIUS_STEP_W 12
+`define GBF_PITCH_W 16
+`define GBF_FNUM_W 8
+`define GBF_Q4_W 18
+`define GBF_STEER_W 16
+`define GBF_REF_W 16
+`define GBF_ROW_SLOT_W 2
+`define GBF_CMP_ROOM_W 11
+`define GBF_COUNT_W 32
+
+// Sum, envelope and voxels
+`define GBF_WSMP_W 18
+`define GBF_WCODE_W 24
+`define GBF_SUM_W 28
+`define GBF_WSUM_W 26
+`define GBF_NINC_W 11
+`define GBF_ENV_SHIFT_W 4
+`define GBF_FIR_TAPS 8
+`define GBF_TAP_W 16
+`define GBF_ENV_IN_W 18
+`define GBF_IQ_W 20
+`define GBF_LOG_GAIN_W 16
+`define GBF_LOG_OFFSET_W 32
+`define GBF_VOX_W 8
+
 `endif

@@ -4,45 +4,45 @@
 module gbf_lnk_port #(
     parameter integer PORT = 0
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         lnk_data_empty,
-    output wire         lnk_data_pop,
-    input  wire         lnk_hdr_empty,
-    output wire         lnk_hdr_pop,
-    input  wire [111:0] lnk_in_data,
-    input  wire         lnk_in_has_data,
-    input  wire         lnk_in_first,
-    input  wire         lnk_in_last,
-    input  wire [  8:0] lnk_in_slot,
-    input  wire [  7:0] lnk_in_evt,
-    input  wire         lnk_in_hdr_bad,
-    input  wire         lnk_in_malformed,
-    input  wire         lnk_in_length,
-    input  wire         lnk_in_crc,
-    input  wire         seq_evt_start,
-    input  wire         seq_evt_active,
-    input  wire [  7:0] seq_evt_id,
-    input  wire [  9:0] cfg_slots,
-    input  wire [  9:0] lnk_slots,
-    input  wire         lnk_dl_fire,
-    input  wire [  9:0] lnk_dl_slot,
-    output reg          lnk_wr_valid_s2,
-    output reg          lnk_wr_first_s2,
-    output reg  [ 13:0] lnk_wr_index_s2,
-    output reg  [  2:0] lnk_wr_group_s2,
-    output reg  [111:0] lnk_wr_data_s2,
-    output reg          lnk_slot_valid_s2,
-    output reg          lnk_slot_erase_s2,
-    output reg  [  8:0] lnk_slot_index_s2,
-    output reg          lnk_dl_erase_s2,
-    output reg          lnk_rec_valid,
-    output reg  [ 43:0] lnk_rec_data,
-    input  wire         lnk_rec_take,
-    output reg  [ 15:0] lnk_count_good,
-    output reg  [ 15:0] lnk_count_erased,
-    output reg  [ 15:0] lnk_count_dropped,
-    output reg  [ 15:0] lnk_count_late
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         lnk_data_empty,
+    output wire                         lnk_data_pop,
+    input  wire                         lnk_hdr_empty,
+    output wire                         lnk_hdr_pop,
+    input  wire [       `GBF_LNK_W-1:0] lnk_in_data,
+    input  wire                         lnk_in_has_data,
+    input  wire                         lnk_in_first,
+    input  wire                         lnk_in_last,
+    input  wire [      `GBF_SLOT_W-1:0] lnk_in_slot,
+    input  wire [    `GBF_EVT_ID_W-1:0] lnk_in_evt,
+    input  wire                         lnk_in_hdr_bad,
+    input  wire                         lnk_in_malformed,
+    input  wire                         lnk_in_length,
+    input  wire                         lnk_in_crc,
+    input  wire                         seq_evt_start,
+    input  wire                         seq_evt_active,
+    input  wire [    `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input  wire [     `GBF_SLOTS_W-1:0] cfg_slots,
+    input  wire [     `GBF_SLOTS_W-1:0] lnk_slots,
+    input  wire                         lnk_dl_fire,
+    input  wire [     `GBF_SLOTS_W-1:0] lnk_dl_slot,
+    output reg                          lnk_wr_valid_s2,
+    output reg                          lnk_wr_first_s2,
+    output reg  [       `GBF_IDX_W-1:0] lnk_wr_index_s2,
+    output reg  [`GBF_WORD_GROUP_W-1:0] lnk_wr_group_s2,
+    output reg  [       `GBF_LNK_W-1:0] lnk_wr_data_s2,
+    output reg                          lnk_slot_valid_s2,
+    output reg                          lnk_slot_erase_s2,
+    output reg  [      `GBF_SLOT_W-1:0] lnk_slot_index_s2,
+    output reg                          lnk_dl_erase_s2,
+    output reg                          lnk_rec_valid,
+    output reg  [       `GBF_REC_W-1:0] lnk_rec_data,
+    input  wire                         lnk_rec_take,
+    output reg  [ `GBF_LINK_STAT_W-1:0] lnk_count_good,
+    output reg  [ `GBF_LINK_STAT_W-1:0] lnk_count_erased,
+    output reg  [ `GBF_LINK_STAT_W-1:0] lnk_count_dropped,
+    output reg  [ `GBF_LINK_STAT_W-1:0] lnk_count_late
 );
 
   `include "gbf_params.vh"
@@ -54,37 +54,37 @@ module gbf_lnk_port #(
   localparam integer VQ_DEPTH = 1 << VQ_AW;
 
   // Entry register
-  reg          lnk_valid_s1;
-  reg  [111:0] lnk_data_s1;
-  reg          lnk_has_data_s1;
-  reg          lnk_first_s1;
-  reg          lnk_last_s1;
-  reg  [  8:0] lnk_slot_s1;
-  reg  [  7:0] lnk_evt_s1;
-  reg          lnk_hdr_bad_s1;
-  reg          lnk_in_range_s1;
-  reg          lnk_malformed_s1;
-  reg          lnk_length_s1;
-  reg          lnk_crc_s1;
+  reg                  lnk_valid_s1;
+  reg  [GBF_LNK_W-1:0] lnk_data_s1;
+  reg                  lnk_has_data_s1;
+  reg                  lnk_first_s1;
+  reg                  lnk_last_s1;
+  reg  [          8:0] lnk_slot_s1;
+  reg  [          7:0] lnk_evt_s1;
+  reg                  lnk_hdr_bad_s1;
+  reg                  lnk_in_range_s1;
+  reg                  lnk_malformed_s1;
+  reg                  lnk_length_s1;
+  reg                  lnk_crc_s1;
 
   // Open frame
-  reg          lnk_open;
-  reg  [  8:0] lnk_frame_slot;
-  reg          lnk_frame_written;
-  reg          lnk_frame_in_event;
-  reg          lnk_frame_evt_ok;
-  reg          lnk_frame_bad;
-  reg  [  7:0] lnk_word;
+  reg                  lnk_open;
+  reg  [          8:0] lnk_frame_slot;
+  reg                  lnk_frame_written;
+  reg                  lnk_frame_in_event;
+  reg                  lnk_frame_evt_ok;
+  reg                  lnk_frame_bad;
+  reg  [          7:0] lnk_word;
 
   // Slot state
-  reg  [  9:0] lnk_expected;
-  reg  [  9:0] lnk_emit;
+  reg  [          9:0] lnk_expected;
+  reg  [          9:0] lnk_emit;
 
   // A frame that lost its trailer is closed in a clock of its own, before
   // the next frame's first entry is taken, so that one clock never holds two
   // verdicts of one port.
-  wire         lnk_stall = lnk_valid_s1 && lnk_first_s1 && lnk_open;
-  wire         lnk_proc = lnk_valid_s1 && !lnk_stall;
+  wire                 lnk_stall = lnk_valid_s1 && lnk_first_s1 && lnk_open;
+  wire                 lnk_proc = lnk_valid_s1 && !lnk_stall;
 
   // A first entry waits for its header, which crosses in a FIFO of its own
   assign lnk_data_pop = !lnk_data_empty && !lnk_stall && (!lnk_in_first || !lnk_hdr_empty);

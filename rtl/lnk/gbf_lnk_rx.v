@@ -4,25 +4,25 @@
 module gbf_lnk_rx #(
     parameter integer PORT = 0
 ) (
-    input  wire         lnk_clk,
-    input  wire         lnk_rst_n,
-    input  wire         lnk_valid,
-    input  wire         lnk_ctrl,
-    input  wire [111:0] lnk_data,
-    input  wire         lnk_data_full,
-    input  wire         lnk_hdr_full,
-    output wire         lnk_data_push,
-    output wire         lnk_hdr_push,
-    output reg  [111:0] lnk_out_data_s3,
-    output reg          lnk_out_has_data_s3,
-    output reg          lnk_out_first_s3,
-    output reg          lnk_out_last_s3,
-    output reg  [  8:0] lnk_out_slot_s3,
-    output reg  [  7:0] lnk_out_evt_s3,
-    output reg          lnk_out_hdr_bad_s3,
-    output reg          lnk_out_malformed_s3,
-    output reg          lnk_out_length_s3,
-    output reg          lnk_out_crc_s3
+    input  wire                     lnk_clk,
+    input  wire                     lnk_rst_n,
+    input  wire                     lnk_valid,
+    input  wire                     lnk_ctrl,
+    input  wire [   `GBF_LNK_W-1:0] lnk_data,
+    input  wire                     lnk_data_full,
+    input  wire                     lnk_hdr_full,
+    output wire                     lnk_data_push,
+    output wire                     lnk_hdr_push,
+    output reg  [   `GBF_LNK_W-1:0] lnk_out_data_s3,
+    output reg                      lnk_out_has_data_s3,
+    output reg                      lnk_out_first_s3,
+    output reg                      lnk_out_last_s3,
+    output reg  [  `GBF_SLOT_W-1:0] lnk_out_slot_s3,
+    output reg  [`GBF_EVT_ID_W-1:0] lnk_out_evt_s3,
+    output reg                      lnk_out_hdr_bad_s3,
+    output reg                      lnk_out_malformed_s3,
+    output reg                      lnk_out_length_s3,
+    output reg                      lnk_out_crc_s3
 );
 
   `include "gbf_params.vh"
@@ -102,9 +102,9 @@ module gbf_lnk_rx #(
   // in the first clock after lnk_rst_n rises reaches the frame logic just as
   // the synchronizer releases it two clocks later. Words taken while the pin
   // is low leave the stages while the frame logic is still in reset.
-  reg         lnk_valid_s1;
-  reg         lnk_ctrl_s1;
-  reg [111:0] lnk_data_s1;
+  reg                 lnk_valid_s1;
+  reg                 lnk_ctrl_s1;
+  reg [GBF_LNK_W-1:0] lnk_data_s1;
 
   always @(posedge lnk_clk) begin
     lnk_valid_s1 <= lnk_valid;
@@ -114,10 +114,10 @@ module gbf_lnk_rx #(
 
   // Classify the word and check the header fields
   wire [3:0] lnk_type_s1 = lnk_data_s1[GBF_HDR_TYPE_LSB+:4];
-  wire [15:0] lnk_seq_s1 = lnk_data_s1[GBF_HDR_SEQ_LSB+:16];
+  wire [GBF_HDR_SEQ_W-1:0] lnk_seq_s1 = lnk_data_s1[GBF_HDR_SEQ_LSB+:GBF_HDR_SEQ_W];
   wire [7:0] lnk_port_s1 = lnk_data_s1[GBF_HDR_PORT_LSB+:8];
-  wire [15:0] lnk_index_s1 = lnk_data_s1[GBF_HDR_INDEX_LSB+:16];
-  wire [11:0] lnk_length_s1 = lnk_data_s1[GBF_HDR_LEN_LSB+:12];
+  wire [GBF_HDR_INDEX_W-1:0] lnk_index_s1 = lnk_data_s1[GBF_HDR_INDEX_LSB+:GBF_HDR_INDEX_W];
+  wire [GBF_HDR_LEN_W-1:0] lnk_length_s1 = lnk_data_s1[GBF_HDR_LEN_LSB+:GBF_HDR_LEN_W];
 
   wire lnk_header_s1 = lnk_valid_s1 && lnk_ctrl_s1 && (lnk_type_s1 == GBF_WT_HEADER);
   wire lnk_trailer_s1 = lnk_valid_s1 && lnk_ctrl_s1 && (lnk_type_s1 == GBF_WT_TRAILER);
@@ -148,7 +148,7 @@ module gbf_lnk_rx #(
   reg lnk_trailer_s2;
   reg lnk_other_s2;
   reg lnk_payload_s2;
-  reg [111:0] lnk_data_s2;
+  reg [GBF_LNK_W-1:0] lnk_data_s2;
   reg lnk_hdr_bad_s2;
   reg lnk_trl_bad_s2;
   reg [31:0] lnk_term_lo_s2;
@@ -177,7 +177,7 @@ module gbf_lnk_rx #(
   reg lnk_damaged;
   reg lnk_first_pending;
   reg lnk_held_valid;
-  reg [111:0] lnk_held_data;
+  reg [GBF_LNK_W-1:0] lnk_held_data;
   reg [8:0] lnk_frame_slot;
   reg [7:0] lnk_frame_evt;
   reg lnk_frame_bad;

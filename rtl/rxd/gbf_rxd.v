@@ -5,41 +5,41 @@ module gbf_rxd (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire                              tbl_ld_en,
-    input  wire [                       3:0] tbl_ld_sel,
-    input  wire [                      17:0] tbl_ld_addr,
-    input  wire [                      31:0] tbl_ld_data,
+    input  wire [        `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    input  wire [       `GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
+    input  wire [       `GBF_TBL_DATA_W-1:0] tbl_ld_data,
     input  wire                              seq_evt_start,
     input  wire                              seq_evt_abort,
-    input  wire [                       9:0] cfg_nappes,
-    input  wire [                      10:0] cfg_span,
-    input  wire [                      13:0] cfg_samples,
-    input  wire [                      15:0] cfg_pitch,
-    input  wire [                       7:0] cfg_fnum,
+    input  wire [         `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [           `GBF_SPAN_W-1:0] cfg_span,
+    input  wire [            `GBF_IDX_W-1:0] cfg_samples,
+    input  wire [          `GBF_PITCH_W-1:0] cfg_pitch,
+    input  wire [           `GBF_FNUM_W-1:0] cfg_fnum,
     input  wire                              txd_fp_valid,
-    input  wire [                       8:0] txd_fp_nappe,
-    input  wire [                       6:0] txd_fp_line,
-    input  wire [                       7:0] txd_fp_evt_id,
+    input  wire [          `GBF_NAPPE_W-1:0] txd_fp_nappe,
+    input  wire [           `GBF_LINE_W-1:0] txd_fp_line,
+    input  wire [         `GBF_EVT_ID_W-1:0] txd_fp_evt_id,
     input  wire                              txd_fp_first,
     input  wire                              txd_fp_last,
-    input  wire [                      17:0] txd_fp_tx,
-    input  wire [                      13:0] txd_fp_lo,
-    input  wire [                      15:0] txd_fp_kt,
-    input  wire [                      15:0] txd_fp_kp,
-    input  wire [                      15:0] txd_fp_r,
-    input  wire [                       8:0] txd_next_nappe,
+    input  wire [             `GBF_Q4_W-1:0] txd_fp_tx,
+    input  wire [            `GBF_IDX_W-1:0] txd_fp_lo,
+    input  wire [          `GBF_STEER_W-1:0] txd_fp_kt,
+    input  wire [          `GBF_STEER_W-1:0] txd_fp_kp,
+    input  wire [         `GBF_RADIUS_W-1:0] txd_fp_r,
+    input  wire [          `GBF_NAPPE_W-1:0] txd_next_nappe,
     output wire                              rxd_row_ready,
     output wire                              rxd_rd_valid,
     output wire [`GBF_N_CH*(`GBF_D_W+1)-1:0] rxd_rd_index,
     output wire [             `GBF_N_CH-1:0] rxd_rd_outwin,
     output wire [             `GBF_N_CH-1:0] rxd_rd_outap,
-    output wire [                       8:0] rxd_fp_nappe,
-    output wire [                       6:0] rxd_fp_line,
-    output wire [                       7:0] rxd_fp_evt_id,
+    output wire [          `GBF_NAPPE_W-1:0] rxd_fp_nappe,
+    output wire [           `GBF_LINE_W-1:0] rxd_fp_line,
+    output wire [         `GBF_EVT_ID_W-1:0] rxd_fp_evt_id,
     output wire                              rxd_fp_first,
     output wire                              rxd_fp_last,
-    output wire [                      15:0] rxd_tbl_sbe,
-    output wire [                      15:0] rxd_tbl_dbe,
-    output wire [                      15:0] rxd_tbl_err_addr
+    output wire [        `GBF_TBL_ERR_W-1:0] rxd_tbl_sbe,
+    output wire [        `GBF_TBL_ERR_W-1:0] rxd_tbl_dbe,
+    output wire [        `GBF_TBL_ERR_W-1:0] rxd_tbl_err_addr
 );
 
   `include "gbf_params.vh"
@@ -77,19 +77,19 @@ module gbf_rxd (
   reg        [                   1:0] rxd_slot_s5;
   reg        [                   1:0] rxd_slot_s6;
   reg        [                   1:0] rxd_slot_s7;
-  reg signed [                  17:0] rxd_tx_s1;
-  reg        [                  13:0] rxd_lo_s1;
-  reg signed [                  15:0] rxd_kt_s1;
-  reg signed [                  15:0] rxd_kt_s2;
-  reg signed [                  15:0] rxd_kt_s3;
-  reg signed [                  15:0] rxd_kt_s4;
-  reg signed [                  15:0] rxd_kp_s1;
-  reg signed [                  15:0] rxd_kp_s2;
-  reg signed [                  15:0] rxd_kp_s3;
-  reg signed [                  15:0] rxd_kp_s4;
-  reg        [                  15:0] rxd_r_s1;
-  reg        [                  15:0] rxd_r_s2;
-  reg        [                  15:0] rxd_r_s3;
+  reg signed [          GBF_Q4_W-1:0] rxd_tx_s1;
+  reg        [         GBF_IDX_W-1:0] rxd_lo_s1;
+  reg signed [      `GBF_STEER_W-1:0] rxd_kt_s1;
+  reg signed [      `GBF_STEER_W-1:0] rxd_kt_s2;
+  reg signed [      `GBF_STEER_W-1:0] rxd_kt_s3;
+  reg signed [      `GBF_STEER_W-1:0] rxd_kt_s4;
+  reg signed [      `GBF_STEER_W-1:0] rxd_kp_s1;
+  reg signed [      `GBF_STEER_W-1:0] rxd_kp_s2;
+  reg signed [      `GBF_STEER_W-1:0] rxd_kp_s3;
+  reg signed [      `GBF_STEER_W-1:0] rxd_kp_s4;
+  reg        [     `GBF_RADIUS_W-1:0] rxd_r_s1;
+  reg        [     `GBF_RADIUS_W-1:0] rxd_r_s2;
+  reg        [     `GBF_RADIUS_W-1:0] rxd_r_s3;
   reg signed [                  18:0] rxd_tx8_s2;
   reg signed [                  18:0] rxd_tx8_s3;
   reg signed [                  18:0] rxd_tx8_s4;

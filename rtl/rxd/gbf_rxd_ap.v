@@ -6,13 +6,13 @@ module gbf_rxd_ap #(
     parameter QCOLS = 16,
     parameter QROWS = 16
 ) (
-    input  wire            clk,
-    input  wire            rst_n,
-    input  wire [    15:0] cfg_pitch,
-    input  wire [     7:0] cfg_fnum,
-    input  wire [    15:0] r_s3,
-    output reg             ap_valid,
-    output reg  [QUAD-1:0] inside_s8
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [ `GBF_PITCH_W-1:0] cfg_pitch,
+    input  wire [  `GBF_FNUM_W-1:0] cfg_fnum,
+    input  wire [`GBF_RADIUS_W-1:0] r_s3,
+    output reg                      ap_valid,
+    output reg  [         QUAD-1:0] inside_s8
 );
 
   localparam integer G_W = 20;

@@ -2,50 +2,50 @@
 `include "gbf_build.vh"
 
 module gbf_txd (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          tbl_ld_en,
-    input  wire [   3:0] tbl_ld_sel,
-    input  wire [  17:0] tbl_ld_addr,
-    input  wire [  31:0] tbl_ld_data,
-    input  wire          seq_evt_start,
-    input  wire          seq_evt_abort,
-    input  wire [   7:0] seq_evt_id,
-    input  wire [   5:0] seq_evt_origin,
-    input  wire [   5:0] seq_evt_az0,
-    input  wire [   5:0] seq_evt_el0,
-    input  wire [   6:0] seq_evt_width,
-    input  wire [   6:0] seq_evt_height,
-    input  wire [   7:0] cfg_lines,
-    input  wire [   9:0] cfg_nappes,
-    input  wire [  13:0] cfg_samples,
-    input  wire [  12:0] cfg_step,
-    input  wire [  10:0] cfg_span,
-    input  wire [  15:0] cfg_r0,
-    input  wire [  11:0] cfg_dr,
-    input  wire [  15:0] cfg_pitch,
-    input  wire [  14:0] win_commit,
-    input  wire          rxd_row_ready,
-    input  wire [11-1:0] cmp_room,
-    output reg           txd_fp_valid,
-    output reg  [   8:0] txd_fp_nappe,
-    output reg  [   6:0] txd_fp_line,
-    output reg  [   7:0] txd_fp_evt_id,
-    output reg           txd_fp_first,
-    output reg           txd_fp_last,
-    output reg  [  17:0] txd_fp_tx,
-    output reg  [  13:0] txd_fp_lo,
-    output reg  [  15:0] txd_fp_kt,
-    output reg  [  15:0] txd_fp_kp,
-    output reg  [  15:0] txd_fp_r,
-    output wire [   8:0] txd_next_nappe,
-    output reg  [  13:0] txd_lo_pending,
-    output reg           txd_reads_done,
-    output reg  [  31:0] txd_busy_cycles,
-    output reg  [  31:0] txd_budget_cycles,
-    output wire [  15:0] txd_tbl_sbe,
-    output wire [  15:0] txd_tbl_dbe,
-    output wire [  15:0] txd_tbl_err_addr
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          tbl_ld_en,
+    input  wire [    `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    input  wire [   `GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
+    input  wire [   `GBF_TBL_DATA_W-1:0] tbl_ld_data,
+    input  wire                          seq_evt_start,
+    input  wire                          seq_evt_abort,
+    input  wire [     `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input  wire [     `GBF_ORIGIN_W-1:0] seq_evt_origin,
+    input  wire [      `GBF_ANGLE_W-1:0] seq_evt_az0,
+    input  wire [      `GBF_ANGLE_W-1:0] seq_evt_el0,
+    input  wire [       `GBF_LINE_W-1:0] seq_evt_width,
+    input  wire [       `GBF_LINE_W-1:0] seq_evt_height,
+    input  wire [      `GBF_LINES_W-1:0] cfg_lines,
+    input  wire [     `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [        `GBF_IDX_W-1:0] cfg_samples,
+    input  wire [       `GBF_STEP_W-1:0] cfg_step,
+    input  wire [       `GBF_SPAN_W-1:0] cfg_span,
+    input  wire [     `GBF_RADIUS_W-1:0] cfg_r0,
+    input  wire [`GBF_RADIUS_STEP_W-1:0] cfg_dr,
+    input  wire [      `GBF_PITCH_W-1:0] cfg_pitch,
+    input  wire [     `GBF_COMMIT_W-1:0] win_commit,
+    input  wire                          rxd_row_ready,
+    input  wire [   `GBF_CMP_ROOM_W-1:0] cmp_room,
+    output reg                           txd_fp_valid,
+    output reg  [      `GBF_NAPPE_W-1:0] txd_fp_nappe,
+    output reg  [       `GBF_LINE_W-1:0] txd_fp_line,
+    output reg  [     `GBF_EVT_ID_W-1:0] txd_fp_evt_id,
+    output reg                           txd_fp_first,
+    output reg                           txd_fp_last,
+    output reg  [         `GBF_Q4_W-1:0] txd_fp_tx,
+    output reg  [        `GBF_IDX_W-1:0] txd_fp_lo,
+    output reg  [      `GBF_STEER_W-1:0] txd_fp_kt,
+    output reg  [      `GBF_STEER_W-1:0] txd_fp_kp,
+    output reg  [     `GBF_RADIUS_W-1:0] txd_fp_r,
+    output wire [      `GBF_NAPPE_W-1:0] txd_next_nappe,
+    output reg  [        `GBF_IDX_W-1:0] txd_lo_pending,
+    output reg                           txd_reads_done,
+    output reg  [      `GBF_COUNT_W-1:0] txd_busy_cycles,
+    output reg  [      `GBF_COUNT_W-1:0] txd_budget_cycles,
+    output wire [    `GBF_TBL_ERR_W-1:0] txd_tbl_sbe,
+    output wire [    `GBF_TBL_ERR_W-1:0] txd_tbl_dbe,
+    output wire [    `GBF_TBL_ERR_W-1:0] txd_tbl_err_addr
 );
 
   `include "gbf_params.vh"
@@ -59,74 +59,74 @@ module gbf_txd (
   localparam [QUEUE_AW:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_AW:0];
 
   // Table ports
-  wire                         txd_org_rd_en;
-  wire    [               7:0] txd_org_rd_addr;
-  wire                         txd_org_rd_valid;
-  wire    [              30:0] txd_org_rd_data;
-  wire                         txd_line_rd_en;
-  wire    [               5:0] txd_az_rd_addr;
-  wire    [               5:0] txd_el_rd_addr;
-  wire    [              31:0] txd_az_rd_data;
-  wire    [              31:0] txd_el_rd_data;
+  wire                             txd_org_rd_en;
+  wire    [                   7:0] txd_org_rd_addr;
+  wire                             txd_org_rd_valid;
+  wire    [`GBF_ORIGIN_WORD_W-1:0] txd_org_rd_data;
+  wire                             txd_line_rd_en;
+  wire    [                   5:0] txd_az_rd_addr;
+  wire    [                   5:0] txd_el_rd_addr;
+  wire    [ `GBF_ANGLE_WORD_W-1:0] txd_az_rd_data;
+  wire    [ `GBF_ANGLE_WORD_W-1:0] txd_el_rd_data;
 
   // The line tables answer together, so one valid flag is enough.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                         txd_line_rd_valid;
+  wire                             txd_line_rd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Generator
-  wire                         txd_gen_take;
-  wire                         txd_setup_done;
-  wire    [              12:0] txd_setup_lo0;
-  wire                         txd_pt_valid;
-  wire    [              17:0] txd_pt_tx;
-  wire    [              15:0] txd_pt_kt;
-  wire    [              15:0] txd_pt_kp;
+  wire                             txd_gen_take;
+  wire                             txd_setup_done;
+  wire    [        `GBF_LO0_W-1:0] txd_setup_lo0;
+  wire                             txd_pt_valid;
+  wire    [         `GBF_Q4_W-1:0] txd_pt_tx;
+  wire    [      `GBF_STEER_W-1:0] txd_pt_kt;
+  wire    [      `GBF_STEER_W-1:0] txd_pt_kp;
 
   // Queue
-  reg     [       ENTRY_W-1:0] txd_queue         [0:QUEUE_DEPTH-1];
-  reg     [      QUEUE_AW-1:0] txd_q_wr;
-  reg     [      QUEUE_AW-1:0] txd_q_rd;
-  reg     [        QUEUE_AW:0] txd_q_count;
-  reg     [        QUEUE_AW:0] txd_q_space;
-  wire                         txd_push;
-  wire    [       ENTRY_W-1:0] txd_q_head;
-  wire                         txd_flush;
+  reg     [           ENTRY_W-1:0] txd_queue         [0:QUEUE_DEPTH-1];
+  reg     [          QUEUE_AW-1:0] txd_q_wr;
+  reg     [          QUEUE_AW-1:0] txd_q_rd;
+  reg     [            QUEUE_AW:0] txd_q_count;
+  reg     [            QUEUE_AW:0] txd_q_space;
+  wire                             txd_push;
+  wire    [           ENTRY_W-1:0] txd_q_head;
+  wire                             txd_flush;
 
   // Issue state
-  reg                          txd_running;
-  reg     [               7:0] txd_evt_id;
-  reg     [               9:0] txd_iss_nappe;
-  reg     [               7:0] txd_iss_line;
-  reg     [          LO_W-1:0] txd_iss_lo;
-  reg     [          LO_W-1:0] txd_iss_lim;
-  reg     [              15:0] txd_iss_r;
-  reg     [         ACC_W-1:0] txd_nxt_acc;
-  reg     [          LO_W-1:0] txd_nxt_lo;
-  reg     [          LO_W-1:0] txd_nxt_lim;
-  reg     [              15:0] txd_nxt_r;
-  reg     [          LO_W-1:0] txd_base_lo;
-  reg     [          LO_W-1:0] txd_base_lim;
-  reg     [               9:0] txd_room_need;
-  wire    [         ACC_W-1:0] txd_acc_step;
-  wire                         txd_last_line;
-  wire                         txd_last_nappe;
-  wire                         txd_committed;
-  wire                         txd_room_ok;
-  wire                         txd_issue;
-  wire    [              13:0] txd_iss_lo14;
+  reg                              txd_running;
+  reg     [                   7:0] txd_evt_id;
+  reg     [                   9:0] txd_iss_nappe;
+  reg     [                   7:0] txd_iss_line;
+  reg     [              LO_W-1:0] txd_iss_lo;
+  reg     [              LO_W-1:0] txd_iss_lim;
+  reg     [     `GBF_RADIUS_W-1:0] txd_iss_r;
+  reg     [             ACC_W-1:0] txd_nxt_acc;
+  reg     [              LO_W-1:0] txd_nxt_lo;
+  reg     [              LO_W-1:0] txd_nxt_lim;
+  reg     [     `GBF_RADIUS_W-1:0] txd_nxt_r;
+  reg     [              LO_W-1:0] txd_base_lo;
+  reg     [              LO_W-1:0] txd_base_lim;
+  reg     [                   9:0] txd_room_need;
+  wire    [             ACC_W-1:0] txd_acc_step;
+  wire                             txd_last_line;
+  wire                             txd_last_nappe;
+  wire                             txd_committed;
+  wire                             txd_room_ok;
+  wire                             txd_issue;
+  wire    [                  13:0] txd_iss_lo14;
 
   // Window read tracking
-  reg     [     READ_STAGES:1] txd_rd_valid;
-  reg     [     READ_STAGES:1] txd_rd_last;
-  reg     [14*READ_STAGES-1:0] txd_rd_lo;
-  reg     [              13:0] txd_pending_next;
+  reg     [         READ_STAGES:1] txd_rd_valid;
+  reg     [         READ_STAGES:1] txd_rd_last;
+  reg     [    14*READ_STAGES-1:0] txd_rd_lo;
+  reg     [         GBF_IDX_W-1:0] txd_pending_next;
 
   // Cycle counts
-  reg     [              31:0] txd_busy_count;
-  reg     [              31:0] txd_budget_count;
-  reg                          txd_count_done;
-  integer                      stage;
+  reg     [      `GBF_COUNT_W-1:0] txd_busy_count;
+  reg     [      `GBF_COUNT_W-1:0] txd_budget_count;
+  reg                              txd_count_done;
+  integer                          stage;
 
   assign txd_flush = seq_evt_start || seq_evt_abort;
 

@@ -1,37 +1,38 @@
 // Transmit delay generator
+`include "gbf_build.vh"
 
 module gbf_txd_gen (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        evt_start,
-    input  wire        evt_abort,
-    input  wire [ 5:0] evt_origin,
-    input  wire [ 5:0] evt_az0,
-    input  wire [ 5:0] evt_el0,
-    input  wire [ 6:0] evt_width,
-    input  wire [ 6:0] evt_height,
-    input  wire [ 7:0] cfg_lines,
-    input  wire [ 9:0] cfg_nappes,
-    input  wire [15:0] cfg_r0,
-    input  wire [11:0] cfg_dr,
-    input  wire [15:0] cfg_pitch,
-    input  wire        gen_credit,
-    output wire        gen_take,
-    output wire        org_rd_en,
-    output wire [ 7:0] org_rd_addr,
-    input  wire        org_rd_valid,
-    input  wire [30:0] org_rd_data,
-    output wire        line_rd_en,
-    output wire [ 5:0] az_rd_addr,
-    output wire [ 5:0] el_rd_addr,
-    input  wire [31:0] az_rd_data,
-    input  wire [31:0] el_rd_data,
-    output reg         setup_done,
-    output reg  [12:0] setup_lo0,
-    output wire        pt_valid,
-    output wire [17:0] pt_tx,
-    output wire [15:0] pt_kt,
-    output wire [15:0] pt_kp
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          evt_start,
+    input  wire                          evt_abort,
+    input  wire [     `GBF_ORIGIN_W-1:0] evt_origin,
+    input  wire [      `GBF_ANGLE_W-1:0] evt_az0,
+    input  wire [      `GBF_ANGLE_W-1:0] evt_el0,
+    input  wire [       `GBF_LINE_W-1:0] evt_width,
+    input  wire [       `GBF_LINE_W-1:0] evt_height,
+    input  wire [      `GBF_LINES_W-1:0] cfg_lines,
+    input  wire [     `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [     `GBF_RADIUS_W-1:0] cfg_r0,
+    input  wire [`GBF_RADIUS_STEP_W-1:0] cfg_dr,
+    input  wire [      `GBF_PITCH_W-1:0] cfg_pitch,
+    input  wire                          gen_credit,
+    output wire                          gen_take,
+    output wire                          org_rd_en,
+    output wire [`GBF_ORIGIN_ADDR_W-1:0] org_rd_addr,
+    input  wire                          org_rd_valid,
+    input  wire [`GBF_ORIGIN_WORD_W-1:0] org_rd_data,
+    output wire                          line_rd_en,
+    output wire [      `GBF_ANGLE_W-1:0] az_rd_addr,
+    output wire [      `GBF_ANGLE_W-1:0] el_rd_addr,
+    input  wire [ `GBF_ANGLE_WORD_W-1:0] az_rd_data,
+    input  wire [ `GBF_ANGLE_WORD_W-1:0] el_rd_data,
+    output reg                           setup_done,
+    output reg  [        `GBF_LO0_W-1:0] setup_lo0,
+    output wire                          pt_valid,
+    output wire [         `GBF_Q4_W-1:0] pt_tx,
+    output wire [      `GBF_STEER_W-1:0] pt_kt,
+    output wire [      `GBF_STEER_W-1:0] pt_kp
 );
 
   localparam integer COORD_W = 18;
@@ -65,7 +66,7 @@ module gbf_txd_gen (
   reg         [               7:0] txd_gen_line;
   reg         [               6:0] txd_gen_col;
   reg         [               6:0] txd_gen_row;
-  reg         [              15:0] txd_gen_r;
+  reg         [ `GBF_RADIUS_W-1:0] txd_gen_r;
   reg         [               5:0] txd_gen_az0;
   reg         [               5:0] txd_gen_el0;
   reg         [               6:0] txd_gen_width;
@@ -85,13 +86,13 @@ module gbf_txd_gen (
   reg                              txd_v_s9;
   reg                              txd_v_s10;
   reg                              txd_v_s21;
-  reg         [              15:0] txd_r_s1;
-  reg         [              15:0] txd_r_s2;
-  reg         [              15:0] txd_r_s3;
-  reg         [              15:0] txd_r_s4;
-  reg         [              15:0] txd_r_s5;
-  reg         [              15:0] txd_r_s6;
-  reg         [              15:0] txd_r_s7;
+  reg         [ `GBF_RADIUS_W-1:0] txd_r_s1;
+  reg         [ `GBF_RADIUS_W-1:0] txd_r_s2;
+  reg         [ `GBF_RADIUS_W-1:0] txd_r_s3;
+  reg         [ `GBF_RADIUS_W-1:0] txd_r_s4;
+  reg         [ `GBF_RADIUS_W-1:0] txd_r_s5;
+  reg         [ `GBF_RADIUS_W-1:0] txd_r_s6;
+  reg         [ `GBF_RADIUS_W-1:0] txd_r_s7;
   reg signed  [              31:0] txd_ctsp_s3;
   reg signed  [              31:0] txd_ctcp_s3;
   reg signed  [              32:0] txd_pst_s3;
@@ -99,34 +100,34 @@ module gbf_txd_gen (
   reg signed  [        TRIG_W-1:0] txd_ux_s4;
   reg signed  [              17:0] txd_uy_s4;
   reg signed  [              17:0] txd_uz_s4;
-  reg signed  [              15:0] txd_kt_s4;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kt_s4;
   reg signed  [              33:0] txd_pox_s5;
   reg signed  [              35:0] txd_poy_s5;
   reg signed  [              35:0] txd_poz_s5;
   reg signed  [              34:0] txd_puy_s5;
-  reg signed  [              15:0] txd_kt_s5;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kt_s5;
   reg signed  [              36:0] txd_sxy_s6;
   reg signed  [              35:0] txd_poz_s6;
-  reg signed  [              15:0] txd_kt_s6;
-  reg signed  [              15:0] txd_kp_s6;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kt_s6;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kp_s6;
   reg signed  [              23:0] txd_ou_s7;
-  reg signed  [              15:0] txd_kt_s7;
-  reg signed  [              15:0] txd_kp_s7;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kt_s7;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kp_s7;
   reg         [              27:0] txd_rou_lo_s8;
   reg signed  [              28:0] txd_rou_hi_s8;
   reg         [              31:0] txd_rr_s8;
-  reg signed  [              15:0] txd_kt_s8;
-  reg signed  [              15:0] txd_kp_s8;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kt_s8;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kp_s8;
   reg signed  [              33:0] txd_near_s9;
   reg signed  [              42:0] txd_far_s9;
-  reg signed  [              15:0] txd_kt_s9;
-  reg signed  [              15:0] txd_kp_s9;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kt_s9;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kp_s9;
   reg         [          D2_W-1:0] txd_d2_s10;
-  reg signed  [              15:0] txd_kt_s10;
-  reg signed  [              15:0] txd_kp_s10;
-  reg signed  [              17:0] txd_tx_s21;
-  reg signed  [              15:0] txd_kt_s21;
-  reg signed  [              15:0] txd_kp_s21;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kt_s10;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kp_s10;
+  reg signed  [     `GBF_Q4_W-1:0] txd_tx_s21;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kt_s21;
+  reg signed  [  `GBF_STEER_W-1:0] txd_kp_s21;
   reg         [16*ROOT_STAGES-1:0] txd_kt_pipe;
   reg         [16*ROOT_STAGES-1:0] txd_kp_pipe;
   wire signed [        TRIG_W-1:0] txd_sin_theta;

@@ -2,25 +2,25 @@
 `include "gbf_build.vh"
 
 module gbf_txd_tbl (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        tbl_ld_en,
-    input  wire [ 3:0] tbl_ld_sel,
-    input  wire [17:0] tbl_ld_addr,
-    input  wire [31:0] tbl_ld_data,
-    input  wire        org_rd_en,
-    input  wire [ 7:0] org_rd_addr,
-    output wire        org_rd_valid,
-    output wire [30:0] org_rd_data,
-    input  wire        line_rd_en,
-    input  wire [ 5:0] az_rd_addr,
-    input  wire [ 5:0] el_rd_addr,
-    output wire        line_rd_valid,
-    output wire [31:0] az_rd_data,
-    output wire [31:0] el_rd_data,
-    output reg  [15:0] tbl_sbe,
-    output reg  [15:0] tbl_dbe,
-    output reg  [15:0] tbl_err_addr
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          tbl_ld_en,
+    input  wire [    `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    input  wire [   `GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
+    input  wire [   `GBF_TBL_DATA_W-1:0] tbl_ld_data,
+    input  wire                          org_rd_en,
+    input  wire [`GBF_ORIGIN_ADDR_W-1:0] org_rd_addr,
+    output wire                          org_rd_valid,
+    output wire [`GBF_ORIGIN_WORD_W-1:0] org_rd_data,
+    input  wire                          line_rd_en,
+    input  wire [      `GBF_ANGLE_W-1:0] az_rd_addr,
+    input  wire [      `GBF_ANGLE_W-1:0] el_rd_addr,
+    output wire                          line_rd_valid,
+    output wire [ `GBF_ANGLE_WORD_W-1:0] az_rd_data,
+    output wire [ `GBF_ANGLE_WORD_W-1:0] el_rd_data,
+    output reg  [    `GBF_TBL_ERR_W-1:0] tbl_sbe,
+    output reg  [    `GBF_TBL_ERR_W-1:0] tbl_dbe,
+    output reg  [    `GBF_TBL_ERR_W-1:0] tbl_err_addr
 );
 
   `include "gbf_params.vh"

@@ -2,25 +2,25 @@
 `include "gbf_build.vh"
 
 module gbf_wgt (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       tbl_ld_en,
-    input  wire [                3:0] tbl_ld_sel,
-    input  wire [               17:0] tbl_ld_addr,
-    input  wire [               31:0] tbl_ld_data,
-    input  wire [     `GBF_PORTS-1:0] lnk_wr_valid,
-    input  wire [     `GBF_PORTS-1:0] lnk_wr_first,
-    input  wire [  `GBF_PORTS*14-1:0] lnk_wr_index,
-    input  wire [   `GBF_PORTS*3-1:0] lnk_wr_group,
-    input  wire [ `GBF_PORTS*112-1:0] lnk_wr_data,
-    output wire [     `GBF_PORTS-1:0] wgt_wr_valid,
-    output wire [     `GBF_PORTS-1:0] wgt_wr_first,
-    output wire [  `GBF_PORTS*14-1:0] wgt_wr_index,
-    output wire [   `GBF_PORTS*3-1:0] wgt_wr_group,
-    output wire [`GBF_PORTS*8*18-1:0] wgt_wr_data,
-    output wire [               15:0] wgt_tbl_sbe,
-    output wire [               15:0] wgt_tbl_dbe,
-    output wire [               15:0] wgt_tbl_err_addr
+    input  wire                                                clk,
+    input  wire                                                rst_n,
+    input  wire                                                tbl_ld_en,
+    input  wire [                          `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    input  wire [                         `GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
+    input  wire [                         `GBF_TBL_DATA_W-1:0] tbl_ld_data,
+    input  wire [                              `GBF_PORTS-1:0] lnk_wr_valid,
+    input  wire [                              `GBF_PORTS-1:0] lnk_wr_first,
+    input  wire [                   `GBF_PORTS*`GBF_IDX_W-1:0] lnk_wr_index,
+    input  wire [            `GBF_PORTS*`GBF_WORD_GROUP_W-1:0] lnk_wr_group,
+    input  wire [                   `GBF_PORTS*`GBF_LNK_W-1:0] lnk_wr_data,
+    output wire [                              `GBF_PORTS-1:0] wgt_wr_valid,
+    output wire [                              `GBF_PORTS-1:0] wgt_wr_first,
+    output wire [                   `GBF_PORTS*`GBF_IDX_W-1:0] wgt_wr_index,
+    output wire [            `GBF_PORTS*`GBF_WORD_GROUP_W-1:0] wgt_wr_group,
+    output wire [`GBF_PORTS*`GBF_SMP_PER_WORD*`GBF_WSMP_W-1:0] wgt_wr_data,
+    output wire [                          `GBF_TBL_ERR_W-1:0] wgt_tbl_sbe,
+    output wire [                          `GBF_TBL_ERR_W-1:0] wgt_tbl_dbe,
+    output wire [                          `GBF_TBL_ERR_W-1:0] wgt_tbl_err_addr
 );
 
   `include "gbf_params.vh"
@@ -31,10 +31,10 @@ module gbf_wgt (
   localparam [17:0] TGC_WORDS = 18'd512;
 
   // Registered load port
-  reg        wgt_ld_apod;
-  reg        wgt_ld_tgc;
-  reg [17:0] wgt_ld_addr;
-  reg [15:0] wgt_ld_data;
+  reg                      wgt_ld_apod;
+  reg                      wgt_ld_tgc;
+  reg [GBF_TBL_ADDR_W-1:0] wgt_ld_addr;
+  reg [     GBF_TGC_W-1:0] wgt_ld_data;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,9 +115,9 @@ module gbf_wgt (
   end
 
   // Drive the error buses, zero when idle
-  reg [15:0] wgt_sbe_r;
-  reg [15:0] wgt_dbe_r;
-  reg [15:0] wgt_addr_r;
+  reg [`GBF_TBL_ERR_W-1:0] wgt_sbe_r;
+  reg [`GBF_TBL_ERR_W-1:0] wgt_dbe_r;
+  reg [`GBF_TBL_ERR_W-1:0] wgt_addr_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

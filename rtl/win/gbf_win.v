@@ -2,29 +2,29 @@
 `include "gbf_build.vh"
 
 module gbf_win (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              seq_evt_start,
-    input  wire [                       7:0] seq_evt_id,
-    input  wire [                      13:0] cfg_samples,
-    input  wire [            `GBF_PORTS-1:0] wgt_wr_valid,
-    input  wire [            `GBF_PORTS-1:0] wgt_wr_first,
-    input  wire [         `GBF_PORTS*14-1:0] wgt_wr_index,
-    input  wire [          `GBF_PORTS*3-1:0] wgt_wr_group,
-    input  wire [       `GBF_PORTS*8*18-1:0] wgt_wr_data,
-    input  wire [            `GBF_PORTS-1:0] lnk_slot_valid,
-    input  wire [            `GBF_PORTS-1:0] lnk_slot_erase,
-    input  wire [          `GBF_PORTS*9-1:0] lnk_slot_index,
-    input  wire [                      13:0] txd_lo_pending,
-    input  wire                              rxd_rd_valid,
-    input  wire [`GBF_N_CH*(`GBF_D_W+1)-1:0] rxd_rd_index,
-    output wire [          `GBF_N_CH*24-1:0] win_rd_data,
-    output wire [             `GBF_N_CH-1:0] win_rd_erased,
-    output wire [                      14:0] win_commit,
-    output wire                              win_overrun,
-    output wire                              win_rec_valid,
-    input  wire                              win_rec_ready,
-    output wire [                    44-1:0] win_rec_data
+    input  wire                                                clk,
+    input  wire                                                rst_n,
+    input  wire                                                seq_evt_start,
+    input  wire [                           `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input  wire [                              `GBF_IDX_W-1:0] cfg_samples,
+    input  wire [                              `GBF_PORTS-1:0] wgt_wr_valid,
+    input  wire [                              `GBF_PORTS-1:0] wgt_wr_first,
+    input  wire [                   `GBF_PORTS*`GBF_IDX_W-1:0] wgt_wr_index,
+    input  wire [            `GBF_PORTS*`GBF_WORD_GROUP_W-1:0] wgt_wr_group,
+    input  wire [`GBF_PORTS*`GBF_SMP_PER_WORD*`GBF_WSMP_W-1:0] wgt_wr_data,
+    input  wire [                              `GBF_PORTS-1:0] lnk_slot_valid,
+    input  wire [                              `GBF_PORTS-1:0] lnk_slot_erase,
+    input  wire [                  `GBF_PORTS*`GBF_SLOT_W-1:0] lnk_slot_index,
+    input  wire [                              `GBF_IDX_W-1:0] txd_lo_pending,
+    input  wire                                                rxd_rd_valid,
+    input  wire [                  `GBF_N_CH*(`GBF_D_W+1)-1:0] rxd_rd_index,
+    output wire [                  `GBF_N_CH*`GBF_WCODE_W-1:0] win_rd_data,
+    output wire [                               `GBF_N_CH-1:0] win_rd_erased,
+    output wire [                           `GBF_COMMIT_W-1:0] win_commit,
+    output wire                                                win_overrun,
+    output wire                                                win_rec_valid,
+    input  wire                                                win_rec_ready,
+    output wire [                              `GBF_REC_W-1:0] win_rec_data
 );
 
   `include "gbf_params.vh"
@@ -54,7 +54,7 @@ module gbf_win (
   end
 
   // Register the write limit
-  reg [14:0] win_limit_s1;
+  reg [`GBF_COMMIT_W-1:0] win_limit_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,7 +110,7 @@ module gbf_win (
   // Minimum over the ports, four at a time, restarted with the event
   reg     [MIN_IN*14-1:0] win_min_in;
   reg     [     4*14-1:0] win_min_s1;
-  reg     [         13:0] win_commit_s2;
+  reg     [GBF_IDX_W-1:0] win_commit_s2;
   integer                 i;
 
   always @(*) begin
