@@ -23,9 +23,10 @@ Data flow
 
 All units run on ``clk`` except the link side of gbf_lnk. Every unit uses the
 build macros of ``gbf_build.vh`` for its port widths and the localparams of
-``gbf_params.vh`` and ``gbf_formats.vh`` inside. Multi-port and multi-channel
-buses are flattened, port ``p`` or element ``e`` in the slice starting at
-``p x width`` or ``e x width``.
+``gbf_params.vh`` and ``gbf_formats.vh`` inside. A width that both need is
+defined once as a macro, and its localparam of the same name takes the
+macro's value. Multi-port and multi-channel buses are flattened, port ``p``
+or element ``e`` in the slice starting at ``p x width`` or ``e x width``.
 
 Configuration and tables
 ------------------------
