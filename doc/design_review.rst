@@ -78,8 +78,9 @@ test that covers it. A row whose test is not written yet says so.
        a register two samples 512 apart would share an address.
      - moderate
      - D is a build parameter. A bank maps to fakeregfile 128x64 macros with
-       two samples per row and a hold register for the even sample.
-     - ``win_1x64_d256`` to ``win_16x16_d1024`` (depth sweep), ``ram_win_macro`` (the macro mapping with the hold register). The full-size ``make synth`` with its macro count has not been run.
+       two samples per row, each written into its half of the row through the
+       write mask.
+     - ``win_1x64_d256`` to ``win_16x16_d1024`` (depth sweep), ``ram_win_macro`` (the macro mapping with half-row writes). The full-size ``make synth`` with its macro count has not been run.
    * - R9
      - The deepest nappes issue when the last sample commits, and elements
        whose index lies past the last sample add stale bank contents.
@@ -170,3 +171,13 @@ test that covers it. A row whose test is not written yet says so.
        and writes it once per four voxels, and goes ahead of W and R beats
        on the buffer ports.
      - ``cmp_rate`` (1.0000 voxel per clock in the first and middle passes, 0.9964 in the last pass after its first voxel)
+   * - S7
+     - On focal points with part of the aperture included, the included
+       weight was cut to 10 bits before the reciprocal ROM. The gain error
+       alone held the beamformed SNR of these points near the 60 dB target,
+       at about 61 dB (1x64) and 60 dB (16x16) in ``model_snr_target``.
+     - moderate
+     - The gain takes the 16-bit mantissa of the included weight and refines
+       the ROM value with one Newton-Raphson step, so the reciprocal is
+       within ``2^-15`` of exact and the ROM is unchanged.
+     - ``model_snr_target`` (renormalized focal points of 1x64 and 16x16), ``das_random_1x64``, ``das_random_8x8``, ``das_random_16x16`` (bit-exact gain against the specification)

@@ -2,27 +2,27 @@
 `include "gbf_build.vh"
 
 module gbf_win_port (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       evt_start,
-    input  wire                       guard,
-    input  wire [               13:0] samples,
-    input  wire [               14:0] limit,
-    input  wire                       wr_valid,
-    input  wire                       wr_first,
-    input  wire [               13:0] wr_index,
-    input  wire [                2:0] wr_group,
-    input  wire [           8*18-1:0] wr_data,
-    input  wire                       slot_valid,
-    input  wire                       slot_erase,
-    input  wire [                8:0] slot_index,
-    input  wire                       rd_valid,
-    input  wire [64*(`GBF_D_W+1)-1:0] rd_index,
-    output wire [          64*24-1:0] rd_data,
-    output wire [               63:0] rd_erased,
-    output wire [               13:0] pointer,
-    output wire                       over,
-    output wire [                9:0] over_slot
+    input  wire                                     clk,
+    input  wire                                     rst_n,
+    input  wire                                     evt_start,
+    input  wire                                     guard,
+    input  wire [                   `GBF_IDX_W-1:0] samples,
+    input  wire [                `GBF_COMMIT_W-1:0] limit,
+    input  wire                                     wr_valid,
+    input  wire                                     wr_first,
+    input  wire [                   `GBF_IDX_W-1:0] wr_index,
+    input  wire [            `GBF_WORD_GROUP_W-1:0] wr_group,
+    input  wire [`GBF_SMP_PER_WORD*`GBF_WSMP_W-1:0] wr_data,
+    input  wire                                     slot_valid,
+    input  wire                                     slot_erase,
+    input  wire [                  `GBF_SLOT_W-1:0] slot_index,
+    input  wire                                     rd_valid,
+    input  wire [`GBF_CH_PER_PORT*(`GBF_D_W+1)-1:0] rd_index,
+    output wire [`GBF_CH_PER_PORT*`GBF_WCODE_W-1:0] rd_data,
+    output wire [             `GBF_CH_PER_PORT-1:0] rd_erased,
+    output wire [                   `GBF_IDX_W-1:0] pointer,
+    output wire                                     over,
+    output wire [                 `GBF_SLOTS_W-1:0] over_slot
 );
 
   `include "gbf_params.vh"
@@ -125,10 +125,9 @@ module gbf_win_port (
   end
 
   // Stop the port after an overrun. The pointer holds, so no nappe reads a slot that lost
-  // a write, and no odd sample reaches a bank whose even partner was refused.
+  // a write.
   reg  win_frozen;
   wire win_wr_do_s1 = win_wr_valid_s1 && win_wr_ok_s1 && !win_frozen;
-  wire win_row_wr_s1 = win_wr_do_s1 && win_wr_index_s1[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,7 +182,7 @@ module gbf_win_port (
 
       // Skip the read of a row being written. Only an element out of window can meet a
       // write, and its data is discarded, but the macro row is undefined in that clock.
-      assign row_hit = win_row_wr_s1 && (win_wr_group_s1 == GROUP_ID) &&
+      assign row_hit = win_wr_do_s1 && (win_wr_group_s1 == GROUP_ID) &&
           (rd_index[ch*IW+1+:GBF_D_W-1] == win_wr_index_s1[GBF_D_W-1:1]);
 
       gbf_ram_win #(
