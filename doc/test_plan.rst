@@ -102,11 +102,54 @@ Top-level tests
      - Three compound passes, average excluding the brightest
    * - ``faults_1x64``
      - CRC failure in an event's last frame, sequence gap, stale ID,
-       corrupted index, lost trigger with retry, unexpected trigger, each
-       record within 64 clocks
-   * - ``axi_slverr_1x64``
-     - SLVERR midway through a volume, the aborted header, the next volume bit
-       for bit
+       corrupted index, lost trigger with retry, unexpected trigger, and in
+       the second volume an event that fails all three attempts (lost
+       trigger, every port silent, lost trigger), so its line group is
+       invalid in the header and the third volume is checked bit for bit.
+       Each record within 64 clocks
+   * - ``axi_slverr_1x64``, ``axi_decerr_1x64``
+     - SLVERR or DECERR midway through a volume, the aborted header, the next
+       volume bit for bit
+   * - ``cpd_slverr_rmw_1x64``, ``cpd_decerr_rmw_1x64``
+     - Five compound passes with SLVERR on a record write of the third pass,
+       or DECERR on one of the second pass, in mid read-modify-write. The
+       aborted header and the next volume bit for bit
+   * - ``cpd_retry_exhaust_1x64``
+     - Three compound passes in which the last line group fails all three
+       attempts of the last pass, so it is invalid in the header, and the
+       next volume bit for bit
+   * - ``win_dbe_1x64``
+     - Double-bit errors written into two window words through the bank
+       wrapper's write port. One is read at nappe 10 and its address is
+       written again three times in the same event, the other is read at
+       nappe 60 and its address is written again by the next event. Each
+       error drops its element from one focal point, writes one record
+       within 64 clocks of the read and counts in ``WIN_DBE_COUNT``
+   * - ``tbl_dbe_apod_1x64`` to ``tbl_dbe_event_1x64``
+     - One test per table (APOD, TGC, REF, ORIGIN, AZ, EL, GROUP, EVENT).
+       After two clean volumes the table is reloaded with a double-bit error
+       stored in one word, and ``START`` runs into it: the stop, the table
+       record within 64 clocks of the read, ``STATUS`` bit 3 and the table
+       interrupt. The table is reloaded, the interrupt cleared, the engine
+       started again, and the next two volumes are checked bit for bit
+   * - ``cpd_avg_8x8``, ``cpd_max_8x8``, ``cpd_min_8x8``
+     - Nine compound origins (0, +-10 and +-20 degrees in azimuth and in
+       elevation) with each operator on an 8x8 build
+   * - ``cpd_single_avg_1x64``
+     - A single compound origin under the average excluding the brightest
+   * - ``zone_4x4_8x8``, ``zone_8x8z_8x8``
+     - 4x4 zones and 8x8 zones (64 groups of one line) stitched into one
+       volume, with ``zone_8x8`` for 2x2
+   * - ``nearfield_wide_1x64``
+     - No aperture, +-60 degrees steering from 3.4 mm, with the span below
+       what the elements need, so about two thirds of the indices fall
+       outside the window
+   * - ``compound_busy_1x64``
+     - Busy ratio of compound events of 128 lines and 400 nappes over five
+       origins
+   * - ``compound_overrun_1x64``
+     - 32 compound events per volume (8 groups, 4 passes) under 50% AXI
+       backpressure, no overrun
    * - ``busy_1x64``
      - Busy ratio of an event of 128 lines and 400 nappes
    * - ``overrun_1x64``
@@ -116,6 +159,12 @@ Top-level tests
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, and an access in
        the first clock after it ends
+
+The RAM error tests are built with ``GBF_TB_INJECT``, which adds the
+forces on the window bank and table RAM write ports of the 1x64 build
+(dv/tb/tb_ram_inject.sv). A record's latency is measured from the first read
+that returns the corrupted word (``rd_data`` of the bank, ``rd_dbe`` of the
+table RAM) to the first ``FAULT_STATUS`` poll that shows it.
 
 Reference model tests
 ---------------------
@@ -146,6 +195,3 @@ These tests are not written yet, because the parts they check are not built.
      - A line group crossing the azimuth centre plane fails every retry: its
        lines are drawn as zero in the live view, not with old samples, also
        after a depth change.
-   * - ``top_table_dbe_reload``
-     - A double-bit error in a table at the top level: one record, the stop
-       and the interrupt, a reload, and the next volume bit for bit.

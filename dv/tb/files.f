@@ -29,4 +29,5 @@ dv/tb/tb_axi_mem.sv
 dv/tb/tb_axis_sink.sv
 dv/tb/tb_axil_regs.sv
 dv/tb/tb_selftest.sv
+dv/tb/tb_ram_inject.sv
 dv/tb/tb_top.sv

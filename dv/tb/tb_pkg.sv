@@ -36,6 +36,18 @@ package tb_pkg;
     int resp;
   } axi_fault_t;
 
+  // A double-bit error written into one window word, and the nappe of its record
+  typedef struct {
+    int volume;
+    int pass;
+    int event_index;
+    int attempt;
+    int channel;
+    int sample;
+    int nappe;
+    bit done;
+  } win_fault_t;
+
   // One event attempt as the testbench expects it
   typedef struct {
     bit valid;
@@ -124,6 +136,10 @@ package tb_pkg;
   link_fault_t link_faults[$];
   trig_fault_t trig_faults[$];
   axi_fault_t axi_faults[$];
+  win_fault_t win_faults[$];
+
+  // Set when a table double-bit error stops the engine, until the next START
+  bit table_abort = 1'b0;
 
   // Echo of the armed attempt, sample s of element e at s * channels + e
   logic [13:0] echo_data[];
@@ -440,6 +456,20 @@ package tb_pkg;
                   cycle, 1'b1);
   endfunction
 
+  // The engine stops on a table double-bit error, and a restart begins a new volume
+  function automatic void on_table_abort();
+    table_abort = 1'b1;
+  endfunction
+
+  function automatic void restart_at(int volume);
+    table_abort = 1'b0;
+    axi_abort_pending = 1'b0;
+    position_volume = volume;
+    position_pass = 0;
+    position_event = 0;
+    position_attempt = 0;
+  endfunction
+
   // Follow the queue depth seen in FAULT_STATUS
   function automatic void note_fault_status(bit [5:0] queued_field, longint cycle);
     int queued;
@@ -464,7 +494,10 @@ package tb_pkg;
         continue;
       if (detections[entry].index != index || detections[entry].detail != detail) continue;
       detections[entry].matched = 1'b1;
-      if (appeared < 0) begin
+      if (detections[entry].cycle < 0) begin
+        error($sformatf("record %08h %08h for %s, but the testbench saw no detection", word0, word1,
+                        detections[entry].name));
+      end else if (appeared < 0) begin
         $display("record %08h %08h: latency not measured (queued while the host was busy)",
                  word0, word1);
       end else begin

@@ -284,6 +284,11 @@ module tb_top;
       .tid   (m_axis_tid)
   );
 
+  tb_ram_inject u_inject (
+      .clk       (clk),
+      .tx_trigger(tx_trigger)
+  );
+
   tb_selftest u_selftest (
       .clk    (clk),
       .lnk_clk(lnk_clk)
@@ -504,6 +509,20 @@ module tb_top;
         trig.event_index = decimal_word(words[3]);
         trig.attempt = decimal_word(words[4]);
         trig_faults.push_back(trig);
+      end else if (words.size() == 8 && words[0] == "WIN") begin
+        win_fault_t win;
+        win.volume = decimal_word(words[1]);
+        win.pass = decimal_word(words[2]);
+        win.event_index = decimal_word(words[3]);
+        win.attempt = decimal_word(words[4]);
+        win.channel = decimal_word(words[5]);
+        win.sample = decimal_word(words[6]);
+        win.nappe = decimal_word(words[7]);
+        win.done = 1'b0;
+        win_faults.push_back(win);
+`ifndef GBF_TB_INJECT
+        fail_now("faults.txt has a window fault, which needs a build with GBF_TB_INJECT");
+`endif
       end else if (words.size() == 3 && words[0] == "AXI" &&
                    (words[2] == "slverr" || words[2] == "decerr")) begin
         axi_fault_t axi;
@@ -516,8 +535,8 @@ module tb_top;
       end
     end
     $fclose(handle);
-    $display("case: %0d link, %0d trigger and %0d AXI faults", link_faults.size(),
-             trig_faults.size(), axi_faults.size());
+    $display("case: %0d link, %0d trigger, %0d AXI and %0d window faults", link_faults.size(),
+             trig_faults.size(), axi_faults.size(), win_faults.size());
   endfunction
 
   function automatic bit is_header(bit [31:0] address);
@@ -582,6 +601,7 @@ module tb_top;
             (action.command == "R" && words.size() == 4) ||
             (action.command == "WAIT_VOLUME" && words.size() == 2) ||
             (action.command == "WAIT_STOPPED" && words.size() == 1) ||
+            (action.command == "INJECT_TBL" && words.size() == 3) ||
             (action.command == "CHECK_RECORDS" && words.size() == 1)))
         fail_now($sformatf("host.txt line %0d: cannot read %s", line_number, line));
       actions.push_back(action);
@@ -842,6 +862,15 @@ module tb_top;
       immediate = index == 0;
       case (action.command)
         "W", "WE": begin
+          // Restart after a table stop at the volume count the engine reached
+          if (table_abort && action.command == "W" && action.address == R_CTRL && action.data[0]) begin
+            bit [1:0] response;
+            u_host.read(12'(R_STATUS), data, response, immediate);
+            if (response != 2'b00) error("STATUS read before the restart did not get OKAY");
+            restart_at(int'(data[31:16]));
+            $display("[%0d] host: restart after the table stop at volume %0d", core_cycle,
+                     data[31:16]);
+          end
           host_write(action, immediate);
           writes++;
           if (writes % 1000 == 0) $display("[%0d] host: %0d writes done", core_cycle, writes);
@@ -859,6 +888,7 @@ module tb_top;
         end
         "WAIT_VOLUME", "WAIT_STOPPED": host_wait(action);
         "CHECK_RECORDS": check_records();
+        "INJECT_TBL": u_inject.arm_table(int'(action.address), int'(action.data));
         default: ;
       endcase
     end

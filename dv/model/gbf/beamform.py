@@ -83,12 +83,13 @@ def weighted_samples(setup, echo):
     return fixed.weight(echo, setup.apod[None, :], gain[:, None])
 
 
-def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1 << 22):
+def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1 << 22, bad_words=()):
     """Beamform one event.
 
     Returns the bit-accurate values b[n][l] with empty flags, the double-precision
     sum over the same indices and mask, and the double-precision sum over exact
-    indices with the same mask.
+    indices with the same mask. bad_words lists (channel, sample) window words with
+    a double-bit error; "dbe" gives the first nappe that reads each and the reads.
     """
     elem = elements(setup)
     az_index, el_index = setup.line_angles(group)
@@ -106,7 +107,8 @@ def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1
            "same": np.zeros((setup.nappes, lines)),
            "exact": np.zeros((setup.nappes, lines)),
            "included": np.zeros((setup.nappes, lines), dtype=np.int64),
-           "partial": np.zeros((setup.nappes, lines), dtype=bool)}
+           "partial": np.zeros((setup.nappes, lines), dtype=bool),
+           "dbe": [[None, 0] for _ in bad_words]}
     per_nappe = max(1, chunk // (lines * setup.n_ch))
     for first in range(0, setup.nappes, per_nappe):
         nappes = np.arange(first, min(first + per_nappe, setup.nappes))
@@ -116,6 +118,14 @@ def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1
         slot_erased = erased[elem.port[None, None, :], clipped >> 4]
         include = (inside & aperture_mask(setup, nappes)[:, None, :] & ~setup.chmask[None, None, :]
                    & ~slot_erased)
+
+        # Drop the reads of words with a double-bit error
+        for number, (channel, sample) in enumerate(bad_words):
+            hit = include[:, :, channel] & (idx[:, :, channel] == sample)
+            if hit.any() and out["dbe"][number][0] is None:
+                out["dbe"][number][0] = int(nappes[np.argmax(hit.any(axis=1))])
+            out["dbe"][number][1] += int(hit.sum())
+            include[:, :, channel] &= ~hit
         column = np.broadcast_to(np.arange(setup.n_ch), idx.shape)
 
         # Sum and renormalize bit-accurately

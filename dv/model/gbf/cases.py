@@ -9,6 +9,9 @@ import numpy as np
 from . import beamform, echo, fixed, geometry, host, volume
 from .geometry import MODES, OPERATORS, mm
 
+# EVENT and GROUP words are read by the checks at START, so no volume begins
+TABLES_READ_AT_START = (6, 7)
+
 DEFAULT_TIMING = {"trig_delay": 32, "frame_latency_max": 48, "link_clk_mhz": 340, "core_clk_mhz": 320,
                   "max_port_skew": 12}
 
@@ -217,6 +220,25 @@ def generate(case_path, outdir):
     faults = volume.Faults.parse(fault_lines)
     runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing)
     log(f"gen: {len(attempts)} event attempts, {len(records)} records")
+    if len(faults.win_records) != sum(len(items) for items in faults.win.values()):
+        raise ValueError("a window fault must fall on an event attempt that completes")
+
+    # Restart after a table double-bit error
+    table_fault = spec.get("table_dbe")
+    restart = None
+    if table_fault:
+        table, word = table_fault
+        header = table not in TABLES_READ_AT_START
+        first = volumes + (1 if header else 0)
+        if header:
+            runs.append(volume.VolumeRun(number=volumes, aborted=True, abort_event=(0, 0), abort_burst=0))
+        later, later_attempts, _, _ = volume.run_sequence(setup, volume.Faults(), 2, timing, first=first,
+                                                          ids_known=False)
+        runs += later
+        restart = {"table": table, "word": word, "header": header, "first": first,
+                   "cycles": sum(1 for _ in later_attempts) + len(setup.events) * setup.passes}
+        log(f"gen: table {table} word {word} fails after volume {volumes - 1}, restart at volume {first}")
+    volume_numbers = [run.number for run in runs]
 
     # Simulate the echoes of every event
     rng = np.random.default_rng(seed)
@@ -230,7 +252,7 @@ def generate(case_path, outdir):
 
     scale = spec.get("peak", 4000) / max(np.abs(clean_of(0)).max(), 1e-12)
     echoes = {}
-    for vol in range(volumes):
+    for vol in volume_numbers:
         for pass_index in range(setup.passes):
             for event in range(len(setup.events)):
                 origin = setup.origin_of(pass_index, event)
@@ -243,13 +265,31 @@ def generate(case_path, outdir):
 
     # Beamform every completed event
     values = {}
+    win_dbe_reads = []
+    win_nappes = {}
     for run in runs:
         for (pass_index, event), erased in sorted(run.done.items()):
             origin = setup.origin_of(pass_index, event)
-            result = beamform.beamform_event(setup, echoes[(run.number, pass_index, event)], origin,
-                                             setup.events[event][0], erased)
-            values[(run.number, pass_index, event)] = result
+            key = (run.number, pass_index, event)
+            bad_words = [(channel, sample) for _, (v, p, e, _), channel, sample in faults.win_records
+                         if (v, p, e) == key]
+            result = beamform.beamform_event(setup, echoes[key], origin, setup.events[event][0], erased,
+                                             bad_words=bad_words)
+            values[key] = result
+            for number, (nappe, reads) in enumerate(result["dbe"]):
+                channel, sample = bad_words[number]
+                if nappe is None:
+                    raise ValueError(f"no focal point reads channel {channel} sample {sample} in {key}")
+                win_dbe_reads.append(reads)
+                win_nappes[(key, channel, sample)] = nappe
         log(f"gen: volume {run.number} beamformed")
+
+    # Complete the window records and their fault lines
+    for position, key, channel, sample in faults.win_records:
+        nappe = win_nappes[(key[:3], channel, sample)]
+        word0, word1 = records[position]
+        records[position] = (word0, word1[:4] + f"{nappe & 0xFFFF:04x}")
+    fault_lines = [with_nappe(line, win_nappes) for line in fault_lines]
     choose_envelope(setup, [result["b"] for result in values.values()], spec)
     voxels = {key: beamform.envelope(setup, result["b"])[0] for key, result in values.items()}
 
@@ -273,7 +313,8 @@ def generate(case_path, outdir):
     log(f"gen: {len(mem_lines)} memory words expected")
 
     # Write the host actions
-    actions = host_actions(setup, spec, runs, attempts, counters, values, volumes, records)
+    actions = host_actions(setup, spec, runs, attempts, counters, values, volumes, records,
+                           win_dbe=sum(win_dbe_reads), restart=restart)
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(actions.text())
     with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
@@ -286,12 +327,15 @@ def generate(case_path, outdir):
     skews = spec.get("link_skew") or list(rng_skew.integers(0, timing["max_port_skew"] + 1, setup.ports))
     frames = setup.samples // 16
     cycles = len(actions.lines) * 8
+    if restart:
+        cycles += restart["cycles"] * (timing["trig_delay"] + 8 * setup.samples + 2 * setup.lines * 8 + 512)
     for item in attempts:
         cycles += setup.trig_timeout if item.outcome == "trigger lost" else \
             timing["trig_delay"] + 8 * setup.samples + 2 * setup.lines * 8 + 512
     config = [
         ("case", name), ("rows", setup.rows), ("cols", setup.cols), ("depth", setup.depth),
-        ("channels", setup.n_ch), ("ports", setup.ports), ("volumes", volumes), ("samples", setup.samples),
+        ("channels", setup.n_ch), ("ports", setup.ports), ("volumes", max(volume_numbers) + 1),
+        ("samples", setup.samples),
         ("frames", frames), ("passes", setup.passes), ("events", len(setup.events)),
         ("vol_base", f"{setup.vol_base:08x}"), ("vol_stride", f"{setup.vol_stride:08x}"),
         ("vol_ring", setup.vol_ring), ("trig_delay", timing["trig_delay"]),
@@ -310,7 +354,16 @@ def generate(case_path, outdir):
     return setup, runs, records
 
 
-def host_actions(setup, spec, runs, attempts, counters, values, volumes, records):
+def with_nappe(line, nappes):
+    """A WIN fault line with the nappe of its record appended."""
+    words = line.split()
+    if not words or words[0] != "WIN":
+        return line
+    volume_number, pass_index, event, _, channel, sample = (int(w) for w in words[1:7])
+    return f"{line} {nappes[((volume_number, pass_index, event), channel, sample)]}"
+
+
+def host_actions(setup, spec, runs, attempts, counters, values, volumes, records, win_dbe=0, restart=None):
     regs = host.REG
     actions = host.HostList()
     options = spec.get("host", {})
@@ -333,7 +386,7 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
         actions.write_error(regs["TBL_DATA"], 0)
     actions.write(regs["CTRL"], host.CTRL_STOP)
     actions.wait_stopped()
-    aborted = any(run.aborted for run in runs)
+    aborted = any(run.aborted for run in runs if run.number < volumes)
     if aborted:
         actions.read(regs["STATUS"], 0, 0x1F)
     else:
@@ -343,11 +396,11 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     # Read the counters that the specification fixes
     deterministic = not aborted and all(item.outcome in ("done", "trigger lost") for item in attempts)
     if deterministic:
-        empty = sum(int(result["empty"].sum()) for result in values.values())
+        empty = sum(int(result["empty"].sum()) for key, result in values.items() if key[0] < volumes)
         actions.read(regs["EMPTY_COUNT"], empty)
     actions.read(regs["TBL_SBE_COUNT"], 0)
     actions.read(regs["WIN_SBE_COUNT"], 0)
-    actions.read(regs["WIN_DBE_COUNT"], 0)
+    actions.read(regs["WIN_DBE_COUNT"], win_dbe)
     if deterministic:
         for port, count in enumerate(counters):
             actions.write(regs["LINK_SEL"], port)
@@ -384,4 +437,38 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     actions.read(regs["FAULT_STATUS"], queued | (max(len(records) - 32, 0) << 16), 0xFFFF003F)
     actions.check_records()
     actions.read(regs["FAULT_STATUS"], max(len(records) - 32, 0) << 16, 0xFFFF003F)
+    if restart:
+        table_restart(setup, actions, records, restart)
     return actions
+
+
+def table_restart(setup, actions, records, restart):
+    """Corrupt one table word on a reload, run into the error, reload and run two volumes."""
+    regs = host.REG
+    table = restart["table"]
+    words = host.table_words(setup)[table]
+    lost = max(len(records) - 32, 0) << 16
+
+    # Run into the error
+    actions.inject_table(table, restart["word"])
+    actions.load_table(table, words)
+    actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
+    actions.write(regs["CTRL"], host.CTRL_START)
+    actions.wait_stopped()
+    actions.read(regs["STATUS"], 1 << 3, 0x1F)
+    actions.read(regs["IRQ_STATUS"], 1 << 4, 1 << 4)
+    records.append(volume.record(fixed.FT_TBL_DBE, None, table, None, None, restart["word"]))
+    actions.read(regs["FAULT_STATUS"], 1 | lost, 0xFFFF003F)
+    actions.check_records()
+
+    # Reload the table and start again
+    actions.load_table(table, words)
+    actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
+    actions.write(regs["IRQ_STATUS"], 1 << 4)
+    actions.write(regs["CTRL"], host.CTRL_START)
+    actions.wait_volume(restart["first"] + 1)
+    actions.write(regs["CTRL"], host.CTRL_STOP)
+    actions.wait_stopped()
+    actions.read(regs["STATUS"], (restart["first"] + 2) << 16, 0xFFFF001F)
+    actions.read(regs["VOL_STATUS"], (restart["first"] + 1) | (1 << 16), 0x1FFFF)
+    actions.read(regs["FAULT_STATUS"], lost, 0xFFFF003F)

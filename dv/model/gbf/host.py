@@ -120,12 +120,18 @@ class HostList:
     def check_records(self):
         self.lines.append("CHECK_RECORDS")
 
+    def load_table(self, table, words):
+        self.write(REG["TBL_SEL"], table)
+        for word in words:
+            self.write(REG["TBL_DATA"], word)
+        self.write(REG["TBL_CRC"], fixed.table_crc(words))
+
     def load_tables(self, setup):
         for table, words in sorted(table_words(setup).items()):
-            self.write(REG["TBL_SEL"], table)
-            for word in words:
-                self.write(REG["TBL_DATA"], word)
-            self.write(REG["TBL_CRC"], fixed.table_crc(words))
+            self.load_table(table, words)
+
+    def inject_table(self, table, word):
+        self.lines.append(f"INJECT_TBL {table:x} {word:x}")
 
     def shadow(self, setup):
         for offset, value in shadow_values(setup):

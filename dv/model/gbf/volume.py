@@ -26,6 +26,8 @@ class Faults:
     link: dict = field(default_factory=dict)
     trig: set = field(default_factory=set)
     axi: list = field(default_factory=list)
+    win: dict = field(default_factory=dict)
+    win_records: list = field(default_factory=list)
 
     @classmethod
     def parse(cls, lines):
@@ -42,6 +44,9 @@ class Faults:
                 faults.link.setdefault(key, []).append((port, frame, words[7]))
             elif words[0] == "TRIG":
                 faults.trig.add(tuple(int(w) for w in words[1:5]))
+            elif words[0] == "WIN":
+                volume, pass_index, event, attempt, channel, sample = (int(w) for w in words[1:7])
+                faults.win.setdefault((volume, pass_index, event, attempt), []).append((channel, sample))
             elif words[0] == "AXI":
                 if words[2] not in ("slverr", "decerr"):
                     raise ValueError(f"unknown AXI response in '{line}'")
@@ -171,21 +176,24 @@ def burst_address(setup, volume, pass_index, group, burst):
     return base + 256 + 256 * brick + 4 * group * brick + 256 * burst
 
 
-def run_sequence(setup, faults, volumes, timing):
-    """Walk every volume, pass, event and attempt; returns runs, attempts, records, counters."""
+def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True):
+    """Walk every volume, pass, event and attempt; returns runs, attempts, records, counters.
+
+    A window fault leaves a record without its detail in faults.win_records, to be completed
+    when the event is beamformed.
+    """
     counters = [LinkCounters() for _ in range(setup.ports)]
     records = []
     attempts = []
     runs = []
     event_id = 0
-    ids_known = True
     bursts = 0
     bursts_known = True
     pending = sorted(faults.axi)
     if setup.passes > 1 and pending and (setup.lines * setup.nappes) % 256:
         raise ValueError("an AXI fault in a compound volume needs L x N to be a multiple of 256")
 
-    for volume in range(volumes):
+    for volume in range(first, first + volumes):
         run = VolumeRun(number=volume)
         for pass_index in range(setup.passes):
             for event in range(len(setup.events)):
@@ -216,6 +224,9 @@ def run_sequence(setup, faults, volumes, timing):
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "ports lost"))
                         continue
                     attempts.append(Attempt(volume, pass_index, event, attempt, current, "done"))
+                    for channel, sample in faults.win.get(key, []):
+                        faults.win_records.append((len(records), key, channel, sample))
+                        records.append(record(fixed.FT_WIN_DBE, None, channel, current, volume, None))
                     success = erased
                     break
                 if success is None:

@@ -1,0 +1,173 @@
+// RAM error injection for the top-level testbench
+/* verilator lint_off ASSIGNIN */
+`timescale 1ps / 1ps
+
+// A force on a port of a RAM wrapper is the only way in without knowing the wrapper's insides,
+// so ASSIGNIN is waived for this file. The paths below are those of the 1x64 build. Only the tests that inject RAM errors define
+// GBF_TB_INJECT, so the other builds never resolve them.
+module tb_ram_inject (
+    input wire clk,
+    input wire tx_trigger
+);
+  import tb_pkg::*;
+
+`ifdef GBF_TB_INJECT
+
+  // Table load to corrupt
+  int table_armed = -1;
+  int table_word = 0;
+  int table_loads = 0;
+  longint table_injected_cycle = -1;
+  bit table_seen = 1'b0;
+
+  // Attempt that the last trigger started
+  attempt_t current;
+  longint trigger_cycle = -1;
+
+  initial begin
+    current.valid = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (tx_trigger === 1'b1 && armed.valid) begin
+        current = armed;
+        trigger_cycle = core_cycle;
+      end
+    end
+  end
+
+  task automatic arm_table(int table_id, int word);
+    table_armed = table_id;
+    table_word = word;
+    table_loads = 0;
+    table_seen = 1'b0;
+    $display("[%0d] inject: double-bit error in word %0d of table %0d at its next load", core_cycle,
+             word, table_id);
+  endtask
+
+  // Window banks: flip data bits 0 and 1 of the write of one sample index
+  for (genvar bank = 0; bank < 64; bank++) begin : g_win
+    initial begin
+      longint seen_trigger;
+      int writes;
+      int fault;
+      bit [23:0] good;
+      bit [23:0] bad;
+      bit watching;
+      seen_trigger = -1;
+      writes = 0;
+      fault = -1;
+      watching = 1'b0;
+      forever begin
+        @(negedge clk);
+
+        // Pick up a fault of this bank when its attempt starts
+        if (trigger_cycle != seen_trigger) begin
+          seen_trigger = trigger_cycle;
+          writes = 0;
+          fault = -1;
+          foreach (win_faults[index]) begin
+            if (!win_faults[index].done && win_faults[index].channel == bank && current.valid &&
+                win_faults[index].volume == current.volume &&
+                win_faults[index].pass == current.pass &&
+                win_faults[index].event_index == current.event_index &&
+                win_faults[index].attempt == current.attempt)
+              fault = index;
+          end
+        end
+
+        // Count the writes of the address and corrupt the one of the sample
+        if (fault >= 0 &&
+            tb_top.u_dut.u_win.g_port[0].u_port.g_bank[bank].u_bank.wr_en === 1'b1 &&
+            int'(tb_top.u_dut.u_win.g_port[0].u_port.g_bank[bank].u_bank.wr_addr) ==
+            win_faults[fault].sample % depth) begin
+          if (writes == win_faults[fault].sample / depth) begin
+            good = tb_top.u_dut.u_win.g_port[0].u_port.g_bank[bank].u_bank.wr_data;
+            bad = good ^ 24'h3;
+            force tb_top.u_dut.u_win.g_port[0].u_port.g_bank[bank].u_bank.wr_data = bad;
+            $display("[%0d] inject: channel %0d sample %0d written as %06h instead of %06h",
+                     core_cycle, bank, win_faults[fault].sample, bad, good);
+            @(posedge clk);
+            #1;
+            release tb_top.u_dut.u_win.g_port[0].u_port.g_bank[bank].u_bank.wr_data;
+            add_detection($sformatf("win_dbe_c%0d_s%0d", bank, win_faults[fault].sample), 'h11,
+                          'h11, bank, win_faults[fault].nappe, -1, 1'b1);
+            win_faults[fault].done = 1'b1;
+            fault = -1;
+            watching = 1'b1;
+          end
+          writes++;
+        end
+
+        // The first read that returns the corrupted word is the detection
+        if (watching && tb_top.u_dut.u_win.g_port[0].u_port.g_bank[bank].u_bank.rd_data === bad) begin
+          foreach (detections[index]) begin
+            if (detections[index].rec_type == 'h11 && detections[index].index == bank &&
+                detections[index].cycle < 0)
+              detections[index].cycle = core_cycle;
+          end
+          watching = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Table RAMs: corrupt the stored code word of one load, and take the first rd_dbe as detection
+  `define TB_TABLE_TAP(ID, PATH) \
+    initial begin \
+      bit [1:0] flipped; \
+      forever begin \
+        @(negedge clk); \
+        if (table_armed == ID && PATH.ld_en === 1'b1) begin \
+          if (table_loads == table_word) begin \
+            flipped = ~PATH.u_ram.wr_data[1:0]; \
+            force PATH.u_ram.wr_data[1:0] = flipped; \
+            $display("[%0d] inject: table %0d word %0d stored with bits 1:0 flipped", core_cycle, \
+                     ID, table_word); \
+            @(posedge clk); \
+            #1; \
+            release PATH.u_ram.wr_data[1:0]; \
+            table_injected_cycle = core_cycle; \
+            add_detection($sformatf("table_dbe_t%0d_w%0d", ID, table_word), 'h20, 'h20, ID, \
+                          table_word, -1, 1'b1); \
+          end \
+          table_loads++; \
+        end \
+        if (table_armed == ID && table_injected_cycle >= 0 && !table_seen && \
+            PATH.rd_valid === 1'b1 && PATH.rd_dbe === 1'b1) begin \
+          table_seen = 1'b1; \
+          foreach (detections[index]) begin \
+            if (detections[index].rec_type == 'h20 && detections[index].cycle < 0) \
+              detections[index].cycle = core_cycle; \
+          end \
+          $display("[%0d] inject: table %0d double-bit error read", core_cycle, ID); \
+          on_table_abort(); \
+        end \
+      end \
+    end
+
+  for (genvar lane = 0; lane < 8; lane++) begin : g_apod
+    `TB_TABLE_TAP(0, tb_top.u_dut.u_wgt.g_port[0].u_port.g_apod[lane].u_apod)
+  end
+  `TB_TABLE_TAP(1, tb_top.u_dut.u_wgt.g_port[0].u_port.u_tgc)
+  for (genvar lane = 0; lane < 16; lane++) begin : g_ref
+    `TB_TABLE_TAP(2, tb_top.u_dut.u_rxd.u_ref.g_lane[lane].u_lane)
+  end
+  `TB_TABLE_TAP(3, tb_top.u_dut.u_txd.u_tbl.u_origin)
+  `TB_TABLE_TAP(4, tb_top.u_dut.u_txd.u_tbl.u_az)
+  `TB_TABLE_TAP(5, tb_top.u_dut.u_txd.u_tbl.u_el)
+  `TB_TABLE_TAP(6, tb_top.u_dut.u_seq.u_group)
+  `TB_TABLE_TAP(7, tb_top.u_dut.u_seq.u_event)
+  `undef TB_TABLE_TAP
+
+`else
+
+  wire unused_ports = clk ^ tx_trigger;
+
+  task automatic arm_table(int table_id, int word);
+    error($sformatf("table %0d word %0d: RAM injection needs a build with GBF_TB_INJECT", table_id,
+                    word));
+  endtask
+
+`endif
+
+endmodule
