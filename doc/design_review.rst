@@ -58,14 +58,14 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - A table double-bit error aborts the volume, stops the engine and
        raises an interrupt. Single-bit errors are corrected and written back.
-     - ``seq_dbe`` (abort, stop, interrupt, reload and restart), ``reg_faults`` (one record per table), ``tbl_ram`` and ``rxd_tbl_error_8x8`` (correction and write-back). The top-level test with a reload and a bit-for-bit next volume is not written yet.
+     - ``seq_dbe`` (abort, stop, interrupt, reload and restart), ``reg_faults`` (one record per table), ``tbl_ram`` and ``rxd_tbl_error_8x8`` (correction and write-back), ``tbl_dbe_apod_1x64`` to ``tbl_dbe_event_1x64`` (top level, one per table: one record within 64 clocks of the read, the stop and the interrupt, a reload, a restart and the next two volumes bit for bit)
    * - R6
      - Window double-bit errors reported at event end, and AXI errors
        reported after the drain, miss the 64-clock record bound.
      - serious
      - Every record is queued at detection. Window double-bit errors are
        recorded at the first error of each bank in an event.
-     - ``faults_1x64`` (every record within 64 clocks, measured), ``das_dbe_1x64``, ``seq_retry`` (lost-trigger record), ``reg_faults`` (queue grant), ``cmp_slverr``
+     - ``faults_1x64`` (every record within 64 clocks, measured), ``das_dbe_1x64``, ``seq_retry`` (lost-trigger record), ``reg_faults`` (queue grant), ``cmp_slverr``, ``win_dbe_1x64`` (window double-bit records within 64 clocks of the read, at the top level), ``axi_decerr_1x64``, ``cpd_slverr_rmw_1x64``, ``cpd_decerr_rmw_1x64`` (AXI records in mid read-modify-write)
    * - R7
      - With 128 lines and a step of 16.5 samples both budget checks pass, but
        commit moves in whole frames and the leading port overruns the window.

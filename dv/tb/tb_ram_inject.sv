@@ -1,10 +1,10 @@
 // RAM error injection for the top-level testbench
-/* verilator lint_off ASSIGNIN */
 `timescale 1ps / 1ps
 
-// A force on a port of a RAM wrapper is the only way in without knowing the wrapper's insides,
-// so ASSIGNIN is waived for this file. The paths below are those of the 1x64 build. Only the tests that inject RAM errors define
-// GBF_TB_INJECT, so the other builds never resolve them.
+// Errors are forced onto the write ports of the RAM wrappers, whose insides the testbench does
+// not know, so ASSIGNIN is waived here. The paths are those of the 1x64 build, and only the
+// tests that inject RAM errors define GBF_TB_INJECT, so no other build resolves them.
+/* verilator lint_off ASSIGNIN */
 module tb_ram_inject (
     input wire clk,
     input wire tx_trigger
@@ -171,3 +171,4 @@ module tb_ram_inject (
 `endif
 
 endmodule
+/* verilator lint_on ASSIGNIN */

@@ -22,6 +22,7 @@ HOST_PATTERNS = [
     re.compile(r"^WAIT_VOLUME [0-9a-f]+$"),
     re.compile(r"^WAIT_STOPPED$"),
     re.compile(r"^CHECK_RECORDS$"),
+    re.compile(r"^INJECT_TBL [0-7] [0-9a-f]+$"),
 ]
 RECORD = re.compile(r"^[0-9a-fx]{8} [0-9a-fx]{8}$")
 MEMORY = re.compile(r"^[0-9a-f]{8} [0-9a-fx]{32}$")
@@ -44,8 +45,9 @@ def check_case(name, outdir, problems):
     bad = [line for line in host if not any(p.match(line) for p in HOST_PATTERNS)]
     if bad:
         problems.append(f"{name}: host.txt line '{bad[0]}'")
-    if host.count("CHECK_RECORDS") != 1 or "WAIT_STOPPED" not in host:
-        problems.append(f"{name}: host.txt lacks WAIT_STOPPED or one CHECK_RECORDS")
+    checks = 1 + sum(1 for line in host if line.startswith("INJECT_TBL"))
+    if host.count("CHECK_RECORDS") != checks or "WAIT_STOPPED" not in host:
+        problems.append(f"{name}: host.txt lacks WAIT_STOPPED or has not {checks} CHECK_RECORDS")
 
     # Echo files: one line per sample index, every element as 4 hex digits
     echoes = sorted(f for f in os.listdir(outdir) if f.startswith("echo_"))
