@@ -66,8 +66,14 @@ def check_case(name, outdir, problems):
     addresses = [int(line.split()[0], 16) for line in memory]
     if any(not MEMORY.match(line) for line in memory) or any(a % 16 for a in addresses):
         problems.append(f"{name}: expected_mem.txt format")
-    if len(set(addresses)) != len(addresses):
-        problems.append(f"{name}: expected_mem.txt lists an address twice")
+    # A ring of buffers reuses addresses, so look for repeats within each volume
+    volume_addresses = []
+    for line, address in zip(memory, addresses):
+        if line.endswith("47424656") or not volume_addresses:
+            volume_addresses.append([])
+        volume_addresses[-1].append(address)
+    if any(len(set(group)) != len(group) for group in volume_addresses):
+        problems.append(f"{name}: expected_mem.txt lists an address twice in one volume")
     magic = sum(1 for line in memory if line.endswith("47424656"))
     if magic < 1:
         problems.append(f"{name}: no volume header in expected_mem.txt")
