@@ -131,6 +131,7 @@ package tb_pkg;
   int table_select = 0;
   int table_address = 0;
   int event_origin[256];
+  int event_group[256];
 
   // Faults to inject
   link_fault_t link_faults[$];
@@ -423,6 +424,12 @@ package tb_pkg;
     if (lost)
       add_detection($sformatf("lost_trigger_e%0d", run.event_index), 'h30, 'h30, 0,
                     run.event_index, cycle + longint'(working_value(R_TRIG_TIMEOUT)), 1'b1);
+
+    // A third lost trigger also marks the line group invalid
+    if (lost && run.attempt == MAX_RETRIES)
+      add_detection($sformatf("group_invalid_e%0d", run.event_index), 'h33, 'h33,
+                    event_group[run.event_index], run.event_index,
+                    cycle + longint'(working_value(R_TRIG_TIMEOUT)), 1'b1);
     note = "";
     if (lost) note = ", trigger withheld";
     else if (fails) note = ", every port silent";

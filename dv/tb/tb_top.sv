@@ -705,8 +705,10 @@ module tb_top;
       end
       R_TBL_ADDR: table_address = int'(action.data);
       R_TBL_DATA: begin
-        if (table_select == TBL_EVENT && table_address < 256)
+        if (table_select == TBL_EVENT && table_address < 256) begin
           event_origin[table_address] = int'(action.data[13:8]);
+          event_group[table_address] = int'(action.data[7:0]);
+        end
         table_address++;
       end
       default: ;
