@@ -94,7 +94,7 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - The renormalization uses the sum of the included apodization weights
        and a normalized reciprocal ROM.
-     - ``das_random_1x64``, ``das_hann_32x32`` (Hann near field, 0.006 dB against 10.76 dB by count), ``model_selfcheck``
+     - ``das_random_1x64``, ``das_hann_32x32`` (Hann near field, 0.006 dB against 10.76 dB by count), ``model_selfcheck``, ``model_snr_target`` (SNR per class of focal point, near field included)
    * - S2
      - A port silent for one event gives its 64 channels zero energy and no
        toggling bits, so the health check masks them for good. Frames that

@@ -172,7 +172,9 @@ Reference model tests
 ``model_selfcheck`` checks the model's primitives and the renormalization
 case. ``model_index_target`` measures the share of steering-based indices
 within one sample of the exact index. ``model_snr_target`` measures the
-beamformed SNR and the log accuracy against the exact arithmetic.
+beamformed SNR and the log accuracy against the exact arithmetic, overall and
+per class of focal point by the share of elements included, with 63 dB for the
+worst class.
 ``model_cases`` generates every case. ``sw_regs_header`` checks that
 sw/gbf_regs.h matches the register include file.
 

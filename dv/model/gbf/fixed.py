@@ -138,20 +138,24 @@ def weight(sample, apod, gain):
     return sat(rnd(first * gain, 12), 18)
 
 
+def renormalize_gain(included_weight, total_weight):
+    """Gain W_tot / W_inc with 12 fraction bits, from one Newton-Raphson step on RECIP."""
+    winc = np.asarray(included_weight, dtype=np.int64)
+    exponent = floor_log2(winc)
+    mant = np.where(exponent >= 15, winc >> np.maximum(exponent - 15, 0), winc << np.maximum(15 - exponent, 0))
+    first = RECIP[mant >> 6]
+    residue = mant * first - (1 << 25)
+    refined = 64 * first + (((1 << 18) - first * residue) >> 19)
+    product = np.int64(total_weight) * refined
+    return np.minimum((product + (np.int64(1) << (exponent + 3))) >> (exponent + 4), (1 << 24) - 1)
+
+
 def renormalize(total, included_weight, total_weight):
     """Beamformed value from the included sum and weights; returns (b, empty)."""
     total = np.asarray(total, dtype=np.int64)
     winc = np.asarray(included_weight, dtype=np.int64)
     empty = winc == 0
-    safe = np.where(empty, 1, winc)
-    exponent = floor_log2(safe)
-    mant = np.where(exponent >= 9, safe >> np.maximum(exponent - 9, 0),
-                    safe << np.maximum(9 - exponent, 0))
-    product = total_weight * RECIP[mant]
-    shift = exponent - 2
-    gain = np.where(shift > 0, (product + (np.int64(1) << np.maximum(shift - 1, 0))) >> np.maximum(shift, 0),
-                    product << np.maximum(-shift, 0))
-    gain = np.minimum(gain, (1 << 24) - 1)
+    gain = renormalize_gain(np.where(empty, 1, winc), total_weight)
     scaled = sat(rnd(total * gain, 12), 28)
     value = np.where(winc == total_weight, total, scaled)
     return np.where(empty, 0, value), empty

@@ -87,11 +87,12 @@ def check_roms(rng):
 
     # Renormalization against a scalar reading of the formula
     value, empty = fixed.renormalize(np.array([1000, 1000, 0]), np.array([1000, 500, 0]), 1000)
-    check(list(value) == [1000, 1999, 0] and list(empty) == [False, False, True],
+    check(list(value) == [1000, 2000, 0] and list(empty) == [False, False, True],
           f"renormalize simple cases {list(value)}")
     totals = rng.integers(-(1 << 27), 1 << 27, 3000)
     total_weight = int(rng.integers(1 << 20, 1 << 26))
-    weights = np.concatenate([rng.integers(1, total_weight, 2990), [1, 2, 511, 512, 513, 1023, 1024,
+    weights = np.concatenate([rng.integers(1, total_weight, 2986), [1, 2, 511, 512, 513, 1023, 1024,
+                                                                     32767, 32768, 65535, 65536,
                                                                      total_weight - 1, total_weight, 0]])
     value, empty = fixed.renormalize(totals, weights, total_weight)
     expected = [renormalize_scalar(int(t), int(w), total_weight) for t, w in zip(totals, weights)]
@@ -105,18 +106,36 @@ def renormalize_scalar(total, included, total_weight):
     if included == total_weight:
         return total, False
     exponent = included.bit_length() - 1
-    mant = included >> (exponent - 9) if exponent >= 9 else included << (9 - exponent)
-    recip = ((1 << 20) + mant) // (2 * mant)
-    product = total_weight * recip
-    shift = exponent - 2
-    if shift > 0:
-        gain = (product + (1 << (shift - 1))) >> shift
-    elif shift == 0:
-        gain = product
-    else:
-        gain = product << -shift
-    gain = min(gain, (1 << 24) - 1)
+    mant = included >> (exponent - 15) if exponent >= 15 else included << (15 - exponent)
+    first = ((1 << 20) + (mant >> 6)) // (2 * (mant >> 6))
+    residue = mant * first - (1 << 25)
+    refined = 64 * first + (((1 << 18) - first * residue) >> 19)
+    gain = min((total_weight * refined + (1 << (exponent + 3))) >> (exponent + 4), (1 << 24) - 1)
     return max(min((total * gain + (1 << 11)) >> 12, (1 << 27) - 1), -(1 << 27)), False
+
+
+def check_newton_step():
+    """Every 16-bit mantissa: the ranges of u and r1 and the error of r1 against 2^31 / M."""
+    print(f"{NAME}: Newton-Raphson step of the renormalization", flush=True)
+    mant = np.arange(1 << 15, 1 << 16, dtype=np.int64)
+    first = fixed.RECIP[mant >> 6]
+    residue = mant * first - (1 << 25)
+    refined = 64 * first + (((1 << 18) - first * residue) >> 19)
+    check(residue.min() >= -(1 << 17) and residue.max() < 1 << 17, f"u from {residue.min()} to {residue.max()}")
+    check(refined.min() >= 1 << 15 and refined.max() <= 1 << 16, f"r1 from {refined.min()} to {refined.max()}")
+    error = np.abs(refined * mant / float(1 << 31) - 1.0)
+    print(f"FIGURE renormalize_r1_relative_error {error.max():.3e} (bound {2.0 ** -15:.3e})")
+    check(error.max() <= 2.0 ** -15, f"r1 relative error {error.max():.3e}")
+
+    # Gain against the exact ratio: half a unit of the last place, the r1 error and the cut mantissa
+    weights = np.concatenate([np.arange(1, 5000), np.unique(np.geomspace(5000, (1 << 26) - 1, 20000).astype(np.int64))])
+    total_weight = (1 << 26) - 1
+    gain = fixed.renormalize_gain(weights, total_weight)
+    exact = total_weight / weights * 4096.0
+    usable = exact < (1 << 24) - 1
+    slack = np.abs(gain[usable] - exact[usable]) - 0.5
+    check(np.all(slack <= exact[usable] * 2.0 ** -14 + 1e-6), "gain within 2^-14 of W_tot / W_inc")
+    check(np.all(gain[~usable] == (1 << 24) - 1), "gain clamped at 2^24 - 1")
 
 
 def scalar_round(value, bits):
@@ -351,6 +370,7 @@ def main():
     check_sum(rng)
     check_compounding(rng)
     check_records()
+    check_newton_step()
     check_renormalization_case()
     if failures:
         print(f"FAIL {NAME}: {len(failures)} checks failed, first: {failures[0]}")

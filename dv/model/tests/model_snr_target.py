@@ -13,7 +13,18 @@ from gbf import beamform, cases, echo  # noqa: E402
 
 NAME = "model_snr_target"
 SNR_TARGET_DB = 60.0
+CLASS_MARGIN_DB = 3.0
+CLASS_MIN_POINTS = 100
 LOG_TARGET = 0.999
+
+# Focal point classes by the share of the elements included
+CLASSES = [
+    ("full_aperture", 1.0, 1.0),
+    ("included_50_100", 0.5, 1.0),
+    ("included_20_50", 0.2, 0.5),
+    ("included_5_20", 0.05, 0.2),
+    ("near_field_below_5", 0.0, 0.05),
+]
 
 SCENE = {
     "points": [[0.0, 0.0, 15.0, 1.0], [-20.0, 0.0, 30.0, 1.0], [20.0, 10.0, 45.0, 1.0],
@@ -23,6 +34,9 @@ SCENE = {
 }
 
 CONFIGS = {
+    "16x16_near": {"build": {"rows": 16, "cols": 16, "depth": 512}, "grid": [16, 16],
+                   "sector_deg": [45.0, 45.0], "tile": [8, 8], "nappes": 60, "depth_mm": 15.0,
+                   "fnum": 2.0, "seed": 5},
     "1x64": {"build": {"rows": 1, "cols": 64, "depth": 512}, "grid": [32, 1], "sector_deg": [36.5, 0.0],
              "tile": [32, 1], "nappes": 200, "depth_mm": 75.0, "fnum": 2.0, "seed": 3},
     "16x16": {"build": {"rows": 16, "cols": 16, "depth": 512}, "grid": [16, 16], "sector_deg": [36.5, 36.5],
@@ -68,7 +82,35 @@ def run_config(label, spec):
     print(f"FIGURE beamformed_snr_renormalized_{label} {snr_partial:.2f} dB over the {100 * partial.mean():.1f} % "
           f"of focal points with W_inc < W_tot (no target)")
     print(f"FIGURE log_within_one_code_{label} {100 * within:.3f} % (target {100 * LOG_TARGET:.1f} %)")
+
+    # SNR of each class of focal point, by the share of the elements included
+    included = np.concatenate([r["included"].reshape(-1) for r in results]) / setup.n_ch
+    partial_all = np.concatenate([r["partial"].reshape(-1) for r in results])
+    nonempty = np.concatenate([~r["empty"].reshape(-1) for r in results])
+    class_snr = {}
+    for name, low, high in CLASSES:
+        if name == "full_aperture":
+            member = nonempty & ~partial_all
+        else:
+            member = nonempty & partial_all & (included >= low) & ((included < high) | (high == 1.0))
+        count = int(member.sum())
+        if count == 0:
+            continue
+        value = 10 * np.log10(np.sum(double_values[member] ** 2) / max(np.sum(error[member] ** 2), 1e-30))
+        note = "" if count >= CLASS_MIN_POINTS else f", too few points to judge"
+        print(f"{NAME}: {label}: class {name}: {count} focal points, SNR {value:.2f} dB{note}", flush=True)
+        if count >= CLASS_MIN_POINTS:
+            class_snr[name] = value
     failures = []
+    if class_snr:
+        worst = min(class_snr, key=class_snr.get)
+        goal = SNR_TARGET_DB + CLASS_MARGIN_DB
+        print(f"FIGURE beamformed_snr_worst_class_{label} {class_snr[worst]:.2f} dB in {worst} "
+              f"(target {SNR_TARGET_DB:.0f} dB plus {CLASS_MARGIN_DB:.0f} dB margin, {goal:.0f} dB)")
+        if class_snr[worst] < goal:
+            failures.append(f"{label} class {worst} SNR {class_snr[worst]:.2f} dB below {goal:.0f} dB")
+    else:
+        failures.append(f"{label}: no class has {CLASS_MIN_POINTS} focal points")
     if snr < SNR_TARGET_DB:
         failures.append(f"{label} SNR {snr:.2f} dB below {SNR_TARGET_DB:.0f} dB")
     if within < LOG_TARGET:
