@@ -101,12 +101,12 @@ Top-level tests
    * - ``compound_1x64``
      - Three compound passes, average excluding the brightest
    * - ``faults_1x64``
-     - CRC failure in an event's last frame, sequence gap, stale ID,
-       corrupted index, lost trigger with retry, unexpected trigger, and in
-       the second volume an event that fails all three attempts (lost
-       trigger, every port silent, lost trigger), so its line group is
-       invalid in the header and the third volume is checked bit for bit.
-       Each record within 64 clocks
+     - CRC failure in an event's last frame and in mid-event, sequence gap,
+       stale ID, corrupted index, lost trigger with retry, unexpected
+       trigger, and in the second volume an event that fails all three
+       attempts (lost trigger, every port silent, lost trigger), so its line
+       group is invalid in the header and the third volume is checked bit for
+       bit. Each record within 64 clocks
    * - ``axi_slverr_1x64``, ``axi_decerr_1x64``
      - SLVERR or DECERR midway through a volume, the aborted header, the next
        volume bit for bit
