@@ -22,6 +22,7 @@ HOST_PATTERNS = [
     re.compile(r"^WAIT_VOLUME [0-9a-f]+$"),
     re.compile(r"^WAIT_STOPPED$"),
     re.compile(r"^CHECK_RECORDS$"),
+    re.compile(r"^INJECT_TBL [0-7] [0-9a-f]+$"),
 ]
 RECORD = re.compile(r"^[0-9a-fx]{8} [0-9a-fx]{8}$")
 MEMORY = re.compile(r"^[0-9a-f]{8} [0-9a-fx]{32}$")
@@ -44,8 +45,9 @@ def check_case(name, outdir, problems):
     bad = [line for line in host if not any(p.match(line) for p in HOST_PATTERNS)]
     if bad:
         problems.append(f"{name}: host.txt line '{bad[0]}'")
-    if host.count("CHECK_RECORDS") != 1 or "WAIT_STOPPED" not in host:
-        problems.append(f"{name}: host.txt lacks WAIT_STOPPED or one CHECK_RECORDS")
+    checks = 1 + sum(1 for line in host if line.startswith("INJECT_TBL"))
+    if host.count("CHECK_RECORDS") != checks or "WAIT_STOPPED" not in host:
+        problems.append(f"{name}: host.txt lacks WAIT_STOPPED or has not {checks} CHECK_RECORDS")
 
     # Echo files: one line per sample index, every element as 4 hex digits
     echoes = sorted(f for f in os.listdir(outdir) if f.startswith("echo_"))
@@ -64,8 +66,14 @@ def check_case(name, outdir, problems):
     addresses = [int(line.split()[0], 16) for line in memory]
     if any(not MEMORY.match(line) for line in memory) or any(a % 16 for a in addresses):
         problems.append(f"{name}: expected_mem.txt format")
-    if len(set(addresses)) != len(addresses):
-        problems.append(f"{name}: expected_mem.txt lists an address twice")
+    # A ring of buffers reuses addresses, so look for repeats within each volume
+    volume_addresses = []
+    for line, address in zip(memory, addresses):
+        if line.endswith("47424656") or not volume_addresses:
+            volume_addresses.append([])
+        volume_addresses[-1].append(address)
+    if any(len(set(group)) != len(group) for group in volume_addresses):
+        problems.append(f"{name}: expected_mem.txt lists an address twice in one volume")
     magic = sum(1 for line in memory if line.endswith("47424656"))
     if magic < 1:
         problems.append(f"{name}: no volume header in expected_mem.txt")
