@@ -27,11 +27,61 @@ report_worst_slack -max -digits 1
 puts "== report_tns"
 report_tns -max -digits 1
 
-# Count the cells
+# Count the cells and sum their area
 set macros 0
+set area 0.0
+set cell_area [dict create]
 foreach cell [get_cells *] {
-  if {[string match fake* [get_property $cell ref_name]]} {
+  set ref [get_property $cell ref_name]
+  if {![dict exists $cell_area $ref]} {
+    dict set cell_area $ref [get_property [$cell liberty_cell] area]
+  }
+  set area [expr {$area + [dict get $cell_area $ref]}]
+  if {[string match fake* $ref]} {
     incr macros
   }
 }
 puts "== cells [llength [get_cells *]] macros $macros"
+puts "== area [format %.1f $area]"
+
+# Count the ports without a delay, from the constraints as written back
+set sdc_file [file join $::env(TMPDIR) "gbf_timing_[pid].sdc"]
+write_sdc -no_timestamp $sdc_file
+set channel [open $sdc_file r]
+set constrained [dict create]
+foreach line [split [read $channel] "\n"] {
+  if {[regexp {^set_(input|output)_delay .*\[get_ports \{(.*)\}\]} $line -> kind ports]} {
+    foreach port $ports {
+      dict set constrained $port 1
+    }
+  }
+}
+close $channel
+file delete $sdc_file
+set missing 0
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  if {![dict exists $constrained [get_full_name $port]]} {
+    puts "no delay on port [get_full_name $port]"
+    incr missing
+  }
+}
+puts "== ports without delay $missing"
+
+# Describe the worst setup path. The path lists its pins from the endpoint
+# back, and a register launch starts at the clock port and the clock pin.
+set worst [lindex [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack] 0]
+set pins [lreverse [[$worst path] pins]]
+set first 0
+if {[llength $pins] > 2 && [[lindex $pins 1] is_load]
+    && [[lindex $pins 1] instance] eq [[lindex $pins 2] instance]} {
+  set first 2
+}
+set levels 0
+foreach pin [lrange $pins [expr {$first + 1}] end] {
+  if {![$pin is_top_level_port] && [$pin is_driver]} {
+    incr levels
+  }
+}
+set start [get_full_name [lindex $pins [expr {$first == 0 ? 0 : 1}]]]
+set slack [format %.1f [expr {[$worst slack] * 1e12}]]
+puts "== worst path from $start to [get_full_name [$worst pin]] slack $slack levels $levels"

@@ -1,0 +1,177 @@
+#!/usr/bin/env bash
+# Full-size synthesis and timing by unit
+set -uo pipefail
+export TMPDIR=/tmp
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}
+channels=${GBF_CHANNELS:-1024}
+work=$root/build/synth
+config=$root/syn/config.mk
+limit=${SYNTH_LIMIT:-7200}
+jobs=${SYNTH_JOBS:-3}
+units=${UNITS:-lnk txd env reg seq cmp wgt win das rxd}
+big=${SYNTH_BIG:-wgt win das rxd}
+step=${SYNTH_STEP:-all}
+deadline=${SYNTH_DEADLINE:-}
+summary=$work/summary.txt
+lines=$work/lines
+mkdir -p "$work" "$lines"
+
+flow=(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$config" WORK_HOME="$work"
+  FLOW_VARIANT="$channels" GBF_CHANNELS="$channels" NUM_CORES=1)
+
+# Write one summary line for a unit
+record() {
+  printf '%-8s %8s %12s %6s %10s %12s %s\n' "$@" >"$lines/$top"
+}
+
+# Shorten the limit to end at the deadline
+shorten_limit() {
+  [ -n "$deadline" ] || return 0
+  local left=$(($(date -u -d "$deadline" +%s) - $(date +%s)))
+  [ $left -lt "$limit" ] && limit=$left
+  if [ "$limit" -le 0 ]; then
+    echo "synth: $top not finished by $deadline"
+    record "$top" - - - - - "FAIL not finished by $deadline"
+    return 1
+  fi
+}
+
+# Synthesize and time one unit
+run_unit() {
+  local unit=$1
+  top=gbf_$unit
+  local source=$root/rtl/$unit/$top.v
+  local log=$work/$top.synth.log
+  local report=$work/$top.timing.rpt
+  local netlist=$work/results/asap7/$top/$channels/1_2_yosys.v
+  local start status libs cells area macros wns tns unconstrained verdict path
+
+  if [ ! -f "$source" ]; then
+    echo "synth: $top has no source"
+    record "$top" - - - - - "FAIL no source"
+    return 1
+  fi
+
+  shorten_limit || return 1
+
+  # Synthesize with the macros as black boxes from their Liberty files
+  if [ "$step" != timing ]; then
+    echo "synth: $top, synthesis started (limit $limit s, log in ${log#"$root"/})"
+    start=$(date +%s)
+    "${flow[@]}" DESIGN_NAME="$top" clean_synth >/dev/null 2>&1
+    timeout -k 60 "$limit" "${flow[@]}" DESIGN_NAME="$top" synth >"$log" 2>&1
+    status=$?
+    if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+      echo "synth: $top did not finish within $limit s"
+      record "$top" - - - - - "FAIL not finished in $limit s${deadline:+ (deadline $deadline)}"
+      return 1
+    fi
+    if [ $status -ne 0 ] || [ ! -f "$netlist" ]; then
+      echo "synth: $top, synthesis failed"
+      grep -E -m 10 'ERROR|Error' "$log" | sed 's/^/  /'
+      record "$top" - - - - - "FAIL synthesis"
+      return 1
+    fi
+    echo "synth: $top, synthesis took $(($(date +%s) - start)) s"
+  fi
+  if [ ! -f "$netlist" ]; then
+    echo "synth: $top has no netlist to time"
+    record "$top" - - - - - "FAIL no netlist"
+    return 1
+  fi
+
+  # Time the netlist at the slow corner
+  shorten_limit || return 1
+  start=$(date +%s)
+  libs=$("${flow[@]}" DESIGN_NAME="$top" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  GBF_LIBS=$libs GBF_NETLIST=$netlist GBF_TOP=$top GBF_SDC=$root/syn/constraint.sdc \
+    timeout -k 60 "$limit" sta -no_init -no_splash -exit "$root/syn/unit_timing.tcl" >"$report" 2>&1
+  status=$?
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    echo "synth: $top, timing did not finish within $limit s"
+    record "$top" - - - - - "FAIL timing not finished in $limit s"
+    return 1
+  fi
+  echo "synth: $top, timing took $(($(date +%s) - start)) s"
+  read -r cells macros < <(sed -n 's/^== cells \([0-9]*\) macros \([0-9]*\)$/\1 \2/p' "$report")
+  area=$(sed -n 's/^== area \([0-9.]*\)$/\1/p' "$report")
+  unconstrained=$(sed -n 's/^== ports without delay \([0-9]*\)$/\1/p' "$report")
+  path=$(sed -n 's/^== worst path //p' "$report")
+  wns=$(awk '/^== report_worst_slack/ { getline; print $NF }' "$report")
+  tns=$(awk '/^== report_tns/ { getline; print $NF }' "$report")
+  if [ $status -ne 0 ] || [ -z "${cells:-}" ] || [ -z "$area" ] || [ -z "$unconstrained" ] ||
+    [ -z "$path" ] || ! [[ $wns =~ ^-?[0-9.]+$ ]] || ! [[ $tns =~ ^-?[0-9.]+$ ]] ||
+    grep -q -E '^(Error|Warning: .*(unclocked|unconstrained|no clock))' "$report"; then
+    echo "synth: $top, timing report is incomplete or has a setup problem (${report#"$root"/})"
+    record "$top" "${cells:--}" "${area:--}" "${macros:--}" "${wns:--}" "${tns:--}" "FAIL timing report"
+    return 1
+  fi
+  verdict=PASS
+  if [ "$unconstrained" -ne 0 ]; then
+    verdict="FAIL $unconstrained ports without delay"
+  elif awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }'; then
+    verdict="FAIL setup, $path"
+  fi
+  echo "synth: $top, $cells cells, $area um2, $macros macros, worst setup slack $wns ps, TNS $tns ps ($verdict)"
+  record "$top" "$cells" "$area" "$macros" "$wns" "$tns" "$verdict"
+  [ "$verdict" = PASS ]
+}
+
+case "${1:-}" in
+  --unit)
+    run_unit "$2"
+    exit $?
+    ;;
+esac
+
+# Sort the units into the small ones, run one after another, and the big ones,
+# run side by side on the other cores
+small_units=()
+big_units=()
+for unit in $units; do
+  rm -f "$lines/gbf_$unit"
+  if [[ " $big " == *" $unit "* ]] && [ "$jobs" -gt 1 ]; then
+    big_units+=("$unit")
+  else
+    small_units+=("$unit")
+  fi
+done
+echo "synth: $channels-channel build at commit $(git -C "$root" rev-parse --short HEAD)"
+echo "synth: small units ${small_units[*]:-none} one at a time, big units ${big_units[*]:-none} $((jobs - 1)) at a time"
+
+# Run both queues
+for unit in "${small_units[@]}"; do
+  bash "$0" --unit "$unit"
+done &
+if [ ${#big_units[@]} -gt 0 ]; then
+  printf '%s\n' "${big_units[@]}" | xargs -P "$((jobs - 1))" -I {} bash "$0" --unit {} &
+fi
+wait
+
+# Collect the summary, and fail a unit without a line
+{
+  echo "$channels-channel build, slow corner, clk 3125 ps, lnk_clk 2941 ps, commit $(git -C "$root" rev-parse HEAD)"
+  printf '%-8s %8s %12s %6s %10s %12s %s\n' unit cells "area (um2)" macros "wns (ps)" "tns (ps)" result
+} >"$summary"
+failed=0
+for unit in $units; do
+  top=gbf_$unit
+  if [ -f "$lines/$top" ]; then
+    cat "$lines/$top" >>"$summary"
+    grep -q ' PASS$' "$lines/$top" || failed=1
+  else
+    record "$top" - - - - - "FAIL no result"
+    cat "$lines/$top" >>"$summary"
+    failed=1
+  fi
+done
+
+echo "synth: summary in ${summary#"$root"/}"
+cat "$summary"
+if [ $failed -ne 0 ]; then
+  echo "FAIL synth: a unit missed timing, did not finish or did not synthesize"
+  exit 1
+fi
+echo "PASS synth"
