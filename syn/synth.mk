@@ -15,11 +15,14 @@ synth-units:
 SYNTH_JOBS ?= 3
 SYNTH_FULL_LIMIT ?= 7200
 SYNTH_FULL_UNITS ?= lnk txd env reg seq cmp wgt win das rxd
+SYNTH_BIG ?= wgt win das rxd
 SYNTH_DEADLINE ?=
+SYNTH_STEP ?= all
 
 .PHONY: synth
 
 # Synthesize each unit of the 1024-channel build with its macros as black boxes
 synth:
 	UNITS="$(SYNTH_FULL_UNITS)" SYNTH_LIMIT=$(SYNTH_FULL_LIMIT) SYNTH_JOBS=$(SYNTH_JOBS) \
-	  SYNTH_DEADLINE="$(SYNTH_DEADLINE)" GBF_CHANNELS=1024 bash syn/synth.sh
+	  SYNTH_BIG="$(SYNTH_BIG)" SYNTH_DEADLINE="$(SYNTH_DEADLINE)" SYNTH_STEP=$(SYNTH_STEP) \
+	  GBF_CHANNELS=1024 bash syn/synth.sh

@@ -171,8 +171,10 @@ module gbf_lnk_chk (
           g_port[p].lnk_hdr_pop && !g_port[p].lnk_hdr_empty)
       else $error("gbf_lnk: port %0d first entry read without its header", p);
 
+      // Check out of link reset only, because the level can be undefined early in a reset
       a_fifo_level :
-      assert property (@(posedge lnk_clk) g_port[p].lnk_wr_level <= FIFO_DEPTH)
+      assert property (@(posedge lnk_clk) disable iff (!lnk_rst_n)
+          g_port[p].lnk_wr_level <= FIFO_DEPTH)
       else $error("gbf_lnk: port %0d FIFO level %0d", p, g_port[p].lnk_wr_level);
     end
   endgenerate
