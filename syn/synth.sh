@@ -46,7 +46,7 @@ run_unit() {
   local log=$work/$top.synth.log
   local report=$work/$top.timing.rpt
   local netlist=$work/results/asap7/$top/$channels/1_2_yosys.v
-  local start status libs cells area macros wns tns unconstrained verdict path
+  local start status libs lefs cells area macros wns tns unconstrained verdict path
 
   if [ ! -f "$source" ]; then
     echo "synth: $top has no source"
@@ -86,8 +86,10 @@ run_unit() {
   shorten_limit || return 1
   start=$(date +%s)
   libs=$("${flow[@]}" DESIGN_NAME="$top" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
-  GBF_LIBS=$libs GBF_NETLIST=$netlist GBF_TOP=$top GBF_SDC=$root/syn/constraint.sdc \
-    timeout -k 60 "$limit" sta -no_init -no_splash -exit "$root/syn/unit_timing.tcl" >"$report" 2>&1
+  lefs=$("${flow[@]}" DESIGN_NAME="$top" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS |
+    sed -n 's/^[A-Z_]*LEFS*: //p' | tr '\n' ' ')
+  GBF_LIBS=$libs GBF_LEFS=$lefs GBF_NETLIST=$netlist GBF_TOP=$top GBF_SDC=$root/syn/constraint.sdc \
+    timeout -k 60 "$limit" openroad -no_init -no_splash -exit "$root/syn/unit_timing.tcl" >"$report" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "synth: $top, timing did not finish within $limit s"

@@ -2,6 +2,12 @@
 
 # Read the design at the slow corner
 suppress_msg 1212
+set repair [expr {[info exists ::env(GBF_LEFS)] && $::env(GBF_LEFS) ne ""}]
+if {$repair} {
+  foreach lef $::env(GBF_LEFS) {
+    read_lef $lef
+  }
+}
 foreach lib $::env(GBF_LIBS) {
   read_liberty $lib
 }
@@ -12,6 +18,14 @@ read_sdc $::env(GBF_SDC)
 # Time data pins only. Resets are not buffered until placement, so their
 # recovery checks mean nothing yet.
 set sta_recovery_removal_checks_enabled 0
+
+# Size the drivers in OpenROAD as the flow does before placement. Yosys can
+# leave one small inverter on a net of several hundred loads, such as a
+# reset synchronizer that it merged across ports.
+if {$repair} {
+  puts "== worst slack before repair [format %.1f [expr {[sta::worst_slack_cmd max] * 1e12}]]"
+  repair_design
+}
 
 # Check the constraints
 puts "== check_setup"
