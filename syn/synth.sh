@@ -15,6 +15,7 @@ big=${SYNTH_BIG:-wgt win das rxd}
 step=${SYNTH_STEP:-all}
 deadline=${SYNTH_DEADLINE:-}
 summary=$work/summary.txt
+commit=$(git -C "$root" rev-parse HEAD)
 lines=$work/lines
 mkdir -p "$work" "$lines"
 
@@ -46,7 +47,7 @@ run_unit() {
   local log=$work/$top.synth.log
   local report=$work/$top.timing.rpt
   local netlist=$work/results/asap7/$top/$channels/1_2_yosys.v
-  local start status libs lefs cells area macros wns tns unconstrained verdict path
+  local start status signal libs lefs cells area macros wns tns unconstrained verdict path
 
   if [ ! -f "$source" ]; then
     echo "synth: $top has no source"
@@ -66,6 +67,12 @@ run_unit() {
     if [ $status -eq 124 ] || [ $status -eq 137 ]; then
       echo "synth: $top did not finish within $limit s"
       record "$top" - - - - - "FAIL not finished in $limit s${deadline:+ (deadline $deadline)}"
+      return 1
+    fi
+    signal=$(sed -n 's/^Command terminated by signal \([0-9]*\)$/\1/p' "$log" | head -n 1)
+    if [ -n "$signal" ]; then
+      echo "synth: $top, Yosys was stopped by signal $signal after $(($(date +%s) - start)) s"
+      record "$top" - - - - - "FAIL not finished, stopped by signal $signal"
       return 1
     fi
     if [ $status -ne 0 ] || [ ! -f "$netlist" ]; then
@@ -140,7 +147,7 @@ for unit in $units; do
     small_units+=("$unit")
   fi
 done
-echo "synth: $channels-channel build at commit $(git -C "$root" rev-parse --short HEAD)"
+echo "synth: $channels-channel build at commit $commit"
 echo "synth: small units ${small_units[*]:-none} one at a time, big units ${big_units[*]:-none} $((jobs - 1)) at a time"
 
 # Run both queues
@@ -154,7 +161,7 @@ wait
 
 # Collect the summary, and fail a unit without a line
 {
-  echo "$channels-channel build, slow corner, clk 3125 ps, lnk_clk 2941 ps, commit $(git -C "$root" rev-parse HEAD)"
+  echo "$channels-channel build, slow corner, clk 3125 ps, lnk_clk 2941 ps, commit $commit"
   printf '%-8s %8s %12s %6s %10s %12s %s\n' unit cells "area (um2)" macros "wns (ps)" "tns (ps)" result
 } >"$summary"
 failed=0

@@ -86,8 +86,7 @@ puts "== ports without delay $missing"
 set worst [lindex [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack] 0]
 set pins [lreverse [[$worst path] pins]]
 set first 0
-if {[llength $pins] > 2 && [[lindex $pins 1] is_load]
-    && [[lindex $pins 1] instance] eq [[lindex $pins 2] instance]} {
+if {[llength $pins] > 2 && [get_property [lindex $pins 1] is_register_clock]} {
   set first 2
 }
 set levels 0
