@@ -2,6 +2,12 @@
 
 # Read the design at the slow corner
 suppress_msg 1212
+set repair [expr {[info exists ::env(GBF_LEFS)] && $::env(GBF_LEFS) ne ""}]
+if {$repair} {
+  foreach lef $::env(GBF_LEFS) {
+    read_lef $lef
+  }
+}
 foreach lib $::env(GBF_LIBS) {
   read_liberty $lib
 }
@@ -12,6 +18,14 @@ read_sdc $::env(GBF_SDC)
 # Time data pins only. Resets are not buffered until placement, so their
 # recovery checks mean nothing yet.
 set sta_recovery_removal_checks_enabled 0
+
+# Size the drivers in OpenROAD as the flow does before placement. Yosys can
+# leave one small inverter on a net of several hundred loads, such as a
+# reset synchronizer that it merged across ports.
+if {$repair} {
+  puts "== worst slack before repair [format %.1f [expr {[sta::worst_slack_cmd max] * 1e12}]]"
+  repair_design
+}
 
 # Check the constraints
 puts "== check_setup"
@@ -27,11 +41,60 @@ report_worst_slack -max -digits 1
 puts "== report_tns"
 report_tns -max -digits 1
 
-# Count the cells
+# Count the cells and sum their area
 set macros 0
+set area 0.0
+set cell_area [dict create]
 foreach cell [get_cells *] {
-  if {[string match fake* [get_property $cell ref_name]]} {
+  set ref [get_property $cell ref_name]
+  if {![dict exists $cell_area $ref]} {
+    dict set cell_area $ref [get_property [$cell liberty_cell] area]
+  }
+  set area [expr {$area + [dict get $cell_area $ref]}]
+  if {[string match fake* $ref]} {
     incr macros
   }
 }
 puts "== cells [llength [get_cells *]] macros $macros"
+puts "== area [format %.1f $area]"
+
+# Count the ports without a delay, from the constraints as written back
+set sdc_file [file join $::env(TMPDIR) "gbf_timing_[pid].sdc"]
+write_sdc -no_timestamp $sdc_file
+set channel [open $sdc_file r]
+set constrained [dict create]
+foreach line [split [read $channel] "\n"] {
+  if {[regexp {^set_(input|output)_delay .*\[get_ports \{(.*)\}\]} $line -> kind ports]} {
+    foreach port $ports {
+      dict set constrained $port 1
+    }
+  }
+}
+close $channel
+file delete $sdc_file
+set missing 0
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  if {![dict exists $constrained [get_full_name $port]]} {
+    puts "no delay on port [get_full_name $port]"
+    incr missing
+  }
+}
+puts "== ports without delay $missing"
+
+# Describe the worst setup path. The path lists its pins from the endpoint
+# back, and a register launch starts at the clock port and the clock pin.
+set worst [lindex [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack] 0]
+set pins [lreverse [[$worst path] pins]]
+set first 0
+if {[llength $pins] > 2 && [get_property [lindex $pins 1] is_register_clock]} {
+  set first 2
+}
+set levels 0
+foreach pin [lrange $pins [expr {$first + 1}] end] {
+  if {![$pin is_top_level_port] && [$pin is_driver]} {
+    incr levels
+  }
+}
+set start [get_full_name [lindex $pins [expr {$first == 0 ? 0 : 1}]]]
+set slack [format %.1f [expr {[$worst slack] * 1e12}]]
+puts "== worst path from $start to [get_full_name [$worst pin]] slack $slack levels $levels"
