@@ -41,6 +41,11 @@
 /* Record loss counters, 0x0C0 to 0x0DC */
 #define GBF_REG_DROP_BASE 0x0C0u
 #define GBF_REG_DROP_LAST 0x0DCu
+#define GBF_REG_REC_LOST_LNK 0x0C0u
+#define GBF_REG_REC_MERGED_DAS 0x0C4u
+#define GBF_REG_REC_LOST_SEQ 0x0C8u
+#define GBF_REG_REC_LOST_REG 0x0CCu
+#define GBF_REG_REC_LOST_TOTAL 0x0D0u
 
 /* Live view status, 0x0E0 to 0x0FC */
 #define GBF_REG_SCV_BASE 0x0E0u

@@ -8,6 +8,7 @@ module gbf_tbl_ram_checker #(
     input ld_en,
     input [$clog2(DEPTH)-1:0] ld_addr,
     input rd_en,
+    input [$clog2(DEPTH)-1:0] rd_addr,
     input rd_valid,
     input rd_sbe,
     input rd_dbe,
@@ -34,17 +35,23 @@ module gbf_tbl_ram_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_sbe && rd_dbe))
   else $error("gbf_tbl_ram: sbe and dbe both set");
 
-  // Write-back only in an idle clock
+  // Write-back in an idle clock or in a read of the held word
   a_writeback_idle :
   assert property (@(posedge clk) disable iff (!rst_n) wb_done |-> $past(
-      wb_pending && !rd_en && !ld_en
+      wb_pending && !ld_en && (!rd_en || rd_addr == wb_addr)
   ))
-  else $error("gbf_tbl_ram: write-back outside an idle clock");
+  else $error("gbf_tbl_ram: write-back outside an idle clock or a read of its word");
 
   a_writeback_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wb_pending && !rd_en && !ld_en |=> wb_done && !wb_pending)
-  else $error("gbf_tbl_ram: idle clock left the write-back pending");
+      wb_pending && !ld_en && (!rd_en || rd_addr == wb_addr) |=> wb_done && !wb_pending)
+  else $error("gbf_tbl_ram: idle clock or read of the word left the write-back pending");
+
+  // A read of the held word returns it corrected without a flag
+  a_writeback_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_pending && !ld_en && rd_en && rd_addr == wb_addr |-> ##2 !rd_sbe && !rd_dbe)
+  else $error("gbf_tbl_ram: read of the held word reported an error");
 
   // A load to the held address cancels it
   a_cancel :
@@ -64,6 +71,7 @@ bind gbf_tbl_ram gbf_tbl_ram_checker #(
     .ld_en(ld_en),
     .ld_addr(ld_addr),
     .rd_en(rd_en),
+    .rd_addr(rd_addr),
     .rd_valid(rd_valid),
     .rd_sbe(rd_sbe),
     .rd_dbe(rd_dbe),

@@ -26,7 +26,12 @@ module gbf_tbl_ram #(
   reg wb_pending;
   reg [AW-1:0] wb_addr;
   reg [DATA_W-1:0] wb_data;
-  wire wb_fire = wb_pending && !ld_en && !rd_en;
+
+  // A read of the word waiting for write-back takes the corrected word from
+  // the holding register, so the write-back uses the port in that clock. A
+  // port read in every clock still writes back at the next read of the word.
+  wire wb_hit = wb_pending && rd_en && !ld_en && rd_addr == wb_addr;
+  wire wb_fire = wb_pending && !ld_en && (!rd_en || wb_hit);
   wire ram_en = ld_en || rd_en || wb_fire;
   wire ram_we = ld_en || wb_fire;
   wire [AW-1:0] ram_addr = ld_en ? ld_addr : (rd_en ? rd_addr : wb_addr);
@@ -35,6 +40,8 @@ module gbf_tbl_ram #(
   wire [CODE_W-1:0] ram_rd_code_s1;
   reg rd_en_s1;
   reg rd_fresh_s1;
+  reg rd_bypass_s1;
+  reg [DATA_W-1:0] rd_bypass_data_s1;
   reg [AW-1:0] rd_addr_s1;
   wire [DATA_W-1:0] decoded_s1;
   wire sbe_s1;
@@ -68,16 +75,19 @@ module gbf_tbl_ram #(
   // result register keeps the previous word.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_en_s1    <= 1'b0;
-      rd_fresh_s1 <= 1'b0;
+      rd_en_s1     <= 1'b0;
+      rd_fresh_s1  <= 1'b0;
+      rd_bypass_s1 <= 1'b0;
     end else begin
-      rd_en_s1    <= rd_en;
-      rd_fresh_s1 <= rd_en && !ld_en;
+      rd_en_s1     <= rd_en;
+      rd_fresh_s1  <= rd_en && !ld_en;
+      rd_bypass_s1 <= wb_hit;
     end
   end
 
   always @(posedge clk) begin
     if (rd_en) rd_addr_s1 <= rd_addr;
+    if (wb_hit) rd_bypass_data_s1 <= wb_data;
   end
 
   // Decode
@@ -99,21 +109,22 @@ module gbf_tbl_ram #(
     end else begin
       rd_valid <= rd_en_s1;
       if (rd_fresh_s1) begin
-        rd_sbe <= sbe_s1;
-        rd_dbe <= dbe_s1;
+        rd_sbe <= sbe_s1 && !rd_bypass_s1;
+        rd_dbe <= dbe_s1 && !rd_bypass_s1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rd_fresh_s1) rd_data <= decoded_s1;
+    if (rd_fresh_s1) rd_data <= rd_bypass_s1 ? rd_bypass_data_s1 : decoded_s1;
   end
 
   // Keep one corrected word for write-back
   // A load to the address being captured or held wins over the corrected
   // word, so the write-back never overwrites newer data.
-  assign capture = rd_fresh_s1 && sbe_s1 && !wb_pending && !(ld_en && ld_addr == rd_addr_s1);
-  assign cancel  = wb_pending && ld_en && ld_addr == wb_addr;
+  assign capture = rd_fresh_s1 && !rd_bypass_s1 && sbe_s1 && !wb_pending &&
+      !(ld_en && ld_addr == rd_addr_s1);
+  assign cancel = wb_pending && ld_en && ld_addr == wb_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -36,6 +36,7 @@ module gbf_das (
     output wire                    das_rec_valid,
     input  wire                    das_rec_ready,
     output wire [          44-1:0] das_rec_data,
+    output wire [            31:0] das_rec_merged,
     output wire [            31:0] das_win_sbe_count,
     output wire [            31:0] das_win_dbe_count,
     output wire [            31:0] das_empty_count
@@ -316,7 +317,8 @@ module gbf_das (
       .rec_evt_id   (das_side_s[GATHER_STAGES][GBF_EVT_ID_W+1:2]),
       .das_rec_valid(das_rec_valid),
       .das_rec_ready(das_rec_ready),
-      .das_rec_data (das_rec_data)
+      .das_rec_data (das_rec_data),
+      .das_merged   (das_rec_merged)
   );
 
   assign das_fp_valid = das_valid_s[DAS_LATENCY];

@@ -37,6 +37,11 @@ localparam [11:0] GBF_R_HLTH_LAST = 12'h0BC;
 // Record loss counters, 0x0C0 to 0x0DC
 localparam [11:0] GBF_R_DROP_BASE = 12'h0C0;
 localparam [11:0] GBF_R_DROP_LAST = 12'h0DC;
+localparam [11:0] GBF_R_REC_LOST_LNK = 12'h0C0;
+localparam [11:0] GBF_R_REC_MERGED_DAS = 12'h0C4;
+localparam [11:0] GBF_R_REC_LOST_SEQ = 12'h0C8;
+localparam [11:0] GBF_R_REC_LOST_REG = 12'h0CC;
+localparam [11:0] GBF_R_REC_LOST_TOTAL = 12'h0D0;
 
 // Live view status, 0x0E0 to 0x0FC
 localparam [11:0] GBF_R_SCV_BASE = 12'h0E0;

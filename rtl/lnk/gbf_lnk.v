@@ -26,6 +26,7 @@ module gbf_lnk (
     output wire                      lnk_rec_valid,
     input  wire                      lnk_rec_ready,
     output wire [            44-1:0] lnk_rec_data,
+    output reg  [              31:0] lnk_rec_lost,
     input  wire [               3:0] reg_link_sel,
     output reg  [              15:0] lnk_stat_good,
     output reg  [              15:0] lnk_stat_erased,
@@ -120,6 +121,7 @@ module gbf_lnk (
   wire [          P-1:0] lnk_port_rec_valid;
   wire [P*GBF_REC_W-1:0] lnk_port_rec_data;
   wire [            P:0] lnk_rec_take;
+  wire [          P-1:0] lnk_port_rec_lost;
   wire [       P*16-1:0] lnk_good_flat;
   wire [       P*16-1:0] lnk_erased_flat;
   wire [       P*16-1:0] lnk_dropped_flat;
@@ -255,6 +257,7 @@ module gbf_lnk (
           .lnk_rec_valid    (lnk_port_rec_valid[p]),
           .lnk_rec_data     (lnk_port_rec_data[p*GBF_REC_W+:GBF_REC_W]),
           .lnk_rec_take     (lnk_rec_take[p]),
+          .lnk_rec_lost     (lnk_port_rec_lost[p]),
           .lnk_count_good   (lnk_good_flat[p*16+:16]),
           .lnk_count_erased (lnk_erased_flat[p*16+:16]),
           .lnk_count_dropped(lnk_dropped_flat[p*16+:16]),
@@ -327,6 +330,27 @@ module gbf_lnk (
       .lnk_rec_ready(lnk_rec_ready),
       .lnk_rec_data (lnk_rec_data)
   );
+
+  // Count the records dropped at the ports
+  localparam [31:0] LOST_MAX = 32'hFFFF_FFFF;
+  reg     [5:0] lnk_lost_now;
+  integer       lost_port;
+
+  always @(*) begin
+    lnk_lost_now = 6'd0;
+    for (lost_port = 0; lost_port < P; lost_port = lost_port + 1) begin
+      lnk_lost_now = lnk_lost_now + {5'd0, lnk_port_rec_lost[lost_port]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_rec_lost <= 32'd0;
+    end else if (lnk_lost_now != 6'd0) begin
+      if (lnk_rec_lost > LOST_MAX - {26'd0, lnk_lost_now}) lnk_rec_lost <= LOST_MAX;
+      else lnk_rec_lost <= lnk_rec_lost + {26'd0, lnk_lost_now};
+    end
+  end
 
   // Counters of the selected port
   integer port;

@@ -39,6 +39,7 @@ module gbf_lnk_port #(
     output reg          lnk_rec_valid,
     output reg  [ 43:0] lnk_rec_data,
     input  wire         lnk_rec_take,
+    output reg          lnk_rec_lost,
     output reg  [ 15:0] lnk_count_good,
     output reg  [ 15:0] lnk_count_erased,
     output reg  [ 15:0] lnk_count_dropped,
@@ -266,12 +267,22 @@ module gbf_lnk_port #(
     end
   end
 
-  // Fault record, held until the arbiter takes it
+  // Fault record, held until the arbiter takes it. A record that finds the
+  // previous one still waiting is dropped and counted, so that no record
+  // waits behind another of its port.
   wire lnk_rec_new = lnk_bad || lnk_gap || lnk_deadline;
   wire [7:0] lnk_rec_type = lnk_deadline ? GBF_FT_DEADLINE :
       lnk_gap ? GBF_FT_SEQ_GAP :
       lnk_v_malformed ? GBF_FT_MALFORMED :
       lnk_v_length ? GBF_FT_LENGTH : GBF_FT_CRC;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_rec_lost <= 1'b0;
+    end else begin
+      lnk_rec_lost <= lnk_rec_new && lnk_rec_valid && !lnk_rec_take;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -85,12 +85,14 @@ module gbf_reg (
     output wire                 das_rec_ready,
     input  wire [       44-1:0] das_rec_data,
     input  wire                 seq_rec_valid,
-    input  wire                 seq_rec_ready,
+    output wire                 seq_rec_ready,
     input  wire [       44-1:0] seq_rec_data,
     input  wire                 cmp_rec_valid,
     output wire                 cmp_rec_ready,
     input  wire [       44-1:0] cmp_rec_data,
     input  wire [         15:0] tbl_sbe,
+    input  wire [          7:0] wgt_sbe_count,
+    input  wire [          7:0] rxd_sbe_count,
     input  wire [         15:0] tbl_dbe,
     input  wire [         15:0] tbl_err_addr,
     input  wire [         15:0] lnk_stat_good,
@@ -100,6 +102,9 @@ module gbf_reg (
     input  wire [         15:0] lnk_stat_hwm,
     input  wire [         31:0] win_sbe_count,
     input  wire [         31:0] win_dbe_count,
+    input  wire [         31:0] lnk_rec_lost,
+    input  wire [         31:0] das_rec_merged,
+    input  wire [         31:0] seq_rec_lost,
     input  wire [         31:0] empty_count,
     input  wire [         31:0] busy_cycles,
     input  wire [         31:0] budget_cycles
@@ -402,6 +407,7 @@ module gbf_reg (
   wire [ 5:0] reg_fault_count;
   wire [15:0] reg_fault_lost;
   wire        reg_head_rd;
+  wire [31:0] reg_rec_lost_own;
   wire        reg_fault_pop = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[0];
   wire        reg_fault_clear = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[1];
   assign reg_head_rd = reg_rd_go && (reg_rd_addr == GBF_R_FAULT_WORD0 || reg_rd_addr == GBF_R_FAULT_WORD1);
@@ -419,6 +425,7 @@ module gbf_reg (
       .das_rec_ready (das_rec_ready),
       .das_rec_data  (das_rec_data),
       .seq_rec_valid (seq_rec_valid),
+      .seq_rec_ready (seq_rec_ready),
       .seq_rec_data  (seq_rec_data),
       .cmp_rec_valid (cmp_rec_valid),
       .cmp_rec_ready (cmp_rec_ready),
@@ -437,27 +444,51 @@ module gbf_reg (
       .reg_count     (reg_fault_count),
       .reg_lost      (reg_fault_lost),
       .reg_pushed    (reg_fault_pushed),
-      .reg_dropped   (reg_fault_dropped)
+      .reg_dropped   (reg_fault_dropped),
+      .reg_own_lost  (reg_rec_lost_own)
   );
 
-  // Count corrected table words
+  // Sum the record losses of every unit and of the queue
+  reg [31:0] reg_rec_lost_queue;
+  reg [33:0] reg_rec_lost_sum;
+  wire [31:0] reg_rec_lost_total = reg_rec_lost_sum[33:32] != 2'd0 ? SATURATED :
+      reg_rec_lost_sum[31:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_rec_lost_queue <= 32'd0;
+      reg_rec_lost_sum   <= 34'd0;
+    end else begin
+      if (reg_fault_dropped && reg_rec_lost_queue != SATURATED) begin
+        reg_rec_lost_queue <= reg_rec_lost_queue + 32'd1;
+      end
+      reg_rec_lost_sum <= {2'd0, lnk_rec_lost} + {2'd0, seq_rec_lost} + {2'd0, reg_rec_lost_own} +
+          {2'd0, reg_rec_lost_queue};
+    end
+  end
+
+  // Count corrected table words. The tables held in several copies or read
+  // in lanes come as counts, the others as one flag per table.
+  localparam [15:0] COUNTED_TABLES = (16'd1 << GBF_TBL_APOD) | (16'd1 << GBF_TBL_TGC) |
+      (16'd1 << GBF_TBL_REF);
   reg     [31:0] reg_tbl_sbe_count;
-  reg     [ 4:0] reg_sbe_bits;
+  reg     [ 9:0] reg_sbe_bits;
+  wire    [15:0] reg_sbe_flags = tbl_sbe & ~COUNTED_TABLES;
   integer        sbe_index;
 
   always @(*) begin
-    reg_sbe_bits = 5'd0;
+    reg_sbe_bits = {2'd0, wgt_sbe_count} + {2'd0, rxd_sbe_count};
     for (sbe_index = 0; sbe_index < 16; sbe_index = sbe_index + 1) begin
-      reg_sbe_bits = reg_sbe_bits + {4'd0, tbl_sbe[sbe_index]};
+      reg_sbe_bits = reg_sbe_bits + {9'd0, reg_sbe_flags[sbe_index]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_tbl_sbe_count <= 32'd0;
-    end else if (reg_sbe_bits != 5'd0) begin
-      if (reg_tbl_sbe_count > SATURATED - {27'd0, reg_sbe_bits}) reg_tbl_sbe_count <= SATURATED;
-      else reg_tbl_sbe_count <= reg_tbl_sbe_count + {27'd0, reg_sbe_bits};
+    end else if (reg_sbe_bits != 10'd0) begin
+      if (reg_tbl_sbe_count > SATURATED - {22'd0, reg_sbe_bits}) reg_tbl_sbe_count <= SATURATED;
+      else reg_tbl_sbe_count <= reg_tbl_sbe_count + {22'd0, reg_sbe_bits};
     end
   end
 
@@ -522,6 +553,11 @@ module gbf_reg (
       GBF_R_EVT_STATUS: reg_rd_value = {11'd0, seq_evt_pass, seq_evt_index, seq_evt_id};
       GBF_R_VOL_STATUS: reg_rd_value = {15'd0, reg_last_complete, reg_last_volume};
       GBF_R_EMPTY_COUNT: reg_rd_value = empty_count;
+      GBF_R_REC_LOST_LNK: reg_rd_value = lnk_rec_lost;
+      GBF_R_REC_MERGED_DAS: reg_rd_value = das_rec_merged;
+      GBF_R_REC_LOST_SEQ: reg_rd_value = seq_rec_lost;
+      GBF_R_REC_LOST_REG: reg_rd_value = reg_rec_lost_own;
+      GBF_R_REC_LOST_TOTAL: reg_rd_value = reg_rec_lost_total;
       GBF_R_MODE, GBF_R_EVENTS, GBF_R_LINES, GBF_R_NAPPES, GBF_R_SAMPLES, GBF_R_STEP, GBF_R_SPAN,
       GBF_R_NAPPE_R0, GBF_R_NAPPE_DR, GBF_R_PITCH, GBF_R_FNUM, GBF_R_SKEW, GBF_R_ENV_SHIFT,
       GBF_R_LOG_GAIN, GBF_R_LOG_OFFSET, GBF_R_VOL_BASE, GBF_R_VOL_STRIDE, GBF_R_VOL_RING,
@@ -583,8 +619,7 @@ module gbf_reg (
     end
   end
 
-  // Protection bits and byte offsets carry nothing here, and the sequencer's
-  // records are strobes that are always taken, so its ready is not needed.
+  // Protection bits and byte offsets carry nothing here
   /* verilator lint_off UNUSEDSIGNAL */
   wire reg_unused = &{
     1'b0,
@@ -592,7 +627,6 @@ module gbf_reg (
     s_axil_arprot,
     s_axil_awaddr[1:0],
     s_axil_araddr[1:0],
-    seq_rec_ready,
     tbl_dbe[15:8],
     reg_sel_next[31:4],
     reg_addr_next[31:18],

@@ -14,6 +14,7 @@ module gbf_reg_fault (
     output wire        das_rec_ready,
     input  wire [43:0] das_rec_data,
     input  wire        seq_rec_valid,
+    output wire        seq_rec_ready,
     input  wire [43:0] seq_rec_data,
     input  wire        cmp_rec_valid,
     output wire        cmp_rec_ready,
@@ -32,7 +33,8 @@ module gbf_reg_fault (
     output reg  [ 5:0] reg_count,
     output reg  [15:0] reg_lost,
     output reg         reg_pushed,
-    output reg         reg_dropped
+    output reg         reg_dropped,
+    output reg  [31:0] reg_own_lost
 );
 
   `include "gbf_params.vh"
@@ -40,50 +42,19 @@ module gbf_reg_fault (
   `include "gbf_faults.vh"
   `include "gbf_regs.vh"
 
-  localparam integer SOURCES = 6;
+  localparam integer SOURCES = 7;
   localparam integer SRC_LNK = 0;
   localparam integer SRC_WIN = 1;
   localparam integer SRC_DAS = 2;
   localparam integer SRC_SEQ = 3;
   localparam integer SRC_CMP = 4;
-  localparam integer SRC_OWN = 5;
-  localparam integer SKID_DEPTH = 4;
-  localparam [2:0] SKID_FULL = 3'd4;
-  localparam [2:0] SKID_URGENT = 3'd3;
+  localparam integer SRC_CRC = 5;
+  localparam integer SRC_DBE = 6;
+  localparam integer OTHERS = 5;
   localparam integer QUEUE_AW = 5;
   localparam [5:0] QUEUE_FULL = GBF_FAULT_DEPTH[5:0];
   localparam [15:0] LOST_MAX = 16'hFFFF;
-
-  // Sequencer records arrive as one-clock strobes, so they wait here
-  reg [GBF_REC_W-1:0] reg_skid_data[0:SKID_DEPTH-1];
-  reg [1:0] reg_skid_wr;
-  reg [1:0] reg_skid_rd;
-  reg [2:0] reg_skid_count;
-  wire reg_skid_full = reg_skid_count == SKID_FULL;
-  wire reg_skid_take;
-  wire reg_skid_push = seq_rec_valid && (!reg_skid_full || reg_skid_take);
-  wire reg_skid_lost = seq_rec_valid && !reg_skid_push;
-
-  // Serve the sequencer first when its buffer is nearly full, because its
-  // strobes cannot wait. It sends at most one record per clock, so the
-  // buffer then never overflows.
-  wire reg_skid_urgent = reg_skid_count >= SKID_URGENT;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_skid_wr <= 2'd0;
-      reg_skid_rd <= 2'd0;
-      reg_skid_count <= 3'd0;
-    end else begin
-      if (reg_skid_push) reg_skid_wr <= reg_skid_wr + 2'd1;
-      if (reg_skid_take) reg_skid_rd <= reg_skid_rd + 2'd1;
-      reg_skid_count <= reg_skid_count + {2'd0, reg_skid_push} - {2'd0, reg_skid_take};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (reg_skid_push) reg_skid_data[reg_skid_wr] <= seq_rec_data;
-  end
+  localparam [31:0] OWN_LOST_MAX = 32'hFFFF_FFFF;
 
   // Own records, one table CRC mismatch and one double-bit error per table
   reg             reg_crc_pending;
@@ -92,10 +63,11 @@ module gbf_reg_fault (
   reg     [  7:0] reg_dbe_seen;
   reg     [127:0] reg_dbe_addr_held;
   wire    [  7:0] reg_dbe_new = reg_dbe & ~reg_dbe_seen;
-  wire            reg_own_take;
   wire    [  7:0] reg_dbe_pick = reg_dbe_pending & (~reg_dbe_pending + 8'd1);
   reg     [  2:0] reg_dbe_table;
   reg             reg_crc_lost;
+  wire            reg_crc_take;
+  wire            reg_dbe_take;
   integer         table_index;
 
   always @(*) begin
@@ -113,14 +85,14 @@ module gbf_reg_fault (
       reg_dbe_pending <= 8'd0;
       reg_dbe_seen <= 8'd0;
     end else begin
-      reg_crc_lost <= reg_crc_fail && reg_crc_pending && !reg_own_take;
-      if (reg_crc_fail && (!reg_crc_pending || reg_own_take)) begin
+      reg_crc_lost <= reg_crc_fail && reg_crc_pending && !reg_crc_take;
+      if (reg_crc_fail && (!reg_crc_pending || reg_crc_take)) begin
         reg_crc_pending <= 1'b1;
         reg_crc_pending_table <= reg_crc_table;
-      end else if (reg_own_take && reg_crc_pending) begin
+      end else if (reg_crc_take) begin
         reg_crc_pending <= 1'b0;
       end
-      if (reg_own_take && !reg_crc_pending) begin
+      if (reg_dbe_take) begin
         reg_dbe_pending <= (reg_dbe_pending & ~reg_dbe_pick) | reg_dbe_new;
       end else begin
         reg_dbe_pending <= reg_dbe_pending | reg_dbe_new;
@@ -136,59 +108,81 @@ module gbf_reg_fault (
   end
 
   // Gather the requests
-  wire [          SOURCES-1:0] reg_req;
-  wire [SOURCES*GBF_REC_W-1:0] reg_req_data;
-  wire [        GBF_REC_W-1:0] reg_own_data;
-
-  assign reg_own_data = reg_crc_pending ?
-      {GBF_FT_TBL_CRC, 8'd0, reg_crc_pending_table, reg_evt_id, 16'd0} :
-      {GBF_FT_TBL_DBE, 9'd0, reg_dbe_table, reg_evt_id, reg_dbe_addr_held[16*reg_dbe_table+:16]};
-
-  assign reg_req = {
-    reg_crc_pending || (reg_dbe_pending != 8'd0),
-    cmp_rec_valid,
-    reg_skid_count != 3'd0,
-    das_rec_valid,
-    win_rec_valid,
-    lnk_rec_valid
+  wire [GBF_REC_W-1:0] reg_crc_data = {
+    GBF_FT_TBL_CRC, 8'd0, reg_crc_pending_table, reg_evt_id, 16'd0
+  };
+  wire [GBF_REC_W-1:0] reg_dbe_data = {
+    GBF_FT_TBL_DBE, 9'd0, reg_dbe_table, reg_evt_id, reg_dbe_addr_held[16*reg_dbe_table+:16]
   };
 
-  assign reg_req_data = {
-    reg_own_data, cmp_rec_data, reg_skid_data[reg_skid_rd], das_rec_data, win_rec_data, lnk_rec_data
+  // Table double-bit records come first. There are at most eight of them
+  // between two starts, so they delay every other source by eight clocks
+  // once, and the engine stops after the first.
+  wire reg_dbe_req = reg_dbe_pending != 8'd0;
+  wire reg_lnk_req = lnk_rec_valid;
+  wire [OTHERS-1:0] reg_other_req = {
+    reg_crc_pending, cmp_rec_valid, seq_rec_valid, das_rec_valid, win_rec_valid
   };
+  wire reg_others_any = reg_other_req != {OTHERS{1'b0}};
 
-  // Grant round robin from the source after the last grant
-  reg     [  SOURCES-1:0] reg_last;
-  wire    [  SOURCES-1:0] reg_upper = ~((reg_last << 1) -{{(SOURCES - 1) {1'b0}}, 1'b1});
-  wire    [  SOURCES-1:0] reg_masked = reg_req & reg_upper;
-  wire    [  SOURCES-1:0] reg_pick = (reg_masked != {SOURCES{1'b0}}) ? reg_masked : reg_req;
-  wire    [  SOURCES-1:0] reg_rr_grant = reg_pick & (~reg_pick + {{(SOURCES - 1) {1'b0}}, 1'b1});
-  wire    [  SOURCES-1:0] reg_seq_only = {{(SOURCES - SRC_SEQ - 1) {1'b0}}, 1'b1, {SRC_SEQ{1'b0}}};
-  wire    [  SOURCES-1:0] reg_grant = reg_skid_urgent ? reg_seq_only : reg_rr_grant;
-  reg     [GBF_REC_W-1:0] reg_grant_data;
-  reg     [          3:0] reg_grant_unit;
-  integer                 source;
+  // Serve the link unit in every other clock while others wait, because it
+  // gathers the records of every port and needs twice the share.
+  reg reg_last_lnk;
+  wire reg_grant_dbe = reg_dbe_req;
+  wire reg_grant_lnk = !reg_dbe_req && reg_lnk_req && (!reg_last_lnk || !reg_others_any);
+  wire reg_grant_other = !reg_dbe_req && !reg_grant_lnk && reg_others_any;
+
+  // Round robin over the other sources from the one after the last grant
+  reg [OTHERS-1:0] reg_other_last;
+  wire [OTHERS-1:0] reg_other_upper = ~((reg_other_last << 1) -{{(OTHERS - 1) {1'b0}}, 1'b1});
+  wire [OTHERS-1:0] reg_other_masked = reg_other_req & reg_other_upper;
+  wire [OTHERS-1:0] reg_other_pick = (reg_other_masked != {OTHERS{1'b0}}) ? reg_other_masked :
+      reg_other_req;
+  wire [OTHERS-1:0] reg_other_one = reg_other_pick & (~reg_other_pick + {{(OTHERS - 1) {1'b0}}, 1'b1});
+  wire [OTHERS-1:0] reg_other_grant = reg_grant_other ? reg_other_one : {OTHERS{1'b0}};
+  wire [SOURCES-1:0] reg_grant = {reg_grant_dbe, reg_other_grant, reg_grant_lnk};
+  wire reg_any_grant = reg_grant != {SOURCES{1'b0}};
+  reg [GBF_REC_W-1:0] reg_grant_data;
+  reg [3:0] reg_grant_unit;
 
   assign lnk_rec_ready = reg_grant[SRC_LNK];
   assign win_rec_ready = reg_grant[SRC_WIN];
   assign das_rec_ready = reg_grant[SRC_DAS];
+  assign seq_rec_ready = reg_grant[SRC_SEQ];
   assign cmp_rec_ready = reg_grant[SRC_CMP];
-  assign reg_skid_take = reg_grant[SRC_SEQ];
-  assign reg_own_take  = reg_grant[SRC_OWN];
+  assign reg_crc_take  = reg_grant[SRC_CRC];
+  assign reg_dbe_take  = reg_grant[SRC_DBE];
 
   always @(*) begin
-    reg_grant_data = {GBF_REC_W{1'b0}};
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      reg_grant_data = reg_grant_data |
-          (reg_req_data[source*GBF_REC_W+:GBF_REC_W] & {GBF_REC_W{reg_grant[source]}});
-    end
     case (1'b1)
-      reg_grant[SRC_LNK]: reg_grant_unit = GBF_UNIT_LNK;
-      reg_grant[SRC_WIN]: reg_grant_unit = GBF_UNIT_WIN;
-      reg_grant[SRC_DAS]: reg_grant_unit = GBF_UNIT_DAS;
-      reg_grant[SRC_SEQ]: reg_grant_unit = GBF_UNIT_SEQ;
-      reg_grant[SRC_CMP]: reg_grant_unit = GBF_UNIT_CMP;
-      default:            reg_grant_unit = GBF_UNIT_REG;
+      reg_grant[SRC_LNK]: begin
+        reg_grant_data = lnk_rec_data;
+        reg_grant_unit = GBF_UNIT_LNK;
+      end
+      reg_grant[SRC_WIN]: begin
+        reg_grant_data = win_rec_data;
+        reg_grant_unit = GBF_UNIT_WIN;
+      end
+      reg_grant[SRC_DAS]: begin
+        reg_grant_data = das_rec_data;
+        reg_grant_unit = GBF_UNIT_DAS;
+      end
+      reg_grant[SRC_SEQ]: begin
+        reg_grant_data = seq_rec_data;
+        reg_grant_unit = GBF_UNIT_SEQ;
+      end
+      reg_grant[SRC_CMP]: begin
+        reg_grant_data = cmp_rec_data;
+        reg_grant_unit = GBF_UNIT_CMP;
+      end
+      reg_grant[SRC_CRC]: begin
+        reg_grant_data = reg_crc_data;
+        reg_grant_unit = GBF_UNIT_REG;
+      end
+      default: begin
+        reg_grant_data = reg_dbe_data;
+        reg_grant_unit = GBF_UNIT_REG;
+      end
     endcase
   end
 
@@ -198,13 +192,15 @@ module gbf_reg_fault (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_last <= {1'b1, {(SOURCES - 1) {1'b0}}};
+      reg_last_lnk <= 1'b0;
+      reg_other_last <= {1'b1, {(OTHERS - 1) {1'b0}}};
       reg_push_s1 <= 1'b0;
       reg_record_s1 <= 64'd0;
     end else begin
-      reg_push_s1 <= reg_req != {SOURCES{1'b0}};
-      if (reg_req != {SOURCES{1'b0}}) begin
-        reg_last <= reg_grant;
+      reg_push_s1  <= reg_any_grant;
+      reg_last_lnk <= reg_grant_lnk;
+      if (reg_grant_other) reg_other_last <= reg_other_one;
+      if (reg_any_grant) begin
         reg_record_s1 <= {
           reg_grant_data[43:36],
           reg_grant_unit,
@@ -223,7 +219,7 @@ module gbf_reg_fault (
   wire                reg_pop_go = reg_pop && reg_count != 6'd0;
   wire                reg_push_go = reg_push_s1 && (reg_count != QUEUE_FULL || reg_pop_go);
   wire                reg_drop_go = reg_push_s1 && !reg_push_go;
-  wire                reg_lost_inc = reg_drop_go || reg_skid_lost || reg_crc_lost;
+  wire                reg_lost_inc = reg_drop_go;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,6 +240,15 @@ module gbf_reg_fault (
       end
       reg_pushed  <= reg_push_go;
       reg_dropped <= reg_lost_inc;
+    end
+  end
+
+  // Count the mismatch records that met a pending one
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_own_lost <= 32'd0;
+    end else if (reg_crc_lost && reg_own_lost != OWN_LOST_MAX) begin
+      reg_own_lost <= reg_own_lost + 32'd1;
     end
   end
 

@@ -38,6 +38,7 @@ module gbf_rxd (
     output wire                              rxd_fp_first,
     output wire                              rxd_fp_last,
     output wire [                      15:0] rxd_tbl_sbe,
+    output wire [                       7:0] rxd_tbl_sbe_count,
     output wire [                      15:0] rxd_tbl_dbe,
     output wire [                      15:0] rxd_tbl_err_addr
 );
@@ -143,6 +144,7 @@ module gbf_rxd (
       .use_slot      (rxd_slot_s7),
       .use_row       (rxd_ref_row),
       .tbl_sbe       (rxd_tbl_sbe),
+      .tbl_sbe_count (rxd_tbl_sbe_count),
       .tbl_dbe       (rxd_tbl_dbe),
       .tbl_err_addr  (rxd_tbl_err_addr)
   );

@@ -26,6 +26,7 @@ module gbf_rxd_ref #(
     input  wire [        1:0] use_slot,
     output reg  [QUAD*16-1:0] use_row,
     output reg  [       15:0] tbl_sbe,
+    output reg  [        7:0] tbl_sbe_count,
     output reg  [       15:0] tbl_dbe,
     output reg  [       15:0] tbl_err_addr
 );
@@ -272,6 +273,16 @@ module gbf_rxd_ref #(
     endcase
   end
 
+  // Count the lanes that corrected a word
+  reg [7:0] rxd_sbe_lanes;
+
+  always @(*) begin
+    rxd_sbe_lanes = 8'd0;
+    for (slot = 0; slot < LANES; slot = slot + 1) begin
+      rxd_sbe_lanes = rxd_sbe_lanes + {7'd0, rxd_lane_sbe[slot]};
+    end
+  end
+
   // Report table errors of a returned group, the lowest lane first
   always @(*) begin
     rxd_err_any  = 1'b0;
@@ -286,10 +297,12 @@ module gbf_rxd_ref #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_sbe      <= 16'd0;
-      tbl_dbe      <= 16'd0;
-      tbl_err_addr <= 16'd0;
+      tbl_sbe       <= 16'd0;
+      tbl_sbe_count <= 8'd0;
+      tbl_dbe       <= 16'd0;
+      tbl_err_addr  <= 16'd0;
     end else begin
+      tbl_sbe_count <= rxd_ret_valid_s2 ? rxd_sbe_lanes : 8'd0;
       tbl_sbe <= 16'd0;
       tbl_dbe <= 16'd0;
       tbl_sbe[GBF_TBL_REF] <= rxd_ret_valid_s2 && rxd_lane_sbe != {LANES{1'b0}};

@@ -15,6 +15,7 @@ module gbf_seq (
     input  wire          reg_tbl_dbe,
     output wire          seq_swap,
     input  wire [   1:0] cfg_mode,
+    input  wire [   1:0] cfg_op,
     input  wire [   1:0] cfg_zone,
     input  wire [   4:0] cfg_passes,
     input  wire [   8:0] cfg_events,
@@ -30,6 +31,10 @@ module gbf_seq (
     input  wire [  23:0] cfg_trig_timeout,
     input  wire [  31:0] cfg_evt_timeout,
     input  wire [  13:0] cfg_grid,
+    input  wire [  13:0] cfg_planes,
+    input  wire [   3:0] cfg_env_shift,
+    input  wire [  31:0] cfg_vol_base,
+    input  wire [  31:0] cfg_vol_stride,
     input  wire          tx_trigger,
     output wire          txr_valid,
     input  wire          txr_ready,
@@ -67,6 +72,7 @@ module gbf_seq (
     output wire          seq_rec_valid,
     input  wire          seq_rec_ready,
     output wire [44-1:0] seq_rec_data,
+    output reg  [  31:0] seq_rec_lost,
     output wire [  15:0] seq_tbl_sbe,
     output wire [  15:0] seq_tbl_dbe,
     output wire [  15:0] seq_tbl_err_addr
@@ -215,6 +221,7 @@ module gbf_seq (
       .rst_n           (rst_n),
       .seq_chk_start   (seq_chk_start),
       .cfg_mode        (cfg_mode),
+      .cfg_op          (cfg_op),
       .cfg_zone        (cfg_zone),
       .cfg_passes      (cfg_passes),
       .cfg_events      (cfg_events),
@@ -228,6 +235,11 @@ module gbf_seq (
       .cfg_skew        (cfg_skew),
       .cfg_vol_ring    (cfg_vol_ring),
       .cfg_grid        (cfg_grid),
+      .cfg_env_shift   (cfg_env_shift),
+      .cfg_trig_timeout(cfg_trig_timeout),
+      .cfg_evt_timeout (cfg_evt_timeout),
+      .cfg_vol_low     (cfg_vol_base[7:0] | cfg_vol_stride[7:0]),
+      .cfg_planes      ({cfg_planes[13:8], cfg_planes[5:0]}),
       .reg_tbl_valid   (reg_tbl_valid),
       .seq_chk_evt_rd  (seq_chk_evt_rd),
       .seq_chk_evt_addr(seq_chk_evt_addr),
@@ -246,48 +258,61 @@ module gbf_seq (
   assign seq_fetch_grp_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd2;
   assign seq_grp_addr     = seq_checking ? seq_chk_grp_addr : seq_evt_rd_data[7:0];
 
-  // Fault records, at most two new ones per clock
-  localparam integer REC_DEPTH = 4;
+  // Engine records wait in a queue of two. The engine holds its state while
+  // the queue has no room, so none is lost. A trigger record waits in its own
+  // register, and a trigger that finds it still waiting is only counted.
+  localparam integer REC_DEPTH = 2;
+  localparam [1:0] REC_FULL = 2'd2;
+  localparam [31:0] LOST_MAX = 32'hFFFF_FFFF;
   reg [GBF_REC_W-1:0] seq_rec_mem[0:REC_DEPTH-1];
-  reg [1:0] seq_rec_wr;
-  reg [1:0] seq_rec_rd;
-  reg [2:0] seq_rec_count;
+  reg seq_rec_wr;
+  reg seq_rec_rd;
+  reg [1:0] seq_rec_count;
   reg seq_fsm_rec;
   reg [GBF_REC_W-1:0] seq_fsm_rec_data;
   reg seq_trig_rec;
   reg [GBF_REC_W-1:0] seq_trig_rec_data;
-  reg seq_rec_valid_r;
-  reg [GBF_REC_W-1:0] seq_rec_data_r;
-  wire [2:0] seq_rec_room = 3'd4 - seq_rec_count;
-  wire seq_rec_pop = seq_rec_count != 3'd0;
-  wire seq_fsm_push = seq_fsm_rec && (seq_rec_room != 3'd0 || seq_rec_pop);
-  wire       seq_trig_push = seq_trig_rec &&
-      ({1'b0, seq_rec_room} + {3'd0, seq_rec_pop} > {3'd0, seq_fsm_push});
-  wire [1:0] seq_trig_slot = seq_rec_wr + {1'b0, seq_fsm_push};
+  reg seq_trig_pending;
+  reg [GBF_REC_W-1:0] seq_trig_pending_data;
+  reg seq_last_fsm;
+  wire seq_fsm_room = seq_rec_count + {1'b0, seq_fsm_rec} < REC_FULL;
+  wire seq_fsm_ready = seq_rec_count != 2'd0;
+  wire seq_out_fsm = seq_fsm_ready && (!seq_trig_pending || !seq_last_fsm);
+  wire seq_rec_take = seq_rec_valid && seq_rec_ready;
+  wire seq_fsm_pop = seq_rec_take && seq_out_fsm;
+  wire seq_trig_pop = seq_rec_take && !seq_out_fsm;
+  wire seq_trig_drop = seq_trig_rec && seq_trig_pending && !seq_trig_pop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_rec_wr <= 2'd0;
-      seq_rec_rd <= 2'd0;
-      seq_rec_count <= 3'd0;
-      seq_rec_valid_r <= 1'b0;
-      seq_rec_data_r <= {GBF_REC_W{1'b0}};
+      seq_rec_wr <= 1'b0;
+      seq_rec_rd <= 1'b0;
+      seq_rec_count <= 2'd0;
+      seq_trig_pending <= 1'b0;
+      seq_trig_pending_data <= {GBF_REC_W{1'b0}};
+      seq_last_fsm <= 1'b0;
+      seq_rec_lost <= 32'd0;
     end else begin
-      seq_rec_wr <= seq_rec_wr + {1'b0, seq_fsm_push} + {1'b0, seq_trig_push};
-      if (seq_rec_pop) seq_rec_rd <= seq_rec_rd + 2'd1;
-      seq_rec_count <= seq_rec_count + {2'd0, seq_fsm_push} + {2'd0, seq_trig_push} - {2'd0, seq_rec_pop};
-      seq_rec_valid_r <= seq_rec_pop;
-      if (seq_rec_pop) seq_rec_data_r <= seq_rec_mem[seq_rec_rd];
+      if (seq_fsm_rec) seq_rec_wr <= !seq_rec_wr;
+      if (seq_fsm_pop) seq_rec_rd <= !seq_rec_rd;
+      seq_rec_count <= seq_rec_count + {1'b0, seq_fsm_rec} - {1'b0, seq_fsm_pop};
+      if (seq_rec_take) seq_last_fsm <= seq_out_fsm;
+      if (seq_trig_rec && !seq_trig_drop) begin
+        seq_trig_pending <= 1'b1;
+        seq_trig_pending_data <= seq_trig_rec_data;
+      end else if (seq_trig_pop) begin
+        seq_trig_pending <= 1'b0;
+      end
+      if (seq_trig_drop && seq_rec_lost != LOST_MAX) seq_rec_lost <= seq_rec_lost + 32'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (seq_fsm_push) seq_rec_mem[seq_rec_wr] <= seq_fsm_rec_data;
-    if (seq_trig_push) seq_rec_mem[seq_trig_slot] <= seq_trig_rec_data;
+    if (seq_fsm_rec) seq_rec_mem[seq_rec_wr] <= seq_fsm_rec_data;
   end
 
-  assign seq_rec_valid = seq_rec_valid_r;
-  assign seq_rec_data  = seq_rec_data_r;
+  assign seq_rec_valid = seq_fsm_ready || seq_trig_pending;
+  assign seq_rec_data  = seq_out_fsm ? seq_rec_mem[seq_rec_rd] : seq_trig_pending_data;
 
   // Engine state and event fields
   reg          seq_swap_r;
@@ -332,6 +357,7 @@ module gbf_seq (
   reg  [ 15:0] seq_vol_count_r;
   reg          seq_irq_vol_done_r;
   reg          seq_irq_stopped_r;
+  reg          seq_chk_held;
   wire         seq_armed = seq_state == ST_ARMED;
   wire         seq_trig_ok = seq_armed && tx_trigger && seq_timer != 32'd0;
   wire         seq_volume_open = seq_state >= ST_VSTART && seq_state <= ST_RESOLVE;
@@ -417,6 +443,7 @@ module gbf_seq (
       seq_irq_stopped_r <= 1'b0;
       seq_fsm_rec <= 1'b0;
       seq_fsm_rec_data <= {GBF_REC_W{1'b0}};
+      seq_chk_held <= 1'b0;
     end else begin
       seq_swap_r <= 1'b0;
       seq_chk_start <= 1'b0;
@@ -457,8 +484,11 @@ module gbf_seq (
           seq_chk_start <= 1'b1;
         end
 
+        // Keep a failed check until its record has room
         ST_CHECK: begin
-          if (seq_chk_done) begin
+          if (seq_chk_done) seq_chk_held <= 1'b1;
+          if ((seq_chk_done || seq_chk_held) && (seq_fsm_room || seq_chk_dbe || seq_chk_detail == 5'd0)) begin
+            seq_chk_held <= 1'b0;
             if (seq_chk_dbe) begin
               seq_table_fault_r <= 1'b1;
               seq_state <= ST_IDLE;
@@ -548,10 +578,12 @@ module gbf_seq (
               seq_state <= ST_RUN;
             end
           end else if (seq_timer <= 32'd1) begin
-            seq_fsm_rec <= 1'b1;
-            seq_fsm_rec_data <= {GBF_FT_TRIG_LOST, 12'd0, seq_att_id, 8'd0, seq_event};
-            seq_failed <= 1'b1;
-            seq_state <= seq_abort_req ? ST_VEND : ST_RESOLVE;
+            if (seq_fsm_room) begin
+              seq_fsm_rec <= 1'b1;
+              seq_fsm_rec_data <= {GBF_FT_TRIG_LOST, 12'd0, seq_att_id, 8'd0, seq_event};
+              seq_failed <= 1'b1;
+              seq_state <= seq_abort_req ? ST_VEND : ST_RESOLVE;
+            end
           end else begin
             seq_timer <= seq_timer - 32'd1;
           end
@@ -559,12 +591,12 @@ module gbf_seq (
 
         // Run the event until its last window read or a failure
         ST_RUN: begin
-          seq_timer <= seq_timer - 32'd1;
+          if (seq_timer != 32'd0) seq_timer <= seq_timer - 32'd1;
           if (seq_abort_req) begin
             seq_evt_abort_r <= 1'b1;
             seq_evt_active_r <= 1'b0;
             seq_state <= ST_VEND;
-          end else if (seq_fail_now) begin
+          end else if (seq_fail_now && (lnk_lost || win_overrun || seq_fsm_room)) begin
             seq_evt_abort_r <= 1'b1;
             seq_evt_active_r <= 1'b0;
             seq_failed <= 1'b1;
@@ -586,6 +618,8 @@ module gbf_seq (
         ST_RESOLVE: begin
           if (seq_abort_req) begin
             seq_state <= ST_VEND;
+          end else if (seq_failed && seq_attempt == LAST_ATTEMPT && !seq_fsm_room) begin
+            seq_state <= ST_RESOLVE;
           end else if (seq_failed && seq_attempt != LAST_ATTEMPT) begin
             seq_attempt <= seq_attempt + 2'd1;
             seq_att_id  <= seq_next_id;
@@ -678,12 +712,13 @@ module gbf_seq (
   assign seq_irq_vol_done = seq_irq_vol_done_r;
   assign seq_irq_stopped  = seq_irq_stopped_r;
 
-  // Records are strobes that gbf_reg always takes, so the ready is not used,
-  // and the table words have spare bits.
+  // The table words have spare bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire seq_unused = &{
     1'b0,
-    seq_rec_ready,
+    cfg_vol_base[31:8],
+    cfg_planes[7:6],
+    cfg_vol_stride[31:8],
     tbl_ld_data[31],
     tbl_ld_data[23],
     tbl_ld_data[15:14],

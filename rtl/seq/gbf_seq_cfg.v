@@ -6,6 +6,7 @@ module gbf_seq_cfg (
     input  wire        rst_n,
     input  wire        seq_chk_start,
     input  wire [ 1:0] cfg_mode,
+    input  wire [ 1:0] cfg_op,
     input  wire [ 1:0] cfg_zone,
     input  wire [ 4:0] cfg_passes,
     input  wire [ 8:0] cfg_events,
@@ -19,6 +20,11 @@ module gbf_seq_cfg (
     input  wire [ 7:0] cfg_skew,
     input  wire [ 2:0] cfg_vol_ring,
     input  wire [13:0] cfg_grid,
+    input  wire [ 3:0] cfg_env_shift,
+    input  wire [23:0] cfg_trig_timeout,
+    input  wire [31:0] cfg_evt_timeout,
+    input  wire [ 7:0] cfg_vol_low,
+    input  wire [11:0] cfg_planes,
     input  wire [ 7:0] reg_tbl_valid,
     output wire        seq_chk_evt_rd,
     output wire [ 7:0] seq_chk_evt_addr,
@@ -47,6 +53,8 @@ module gbf_seq_cfg (
   localparam [13:0] MAX_SAMPLES = 14'd8192;
   localparam [6:0] MAX_GRID = 7'd64;
   localparam integer TBL_READ = 2;
+  localparam [3:0] MAX_ENV_SHIFT = 4'd10;
+  localparam [8:0] ROW_WAIT_CLOCKS = ROW_FETCH[8:0] + 9'd7;
 
   // Phases
   localparam [2:0] PH_IDLE = 3'd0;
@@ -78,7 +86,13 @@ module gbf_seq_cfg (
   reg [6:0] seq_zone_kmask;
   wire [7:0] issue_lines = (cfg_lines > ROW_FETCH_CLOCKS) ? cfg_lines : ROW_FETCH_CLOCKS;
   wire [8:0] issue_sum = {1'b0, issue_lines} + 9'd4;
-  wire [9:0] issue_need = {issue_sum, 1'b0};
+
+  // A group of one or two lines issues its nappe before the next row is
+  // fetched, so the nappe takes QUAD / 16 + 7 - L clocks in all.
+  wire [8:0] issue_row_wait = ({1'b0, cfg_lines} < ROW_WAIT_CLOCKS) ?
+      ROW_WAIT_CLOCKS - {1'b0, cfg_lines} : 9'd0;
+  wire [8:0] issue_clocks = (issue_row_wait > issue_sum) ? issue_row_wait : issue_sum;
+  wire [9:0] issue_need = {issue_clocks, 1'b0};
   wire [11:0] window_need = {1'b0, cfg_span} + {3'd0, cfg_step[12:4]} + {11'd0, cfg_step[3:0] != 4'd0} +
       12'd40 + {7'd0, cfg_skew[7:3]} + {11'd0, cfg_skew[2:0] != 3'd0};
   wire       field_fail = cfg_mode > GBF_MODE_COMPOUND || cfg_zone > 2'd2 ||
@@ -87,7 +101,10 @@ module gbf_seq_cfg (
       cfg_samples == 14'd0 || cfg_samples > MAX_SAMPLES || cfg_samples[3:0] != 4'd0 ||
       cfg_span == 11'd0 || {1'b0, cfg_span} > DEPTH || cfg_vol_ring < 3'd2 || cfg_vol_ring > 3'd4 ||
       grid_az == 7'd0 || grid_az > MAX_GRID || grid_el == 7'd0 || grid_el > MAX_GRID ||
-      {cfg_span, 1'b0} < {4'd0, cfg_lines} || {cfg_samples, 1'b0} < {7'd0, cfg_lines};
+      {cfg_span, 1'b0} < {4'd0, cfg_lines} || {cfg_samples, 1'b0} < {7'd0, cfg_lines} ||
+      cfg_op > GBF_OP_MIN || cfg_env_shift > MAX_ENV_SHIFT || cfg_trig_timeout == 24'd0 ||
+      cfg_evt_timeout == 32'd0 || cfg_vol_low != 8'd0 || {1'b0, cfg_planes[5:0]} >= grid_el ||
+      {1'b0, cfg_planes[11:6]} >= grid_az;
   integer k;
 
   always @(posedge clk or negedge rst_n) begin

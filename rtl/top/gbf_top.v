@@ -225,6 +225,9 @@ module gbf_top (
   wire [              31:0] das_win_sbe_count;
   wire [              31:0] das_win_dbe_count;
   wire [              31:0] das_empty_count;
+  wire [              31:0] das_rec_merged;
+  wire [              31:0] lnk_rec_lost;
+  wire [              31:0] seq_rec_lost;
 
   // Voxels
   wire                      env_vox_valid;
@@ -258,6 +261,8 @@ module gbf_top (
 
   // Table errors, one bit per table
   wire [              15:0] wgt_tbl_sbe;
+  wire [               7:0] wgt_tbl_sbe_count;
+  wire [               7:0] rxd_tbl_sbe_count;
   wire [              15:0] wgt_tbl_dbe;
   wire [              15:0] wgt_tbl_err_addr;
   wire [              15:0] txd_tbl_sbe;
@@ -278,9 +283,6 @@ module gbf_top (
       .arst_n(rst_n),
       .rst_n (core_rst_n)
   );
-
-  // Sequencer records are one-clock strobes that gbf_reg always buffers
-  assign seq_rec_ready = 1'b1;
 
   // Health mask and live view, not built yet
   wire [NCH-1:0] hlth_mask;
@@ -387,6 +389,8 @@ module gbf_top (
       .cmp_rec_ready   (cmp_rec_ready),
       .cmp_rec_data    (cmp_rec_data),
       .tbl_sbe         (wgt_tbl_sbe | txd_tbl_sbe | rxd_tbl_sbe | seq_tbl_sbe),
+      .wgt_sbe_count   (wgt_tbl_sbe_count),
+      .rxd_sbe_count   (rxd_tbl_sbe_count),
       .tbl_dbe         (wgt_tbl_dbe | txd_tbl_dbe | rxd_tbl_dbe | seq_tbl_dbe),
       .tbl_err_addr    (wgt_tbl_err_addr | txd_tbl_err_addr | rxd_tbl_err_addr | seq_tbl_err_addr),
       .lnk_stat_good   (lnk_stat_good),
@@ -396,6 +400,9 @@ module gbf_top (
       .lnk_stat_hwm    (lnk_stat_hwm),
       .win_sbe_count   (das_win_sbe_count),
       .win_dbe_count   (das_win_dbe_count),
+      .lnk_rec_lost    (lnk_rec_lost),
+      .das_rec_merged  (das_rec_merged),
+      .seq_rec_lost    (seq_rec_lost),
       .empty_count     (das_empty_count),
       .busy_cycles     (txd_busy_cycles),
       .budget_cycles   (txd_budget_cycles)
@@ -415,6 +422,7 @@ module gbf_top (
       .reg_tbl_dbe     (reg_tbl_dbe),
       .seq_swap        (seq_swap),
       .cfg_mode        (cfg_mode),
+      .cfg_op          (cfg_op),
       .cfg_zone        (cfg_zone),
       .cfg_passes      (cfg_passes),
       .cfg_events      (cfg_events),
@@ -430,6 +438,10 @@ module gbf_top (
       .cfg_trig_timeout(cfg_trig_timeout),
       .cfg_evt_timeout (cfg_evt_timeout),
       .cfg_grid        (cfg_grid),
+      .cfg_planes      (cfg_planes),
+      .cfg_env_shift   (cfg_env_shift),
+      .cfg_vol_base    (cfg_vol_base),
+      .cfg_vol_stride  (cfg_vol_stride),
       .tx_trigger      (tx_trigger),
       .txr_valid       (txr_valid),
       .txr_ready       (txr_ready),
@@ -467,6 +479,7 @@ module gbf_top (
       .seq_rec_valid   (seq_rec_valid),
       .seq_rec_ready   (seq_rec_ready),
       .seq_rec_data    (seq_rec_data),
+      .seq_rec_lost    (seq_rec_lost),
       .seq_tbl_sbe     (seq_tbl_sbe),
       .seq_tbl_dbe     (seq_tbl_dbe),
       .seq_tbl_err_addr(seq_tbl_err_addr)
@@ -497,6 +510,7 @@ module gbf_top (
       .lnk_rec_valid   (lnk_rec_valid),
       .lnk_rec_ready   (lnk_rec_ready),
       .lnk_rec_data    (lnk_rec_data),
+      .lnk_rec_lost    (lnk_rec_lost),
       .reg_link_sel    (reg_link_sel),
       .lnk_stat_good   (lnk_stat_good),
       .lnk_stat_erased (lnk_stat_erased),
@@ -506,25 +520,26 @@ module gbf_top (
   );
 
   gbf_wgt u_wgt (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .tbl_ld_en       (tbl_ld_en),
-      .tbl_ld_sel      (tbl_ld_sel),
-      .tbl_ld_addr     (tbl_ld_addr),
-      .tbl_ld_data     (tbl_ld_data),
-      .lnk_wr_valid    (lnk_wr_valid),
-      .lnk_wr_first    (lnk_wr_first),
-      .lnk_wr_index    (lnk_wr_index),
-      .lnk_wr_group    (lnk_wr_group),
-      .lnk_wr_data     (lnk_wr_data),
-      .wgt_wr_valid    (wgt_wr_valid),
-      .wgt_wr_first    (wgt_wr_first),
-      .wgt_wr_index    (wgt_wr_index),
-      .wgt_wr_group    (wgt_wr_group),
-      .wgt_wr_data     (wgt_wr_data),
-      .wgt_tbl_sbe     (wgt_tbl_sbe),
-      .wgt_tbl_dbe     (wgt_tbl_dbe),
-      .wgt_tbl_err_addr(wgt_tbl_err_addr)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .tbl_ld_en        (tbl_ld_en),
+      .tbl_ld_sel       (tbl_ld_sel),
+      .tbl_ld_addr      (tbl_ld_addr),
+      .tbl_ld_data      (tbl_ld_data),
+      .lnk_wr_valid     (lnk_wr_valid),
+      .lnk_wr_first     (lnk_wr_first),
+      .lnk_wr_index     (lnk_wr_index),
+      .lnk_wr_group     (lnk_wr_group),
+      .lnk_wr_data      (lnk_wr_data),
+      .wgt_wr_valid     (wgt_wr_valid),
+      .wgt_wr_first     (wgt_wr_first),
+      .wgt_wr_index     (wgt_wr_index),
+      .wgt_wr_group     (wgt_wr_group),
+      .wgt_wr_data      (wgt_wr_data),
+      .wgt_tbl_sbe      (wgt_tbl_sbe),
+      .wgt_tbl_sbe_count(wgt_tbl_sbe_count),
+      .wgt_tbl_dbe      (wgt_tbl_dbe),
+      .wgt_tbl_err_addr (wgt_tbl_err_addr)
   );
 
   gbf_win u_win (
@@ -601,44 +616,45 @@ module gbf_top (
   );
 
   gbf_rxd u_rxd (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .tbl_ld_en       (tbl_ld_en),
-      .tbl_ld_sel      (tbl_ld_sel),
-      .tbl_ld_addr     (tbl_ld_addr),
-      .tbl_ld_data     (tbl_ld_data),
-      .seq_evt_start   (seq_evt_start),
-      .seq_evt_abort   (seq_evt_abort),
-      .cfg_nappes      (cfg_nappes),
-      .cfg_span        (cfg_span),
-      .cfg_samples     (cfg_samples),
-      .cfg_pitch       (cfg_pitch),
-      .cfg_fnum        (cfg_fnum),
-      .txd_fp_valid    (txd_fp_valid),
-      .txd_fp_nappe    (txd_fp_nappe),
-      .txd_fp_line     (txd_fp_line),
-      .txd_fp_evt_id   (txd_fp_evt_id),
-      .txd_fp_first    (txd_fp_first),
-      .txd_fp_last     (txd_fp_last),
-      .txd_fp_tx       (txd_fp_tx),
-      .txd_fp_lo       (txd_fp_lo),
-      .txd_fp_kt       (txd_fp_kt),
-      .txd_fp_kp       (txd_fp_kp),
-      .txd_fp_r        (txd_fp_r),
-      .txd_next_nappe  (txd_next_nappe),
-      .rxd_row_ready   (rxd_row_ready),
-      .rxd_rd_valid    (rxd_rd_valid),
-      .rxd_rd_index    (rxd_rd_index),
-      .rxd_rd_outwin   (rxd_rd_outwin),
-      .rxd_rd_outap    (rxd_rd_outap),
-      .rxd_fp_nappe    (rxd_fp_nappe),
-      .rxd_fp_line     (rxd_fp_line),
-      .rxd_fp_evt_id   (rxd_fp_evt_id),
-      .rxd_fp_first    (rxd_fp_first),
-      .rxd_fp_last     (rxd_fp_last),
-      .rxd_tbl_sbe     (rxd_tbl_sbe),
-      .rxd_tbl_dbe     (rxd_tbl_dbe),
-      .rxd_tbl_err_addr(rxd_tbl_err_addr)
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .tbl_ld_en        (tbl_ld_en),
+      .tbl_ld_sel       (tbl_ld_sel),
+      .tbl_ld_addr      (tbl_ld_addr),
+      .tbl_ld_data      (tbl_ld_data),
+      .seq_evt_start    (seq_evt_start),
+      .seq_evt_abort    (seq_evt_abort),
+      .cfg_nappes       (cfg_nappes),
+      .cfg_span         (cfg_span),
+      .cfg_samples      (cfg_samples),
+      .cfg_pitch        (cfg_pitch),
+      .cfg_fnum         (cfg_fnum),
+      .txd_fp_valid     (txd_fp_valid),
+      .txd_fp_nappe     (txd_fp_nappe),
+      .txd_fp_line      (txd_fp_line),
+      .txd_fp_evt_id    (txd_fp_evt_id),
+      .txd_fp_first     (txd_fp_first),
+      .txd_fp_last      (txd_fp_last),
+      .txd_fp_tx        (txd_fp_tx),
+      .txd_fp_lo        (txd_fp_lo),
+      .txd_fp_kt        (txd_fp_kt),
+      .txd_fp_kp        (txd_fp_kp),
+      .txd_fp_r         (txd_fp_r),
+      .txd_next_nappe   (txd_next_nappe),
+      .rxd_row_ready    (rxd_row_ready),
+      .rxd_rd_valid     (rxd_rd_valid),
+      .rxd_rd_index     (rxd_rd_index),
+      .rxd_rd_outwin    (rxd_rd_outwin),
+      .rxd_rd_outap     (rxd_rd_outap),
+      .rxd_fp_nappe     (rxd_fp_nappe),
+      .rxd_fp_line      (rxd_fp_line),
+      .rxd_fp_evt_id    (rxd_fp_evt_id),
+      .rxd_fp_first     (rxd_fp_first),
+      .rxd_fp_last      (rxd_fp_last),
+      .rxd_tbl_sbe      (rxd_tbl_sbe),
+      .rxd_tbl_sbe_count(rxd_tbl_sbe_count),
+      .rxd_tbl_dbe      (rxd_tbl_dbe),
+      .rxd_tbl_err_addr (rxd_tbl_err_addr)
   );
 
   gbf_das u_das (
@@ -673,6 +689,7 @@ module gbf_top (
       .das_rec_valid    (das_rec_valid),
       .das_rec_ready    (das_rec_ready),
       .das_rec_data     (das_rec_data),
+      .das_rec_merged   (das_rec_merged),
       .das_win_sbe_count(das_win_sbe_count),
       .das_win_dbe_count(das_win_dbe_count),
       .das_empty_count  (das_empty_count)

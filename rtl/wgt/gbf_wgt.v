@@ -19,6 +19,7 @@ module gbf_wgt (
     output wire [   `GBF_PORTS*3-1:0] wgt_wr_group,
     output wire [`GBF_PORTS*8*18-1:0] wgt_wr_data,
     output wire [               15:0] wgt_tbl_sbe,
+    output reg  [                7:0] wgt_tbl_sbe_count,
     output wire [               15:0] wgt_tbl_dbe,
     output wire [               15:0] wgt_tbl_err_addr
 );
@@ -58,6 +59,7 @@ module gbf_wgt (
 
   // Per-port errors
   wire [P-1:0] wgt_apod_sbe;
+  wire [P*4-1:0] wgt_apod_sbe_count;
   wire [P-1:0] wgt_apod_dbe;
   wire [P*6-1:0] wgt_apod_addr;
   wire [P-1:0] wgt_tgc_sbe;
@@ -69,29 +71,30 @@ module gbf_wgt (
   generate
     for (p = 0; p < P; p = p + 1) begin : g_port
       gbf_wgt_port u_port (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .ld_apod_en   (wgt_ld_apod && (wgt_ld_addr[17:6] == p)),
-          .ld_apod_addr (wgt_ld_addr[5:0]),
-          .ld_tgc_en    (wgt_ld_tgc),
-          .ld_tgc_addr  (wgt_ld_addr[8:0]),
-          .ld_data      (wgt_ld_data),
-          .in_valid     (lnk_wr_valid[p]),
-          .in_first     (lnk_wr_first[p]),
-          .in_index     (lnk_wr_index[p*14+:14]),
-          .in_group     (lnk_wr_group[p*3+:3]),
-          .in_data      (lnk_wr_data[p*112+:112]),
-          .out_valid    (wgt_wr_valid[p]),
-          .out_first    (wgt_wr_first[p]),
-          .out_index    (wgt_wr_index[p*14+:14]),
-          .out_group    (wgt_wr_group[p*3+:3]),
-          .out_data     (wgt_wr_data[p*144+:144]),
-          .apod_sbe     (wgt_apod_sbe[p]),
-          .apod_dbe     (wgt_apod_dbe[p]),
-          .apod_err_addr(wgt_apod_addr[p*6+:6]),
-          .tgc_sbe      (wgt_tgc_sbe[p]),
-          .tgc_dbe      (wgt_tgc_dbe[p]),
-          .tgc_err_addr (wgt_tgc_addr[p*9+:9])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .ld_apod_en    (wgt_ld_apod && (wgt_ld_addr[17:6] == p)),
+          .ld_apod_addr  (wgt_ld_addr[5:0]),
+          .ld_tgc_en     (wgt_ld_tgc),
+          .ld_tgc_addr   (wgt_ld_addr[8:0]),
+          .ld_data       (wgt_ld_data),
+          .in_valid      (lnk_wr_valid[p]),
+          .in_first      (lnk_wr_first[p]),
+          .in_index      (lnk_wr_index[p*14+:14]),
+          .in_group      (lnk_wr_group[p*3+:3]),
+          .in_data       (lnk_wr_data[p*112+:112]),
+          .out_valid     (wgt_wr_valid[p]),
+          .out_first     (wgt_wr_first[p]),
+          .out_index     (wgt_wr_index[p*14+:14]),
+          .out_group     (wgt_wr_group[p*3+:3]),
+          .out_data      (wgt_wr_data[p*144+:144]),
+          .apod_sbe      (wgt_apod_sbe[p]),
+          .apod_sbe_count(wgt_apod_sbe_count[p*4+:4]),
+          .apod_dbe      (wgt_apod_dbe[p]),
+          .apod_err_addr (wgt_apod_addr[p*6+:6]),
+          .tgc_sbe       (wgt_tgc_sbe[p]),
+          .tgc_dbe       (wgt_tgc_dbe[p]),
+          .tgc_err_addr  (wgt_tgc_addr[p*9+:9])
       );
     end
   endgenerate
@@ -146,6 +149,23 @@ module gbf_wgt (
   end
 
   assign wgt_tbl_sbe = wgt_sbe_r;
+
+  // Count every corrected copy, because several ports and lanes can correct
+  // words in one clock
+  reg [7:0] wgt_sbe_sum;
+  integer r;
+
+  always @(*) begin
+    wgt_sbe_sum = 8'd0;
+    for (r = 0; r < P; r = r + 1) begin
+      wgt_sbe_sum = wgt_sbe_sum + {4'd0, wgt_apod_sbe_count[r*4+:4]} + {7'd0, wgt_tgc_sbe[r]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wgt_tbl_sbe_count <= 8'd0;
+    else wgt_tbl_sbe_count <= wgt_sbe_sum;
+  end
   assign wgt_tbl_dbe = wgt_dbe_r;
   assign wgt_tbl_err_addr = wgt_addr_r;
 

@@ -20,6 +20,7 @@ module gbf_wgt_port (
     output wire [     2:0] out_group,
     output wire [8*18-1:0] out_data,
     output reg             apod_sbe,
+    output reg  [     3:0] apod_sbe_count,
     output reg             apod_dbe,
     output reg  [     5:0] apod_err_addr,
     output reg             tgc_sbe,
@@ -91,9 +92,9 @@ module gbf_wgt_port (
   wire                        wgt_tgc_wb;
   wire [       GBF_TGC_W-1:0] wgt_gain_s2;
 
-  // Apodization copy, one table per lane indexed by channel group. A corrected word is
-  // written back in the first clock in which this port carries no word. A port may stream
-  // through a whole event, so the write-back can wait until the event's last frame has passed.
+  // Apodization copy, one table per lane indexed by channel group. A lane reads each
+  // of its eight words once in every eight words of a frame, so a corrected word is
+  // written back at its next read at the latest, even while the port streams.
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_apod
@@ -250,11 +251,22 @@ module gbf_wgt_port (
     end
   endgenerate
 
-  // Report table errors, double-bit first
+  // Count the lanes that corrected a word
+  reg [3:0] wgt_apod_sbe_lanes;
   integer e;
+
+  always @(*) begin
+    wgt_apod_sbe_lanes = 4'd0;
+    for (e = 0; e < LANES; e = e + 1) begin
+      wgt_apod_sbe_lanes = wgt_apod_sbe_lanes + {3'd0, wgt_apod_sbe_hit[e]};
+    end
+  end
+
+  // Report table errors, double-bit first
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apod_sbe <= 1'b0;
+      apod_sbe_count <= 4'd0;
       apod_dbe <= 1'b0;
       apod_err_addr <= 6'd0;
       tgc_sbe <= 1'b0;
@@ -262,6 +274,7 @@ module gbf_wgt_port (
       tgc_err_addr <= 9'd0;
     end else begin
       apod_sbe <= |wgt_apod_sbe_hit;
+      apod_sbe_count <= wgt_apod_sbe_lanes;
       apod_dbe <= |wgt_apod_dbe_hit;
       apod_err_addr <= 6'd0;
       for (e = LANES - 1; e >= 0; e = e - 1) begin

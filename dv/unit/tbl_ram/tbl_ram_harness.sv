@@ -44,6 +44,8 @@ module tbl_ram_harness #(
   int data_position[DATA_W];
   bit s1_valid;
   bit s1_fresh;
+  bit s1_bypass;
+  logic [DATA_W-1:0] s1_bypass_data;
   int s1_addr;
   word_t s1_word;
   bit result_valid;
@@ -151,6 +153,7 @@ module tbl_ram_harness #(
   task automatic reset_model();
     s1_valid = 1'b0;
     s1_fresh = 1'b0;
+    s1_bypass = 1'b0;
     result_valid = 1'b0;
     result_sbe = 1'b0;
     result_dbe = 1'b0;
@@ -191,11 +194,16 @@ module tbl_ram_harness #(
     if (wb_done) write_backs++;
 
     if (rst_n) begin
-      fire = pending && !ld_en && !rd_en;
+      fire = pending && !ld_en && (!rd_en || int'(rd_addr) == pending_addr);
       sampled = memory[rd_addr];
 
-      // Decode stage
+      // Decode stage, a read of the held word returns the corrected word
       decode(s1_word, decoded, sbe, dbe);
+      if (s1_bypass) begin
+        decoded = s1_bypass_data;
+        sbe = 1'b0;
+        dbe = 1'b0;
+      end
       capture = s1_fresh && sbe && !pending && !(ld_en && int'(ld_addr) == s1_addr);
       cancel  = pending && ld_en && int'(ld_addr) == pending_addr;
       if (cancel) cancels++;
@@ -204,7 +212,7 @@ module tbl_ram_harness #(
         result_data  = decoded;
         result_sbe   = sbe;
         result_dbe   = dbe;
-        result_known = s1_word.known;
+        result_known = s1_word.known || s1_bypass;
         if (sbe) corrected++;
         if (dbe) reported_double++;
       end
@@ -226,6 +234,8 @@ module tbl_ram_harness #(
       end
 
       // RAM stage
+      s1_bypass = fire && rd_en;
+      s1_bypass_data = pending_data;
       s1_valid = rd_en;
       s1_fresh = rd_en && !ld_en;
       s1_addr  = int'(rd_addr);
@@ -303,6 +313,18 @@ module tbl_ram_harness #(
     step(1'b1, a, 1'b0, 0);
     idle(4);
     expect_write_backs(baseline, 0, "load in the decode clock");
+
+    // A port that reads in every clock writes back at the next read of the word
+    baseline = write_backs;
+    inject(AW'(a), 1);
+    step(1'b0, 0, 1'b1, a);
+    for (int i = 0; i < 6; i++) step(1'b0, 0, 1'b1, b);
+    expect_write_backs(baseline, 0, "reads of another word");
+    step(1'b0, 0, 1'b1, a);
+    for (int i = 0; i < 3; i++) step(1'b0, 0, 1'b1, b);
+    expect_write_backs(baseline, 1, "read of the held word");
+    idle(3);
+    scan();
 
     // Only one write-back pending
     baseline = write_backs;
