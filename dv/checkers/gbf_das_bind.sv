@@ -22,6 +22,8 @@ bind gbf_das gbf_das_chk u_das_chk (
     .das_rec_valid    (das_rec_valid),
     .das_rec_ready    (das_rec_ready),
     .das_rec_data     (das_rec_data),
+    .rec_detect       (|u_rec.das_first),
+    .rec_waiting      (u_rec.das_acc_valid),
     .das_win_sbe_count(das_win_sbe_count),
     .das_win_dbe_count(das_win_dbe_count),
     .das_empty_count  (das_empty_count)

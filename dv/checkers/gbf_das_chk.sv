@@ -26,6 +26,8 @@ module gbf_das_chk (
     input logic        das_rec_valid,
     input logic        das_rec_ready,
     input logic [43:0] das_rec_data,
+    input logic        rec_detect,
+    input logic        rec_waiting,
     input logic [31:0] das_win_sbe_count,
     input logic [31:0] das_win_dbe_count,
     input logic [31:0] das_empty_count
@@ -97,6 +99,24 @@ module gbf_das_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     das_rec_valid |-> das_rec_data[43:36] == REC_WIN_DBE && das_rec_data[35:24] < CHANNELS)
   else $error("das: record of a wrong type or channel");
+
+  // A first error is offered, or waits behind the offered record, five
+  // clocks after its detection. At most one record waits, and it is offered
+  // in the clock after the offered one is taken.
+  localparam int SUMMARY_CLOCKS = 5;
+
+  a_rec_detect_to_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_detect |-> ##SUMMARY_CLOCKS (das_rec_valid || rec_waiting))
+  else $error("das: first error neither offered nor waiting %0d clocks after it", SUMMARY_CLOCKS);
+
+  a_rec_one_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_waiting |-> das_rec_valid)
+  else $error("das: a record waits while the offer is free");
+
+  a_rec_waiting_next :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_waiting |=> das_rec_valid)
+  else $error("das: the waiting record was not offered next");
 
   // One record per bank per event. Late records of the event before carry
   // its own ID, so the ID is kept with each mark.

@@ -40,5 +40,12 @@ bind gbf_reg gbf_reg_chk u_reg_chk (
     .cmp_rec_valid (cmp_rec_valid),
     .cmp_rec_ready (cmp_rec_ready),
     .cmp_rec_data  (cmp_rec_data),
+    .seq_rec_valid (seq_rec_valid),
+    .seq_rec_ready (seq_rec_ready),
+    .seq_rec_data  (seq_rec_data),
+    .crc_rec_valid (u_fault.reg_crc_pending),
+    .crc_rec_take  (u_fault.reg_crc_take),
+    .dbe_rec_take  (u_fault.reg_dbe_take),
+    .record_push   (u_fault.reg_push_s1),
     .fault_count   (reg_fault_count)
 );

@@ -40,8 +40,22 @@ module gbf_reg_chk (
     input logic        cmp_rec_valid,
     input logic        cmp_rec_ready,
     input logic [43:0] cmp_rec_data,
+    input logic        seq_rec_valid,
+    input logic        seq_rec_ready,
+    input logic [43:0] seq_rec_data,
+    input logic        crc_rec_valid,
+    input logic        crc_rec_take,
+    input logic        dbe_rec_take,
+    input logic        record_push,
     input logic [ 5:0] fault_count
 );
+
+  // Clocks that an offered record may wait before its grant, not counting
+  // the clocks that serve table double-bit records
+  localparam int LNK_WAIT_MAX = 1;
+  localparam int OTHER_WAIT_MAX = 9;
+  localparam int DBE_BURST_MAX = 8;
+  localparam int SOURCES = 6;
 
   // The checker samples the asynchronous reset only to disable its
   // properties, which is not a second flop on the reset net.
@@ -174,6 +188,61 @@ module gbf_reg_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!lnk_rec_ready || lnk_rec_valid) && (!win_rec_ready || win_rec_valid) &&
                    (!das_rec_ready || das_rec_valid) && (!cmp_rec_ready || cmp_rec_valid));
+
+  a_seq_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_rec_valid && !seq_rec_ready |=> seq_rec_valid && $stable(
+      seq_rec_data
+  ));
+
+  // Count how long each offer has waited for its grant
+  logic [SOURCES-1:0] offer_valid;
+  logic [SOURCES-1:0] offer_take;
+  int offer_wait[SOURCES];
+  int dbe_run;
+
+  assign offer_valid = {
+    crc_rec_valid, cmp_rec_valid, seq_rec_valid, das_rec_valid, win_rec_valid, lnk_rec_valid
+  };
+  assign offer_take = {
+    crc_rec_take, cmp_rec_ready, seq_rec_ready, das_rec_ready, win_rec_ready, lnk_rec_ready
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int source = 0; source < SOURCES; source++) offer_wait[source] <= 0;
+      dbe_run <= 0;
+    end else begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (!offer_valid[source] || offer_take[source]) offer_wait[source] <= 0;
+        else if (!dbe_rec_take) offer_wait[source] <= offer_wait[source] + 1;
+      end
+      dbe_run <= dbe_rec_take ? dbe_run + 1 : 0;
+    end
+  end
+
+  // Offer to grant within the bound of each source, so that the record is
+  // queued, or dropped on a full queue and counted, in the next clock
+  a_lnk_offer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_wait[0] <= LNK_WAIT_MAX)
+  else $error("gbf_reg: link record waited %0d clocks for its grant", offer_wait[0]);
+
+  a_other_offer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   offer_wait[1] <= OTHER_WAIT_MAX && offer_wait[2] <= OTHER_WAIT_MAX &&
+                   offer_wait[3] <= OTHER_WAIT_MAX && offer_wait[4] <= OTHER_WAIT_MAX &&
+                   offer_wait[5] <= OTHER_WAIT_MAX)
+  else $error("gbf_reg: a record waited more than %0d clocks for its grant", OTHER_WAIT_MAX);
+
+  a_dbe_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) dbe_run <= DBE_BURST_MAX)
+  else $error("gbf_reg: more than %0d table double-bit records in a row", DBE_BURST_MAX);
+
+  // Every grant reaches the queue in the next clock
+  a_grant_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (offer_valid & offer_take) != '0 || dbe_rec_take |=> record_push)
+  else $error("gbf_reg: a granted record did not reach the queue");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -18,6 +18,7 @@ module tb_das;
   localparam int CODE_W = 24;
   localparam int DATA_W = 18;
   localparam int RECORD_BOUND = 64;
+  localparam int SHOWN_MAX = 127;
   localparam longint SUM_MAX = (64'sd1 <<< 27) - 1;
   localparam longint SUM_MIN = -(64'sd1 <<< 27);
   localparam longint GAIN_MAX = (64'sd1 <<< 24) - 1;
@@ -65,6 +66,7 @@ module tb_das;
     int channel;
     int evt;
     int nappe;
+    int banks;
     longint detect_cycle;
   } record_t;
 
@@ -100,6 +102,7 @@ module tb_das;
   logic das_rec_valid;
   logic das_rec_ready;
   logic [43:0] das_rec_data;
+  logic [31:0] das_rec_merged;
   logic [31:0] das_win_sbe_count;
   logic [31:0] das_win_dbe_count;
   logic [31:0] das_empty_count;
@@ -136,6 +139,7 @@ module tb_das;
       .das_rec_valid    (das_rec_valid),
       .das_rec_ready    (das_rec_ready),
       .das_rec_data     (das_rec_data),
+      .das_rec_merged   (das_rec_merged),
       .das_win_sbe_count(das_win_sbe_count),
       .das_win_dbe_count(das_win_dbe_count),
       .das_empty_count  (das_empty_count)
@@ -174,6 +178,11 @@ module tb_das;
   int seen_scaled;
   bit check_record_latency;
   bit record_offered;
+  longint offer_cycle;
+  bit group_open;
+  int group_banks;
+  int group_shown;
+  longint merged_expected;
   int gap_percent;
 
   // Clock and watchdog
@@ -299,12 +308,16 @@ module tb_das;
     else if (w_inc == w_tot) seen_full++;
     else if (fp.value == SUM_MAX || fp.value == SUM_MIN) seen_saturated++;
     else seen_scaled++;
-    foreach (new_hits[i]) begin
+    if (new_hits.size() > 0) begin
       record_t record;
-      seen[new_hits[i]] = 1'b1;
-      record.channel = new_hits[i];
+      record.channel = new_hits[0];
+      foreach (new_hits[i]) begin
+        seen[new_hits[i]] = 1'b1;
+        if (new_hits[i] < record.channel) record.channel = new_hits[i];
+      end
       record.evt = fp.evt;
       record.nappe = fp.nappe;
+      record.banks = new_hits.size();
       record.detect_cycle = fp.issue_cycle;
       record_queue.push_back(record);
       records_expected++;
@@ -400,42 +413,58 @@ module tb_das;
     end
     das_rec_ready = chance(ready_percent);
 
-    // Measure the record latency from the focal point's window read request
-    if (das_rec_valid && !record_offered && record_queue.size() > 0) begin
-      longint latency = cycle - record_queue[0].detect_cycle;
+    // Note when each record is first offered
+    if (das_rec_valid && !record_offered) begin
       record_offered = 1'b1;
-      if (check_record_latency) begin
-        if (latency > record_latency_max) record_latency_max = latency;
-        if (latency > RECORD_BOUND) fail($sformatf("record after %0d clocks", latency));
-      end
+      offer_cycle = cycle;
     end
     if (das_rec_valid && das_rec_ready) begin
       record_t got;
+      int shown;
       record_offered = 1'b0;
       got.channel = int'(das_rec_data[35:24]);
       got.evt = int'(das_rec_data[23:16]);
-      got.nappe = int'(das_rec_data[15:0]);
+      got.nappe = int'(das_rec_data[8:0]);
+      shown = int'(das_rec_data[15:9]);
       records_seen++;
       records_total++;
       if (das_rec_data[43:36] != REC_WIN_DBE) fail("record of the wrong type");
+
+      // Focal points before this record's own were merged into the last one
+      while (record_queue.size() > 0 && !(record_queue[0].channel == got.channel &&
+             (record_queue[0].evt & 255) == got.evt && record_queue[0].nappe == got.nappe)) begin
+        group_banks += record_queue[0].banks;
+        void'(record_queue.pop_front());
+      end
+      close_group();
       if (record_queue.size() == 0) begin
         fail($sformatf(
              "unexpected record channel %0d event %0d nappe %0d", got.channel, got.evt, got.nappe));
       end else begin
         record_t want = record_queue.pop_front();
-        if (got.channel != want.channel || got.evt != (want.evt & 255) || got.nappe != want.nappe)
-          fail($sformatf(
-               "record channel %0d event %0d nappe %0d, expected %0d %0d %0d",
-               got.channel,
-               got.evt,
-               got.nappe,
-               want.channel,
-               want.evt & 255,
-               want.nappe
-               ));
+        longint latency = offer_cycle - want.detect_cycle;
+        if (check_record_latency) begin
+          if (latency > record_latency_max) record_latency_max = latency;
+          if (latency > RECORD_BOUND) fail($sformatf("record offered after %0d clocks", latency));
+        end
+        group_open  = 1'b1;
+        group_banks = want.banks;
+        group_shown = shown;
       end
     end
   endtask
+
+  // Check the merged count of the last record once its group is complete
+  function automatic void close_group();
+    int others;
+    if (!group_open) return;
+    others = group_banks - 1;
+    merged_expected += others;
+    if (group_shown != ((others > SHOWN_MAX) ? SHOWN_MAX : others))
+      fail($sformatf("record carries %0d merged banks, expected %0d", group_shown, others));
+    group_open  = 1'b0;
+    group_banks = 0;
+  endfunction
 
   // Run the clock until every focal point has come out
   task automatic run_until_drained(int extra = 0);
@@ -467,14 +496,23 @@ module tb_das;
     end
   endtask
 
-  // Wait until every expected record has been taken
+  // Wait until the unit is quiet, then close the last record's group
   task automatic drain_records();
+    int quiet = 0;
     int waited = 0;
-    while (record_queue.size() > 0 && waited < 4 * N_CH + 200) begin
+    while (quiet < LATENCY + 16 && waited < 4 * N_CH + 200) begin
       idle(1);
       waited++;
+      quiet = das_rec_valid ? 0 : quiet + 1;
     end
+    while (record_queue.size() > 0 && group_open) begin
+      group_banks += record_queue[0].banks;
+      void'(record_queue.pop_front());
+    end
+    close_group();
     if (record_queue.size() > 0) fail($sformatf("%0d records never came", record_queue.size()));
+    if (das_rec_merged != 32'(merged_expected))
+      fail($sformatf("REC_MERGED_DAS %0d, expected %0d", das_rec_merged, merged_expected));
   endtask
 
   // Load the apodization table through the load port
@@ -788,6 +826,9 @@ module tb_das;
     records_expected = 0;
     records_seen = 0;
     record_offered = 1'b0;
+    group_open = 1'b0;
+    group_banks = 0;
+    merged_expected = 0;
     sbe_total = 0;
     dbe_total = 0;
     empty_total = 0;
@@ -855,7 +896,8 @@ module tb_das;
     issue_queue.push_back(fp);
     run_until_drained();
 
-    // Two banks in one focal point, then a batch that waits behind them
+    // Two banks in one focal point, then banks that come while it waits
+    $display("case dbe: banks that come while a record waits are merged into the next record");
     ready_percent = 0;
     fp = random_fp(6, 0, 1'b0, 1'b0, 1'b0);
     for (int k = 0; k < 2; k++) begin
@@ -869,39 +911,40 @@ module tb_das;
     issue_queue.push_back(fp);
     run_until_drained();
     idle(4);
-    fp = random_fp(7, 0, 1'b0, 1'b0, 1'b0);
-    begin
-      int bank_d = (bank_a + 1) % N_CH;
-      if (bank_d == bank_b || bank_d == bank_c) bank_d = (bank_d + 2) % N_CH;
-      if (bank_d == bank_b || bank_d == bank_c) bank_d = (bank_d + 2) % N_CH;
+    for (int k = 0; k < 3; k++) begin
+      int bank_d = (bank_a + 1 + 2 * k) % N_CH;
+      while (bank_d == bank_a || bank_d == bank_b || bank_d == bank_c) bank_d = (bank_d + 1) % N_CH;
+      fp = random_fp(7 + k, 0, 1'b0, 1'b0, 1'b0);
       fp.outwin[bank_d] = 1'b0;
       fp.outap[bank_d]  = 1'b0;
       fp.erased[bank_d] = 1'b0;
       fp.flip_a[bank_d] = 5;
       fp.flip_b[bank_d] = 6;
       issue_queue.push_back(fp);
-
-      // The second batch is deferred, so its bank is not marked
-      check_record_latency = 1'b0;
-      run_until_drained();
-      void'(record_queue.pop_back());
-      records_expected--;
-      seen[bank_d]  = 1'b0;
-      ready_percent = 50;
-      drain_records();
-      check_record_latency = 1'b1;
-
-      // The next error of the deferred bank is recorded
-      fp = random_fp(8, 0, 1'b0, 1'b0, 1'b0);
-      fp.outwin[bank_d] = 1'b0;
-      fp.outap[bank_d] = 1'b0;
-      fp.erased[bank_d] = 1'b0;
-      fp.flip_a[bank_d] = 1;
-      fp.flip_b[bank_d] = 2;
-      issue_queue.push_back(fp);
-      run_until_drained();
-      drain_records();
     end
+    check_record_latency = 1'b0;
+    run_until_drained();
+    idle(8);
+    ready_percent = 50;
+    drain_records();
+    check_record_latency = 1'b1;
+
+    // Every bank fails in one focal point
+    $display("case dbe: every bank fails in one focal point, the count saturates at %0d", SHOWN_MAX);
+    start_event();
+    fp = random_fp(2, 0, 1'b0, 1'b0, 1'b0);
+    for (int e = 0; e < channels; e++) begin
+      cfg_chmask[e] = 1'b0;
+      hlth_mask[e]  = 1'b0;
+      fp.outwin[e]  = 1'b0;
+      fp.outap[e]   = 1'b0;
+      fp.erased[e]  = 1'b0;
+      fp.flip_a[e]  = 1;
+      fp.flip_b[e]  = 3;
+    end
+    issue_queue.push_back(fp);
+    run_until_drained();
+    drain_records();
 
     // A new event records the same bank again
     start_event();
@@ -950,6 +993,9 @@ module tb_das;
     seen_scaled = 0;
     check_record_latency = 1'b1;
     record_offered = 1'b0;
+    group_open = 1'b0;
+    group_banks = 0;
+    merged_expected = 0;
     for (int stage = 0; stage <= WIN_LATENCY; stage++) win_stage[stage] = null;
     rst_n = 1'b0;
     tbl_ld_en = 1'b0;

@@ -21,9 +21,11 @@ module tb_reg;
   localparam real PERIOD = 3.125;
   localparam real SETTLE = 0.4;
   localparam int CHMASK_WORDS = GBF_N_CH / 32;
-  localparam int SOURCES = 4;
+  localparam int SOURCES = 5;
   localparam int QUEUE_DEPTH = 32;
-  localparam int ARBITER_BOUND = 6;
+  localparam int SRC_SEQ = 4;
+  localparam int LNK_BOUND = 2;
+  localparam int ARBITER_BOUND = 10;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -126,9 +128,12 @@ module tb_reg;
   logic [ SOURCES-1:0] src_valid = '0;
   logic [ SOURCES-1:0] src_ready;
   logic [        43:0] src_data                [SOURCES];
-  logic                seq_rec_valid = 1'b0;
-  logic [        43:0] seq_rec_data = 44'd0;
   logic [        15:0] tbl_sbe = 16'd0;
+  logic [         7:0] wgt_sbe_count = 8'd0;
+  logic [         7:0] rxd_sbe_count = 8'd0;
+  logic [        31:0] lnk_rec_lost;
+  logic [        31:0] das_rec_merged;
+  logic [        31:0] seq_rec_lost;
   logic [        15:0] tbl_dbe = 16'd0;
   logic [        15:0] tbl_err_addr = 16'd0;
   logic [        15:0] lnk_stat                [      5];
@@ -221,13 +226,15 @@ module tb_reg;
       .das_rec_valid   (src_valid[2]),
       .das_rec_ready   (src_ready[2]),
       .das_rec_data    (src_data[2]),
-      .seq_rec_valid   (seq_rec_valid),
-      .seq_rec_ready   (1'b1),
-      .seq_rec_data    (seq_rec_data),
+      .seq_rec_valid   (src_valid[SRC_SEQ]),
+      .seq_rec_ready   (src_ready[SRC_SEQ]),
+      .seq_rec_data    (src_data[SRC_SEQ]),
       .cmp_rec_valid   (src_valid[3]),
       .cmp_rec_ready   (src_ready[3]),
       .cmp_rec_data    (src_data[3]),
       .tbl_sbe         (tbl_sbe),
+      .wgt_sbe_count   (wgt_sbe_count),
+      .rxd_sbe_count   (rxd_sbe_count),
       .tbl_dbe         (tbl_dbe),
       .tbl_err_addr    (tbl_err_addr),
       .lnk_stat_good   (lnk_stat[0]),
@@ -237,6 +244,9 @@ module tb_reg;
       .lnk_stat_hwm    (lnk_stat[4]),
       .win_sbe_count   (win_sbe_count),
       .win_dbe_count   (win_dbe_count),
+      .lnk_rec_lost    (lnk_rec_lost),
+      .das_rec_merged  (das_rec_merged),
+      .seq_rec_lost    (seq_rec_lost),
       .empty_count     (empty_count),
       .busy_cycles     (busy_cycles),
       .budget_cycles   (budget_cycles)
@@ -296,7 +306,8 @@ module tb_reg;
     if (addr[1:0] != 2'd0) return K_NONE;
     case (addr)
       12'h000, 12'h004, 12'h00C, 12'h020, 12'h024, 12'h028, 12'h040, 12'h044, 12'h048, 12'h04C,
-      12'h054, 12'h058, 12'h05C, 12'h060, 12'h064, 12'h068, 12'h06C, 12'h070, 12'h074, 12'h078:
+      12'h054, 12'h058, 12'h05C, 12'h060, 12'h064, 12'h068, 12'h06C, 12'h070, 12'h074, 12'h078,
+      12'h0C0, 12'h0C4, 12'h0C8, 12'h0CC, 12'h0D0:
       return K_RO;
       12'h008, 12'h02C, 12'h038, 12'h03C: return K_WO;
       12'h010, 12'h018, 12'h030, 12'h034, 12'h050: return K_RW;
@@ -385,6 +396,8 @@ module tb_reg;
   logic [ 4:0] m_irq_status;
   int          m_queue_count;
   int          m_lost;
+  logic [31:0] m_own_lost;
+  logic [31:0] m_queue_lost;
 
   task automatic model_reset();
     m_shadow.delete();
@@ -408,6 +421,8 @@ module tb_reg;
     m_irq_status = 5'd0;
     m_queue_count = 0;
     m_lost = 0;
+    m_own_lost = 32'd0;
+    m_queue_lost = 32'd0;
   endtask
 
   // Drive fixed statistics so that reads of them can be checked
@@ -418,6 +433,9 @@ module tb_reg;
     empty_count = $urandom;
     busy_cycles = $urandom;
     budget_cycles = $urandom;
+    lnk_rec_lost = $urandom_range(32'h3FFF_FFFF);
+    das_rec_merged = $urandom;
+    seq_rec_lost = $urandom_range(32'h3FFF_FFFF);
     seq_vol_count = 16'($urandom);
     seq_evt_id = 8'($urandom);
     seq_evt_index = 8'($urandom);
@@ -453,6 +471,11 @@ module tb_reg;
       12'h070: return {11'd0, seq_evt_pass, seq_evt_index, seq_evt_id};
       12'h074: return {15'd0, m_last_complete, m_last_volume};
       12'h078: return empty_count;
+      12'h0C0: return lnk_rec_lost;
+      12'h0C4: return das_rec_merged;
+      12'h0C8: return seq_rec_lost;
+      12'h0CC: return m_own_lost;
+      12'h0D0: return lnk_rec_lost + seq_rec_lost + m_own_lost + m_queue_lost;
       default: begin
         if (kind_of(addr) == K_SHADOW) return m_shadow[addr];
         return 32'd0;
@@ -1051,11 +1074,21 @@ module tb_reg;
 
   // Record sources
   logic [43:0] src_q[SOURCES][$];
-  logic [43:0] seq_q[$];
   logic [63:0] expect_q[7][$];
   int src_gap_percent = 30;
   longint offer_cycle[SOURCES];
   longint arbiter_wait_max = 0;
+  longint lnk_wait_max = 0;
+
+  function automatic int source_unit(input int s);
+    case (s)
+      0: return GBF_UNIT_LNK;
+      1: return GBF_UNIT_WIN;
+      2: return GBF_UNIT_DAS;
+      3: return GBF_UNIT_CMP;
+      default: return GBF_UNIT_SEQ;
+    endcase
+  endfunction
   bit check_arbiter = 1'b0;
 
   function automatic logic [43:0] random_record();
@@ -1085,19 +1118,14 @@ module tb_reg;
           src_data[s] = random_record();
         end
       end
-      seq_rec_valid = 1'b0;
-      if (seq_q.size() > 0 && !chance(src_gap_percent)) begin
-        seq_rec_valid = 1'b1;
-        seq_rec_data  = seq_q.pop_front();
-        expect_q[GBF_UNIT_SEQ].push_back(queued(seq_rec_data, GBF_UNIT_SEQ));
-      end
       #(SETTLE);
       for (int s = 0; s < SOURCES; s++) begin
         if (src_valid[s] && src_ready[s]) begin
           automatic longint wait_clocks = cycle - offer_cycle[s];
-          automatic int unit = (s == 3) ? GBF_UNIT_CMP : s + 1;
-          if (wait_clocks > arbiter_wait_max) arbiter_wait_max = wait_clocks;
-          if (check_arbiter && wait_clocks > ARBITER_BOUND)
+          automatic int unit = source_unit(s);
+          if (s == 0 && wait_clocks > lnk_wait_max) lnk_wait_max = wait_clocks;
+          if (s != 0 && wait_clocks > arbiter_wait_max) arbiter_wait_max = wait_clocks;
+          if (check_arbiter && wait_clocks > ((s == 0) ? LNK_BOUND : ARBITER_BOUND))
             fail($sformatf("source %0d waited %0d clocks", s, wait_clocks));
           expect_q[unit].push_back(queued(src_data[s], unit));
           src_taken[s] = 1'b1;
@@ -1106,7 +1134,6 @@ module tb_reg;
     end else begin
       src_valid = '0;
       src_taken = '0;
-      seq_rec_valid = 1'b0;
     end
   end
 
@@ -1149,7 +1176,7 @@ module tb_reg;
 
   task automatic wait_sources();
     int guard = 0;
-    while ((src_q[0].size() + src_q[1].size() + src_q[2].size() + src_q[3].size() + seq_q.size() > 0 ||
+    while ((src_q[0].size() + src_q[1].size() + src_q[2].size() + src_q[3].size() + src_q[4].size() > 0 ||
             src_valid != '0 || src_taken != '0) && guard < 10000) begin
       @(negedge clk);
       guard++;
@@ -1170,13 +1197,13 @@ module tb_reg;
     check_arbiter   = 1'b1;
     src_gap_percent = 0;
     seq_vol_number  = 16'($urandom);
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < 5; n++) begin
       for (int s = 0; s < SOURCES; s++) src_q[s].push_back(random_record());
-      seq_q.push_back(random_record());
     end
     wait_sources();
     check_arbiter = 1'b0;
-    $display("faults: longest wait for a grant %0d clocks", arbiter_wait_max);
+    $display("faults: longest wait for a grant %0d clocks for the link unit, %0d for the others",
+             lnk_wait_max, arbiter_wait_max);
     read_value(12'h020, value);
     if (value[5:0] != 6'(expected_total()))
       fail($sformatf("%0d records queued, expected %0d", value[5:0], expected_total()));
@@ -1190,27 +1217,28 @@ module tb_reg;
     $display("faults: random traffic with pops");
     src_gap_percent = 60;
     for (int n = 0; n < 80; n++) begin
-      int s = $urandom_range(SOURCES);
-      while (expected_total() + seq_q.size() + src_q[0].size() + src_q[1].size() + src_q[2].size() +
+      int s = $urandom_range(SOURCES - 1);
+      while (expected_total() + src_q[4].size() + src_q[0].size() + src_q[1].size() + src_q[2].size() +
              src_q[3].size() >= 24)
       pop_check();
-      if (s == SOURCES) seq_q.push_back(random_record());
-      else src_q[s].push_back(random_record());
+      src_q[s].push_back(random_record());
       if (chance(30) && expected_total() > 0) pop_check();
     end
     wait_sources();
     while (expected_total() > 0) pop_check();
 
-    $display("faults: sequencer strobes in every clock while every source offers");
+    $display("faults: the link unit offers in every clock while every source offers");
+    check_arbiter = 1'b1;
     src_gap_percent = 0;
-    for (int n = 0; n < 12; n++) seq_q.push_back(random_record());
+    for (int n = 0; n < 12; n++) src_q[0].push_back(random_record());
     for (int n = 0; n < 3; n++)
-      for (int s = 0; s < SOURCES; s++) src_q[s].push_back(random_record());
+      for (int s = 1; s < SOURCES; s++) src_q[s].push_back(random_record());
     wait_sources();
+    check_arbiter = 1'b0;
     read_value(12'h020, value);
     if (value[31:16] != 16'd0 || value[5:0] != 6'(expected_total()))
       fail($sformatf(
-           "status %08h after a strobe burst, expected %0d queued and none lost",
+           "status %08h after a link burst, expected %0d queued and none lost",
            value,
            expected_total()
            ));
@@ -1226,6 +1254,8 @@ module tb_reg;
     read_value(12'h014, value);
     if (value[3] !== 1'b1) fail("no overflow interrupt");
     for (int n = 0; n < 5; n++) void'(expect_q[GBF_UNIT_LNK].pop_back());
+    m_queue_lost += 5;
+    host_read(12'h0D0);
 
     $display("faults: a push in the clock of a pop while full");
     max_delay = 0;
@@ -1245,7 +1275,7 @@ module tb_reg;
           end
           begin
             clocks(offset);
-            seq_q.push_back(random_record());
+            src_q[SRC_SEQ].push_back(random_record());
           end
           begin
             repeat (16) begin
@@ -1267,6 +1297,7 @@ module tb_reg;
         end
         if (lost_after != lost_before) begin
           void'(expect_q[GBF_UNIT_SEQ].pop_back());
+          m_queue_lost += 1;
           if (value[5:0] != 6'd31) fail("dropped record but the queue is not 31");
           src_q[0].push_back(random_record());
           wait_sources();
@@ -1313,10 +1344,15 @@ module tb_reg;
 
     $display("irq: table errors, counts and records");
     host_write(12'h018, 32'h10);
-    tbl_sbe = 16'h00C1;
+    $display("irq: corrected words of several copies in one clock are each counted");
+    tbl_sbe = 16'h00C7;
+    wgt_sbe_count = 8'd13;
+    rxd_sbe_count = 8'd5;
     @(negedge clk);
     tbl_sbe = 16'h0;
-    m_sbe_count = 3;
+    wgt_sbe_count = 8'd0;
+    rxd_sbe_count = 8'd0;
+    m_sbe_count = 20;
     tbl_dbe = 16'h0004;
     tbl_err_addr = 16'h1234;
     @(negedge clk);
