@@ -25,5 +25,12 @@ bind gbf_seq gbf_seq_chk u_seq_chk (
     .seq_state       (seq_state),
     .seq_fetch_step  (seq_fetch_step),
     .cfg_trig_timeout(cfg_trig_timeout),
-    .cfg_evt_timeout (cfg_evt_timeout)
+    .cfg_evt_timeout (cfg_evt_timeout),
+    .seq_rec_valid   (seq_rec_valid),
+    .seq_rec_ready   (seq_rec_ready),
+    .seq_rec_data    (seq_rec_data),
+    .fsm_rec         (seq_fsm_rec),
+    .fsm_rec_count   (seq_rec_count),
+    .trig_rec        (seq_trig_rec),
+    .trig_pending    (seq_trig_pending)
 );

@@ -25,7 +25,14 @@ module gbf_seq_chk (
     input logic [3:0] seq_state,
     input logic [2:0] seq_fetch_step,
     input logic [23:0] cfg_trig_timeout,
-    input logic [31:0] cfg_evt_timeout
+    input logic [31:0] cfg_evt_timeout,
+    input logic       seq_rec_valid,
+    input logic       seq_rec_ready,
+    input logic [43:0] seq_rec_data,
+    input logic       fsm_rec,
+    input logic [1:0] fsm_rec_count,
+    input logic       trig_rec,
+    input logic       trig_pending
 );
 
   localparam logic [3:0] ST_FETCH = 4'd4;
@@ -161,6 +168,27 @@ module gbf_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_vol_end |-> vol_open);
   a_event_in_volume :
   assert property (@(posedge clk) disable iff (!rst_n) seq_evt_active |-> vol_open && seq_running);
+
+  // Records are held until taken. An engine record always finds room, so
+  // none is lost, and a record waits behind two others at most, which
+  // bounds its detection-to-offer time at two grants of the register file.
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_rec_valid && !seq_rec_ready |=> seq_rec_valid && $stable(
+      seq_rec_data
+  ));
+  a_fsm_rec_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fsm_rec |-> fsm_rec_count < 2'd2 ||
+                   (seq_rec_valid && seq_rec_ready))
+  else $error("seq: engine record pushed into a full queue");
+  a_rec_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, fsm_rec_count} + {1'b0, trig_pending} <= 3'd3)
+  else $error("seq: more than three records waiting");
+
+  // An unexpected trigger is offered in the next clock, or counted
+  a_trig_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) trig_rec |=> seq_rec_valid)
+  else $error("seq: unexpected trigger neither offered nor waiting");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -115,7 +115,14 @@ module tb_seq;
   logic         seq_irq_vol_done;
   logic         seq_irq_stopped;
   logic         seq_rec_valid;
+  logic         seq_rec_ready = 1'b1;
   logic [ 43:0] seq_rec_data;
+  logic [ 31:0] seq_rec_lost;
+  logic [  1:0] cfg_op = 2'd0;
+  logic [ 13:0] cfg_planes = 14'd0;
+  logic [  3:0] cfg_env_shift = 4'd0;
+  logic [ 31:0] cfg_vol_base = 32'd0;
+  logic [ 31:0] cfg_vol_stride = 32'd0;
   logic [ 15:0] seq_tbl_sbe;
   logic [ 15:0] seq_tbl_dbe;
   logic [ 15:0] seq_tbl_err_addr;
@@ -134,6 +141,7 @@ module tb_seq;
       .reg_tbl_dbe     (reg_tbl_dbe),
       .seq_swap        (seq_swap),
       .cfg_mode        (cfg_mode),
+      .cfg_op          (cfg_op),
       .cfg_zone        (cfg_zone),
       .cfg_passes      (cfg_passes),
       .cfg_events      (cfg_events),
@@ -149,6 +157,10 @@ module tb_seq;
       .cfg_trig_timeout(cfg_trig_timeout),
       .cfg_evt_timeout (cfg_evt_timeout),
       .cfg_grid        (cfg_grid),
+      .cfg_planes      (cfg_planes),
+      .cfg_env_shift   (cfg_env_shift),
+      .cfg_vol_base    (cfg_vol_base),
+      .cfg_vol_stride  (cfg_vol_stride),
       .tx_trigger      (tx_trigger),
       .txr_valid       (txr_valid),
       .txr_ready       (txr_ready),
@@ -184,8 +196,9 @@ module tb_seq;
       .seq_irq_vol_done(seq_irq_vol_done),
       .seq_irq_stopped (seq_irq_stopped),
       .seq_rec_valid   (seq_rec_valid),
-      .seq_rec_ready   (1'b1),
+      .seq_rec_ready   (seq_rec_ready),
       .seq_rec_data    (seq_rec_data),
+      .seq_rec_lost    (seq_rec_lost),
       .seq_tbl_sbe     (seq_tbl_sbe),
       .seq_tbl_dbe     (seq_tbl_dbe),
       .seq_tbl_err_addr(seq_tbl_err_addr)
@@ -251,6 +264,12 @@ module tb_seq;
     int evt_timeout;
     int grid_az;
     int grid_el;
+    int op;
+    int env_shift;
+    int vol_base;
+    int vol_stride;
+    int plane_el;
+    int plane_az;
   } config_t;
 
   config_t shadow;
@@ -278,6 +297,11 @@ module tb_seq;
       cfg_trig_timeout <= shadow.trig_timeout;
       cfg_evt_timeout <= shadow.evt_timeout;
       cfg_grid <= {7'(shadow.grid_el), 7'(shadow.grid_az)};
+      cfg_op <= 2'(shadow.op);
+      cfg_env_shift <= 4'(shadow.env_shift);
+      cfg_vol_base <= 32'(shadow.vol_base);
+      cfg_vol_stride <= 32'(shadow.vol_stride);
+      cfg_planes <= {2'd0, 6'(shadow.plane_az), 2'd0, 6'(shadow.plane_el)};
     end
   end
 
@@ -317,7 +341,9 @@ module tb_seq;
   function automatic int issue_limit(input int lines);
     /* verilator no_inline_task */
     int fetch = GBF_QUAD / 16;
-    return 2 * ((lines > fetch ? lines : fetch) + 4);
+    int need = (lines > fetch ? lines : fetch) + 4;
+    if (fetch + 7 - lines > need) need = fetch + 7 - lines;
+    return 2 * need;
   endfunction
 
   function automatic int window_limit(input int step, input int skew);
@@ -343,6 +369,12 @@ module tb_seq;
     shadow.evt_timeout = 400;
     shadow.grid_az = width * events;
     shadow.grid_el = height;
+    shadow.op = 0;
+    shadow.env_shift = 4;
+    shadow.vol_base = 32'h0010_0000;
+    shadow.vol_stride = 32'h0004_0000;
+    shadow.plane_el = 0;
+    shadow.plane_az = 0;
     for (int e = 0; e < events; e++) begin
       evt_group[e] = e;
       evt_origin[e] = $urandom_range(63);
@@ -369,7 +401,10 @@ module tb_seq;
         shadow.nappes >= 1 && shadow.nappes <= 512 && shadow.samples > 0 && shadow.samples <= 8192 &&
         shadow.samples % 16 == 0 && shadow.span >= 1 && shadow.span <= GBF_D && shadow.ring >= 2 &&
         shadow.ring <= 4 && shadow.grid_az >= 1 && shadow.grid_az <= 64 && shadow.grid_el >= 1 &&
-        shadow.grid_el <= 64 && shadow.r0 + (shadow.nappes - 1) * shadow.dr < 65536;
+        shadow.grid_el <= 64 && shadow.r0 + (shadow.nappes - 1) * shadow.dr < 65536 &&
+        shadow.op <= 2 && shadow.env_shift <= 10 && shadow.trig_timeout >= 1 &&
+        shadow.evt_timeout != 0 && shadow.vol_base % 256 == 0 && shadow.vol_stride % 256 == 0 &&
+        shadow.plane_el < shadow.grid_el && shadow.plane_az < shadow.grid_az;
     foreach (used[g]) used[g] = 0;
     for (int e = 0; e < shadow.events && e < 256; e++) used[evt_group[e]] = 1;
     if (reg_tbl_valid[6] && reg_tbl_valid[7]) begin
@@ -676,10 +711,25 @@ module tb_seq;
   logic [43:0] records[$];
   longint record_cycle[$];
   int unexpected_seen = 0;
+  logic [31:0] lost_base = 32'd0;
   longint lost_latency_max = -1;
 
+  // Take records as the register file does, within ten clocks of the offer
+  int rec_ready_percent = 100;
+  int rec_wait = 0;
+  int rec_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || !seq_rec_valid || seq_rec_ready) rec_wait <= 0;
+    else rec_wait <= rec_wait + 1;
+    seq_rec_ready <= rec_ready_percent >= 100 || rec_wait >= 8 ||
+        $urandom_range(99) < rec_ready_percent;
+  end
+
   always @(negedge clk) begin
-    if (rst_n && seq_rec_valid) begin
+    if (rst_n && seq_rec_valid && !seq_rec_ready && rec_wait + 1 > rec_wait_max)
+      rec_wait_max = rec_wait + 1;
+    if (rst_n && seq_rec_valid && seq_rec_ready) begin
       if (seq_rec_data[43:36] == GBF_FT_TRIG_UNEXP) begin
         unexpected_seen++;
         if (seq_rec_data[35:24] != 12'd0 || seq_rec_data[15:0] != 16'd0)
@@ -761,13 +811,15 @@ module tb_seq;
         fail($sformatf(
              "%s: record %0d is %011h, expected %011h", name, i, records[i], expect_records[i]));
     end
-    if (unexpected_seen != unexpected_planned)
+    if (unexpected_seen + int'(seq_rec_lost - lost_base) != unexpected_planned)
       fail($sformatf(
-           "%s: %0d unexpected trigger records, expected %0d",
+           "%s: %0d unexpected trigger records and %0d counted lost, expected %0d",
            name,
            unexpected_seen,
+           seq_rec_lost - lost_base,
            unexpected_planned
            ));
+    lost_base = seq_rec_lost;
     records.delete();
     record_cycle.delete();
     expect_records.delete();
@@ -893,17 +945,36 @@ module tb_seq;
     $display("retry: lost trigger records at most %0d clocks after the deadline", lost_latency_max);
     check_records("retry");
 
-    $display("retry: a zero trigger timeout loses even a trigger in the next clock");
+    $display("retry: a one-clock trigger timeout with records taken slowly");
     reset_plan();
     base_config(2, 2, 2);
-    shadow.trig_timeout = 0;
+    shadow.trig_timeout = 1;
+    rec_ready_percent = 20;
     load_tables(2, 2);
     for (int a = 0; a < 3; a++) fault_plan[key(0, 0, 1, a)] = F_TRIG_LATE;
     fault_plan[key(0, 0, 0, 0)] = F_TRIG_LATE;
     fault_plan[key(0, 0, 0, 1)] = F_TRIG_LATE;
     fault_plan[key(0, 0, 0, 2)] = F_TRIG_LATE;
-    run_volumes("zero timeout", 1);
-    check_records("zero timeout");
+    run_volumes("one-clock timeout", 1);
+    check_records("one-clock timeout");
+    $display("retry: records waited at most %0d clocks for the register file", rec_wait_max);
+
+    $display("retry: a trigger in every clock while stopped, records taken slowly");
+    begin
+      int lost_before = seq_rec_lost;
+      for (int n = 0; n < 40; n++) begin
+        tx_trigger = 1'b1;
+        unexpected_planned++;
+        @(negedge clk);
+      end
+      tx_trigger = 1'b0;
+      clocks(40);
+      $display("retry: %0d unexpected trigger records, %0d counted lost", unexpected_seen,
+               seq_rec_lost - lost_before);
+      if (seq_rec_lost == lost_before) fail("no trigger record counted lost in a burst");
+    end
+    check_records("trigger burst");
+    rec_ready_percent = 100;
   endtask
 
   // A table error stops the engine, and a reload restarts it
@@ -1064,6 +1135,17 @@ module tb_seq;
     shadow.step = issue_limit(128) - 1;
     try_config("128 lines one below", walk + 6);
 
+    $display("config: one and two lines per group at and past the row-wait limit");
+    for (int lines = 1; lines <= 2; lines++) begin
+      base_config(6, lines, 1);
+      load_tables(6, 6);
+      shadow.step = issue_limit(lines);
+      shadow.span = window_limit(shadow.step, shadow.skew) - 4;
+      try_config($sformatf("%0d lines at the limit", lines), walk + 6);
+      shadow.step = issue_limit(lines) - 1;
+      try_config($sformatf("%0d lines one below", lines), walk + 6);
+    end
+
     $display("config: window budget at and past its boundary");
     base_config(6, 4, 2);
     load_tables(6, 6);
@@ -1131,6 +1213,40 @@ module tb_seq;
     reg_tbl_valid = 8'hBF;
     try_config("group table not loaded", walk + 6);
     reg_tbl_valid = 8'hFF;
+
+    $display("config: fields with invalid values");
+    base_config(6, 4, 2);
+    load_tables(6, 6);
+    shadow.op = 2;
+    shadow.env_shift = 10;
+    shadow.plane_el = 1;
+    shadow.plane_az = 23;
+    try_config("operator, shift and planes at their limits", walk + 6);
+    shadow.op = 3;
+    try_config("operator 3", walk + 6);
+    shadow.op = 0;
+    shadow.env_shift = 11;
+    try_config("ENV_SHIFT 11", walk + 6);
+    shadow.env_shift = 15;
+    try_config("ENV_SHIFT 15", walk + 6);
+    shadow.env_shift = 0;
+    shadow.trig_timeout = 0;
+    try_config("no trigger timeout", walk + 6);
+    shadow.trig_timeout = 60;
+    shadow.evt_timeout = 0;
+    try_config("no event timeout", walk + 6);
+    shadow.evt_timeout = 400;
+    shadow.vol_base = 32'h0010_0080;
+    try_config("VOL_BASE not a multiple of 256", walk + 6);
+    shadow.vol_base = 32'h0010_0000;
+    shadow.vol_stride = 32'h0004_0001;
+    try_config("VOL_STRIDE not a multiple of 256", walk + 6);
+    shadow.vol_stride = 32'h0004_0000;
+    shadow.plane_el = 2;
+    try_config("azimuth plane past the grid", walk + 6);
+    shadow.plane_el = 0;
+    shadow.plane_az = 24;
+    try_config("elevation plane past the grid", walk + 6);
 
     $display("config: zone tiling");
     base_config(4, 4, 4);
