@@ -46,17 +46,101 @@ A unit reports table errors on ``*_tbl_sbe`` and ``*_tbl_dbe`` (one bit per
 table ID, one-clock pulses) with the failing word address on
 ``*_tbl_err_addr`` (zero when idle, because the buses are ORed). gbf_reg counts
 single-bit errors, writes a record for a double-bit error and raises
-``reg_tbl_dbe`` for gbf_seq.
+``reg_tbl_dbe`` for gbf_seq. Units that keep several copies of a table or
+read it in lanes also give the number of corrected words in the clock
+(``wgt_tbl_sbe_count`` for the apodization and gain copies of every port,
+``rxd_tbl_sbe_count`` for the reference lanes). gbf_reg counts these instead
+of the flags of the apodization, gain and reference tables.
 
 Fault records
 -------------
 
 A unit offers a record on ``*_rec_valid``, ``*_rec_data`` and takes
 ``*_rec_ready``. ``rec_data`` is ``{type[7:0], index[11:0], event_id[7:0],
-detail[15:0]}``. gbf_reg adds the unit code and the volume number and queues
-it. A unit must not hold a record for more than 32 clocks, so a unit that can
-detect several faults in one clock keeps a small queue of its own. gbf_reg
-serves the sources round robin, one record per clock.
+detail[15:0]}``. gbf_reg (gbf_reg_fault) adds the unit code and the volume
+number, registers the record and writes it into the queue in the next clock,
+or drops and counts it when the queue is full. The queue takes one record
+per clock, so every unit bounds its own backlog: it merges new faults into
+the waiting record, holds them in a queue of two, or counts them as lost, as
+doc/interface.rst says for each unit.
+
+gbf_reg_fault grants one source per clock in this order:
+
+1. a table double-bit record of its own (at most eight between two starts,
+   one per table);
+2. the link unit, when the previous grant was not the link unit or no other
+   source requests;
+3. the other sources round robin: window, delay-and-sum, sequencer, memory
+   writer and its own table CRC record (K = 5).
+
+An offer is therefore granted after at most 1 waiting clock for the link unit
+and 2K - 1 = 9 for the others, not counting the clocks that serve table
+double-bit records, which add 8 clocks at most to any record. A new source
+adds 2 clocks to the bound of the others. ``gbf_reg_chk`` asserts these two
+bounds, the burst of at most 8 double-bit grants and the queue write in the
+clock after every grant.
+
+Worst case per source
+~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the clocks from the clock of detection to the clock in which
+the record is written into the queue (or dropped on a full queue and
+counted), in the worst case: every other source requests in every clock, the
+eight table double-bit records come in the same window, and the queue is
+full. P is the number of link ports (16 in the 1024-channel build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Own backlog
+     - Path and worst case
+     - Clocks
+   * - link port (and the ports-lost record)
+     - one record per port, a new one counted as lost
+     - 1 to register at the port, P other records ahead in the link
+       arbiter at 2 clocks each, 2 for its own offer and grant, 1 to queue,
+       8 for table records: ``2P + 12``
+     - 44 (P = 16), 14 (P = 1)
+   * - window overrun
+     - one per event
+     - 1 to register, 9 waiting, 1 to grant, 1 to queue, 8
+     - 20
+   * - delay-and-sum
+     - one offered and one merged record
+     - 5 from the first error to the offer or the merged record, 10 for the
+       offered record ahead, 10 for its own, 1 to queue, 8
+     - 34
+   * - sequencer, engine record
+     - two, the engine holds while two wait
+     - 2 to enter its queue, 10 for each of the two records ahead (one
+       engine record and one trigger record, which alternate), 10 for its
+       own, 1 to queue, 8. If two engine records already wait, the engine
+       holds its decision for up to 10 more clocks
+     - 41, or 51 after a hold
+   * - sequencer, unexpected trigger
+     - one, a new one counted as lost
+     - 1 to register, 10 for an engine record ahead, 10 for its own, 1, 8
+     - 30
+   * - memory writer
+     - one per volume (SLVERR or DECERR)
+     - 1 to register, 10, 1, 8
+     - 20
+   * - table CRC mismatch
+     - one, a new one counted as lost
+     - 1 to register, 10, 1, 8
+     - 20
+   * - table double-bit error
+     - one per table
+     - 1 to register, 8 grants for the eight tables, 1 to queue
+     - 10
+
+``gbf_das_chk`` asserts that a first error is offered or merged five clocks
+after its detection, and that a merged record is offered in the clock after
+the one ahead of it is taken. ``gbf_seq_chk`` asserts that an engine record
+always finds room and that at most three records wait. ``gbf_lnk_chk``
+asserts that a waiting port record is loaded into the unit's offer within P
+loads of other records.
 
 Events
 ------

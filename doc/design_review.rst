@@ -136,3 +136,69 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - The erasure map is indexed by the slot modulo 2D/16.
      - ``win_erasure_map`` (the D = 512 case on port 3)
+   * - C1
+     - A focal point in which many banks read their first uncorrectable word
+       queued one record per bank, and a bank whose first error came while
+       that batch waited was recorded only at its next error. With up to
+       N_CH banks, or with records of several units in one clock, a record
+       could wait well past 64 clocks.
+     - serious
+     - Each unit bounds its own backlog. The delay-and-sum unit merges the
+       banks that come while a record waits into the next record, which
+       carries the first bank, its nappe and a count. gbf_reg serves table
+       double-bit records first and the link unit in every other clock, and
+       doc/design.rst gives the worst case of every source (51 clocks at
+       most). Checker assertions bound every grant and every unit's backlog.
+     - ``das_dbe_1x64``, ``das_random_8x8``, ``das_random_16x16`` (merged
+       records and their counts, every bank failing in one focal point),
+       ``reg_faults`` (grant bounds with every source offering),
+       ``seq_retry`` (records taken slowly), and the assertions of
+       ``gbf_reg_chk``, ``gbf_das_chk``, ``gbf_seq_chk`` and ``gbf_lnk_chk``
+       in every test that binds them
+   * - C2
+     - A record could be dropped without a count: by the sequencer's
+       four-entry buffer when triggers came in nearly every clock, and by a
+       link port when a second fault came while its record waited. The
+       overflow count in ``FAULT_STATUS`` also mixed in losses that were not
+       queue overflows.
+     - moderate
+     - Every loss is counted in ``REC_LOST_LNK``, ``REC_LOST_SEQ`` or
+       ``REC_LOST_REG``, ``REC_MERGED_DAS`` counts merged banks,
+       ``REC_LOST_TOTAL`` adds the losses, and ``FAULT_STATUS`` bits 31:16
+       count exactly the records dropped at a full queue. The sequencer's
+       engine holds its state while its record queue is full, so its own
+       records are never lost.
+     - ``seq_retry`` (a trigger in every clock, records counted lost),
+       ``reg_faults`` (overflow and total counts), ``lnk_faults_1x64``,
+       ``lnk_random_16x16`` (missing records equal the count)
+   * - C3
+     - The configuration check accepted a compound operator of 3, an
+       ``ENV_SHIFT`` above 10, zero timeouts, volume addresses that are not
+       multiples of 256 and plane indices outside the line grid.
+     - moderate
+     - The range check tests every field that has invalid values, and
+       doc/interface.rst lists them.
+     - ``seq_config`` (each field at its limit and one past)
+   * - C4
+     - When several table copies or reference lanes corrected a word in the
+       same clock, ``TBL_SBE_COUNT`` counted one. A corrected apodization
+       word was written back only in a clock without a link word, which can
+       be after the event.
+     - moderate
+     - Units with several copies or lanes give a count per clock. The table
+       RAM wrapper writes back at the next read of the held word and serves
+       that read from the corrected word, so an apodization word is written
+       back within eight clocks while its port streams.
+     - ``wgt_16x16``, ``wgt_1x64`` (two lanes of every port in one clock,
+       write-back while frames stream back to back), ``rxd_tbl_error_8x8``
+       (two lanes in one clock), ``reg_faults`` (counts added),
+       ``tbl_ram`` (write-back at a read of the word)
+   * - C5
+     - A group of one or two lines issues its nappe before the next reference
+       row is fetched, so a nappe takes ``QUAD / 16 + 7 - L`` clocks, more
+       than the issue check allowed.
+     - moderate
+     - The issue check is ``2 max(L + 4, QUAD / 16 + 4, QUAD / 16 + 7 - L)
+       <= STEP``, so such settings are rejected.
+     - ``seq_config``, ``seq_config_8x8`` (one and two lines at the limit
+       and one below)

@@ -621,6 +621,31 @@ registers, get SLVERR with no effect.
      - ``EMPTY_COUNT``
      - RO
      - focal points emitted empty since reset (saturating)
+   * - 0x0C0
+     - ``REC_LOST_LNK``
+     - RO
+     - link records not written because the port's previous record still
+       waited, since reset (saturating)
+   * - 0x0C4
+     - ``REC_MERGED_DAS``
+     - RO
+     - banks whose first window double-bit error of an event got no record
+       of its own, since reset (saturating)
+   * - 0x0C8
+     - ``REC_LOST_SEQ``
+     - RO
+     - unexpected trigger records not written because the previous one still
+       waited, since reset (saturating)
+   * - 0x0CC
+     - ``REC_LOST_REG``
+     - RO
+     - table CRC mismatch records not written because the previous one still
+       waited, since reset (saturating)
+   * - 0x0D0
+     - ``REC_LOST_TOTAL``
+     - RO
+     - sum of ``REC_LOST_LNK``, ``REC_LOST_SEQ``, ``REC_LOST_REG`` and the
+       records lost to a full queue since reset (saturating)
 
 Every register resets to 0 except ``ID`` and ``BUILD``. Address bits 1:0 are
 ignored. In a storage register a byte with its strobe clear keeps its value.
@@ -819,6 +844,14 @@ An uncorrectable table error aborts the volume, stops the engine, writes one
 table record per table until the next ``START``, and raises the table
 interrupt. Reload the table and start again.
 Single-bit table errors are corrected, written back and counted.
+``TBL_SBE_COUNT`` counts every corrected word, also when several copies of a
+table or several lanes of one copy correct a word in the same clock. A
+corrected word is written back at the latest in the next clock in which its
+copy is idle or reads that same word, and that read returns the corrected
+word. A lane of an apodization copy reads each of its eight words once in
+every eight payload words of a frame, so while its port streams a frame, a
+corrected apodization word is written back at the latest in the eighth clock
+after the read that found the error.
 
 Operation
 ---------
@@ -827,15 +860,65 @@ Operation
 writes one config record, whose detail has a bit per failed check, sets the
 config error status bit and leaves the engine stopped. The checks are:
 
-* issue: ``2 (max(L, QUAD / 16) + 4) <= STEP`` (so ``max(L, row fetch) + 4``
-  clocks fit in ``8 x step`` clocks);
+* issue: ``2 max(L + 4, QUAD / 16 + 4, QUAD / 16 + 7 - L) <= STEP``, so the
+  clocks that a nappe needs fit in ``8 x step`` clocks. A nappe takes
+  ``max(L, row fetch) + 4`` clocks, and a group of one or two lines issues its
+  nappe before the next row is fetched, so its nappe takes
+  ``QUAD / 16 + 7 - L`` clocks;
 * window: ``SPAN + ceil(STEP / 16) + 32 + ceil(SKEW / 8) + 8 <= D``;
 * zones: each line group used lies in one zone and the groups tile the grid;
 * tables: every table has its valid flag;
-* range: every field is within its range, ``L = W H`` for every group used,
-  ``R0 + (N - 1) DR < 2^16``, and ``2 min(SPAN, SAMPLES) >= L`` (the first
-  nappe of an event cannot commit before the four flush nappes of the
-  previous event have left the envelope unit).
+* range: every field in the table below holds a valid value, ``L = W H`` for
+  every group used, ``R0 + (N - 1) DR < 2^16``, and
+  ``2 min(SPAN, SAMPLES) >= L`` (the first nappe of an event cannot commit
+  before the four flush nappes of the previous event have left the envelope
+  unit).
+
+.. list-table:: Fields with invalid values
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Valid values
+   * - ``MODE``
+     - mode, operator, zone grid, passes C
+     - 0 to 2, 0 to 2, 0 to 2, 1 to 25
+   * - ``EVENTS``
+     - events per pass
+     - 1 to 256
+   * - ``LINES``
+     - L
+     - 1 to 128
+   * - ``NAPPES``
+     - N
+     - 1 to 512
+   * - ``SAMPLES``
+     - samples per event
+     - a multiple of 16 from 16 to 8192
+   * - ``SPAN``
+     - span
+     - 1 to D
+   * - ``ENV_SHIFT``
+     - filter input shift
+     - 0 to 10
+   * - ``VOL_BASE``, ``VOL_STRIDE``
+     - addresses
+     - multiples of 256
+   * - ``VOL_RING``
+     - buffers
+     - 2 to 4
+   * - ``TRIG_TIMEOUT``, ``EVT_TIMEOUT``
+     - timeouts
+     - 1 or more
+   * - ``GRID``
+     - azimuth and elevation lines
+     - 1 to 64 each
+   * - ``PLANES``
+     - elevation index of the azimuth plane, azimuth index of the elevation
+       plane
+     - below the elevation and azimuth line counts of ``GRID``
+
+Every other field is valid at every value.
 
 The checks take ``E + 12`` clocks from ``START`` for ``E`` events, and in zone
 mode another ``256 + 3G + sum(H)`` clocks for ``G`` distinct line groups of
@@ -936,7 +1019,7 @@ The fault queue holds 32 records of two words.
    * - 0x11
      - window double-bit error
      - channel
-     - nappe
+     - bits 8:0 nappe, bits 15:9 banks merged into the record
    * - 0x20
      - table double-bit error
      - table
@@ -974,9 +1057,50 @@ The fault queue holds 32 records of two words.
      - 0
      - address bits 23:8
 
-Every record is queued within 64 core clocks of the detection. A record
-pushed while the queue is full is dropped and counted, unless a pop happens in
-the same clock, in which case the pop goes first and the record is kept.
+Every record is written into the queue within 64 core clocks of the clock in
+which its fault is detected, or is counted as lost. A record that reaches a
+full queue is dropped and counted in ``FAULT_STATUS`` bits 31:16, unless a pop
+happens in the same clock, in which case the pop goes first and the record is
+kept. Every such record is counted once, the count saturates at 65535, and
+``FAULT_POP`` bit 1 clears it. Each one also raises ``IRQ_STATUS`` bit 3 and
+adds one to ``REC_LOST_TOTAL``.
+
+A unit offers one record at a time. When a unit finds a new fault while its
+previous record still waits to be queued, the new record is handled as
+follows, so that no record waits behind more than a few others:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - New record while the previous one waits
+   * - link, each port
+     - not written, counted in ``REC_LOST_LNK``
+   * - delay-and-sum
+     - merged, as described below
+   * - sequencer, unexpected trigger
+     - not written, counted in ``REC_LOST_SEQ``
+   * - sequencer, other records
+     - queued behind it, two at most. The engine holds its state while two
+       wait, so none is lost
+   * - registers, table CRC mismatch
+     - not written, counted in ``REC_LOST_REG``
+   * - registers, table double-bit error
+     - queued, one per table
+   * - window, memory writer
+     - cannot happen, one record per event or per volume
+
+The delay-and-sum unit writes a record for the first uncorrectable word of
+each bank in an event. Its index is the lowest such bank of the focal point.
+While that record waits, the banks whose first error comes in later focal
+points are merged into the next record. The next record carries the lowest
+bank and the nappe of the first of these focal points, and in detail bits
+15:9 the number of the other banks of the first focal point and of the banks
+merged after it, saturating at 127. The unit offers the next record in the
+clock after the waiting one is taken. Every bank that is not the index of its
+own record is counted in ``REC_MERGED_DAS``, so that the records and
+``REC_MERGED_DAS`` together account for every bank. All uncorrectable words are
+counted in ``WIN_DBE_COUNT`` as before.
 
 Requests that meet
 ------------------
@@ -1007,6 +1131,19 @@ Requests that meet
        (doc/compounding_protocol.rst).
    * - Fault record pushed while the queue is full and popped
      - The pop goes first and the record is queued.
+   * - Records of several units in one clock
+     - One record is queued per clock. Table double-bit records go first,
+       the link unit is served in every other clock while others wait, and
+       the other units take turns. Each record is still queued within 64
+       clocks of its detection.
+   * - A unit finds a fault while its previous record waits
+     - As the table in Fault records says: merged, queued behind it, or
+       counted as lost.
+   * - Read of a table word whose corrected value waits for write-back
+     - The write-back is done in that clock, and the read returns the
+       corrected word with no error flag.
+   * - Single-bit errors in several copies or lanes of a table in one clock
+     - Each corrected word is counted in ``TBL_SBE_COUNT``.
    * - ``START`` while running, ``STOP`` while stopped
      - Ignored.
    * - Two AXI4-Lite requests in one clock (a read and a write)

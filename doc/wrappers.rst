@@ -278,8 +278,11 @@ On a single-bit error the corrected data and its address are captured at the
 end of clock ``t + 1``, unless a write-back is already pending or ``ld_en`` is
 high in clock ``t + 1`` with ``ld_addr`` equal to the read address. The
 pending word is encoded again and written in the first clock ``c`` from
-``t + 2`` on with neither ``rd_en`` nor ``ld_en`` high, and ``wb_done`` is high
-in clock ``c + 1``. Only one write-back is pending at a time. A second single-bit error
+``t + 2`` on in which ``ld_en`` is low and either ``rd_en`` is low or
+``rd_addr`` is the pending address, and ``wb_done`` is high in clock ``c + 1``.
+A read of the pending address in clock ``c`` returns the corrected word in
+clock ``c + 2`` with ``rd_sbe`` and ``rd_dbe`` low, so a copy that is read in
+every clock still writes back at the next read of the word. Only one write-back is pending at a time. A second single-bit error
 found meanwhile is corrected in ``rd_data`` but stays in the array, and the
 next read of that word finds it again. A load to the pending address cancels
 the write-back, because the loaded word is newer. Double-bit
@@ -425,7 +428,8 @@ your file list.
        written, cover of a held word replaced
    * - ``gbf_tbl_ram_checker.sv``
      - ``rd_valid`` exactly two clocks after ``rd_en``, ``rd_sbe`` and
-       ``rd_dbe`` never together, write-back only in an idle clock and taken
+       ``rd_dbe`` never together, write-back only in an idle clock or a read of
+       its word, and taken
        in the first one, cancel on a load to the pending address
    * - ``gbf_secded_dec_checker.sv``
      - ``sbe`` and ``dbe`` never together, ``data`` unchanged when neither is
@@ -479,8 +483,9 @@ takes ``+seed`` and ``+test``, and ends with ``PASS <test>`` or
    * - ``tbl_ram``
      - ``tb_tbl_ram``
      - correction and write-back in an idle clock, write-back held off by a
-       busy port, cancel on load, one pending write-back, double-bit report,
-       load and read in one clock, reset with a write-back pending, and
+       port busy with other words, write-back at the next read of the word,
+       cancel on load, one pending write-back, double-bit report, load and
+       read in one clock, reset with a write-back pending, and
        random traffic with injected errors, for 16 x 512 and 18 x 100
    * - ``sync2``
      - ``tb_sync2``

@@ -191,6 +191,31 @@ module gbf_lnk_chk (
       lnk_rec_data[43:36] <= GBF_FT_PORTS_LOST && lnk_rec_data[35:24] < P[11:0])
   else $error("gbf_lnk: record of type %0h index %0d", lnk_rec_data[43:36], lnk_rec_data[35:24]);
 
+  // A waiting port record, or the ports-lost record, is loaded into the
+  // unit's offer within P loads of others, so it waits at most P + 1 grants
+  // of the register file in all.
+  int loads_waited[P+1];
+  wire [P:0] rec_waiting = {lnk_lost_rec_valid, lnk_port_rec_valid};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int source = 0; source <= P; source++) loads_waited[source] <= 0;
+    end else begin
+      for (int source = 0; source <= P; source++) begin
+        if (!rec_waiting[source] || lnk_rec_take[source]) loads_waited[source] <= 0;
+        else if (u_rec.lnk_load) loads_waited[source] <= loads_waited[source] + 1;
+      end
+    end
+  end
+
+  generate
+    for (genvar source = 0; source <= P; source++) begin : g_rec_wait
+      a_record_loads :
+      assert property (@(posedge clk) disable iff (!rst_n) loads_waited[source] <= P)
+      else $error("gbf_lnk: record of source %0d waited for %0d loads", source, loads_waited[source]);
+    end
+  endgenerate
+
   // One ports-lost pulse per event
   a_lost_once :
   assert property (@(posedge clk) disable iff (!rst_n) lost_count <= 2'd1)

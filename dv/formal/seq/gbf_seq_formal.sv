@@ -65,6 +65,7 @@ module gbf_seq_formal (
       .reg_tbl_dbe     (reg_tbl_dbe),
       .seq_swap        (),
       .cfg_mode        (cfg_mode),
+      .cfg_op          (2'd0),
       .cfg_zone        (cfg_zone),
       .cfg_passes      (cfg_passes),
       .cfg_events      (cfg_events),
@@ -80,6 +81,10 @@ module gbf_seq_formal (
       .cfg_trig_timeout(cfg_trig_timeout),
       .cfg_evt_timeout (cfg_evt_timeout),
       .cfg_grid        (14'd0),
+      .cfg_planes      (14'd0),
+      .cfg_env_shift   (4'd0),
+      .cfg_vol_base    (32'd0),
+      .cfg_vol_stride  (32'd0),
       .tx_trigger      (tx_trigger),
       .txr_valid       (txr_valid),
       .txr_ready       (txr_ready),
@@ -117,6 +122,7 @@ module gbf_seq_formal (
       .seq_rec_valid   (),
       .seq_rec_ready   (seq_rec_ready),
       .seq_rec_data    (),
+      .seq_rec_lost    (),
       .seq_tbl_sbe     (),
       .seq_tbl_dbe     (),
       .seq_tbl_err_addr()
@@ -152,9 +158,13 @@ module gbf_seq_formal (
     assume (cfg_passes <= 5'd2);
   end
 
-  // A fair transmitter takes every request at once
+  // A fair transmitter takes every request at once. The register file takes
+  // each record in the clock it is offered, because the engine holds its
+  // state while its record queue is full, and the attempt bounds below count
+  // no such clocks.
   always @(*) begin
     if (fair) assume (txr_ready);
+    assume (seq_rec_ready);
   end
 
   // Count the attempts of the current event and the clocks of each attempt

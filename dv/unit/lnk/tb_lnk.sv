@@ -109,6 +109,8 @@ module tb_lnk;
   wire             lnk_rec_valid;
   reg              lnk_rec_ready;
   wire [     43:0] lnk_rec_data;
+  wire [     31:0] lnk_rec_lost;
+  logic [    31:0] lost_base = 32'd0;
   reg  [      3:0] reg_link_sel = 4'd0;
   wire [     15:0] lnk_stat_good;
   wire [     15:0] lnk_stat_erased;
@@ -141,6 +143,7 @@ module tb_lnk;
       .lnk_rec_valid   (lnk_rec_valid),
       .lnk_rec_ready   (lnk_rec_ready),
       .lnk_rec_data    (lnk_rec_data),
+      .lnk_rec_lost    (lnk_rec_lost),
       .reg_link_sel    (reg_link_sel),
       .lnk_stat_good   (lnk_stat_good),
       .lnk_stat_erased (lnk_stat_erased),
@@ -937,16 +940,25 @@ module tb_lnk;
              ));
     end
     if (!prefix) begin
+      // A record that met its port's waiting one is counted instead
+      int missing = 0;
       foreach (exp_recs[j]) begin
-        if (!exp_recs[j].used)
-          fail($sformatf(
-               "%s: missing record type %0h index %0d detail %0d",
-               label,
-               exp_recs[j].rtype,
-               exp_recs[j].index,
-               exp_recs[j].detail
-               ));
+        if (!exp_recs[j].used) begin
+          missing++;
+          if (missing > int'(lnk_rec_lost - lost_base))
+            fail($sformatf(
+                 "%s: missing record type %0h index %0d detail %0d",
+                 label,
+                 exp_recs[j].rtype,
+                 exp_recs[j].index,
+                 exp_recs[j].detail
+                 ));
+        end
       end
+      if (missing != int'(lnk_rec_lost - lost_base))
+        fail($sformatf("%s: %0d records missing, %0d counted lost", label, missing,
+                       lnk_rec_lost - lost_base));
+      lost_base = lnk_rec_lost;
       if (mon_lost.size() != (exp_lost_slot >= 0 ? 1 : 0))
         fail($sformatf(
              "%s: %0d ports-lost pulses, model expects %0d",
@@ -1042,6 +1054,7 @@ module tb_lnk;
   // Resets
   task automatic reset_both();
     rst_n = 1'b0;
+    lost_base = 32'd0;
     lnk_rst_n = 1'b0;
     repeat (5) @(posedge clk);
     $asserton;

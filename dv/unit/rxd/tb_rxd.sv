@@ -84,6 +84,7 @@ module tb_rxd;
   logic rxd_fp_first;
   logic rxd_fp_last;
   logic [15:0] rxd_tbl_sbe;
+  logic [7:0] rxd_tbl_sbe_count;
   logic [15:0] rxd_tbl_dbe;
   logic [15:0] rxd_tbl_err_addr;
 
@@ -174,6 +175,7 @@ gbf_txd u_txd (
       .rxd_fp_first    (rxd_fp_first),
       .rxd_fp_last     (rxd_fp_last),
       .rxd_tbl_sbe     (rxd_tbl_sbe),
+      .rxd_tbl_sbe_count(rxd_tbl_sbe_count),
       .rxd_tbl_dbe     (rxd_tbl_dbe),
       .rxd_tbl_err_addr(rxd_tbl_err_addr)
   );
@@ -369,6 +371,7 @@ gbf_txd u_txd (
   int back_to_back;
   int reads_done_seen;
   int sbe_seen;
+  int sbe_words;
   int dbe_seen;
   int last_err_addr;
   bit expect_table_error;
@@ -516,6 +519,7 @@ gbf_txd u_txd (
                txd_tbl_err_addr
                ));
         if (rxd_tbl_sbe[GBF_TBL_REF]) sbe_seen++;
+        sbe_words += int'(rxd_tbl_sbe_count);
         if (rxd_tbl_dbe[GBF_TBL_REF]) dbe_seen++;
         last_err_addr = rxd_tbl_err_addr;
       end
@@ -788,6 +792,9 @@ gbf_txd u_txd (
     expect_table_error = 1'b1;
     u_rxd.u_ref.g_lane[5].u_lane.u_ram.g_behavioural.mem[row_word][7] =
         !u_rxd.u_ref.g_lane[5].u_lane.u_ram.g_behavioural.mem[row_word][7];
+    u_rxd.u_ref.g_lane[9].u_lane.u_ram.g_behavioural.mem[row_word][3] =
+        !u_rxd.u_ref.g_lane[9].u_lane.u_ram.g_behavioural.mem[row_word][3];
+    sbe_words = 0;
     run_event(0, 30, 30, 2, 1, -1);
     if (sbe_seen != 1 || last_err_addr != word)
       fail($sformatf(
@@ -796,6 +803,8 @@ gbf_txd u_txd (
            last_err_addr,
            word
            ));
+    if (sbe_words != 2) fail($sformatf("%0d corrected words counted, expected 2", sbe_words));
+    $display("two lanes corrected in one clock, %0d words counted", sbe_words);
     $display("single-bit error corrected and reported at word %0d", word);
     commit_mode = 0;
     word = GBF_QUAD + 5;

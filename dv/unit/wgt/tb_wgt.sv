@@ -35,6 +35,7 @@ module tb_wgt;
   wire [P*3-1:0]   wgt_wr_group;
   wire [P*144-1:0] wgt_wr_data;
   wire [15:0]      wgt_tbl_sbe;
+  wire [7:0]       wgt_tbl_sbe_count;
   wire [15:0]      wgt_tbl_dbe;
   wire [15:0]      wgt_tbl_err_addr;
 
@@ -56,6 +57,7 @@ module tb_wgt;
       .wgt_wr_group    (wgt_wr_group),
       .wgt_wr_data     (wgt_wr_data),
       .wgt_tbl_sbe     (wgt_tbl_sbe),
+      .wgt_tbl_sbe_count(wgt_tbl_sbe_count),
       .wgt_tbl_dbe     (wgt_tbl_dbe),
       .wgt_tbl_err_addr(wgt_tbl_err_addr)
   );
@@ -121,6 +123,9 @@ module tb_wgt;
   reg [P*144-1:0] hist_expect[0:HIST-1];
   reg [P*8-1:0]   hist_care[0:HIST-1];
   reg [15:0]      hist_sbe[0:HIST-1];
+  integer         hist_sbe_count[0:HIST-1];
+  integer         sbe_words;
+  integer         sbe_count_max;
   reg [15:0]      hist_dbe[0:HIST-1];
   reg [15:0]      hist_addr[0:HIST-1];
 
@@ -267,6 +272,7 @@ module tb_wgt;
     integer       q;
 
     h = cycle % HIST;
+    hist_sbe_count[h] = 0;
     hist_valid[h] = '0;
     hist_first[h] = '0;
     hist_care[h] = '0;
@@ -313,8 +319,15 @@ module tb_wgt;
           if (hist_expect[h][p*144+m*18+:18] == 18'h1FFFF) sat_high = sat_high + 1;
           if (hist_expect[h][p*144+m*18+:18] == 18'h20000) sat_low = sat_low + 1;
           hist_care[h][p*8+m] = (apod_bad[e] < 2) && (tgc_bad[p][slot] < 2);
+
+          // A read of the word waiting for write-back writes it back and reads clean
+          if (apod_bad[e] == 1 && apod_wb_armed[e] && cycle - apod_first_read[e] >= 2) begin
+            apod_bad[e] = 0;
+            apod_wb_armed[e] = 0;
+          end
           if (apod_bad[e] == 1) begin
             apod_sbe_port[p] = 1'b1;
+            hist_sbe_count[h] = hist_sbe_count[h] + 1;
             if (!apod_wb_armed[e]) begin
               apod_wb_armed[e] = 1;
               apod_first_read[e] = cycle;
@@ -380,6 +393,7 @@ module tb_wgt;
     hist_dbe[h] = '0;
     hist_sbe[h][GBF_TBL_APOD] = |apod_sbe_port;
     hist_sbe[h][GBF_TBL_TGC] = |tgc_sbe_port;
+    for (q = 0; q < P; q = q + 1) hist_sbe_count[h] = hist_sbe_count[h] + integer'(tgc_sbe_port[q]);
     hist_dbe[h][GBF_TBL_APOD] = |apod_dbe_port;
     hist_dbe[h][GBF_TBL_TGC] = |tgc_dbe_port;
     if (|apod_dbe_port) hist_addr[h] = sel_apod;
@@ -432,6 +446,11 @@ module tb_wgt;
         fail($sformatf("error report sbe %h dbe %h addr %0d, expected sbe %h dbe %h addr %0d", wgt_tbl_sbe,
                        wgt_tbl_dbe, wgt_tbl_err_addr, hist_sbe[he], hist_dbe[he], hist_addr[he]));
       end
+      if (wgt_tbl_sbe_count !== 8'(hist_sbe_count[he]))
+        fail($sformatf("corrected words %0d in one clock, expected %0d", wgt_tbl_sbe_count,
+                       hist_sbe_count[he]));
+      sbe_words = sbe_words + integer'(wgt_tbl_sbe_count);
+      if (integer'(wgt_tbl_sbe_count) > sbe_count_max) sbe_count_max = integer'(wgt_tbl_sbe_count);
       if (wgt_tbl_sbe != 16'd0) sbe_seen = sbe_seen + 1;
       if (wgt_tbl_dbe != 16'd0) dbe_seen = dbe_seen + 1;
     end
@@ -480,6 +499,8 @@ module tb_wgt;
     cycle = 0;
     words_checked = 0;
     sbe_seen = 0;
+    sbe_words = 0;
+    sbe_count_max = 0;
     dbe_seen = 0;
     sat_high = 0;
     sat_low = 0;
@@ -488,6 +509,7 @@ module tb_wgt;
     jumps = 1;
     for (k = 0; k < HIST; k = k + 1) begin
       hist_valid[k] = '0;
+      hist_sbe_count[k] = 0;
       hist_sbe[k] = '0;
       hist_dbe[k] = '0;
       hist_addr[k] = '0;
@@ -517,14 +539,33 @@ module tb_wgt;
     while (frames_done < frames) run_clocks(1, 1'b1, 0);
     idle(HIST);
 
-    // Single-bit apodization error, corrected and written back in the next idle clock
+    // Single-bit apodization error, written back at its next read while frames stream
+    $display("[%0d] single-bit apodization error while frames stream back to back", cycle);
     e0 = $urandom_range(NCH - 1, 0);
     flip_apod(e0, 1);
     restart_frames();
     run_clocks(2 * GBF_FRAME_WORDS, 1'b1, 0);
-    idle(HIST);
     expect_restored_apod(e0);
+    idle(HIST);
     if (sbe_seen == 0) fail("no single-bit error reported");
+
+    // Corrected words of several ports and lanes in one clock, each counted
+    $display("[%0d] single-bit errors in two lanes of every port in one clock", cycle);
+    t0 = $urandom_range(7, 0);
+    for (k = 0; k < P; k = k + 1) begin
+      flip_apod(64 * k + 8 * t0, 1);
+      flip_apod(64 * k + 8 * t0 + 5, 1);
+    end
+    restart_frames();
+    run_clocks(2 * GBF_FRAME_WORDS, 1'b1, 0);
+    idle(HIST);
+    for (k = 0; k < P; k = k + 1) begin
+      expect_restored_apod(64 * k + 8 * t0);
+      expect_restored_apod(64 * k + 8 * t0 + 5);
+    end
+    $display("[%0d] at most %0d corrected words counted in one clock", cycle, sbe_count_max);
+    if (sbe_count_max != 2 * P)
+      fail($sformatf("at most %0d corrected words in one clock, expected %0d", sbe_count_max, 2 * P));
 
     // Double-bit apodization error, reported on every read until reloaded
     e1 = $urandom_range(NCH - 1, 0);
@@ -578,6 +619,7 @@ module tb_wgt;
     repeat (3) @(negedge clk);
     for (k = 0; k < HIST; k = k + 1) begin
       hist_valid[k] = '0;
+      hist_sbe_count[k] = 0;
       hist_sbe[k] = '0;
       hist_dbe[k] = '0;
       hist_addr[k] = '0;
