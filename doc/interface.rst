@@ -372,9 +372,10 @@ The gain is restored by weight rather than by element count, so an echo of
 equal amplitude on every element gives the same ``b`` whatever the aperture,
 the mask or the erasures.
 
-A double-bit error in a window word writes one record for the first error of
-each bank in an event, and every corrected and uncorrectable error is counted
-(``WIN_SBE_COUNT``, ``WIN_DBE_COUNT``).
+The first double-bit error of each bank in an event is recorded, in a record
+of its own or merged into another as Fault records describes, and every
+corrected and uncorrectable error is counted (``WIN_SBE_COUNT``,
+``WIN_DBE_COUNT``).
 
 Envelope and log compression
 ----------------------------

@@ -21,7 +21,10 @@ module gbf_lnk_chk (
     input wire                     lnk_lost,
     input wire                     lnk_rec_valid,
     input wire                     lnk_rec_ready,
-    input wire [             43:0] lnk_rec_data
+    input wire [             43:0] lnk_rec_data,
+    input wire [     `GBF_PORTS:0] rec_waiting,
+    input wire [     `GBF_PORTS:0] rec_take,
+    input wire                     rec_load
 );
 
   `include "gbf_params.vh"
@@ -195,15 +198,14 @@ module gbf_lnk_chk (
   // unit's offer within P loads of others, so it waits at most P + 1 grants
   // of the register file in all.
   int loads_waited[P+1];
-  wire [P:0] rec_waiting = {lnk_lost_rec_valid, lnk_port_rec_valid};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int source = 0; source <= P; source++) loads_waited[source] <= 0;
     end else begin
       for (int source = 0; source <= P; source++) begin
-        if (!rec_waiting[source] || lnk_rec_take[source]) loads_waited[source] <= 0;
-        else if (u_rec.lnk_load) loads_waited[source] <= loads_waited[source] + 1;
+        if (!rec_waiting[source] || rec_take[source]) loads_waited[source] <= 0;
+        else if (rec_load) loads_waited[source] <= loads_waited[source] + 1;
       end
     end
   end
@@ -242,5 +244,8 @@ bind gbf_lnk gbf_lnk_chk u_gbf_lnk_chk (
     .lnk_lost      (lnk_lost),
     .lnk_rec_valid (lnk_rec_valid),
     .lnk_rec_ready (lnk_rec_ready),
-    .lnk_rec_data  (lnk_rec_data)
+    .lnk_rec_data  (lnk_rec_data),
+    .rec_waiting   ({lnk_lost_rec_valid, lnk_port_rec_valid}),
+    .rec_take      (lnk_rec_take),
+    .rec_load      (u_rec.lnk_load)
 );
