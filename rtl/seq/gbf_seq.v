@@ -277,7 +277,12 @@ module gbf_seq (
   reg seq_last_fsm;
   wire seq_fsm_room = seq_rec_count + {1'b0, seq_fsm_rec} < REC_FULL;
   wire seq_fsm_ready = seq_rec_count != 2'd0;
-  wire seq_out_fsm = seq_fsm_ready && (!seq_trig_pending || !seq_last_fsm);
+  reg seq_offer_open;
+  reg seq_offer_fsm;
+
+  // Keep the source of an offer until it is taken, then alternate
+  wire seq_out_fsm = seq_offer_open ? seq_offer_fsm :
+      seq_fsm_ready && (!seq_trig_pending || !seq_last_fsm);
   wire seq_rec_take = seq_rec_valid && seq_rec_ready;
   wire seq_fsm_pop = seq_rec_take && seq_out_fsm;
   wire seq_trig_pop = seq_rec_take && !seq_out_fsm;
@@ -291,8 +296,12 @@ module gbf_seq (
       seq_trig_pending <= 1'b0;
       seq_trig_pending_data <= {GBF_REC_W{1'b0}};
       seq_last_fsm <= 1'b0;
+      seq_offer_open <= 1'b0;
+      seq_offer_fsm <= 1'b0;
       seq_rec_lost <= 32'd0;
     end else begin
+      seq_offer_open <= seq_rec_valid && !seq_rec_ready;
+      seq_offer_fsm  <= seq_out_fsm;
       if (seq_fsm_rec) seq_rec_wr <= !seq_rec_wr;
       if (seq_fsm_pop) seq_rec_rd <= !seq_rec_rd;
       seq_rec_count <= seq_rec_count + {1'b0, seq_fsm_rec} - {1'b0, seq_fsm_pop};
