@@ -21,7 +21,10 @@ module gbf_lnk_chk (
     input wire                     lnk_lost,
     input wire                     lnk_rec_valid,
     input wire                     lnk_rec_ready,
-    input wire [             43:0] lnk_rec_data
+    input wire [             43:0] lnk_rec_data,
+    input wire [     `GBF_PORTS:0] rec_waiting,
+    input wire [     `GBF_PORTS:0] rec_take,
+    input wire                     rec_load
 );
 
   `include "gbf_params.vh"
@@ -193,6 +196,30 @@ module gbf_lnk_chk (
       lnk_rec_data[43:36] <= GBF_FT_PORTS_LOST && lnk_rec_data[35:24] < P[11:0])
   else $error("gbf_lnk: record of type %0h index %0d", lnk_rec_data[43:36], lnk_rec_data[35:24]);
 
+  // A waiting port record, or the ports-lost record, is loaded into the
+  // unit's offer within P loads of others, so it waits at most P + 1 grants
+  // of the register file in all.
+  int loads_waited[P+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int source = 0; source <= P; source++) loads_waited[source] <= 0;
+    end else begin
+      for (int source = 0; source <= P; source++) begin
+        if (!rec_waiting[source] || rec_take[source]) loads_waited[source] <= 0;
+        else if (rec_load) loads_waited[source] <= loads_waited[source] + 1;
+      end
+    end
+  end
+
+  generate
+    for (genvar source = 0; source <= P; source++) begin : g_rec_wait
+      a_record_loads :
+      assert property (@(posedge clk) disable iff (!rst_n) loads_waited[source] <= P)
+      else $error("gbf_lnk: record of source %0d waited for %0d loads", source, loads_waited[source]);
+    end
+  endgenerate
+
   // One ports-lost pulse per event
   a_lost_once :
   assert property (@(posedge clk) disable iff (!rst_n) lost_count <= 2'd1)
@@ -219,5 +246,8 @@ bind gbf_lnk gbf_lnk_chk u_gbf_lnk_chk (
     .lnk_lost      (lnk_lost),
     .lnk_rec_valid (lnk_rec_valid),
     .lnk_rec_ready (lnk_rec_ready),
-    .lnk_rec_data  (lnk_rec_data)
+    .lnk_rec_data  (lnk_rec_data),
+    .rec_waiting   ({lnk_lost_rec_valid, lnk_port_rec_valid}),
+    .rec_take      (lnk_rec_take),
+    .rec_load      (u_rec.lnk_load)
 );
