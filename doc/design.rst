@@ -217,7 +217,8 @@ the last eight values per line and emits voxels in order with the event ID and
 a last flag on the event's final voxel. gbf_cmp buffers voxels (``cmp_room``
 reports free entries of ``GBF_CMP_FIFO_DEPTH``), places them by brick and
 writes 256-byte bursts, then the header when ``seq_vol_end`` has come and
-every event it started has delivered its last voxel or was aborted. It pulses
+every event it started has ended at its last voxel, its abort or the first
+voxel of a later event. It pulses
 ``cmp_vol_done`` after the header's B response.
 It also presents each output byte on ``cmp_fin_*`` (at most one per clock, no
 ready) with its line group, nappe and line, as the byte is formed in a

@@ -184,7 +184,9 @@ words, their error flags and the results of the configuration check are cut
 and left free. The trigger, ``lnk_lost``, ``win_overrun``,
 ``txd_reads_done``, the AXI error, the table double-bit error, the volume
 done pulse and the host controls are free in every clock, so the environment
-can fail any attempt in any way. The harness asserts that:
+can fail any attempt in any way. The sequencer's record output is assumed to
+be taken in every clock (``seq_rec_ready`` high), so a full record queue never
+holds the engine in these proofs. The harness asserts that:
 
 * the trigger wait of an attempt lasts fewer than ``max(TRIG_TIMEOUT, 1)``
   clocks;

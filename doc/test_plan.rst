@@ -79,10 +79,12 @@ Unit tests
    * - gbf_cmp compounding
      - ``cmp_operators``, ``cmp_retries`` and one test per case of
        doc/compounding_protocol.rst (``cmp_abort_wdata`` to
-       ``cmp_slverr_mid_rmw``)
+       ``cmp_slverr_mid_rmw``), ``cmp_last_group_fails``,
+       ``cmp_slverr_middle_pass``, ``cmp_lost_voxels``, ``cmp_rate``
      - C = 1 to 25 with each operator, retries in any pass, every
        counterexample the protocol models found, SLVERR on a read beat in
-       mid read-modify-write
+       mid read-modify-write, volume ends after a failed last group, an
+       SLVERR in a middle pass and lost voxels, the voxel rate of every pass
    * - gbf_hlth
      - ``hlth_random``, ``hlth_collide``, ``hlth_thresholds``, ``hlth_crc``,
        ``hlth_erased``, ``hlth_clear``, ``hlth_lost``, ``hlth_reset`` (each
