@@ -1,6 +1,6 @@
 # Unit synthesis and timing
 
-SYNTH_UNITS ?= lnk wgt win txd rxd das env reg seq cmp
+SYNTH_UNITS ?= lnk wgt win txd rxd das env reg seq cmp hlth scv
 SYNTH_LIMIT ?= 1200
 SYNTH_CORES ?= 2
 
@@ -14,7 +14,7 @@ synth-units:
 
 SYNTH_JOBS ?= 3
 SYNTH_FULL_LIMIT ?= 7200
-SYNTH_FULL_UNITS ?= lnk txd env reg seq cmp wgt win das rxd
+SYNTH_FULL_UNITS ?= lnk txd env reg seq cmp scv hlth wgt win das rxd
 SYNTH_BIG ?= wgt win das rxd
 SYNTH_DEADLINE ?=
 SYNTH_STEP ?= all
