@@ -80,4 +80,12 @@
 `define GBF_LOG_OFFSET_W 32
 `define GBF_VOX_W 8
 
+// Bus interfaces
+`define GBF_AXIL_ADDR_W 12
+`define GBF_AXIL_DATA_W 32
+`define GBF_AXI_ID_W 4
+`define GBF_AXI_ADDR_W 32
+`define GBF_AXI_DATA_W 128
+`define GBF_AXI_LEN_W 8
+
 `endif
