@@ -116,6 +116,46 @@ Top-level tests
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, and an access in
        the first clock after it ends
+   * - ``hlth_stuck_8x8``
+     - One element at a constant code and one with a bit stuck at 1 from the
+       second event: both masked from the next event, a record per failing
+       channel and check within 64 clocks of the latest end of the check, the
+       volumes bit for bit without them, the statistics read back
+   * - ``hlth_clear_8x8``
+     - The same faults in the first volume only. The host clears one channel
+       by its ``HMASK`` bit and the rest with ``HLTH_CLEAR``, and the next
+       volume uses every channel
+   * - ``hlth_reset_8x8``
+     - A core reset in the fourth event of ``hlth_stuck_8x8``, with an
+       ``HMASK`` read in the first clock after it, then the whole run again
+   * - ``hlth_short_fault_8x16``
+     - Port 1 silent from just before the window to the end of one event, and
+       a lost frame in the window of port 0 in another: neither port is
+       checked in that event, nothing is masked, every volume bit for bit
+   * - ``hlth_crc_8x16``
+     - Frames of saturated samples with a bad CRC inside the window of one
+       port, and below the window of the other: no channel masked, clean-port
+       bits and statistics read back
+   * - ``scv_siri_8x8``
+     - Both planes of two SIRI volumes of point targets, pixel for pixel,
+       under random ``m_axis_tready``, then with ``m_axis_tready`` held high,
+       where ``m_axis_tvalid`` must be high on at least 99 % of the clocks of
+       a plane
+   * - ``scv_compound_1x64``
+     - The azimuth plane of three-pass compound volumes (the only plane of
+       the 1x64 build), also measured with ``m_axis_tready`` held high
+   * - ``scv_invalid_group_8x8``
+     - The line group that crosses both centre planes loses every trigger in
+       the second volume: its lines are zero and the rest of the planes are
+       the second volume's
+   * - ``scv_depth_change_8x8``
+     - ``NAPPES`` and the live view geometry committed while the first volume
+       runs: the first volume is drawn at the old scale and the second at the
+       new one
+   * - ``scv_reset_8x8``
+     - A core reset in the middle of the second plane, an ``LV_STATUS`` read
+       and ``m_axis_tready`` high in the first clock after it, then the run
+       again from its first plane
 
 Reference model tests
 ---------------------
@@ -124,7 +164,8 @@ Reference model tests
 case. ``model_index_target`` measures the share of steering-based indices
 within one sample of the exact index. ``model_snr_target`` measures the
 beamformed SNR and the log accuracy against the exact arithmetic.
-``model_cases`` generates every case. ``sw_regs_header`` checks that
+``model_scv_target`` measures the share of live view pixels within one code
+of the double-precision conversion. ``model_cases`` generates every case. ``sw_regs_header`` checks that
 sw/gbf_regs.h matches the register include file.
 
 Planned tests
@@ -137,15 +178,6 @@ These tests are not written yet, because the parts they check are not built.
 
    * - Planned test
      - Case
-   * - ``hlth_short_fault``
-     - Port 5 silent for one event: its channels are not checked in that
-       event and are not masked, and a port with CRC failures does not feed
-       the statistics. The channels of a port with a real stuck bit are
-       masked at the next event boundary.
-   * - ``scv_invalid_group``
-     - A line group crossing the azimuth centre plane fails every retry: its
-       lines are drawn as zero in the live view, not with old samples, also
-       after a depth change.
    * - ``top_table_dbe_reload``
      - A double-bit error in a table at the top level: one record, the stop
        and the interrupt, a reload, and the next volume bit for bit.

@@ -582,12 +582,34 @@ module tb_top;
             (action.command == "R" && words.size() == 4) ||
             (action.command == "WAIT_VOLUME" && words.size() == 2) ||
             (action.command == "WAIT_STOPPED" && words.size() == 1) ||
+            (action.command == "WAIT_STREAM" && words.size() == 2) ||
             (action.command == "CHECK_RECORDS" && words.size() == 1)))
         fail_now($sformatf("host.txt line %0d: cannot read %s", line_number, line));
       actions.push_back(action);
     end
     $fclose(handle);
     $display("case: %0d host actions", actions.size());
+  endfunction
+
+  // Live view planes the model expects, in stream order
+  function automatic void read_view();
+    int handle;
+    string line;
+    string words[$];
+    handle = open_case_file("view.txt", 1'b0);
+    if (handle == 0) return;
+    while ($fgets(line, handle) != 0) begin
+      split_words(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 3) fail_now($sformatf("view.txt: bad line %s", line));
+      u_sink.expect_plane(decimal_word(words[0]), decimal_word(words[1]),
+                          {case_dir, "/", words[2]});
+    end
+    $fclose(handle);
+    u_sink.ready_percent = config_int("axis_ready", u_sink.ready_percent);
+    u_sink.steady_from = config_int("axis_steady_from", -1);
+    $display("case: %0d live view planes expected, tready %0d%% random, held high from plane %0d",
+             u_sink.plane_file.size(), u_sink.ready_percent, u_sink.steady_from);
   endfunction
 
   // Decode a memory word address for a mismatch report
@@ -645,6 +667,38 @@ module tb_top;
     mem_mismatches += differ;
     volumes_compared++;
   endfunction
+
+  // Expect the health records of a triggered attempt by its event ID
+  function automatic void expect_health(int event_id, longint trigger);
+    int max_skew;
+    longint check_end;
+    max_skew = 0;
+    for (int port = 0; port < ports; port++) if (link_skew[port] > max_skew) max_skew = link_skew[port];
+
+    // Latest end of the check, after the last trailer and the focal points that wait for it
+    check_end = trigger + 128 * frames + max_skew + frame_latency_max +
+        config_int("hlth_check_allowance", 0);
+    foreach (record_word0[index]) begin
+      string word0;
+      string word1;
+      word0 = record_word0[index];
+      word1 = record_word1[index];
+      if (word0.substr(0, 2) != "507") continue;
+      if (word0.substr(6, 7) == "xx" || hex_word(word0.substr(6, 7)) != 32'(event_id)) continue;
+      add_detection($sformatf("health_%s_id%0d", word0.substr(3, 5), event_id), 'h50, 'h50,
+                    int'(hex_word(word0.substr(3, 5))), int'(hex_word(word1.substr(4, 7))), check_end,
+                    1'b1);
+    end
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (running && rst_n === 1'b1 && tx_trigger === 1'b1 && armed.valid &&
+          config_values.exists("hlth_check_allowance"))
+        expect_health(armed.event_id, core_cycle);
+    end
+  end
 
   // Volume headers as the memory model completes them
   initial begin
@@ -764,6 +818,28 @@ module tb_top;
     host_state = "host replaying host.txt";
   endtask
 
+  // Wait until the sink has compared a number of planes
+  task automatic wait_stream(int count);
+    longint last_change;
+    int seen;
+    host_state = $sformatf("host waiting for live view plane %0d", count);
+    $display("[%0d] host: %s", core_cycle, host_state);
+    seen = u_sink.transfers;
+    last_change = core_cycle;
+    while (u_sink.planes_done < count) begin
+      @(posedge clk);
+      if (u_sink.transfers != seen) begin
+        seen = u_sink.transfers;
+        last_change = core_cycle;
+      end
+      if (core_cycle - last_change > STALL_LIMIT)
+        fail_now($sformatf("no live view transfer for %0d clocks, %0d of %0d planes done",
+                           STALL_LIMIT, u_sink.planes_done, count));
+    end
+    #1;
+    host_state = "host replaying host.txt";
+  endtask
+
   // Pop every queued record and compare it with the model
   task automatic check_records();
     bit [31:0] status;
@@ -858,6 +934,7 @@ module tb_top;
                             action.line, action.address, data, action.data, action.mask));
         end
         "WAIT_VOLUME", "WAIT_STOPPED": host_wait(action);
+        "WAIT_STREAM": wait_stream(int'(action.address));
         "CHECK_RECORDS": check_records();
         default: ;
       endcase
@@ -884,6 +961,11 @@ module tb_top;
     repeat (128 * frame) @(posedge clk);
     deadline = core_cycle + 4000;
     while (u_mem.writes_open == 0 && core_cycle < deadline) @(posedge clk);
+  endtask
+
+  // Wait for the point of the core reset in mid-stream
+  task automatic wait_stream_reset_point(int plane, int pixel);
+    while (!(u_sink.planes_done == plane && u_sink.pixel >= pixel)) @(posedge clk);
   endtask
 
   // Reset the core domain alone, asserted between clock edges
@@ -918,6 +1000,8 @@ module tb_top;
     int core_reset_hold;
     int backpressure;
     int link_reset_attempt;
+    int stream_reset_plane;
+    int stream_reset_pixel;
 
     // Generate the case with the model when asked
     if (!$value$plusargs("case=%s", case_dir)) fail_now("no +case=<folder> given");
@@ -934,6 +1018,7 @@ module tb_top;
     read_faults();
     read_expected();
     read_host();
+    read_view();
 
     // Knobs
     u_trigger.delay = trig_delay;
@@ -952,7 +1037,9 @@ module tb_top;
     if (!$value$plusargs("core_reset_attempt=%d", core_reset_attempt)) core_reset_attempt = 0;
     if (!$value$plusargs("core_reset_frame=%d", core_reset_frame)) core_reset_frame = frames / 2;
     if (!$value$plusargs("core_reset_cycles=%d", core_reset_hold)) core_reset_hold = 40;
-    if (core_reset_attempt > 0) max_cycles = 2 * max_cycles;
+    if (!$value$plusargs("stream_reset_plane=%d", stream_reset_plane)) stream_reset_plane = -1;
+    if (!$value$plusargs("stream_reset_pixel=%d", stream_reset_pixel)) stream_reset_pixel = 1000;
+    if (core_reset_attempt > 0 || stream_reset_plane >= 0) max_cycles = 2 * max_cycles;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     $display("case: %0dx%0d, D %0d, %0d volumes of %0d passes x %0d events, %0d samples",
              rows, cols, depth, volumes, passes, events, samples);
@@ -963,10 +1050,13 @@ module tb_top;
     release_resets();
 
     // First run cut short by a core reset
-    if (core_reset_attempt > 0) begin
+    if (core_reset_attempt > 0 || stream_reset_plane >= 0) begin
       fork
         replay_host();
-        wait_core_reset_point(core_reset_attempt, core_reset_frame);
+        begin
+          if (stream_reset_plane >= 0) wait_stream_reset_point(stream_reset_plane, stream_reset_pixel);
+          else wait_core_reset_point(core_reset_attempt, core_reset_frame);
+        end
       join_any
       disable fork;
       if (host_state == "host done") fail_now("the run ended before the core reset");
@@ -1002,6 +1092,24 @@ module tb_top;
     end
     if ($test$plusargs("overrun_figure"))
       $display("FIGURE overrun_records %0d target 0", overrun_records);
+    if (u_sink.plane_file.size() > 0) begin
+      wait_stream(u_sink.plane_file.size());
+      repeat (100) @(posedge clk);
+      #1;
+      if (u_sink.planes_done != u_sink.plane_file.size())
+        error($sformatf("%0d live view planes sent, the model expects %0d", u_sink.planes_done,
+                        u_sink.plane_file.size()));
+      $display("stream: %0d of %0d planes match the model, %0d pixels differ", u_sink.planes_matched,
+               u_sink.plane_file.size(), u_sink.pixel_mismatches);
+    end
+    if (u_sink.steady_from >= 0) begin
+      real ratio;
+      ratio = u_sink.steady_planes > 0 ? u_sink.steady_ratio_min : 0.0;
+      $display("FIGURE scv_tvalid_ratio %.4f target 0.99 (%0d planes with tready held high)", ratio,
+               u_sink.steady_planes);
+      if (u_sink.steady_planes == 0 || ratio < 0.99)
+        error($sformatf("m_axis_tvalid high on %.4f of the clocks of a plane, target 0.99", ratio));
+    end
     if (u_sink.valid_cycles == 0) $display("stream: m_axis_tvalid stayed low");
     else $display("stream: m_axis_tvalid was high in %0d clocks, %0d transfers", u_sink.valid_cycles,
                   u_sink.transfers);

@@ -83,7 +83,7 @@ def weighted_samples(setup, echo):
     return fixed.weight(echo, setup.apod[None, :], gain[:, None])
 
 
-def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1 << 22):
+def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1 << 22, masked=None):
     """Beamform one event.
 
     Returns the bit-accurate values b[n][l] with empty flags, the double-precision
@@ -114,7 +114,8 @@ def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1
         inside = (rel >= 0) & (rel < setup.span) & (idx < setup.samples)
         clipped = np.clip(idx, 0, setup.samples - 1)
         slot_erased = erased[elem.port[None, None, :], clipped >> 4]
-        include = (inside & aperture_mask(setup, nappes)[:, None, :] & ~setup.chmask[None, None, :]
+        excluded = setup.chmask if masked is None else setup.chmask | masked
+        include = (inside & aperture_mask(setup, nappes)[:, None, :] & ~excluded[None, None, :]
                    & ~slot_erased)
         column = np.broadcast_to(np.arange(setup.n_ch), idx.shape)
 

@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import beamform, echo, fixed, geometry, host, volume
+from . import beamform, echo, fixed, geometry, health, host, scv, volume
 from .geometry import MODES, OPERATORS, mm
 
 DEFAULT_TIMING = {"trig_delay": 32, "frame_latency_max": 48, "link_clk_mhz": 340, "core_clk_mhz": 320,
@@ -212,12 +212,6 @@ def generate(case_path, outdir):
     log(f"gen: {setup.rows}x{setup.cols}, D {setup.depth}, L {setup.lines}, N {setup.nappes}, "
         f"samples {setup.samples}, step {setup.step / 16:g}, span {setup.span}, lo_0 {list(setup.lo0)}")
 
-    # Walk the events, faults and records
-    fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
-    faults = volume.Faults.parse(fault_lines)
-    runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing)
-    log(f"gen: {len(attempts)} event attempts, {len(records)} records")
-
     # Simulate the echoes of every event
     rng = np.random.default_rng(seed)
     positions, amplitudes = echo.scatterers(setup, spec.get("scene", {}), rng)
@@ -236,18 +230,31 @@ def generate(case_path, outdir):
                 origin = setup.origin_of(pass_index, event)
                 noise_rng = np.random.default_rng([seed, vol, pass_index, event])
                 samples = echo.quantize(clean_of(origin), scale, spec.get("noise", 2.0), noise_rng)
+                samples = health.inject(spec, samples, vol, pass_index, event)
                 echoes[(vol, pass_index, event)] = samples
                 with open(os.path.join(outdir, f"echo_v{vol}_p{pass_index}_e{event}.hex"), "wb") as handle:
                     handle.write(echo_text(samples))
     log(f"gen: wrote {len(echoes)} echo files")
 
+    # Walk the events, faults and records
+    fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
+    faults = volume.Faults.parse(fault_lines)
+    monitor = health.Monitor(setup, spec, echoes, log) if health.enabled(spec) else None
+    runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing,
+                                                            monitor)
+    log(f"gen: {len(attempts)} event attempts, {len(records)} records")
+
     # Beamform every completed event
+    if scv.enabled(spec):
+        setup.view = scv.Geometry(setup, spec["live_view"])
+    setups = scv.volume_setups(setup, spec, volumes)
     values = {}
     for run in runs:
         for (pass_index, event), erased in sorted(run.done.items()):
             origin = setup.origin_of(pass_index, event)
-            result = beamform.beamform_event(setup, echoes[(run.number, pass_index, event)], origin,
-                                             setup.events[event][0], erased)
+            result = beamform.beamform_event(setups[run.number], echoes[(run.number, pass_index, event)],
+                                             origin, setup.events[event][0], erased,
+                                             masked=run.masks.get((pass_index, event)))
             values[(run.number, pass_index, event)] = result
         log(f"gen: volume {run.number} beamformed")
     choose_envelope(setup, [result["b"] for result in values.values()], spec)
@@ -255,6 +262,8 @@ def generate(case_path, outdir):
 
     # Write the expected memory
     mem_lines = []
+    volume_bricks = {}
+    volume_valid = {}
     for run in runs:
         bricks = {}
         for group in sorted(set(group for group, _ in setup.events)):
@@ -267,13 +276,17 @@ def generate(case_path, outdir):
                 bricks[group] = beamform.compound(setup.operator, setup.passes, passes)
             elif setup.passes == 1 and passes[0] is not None:
                 bricks[group] = passes[0]
-        mem_lines += volume.memory_lines(setup, run, bricks)
+        mem_lines += volume.memory_lines(setups[run.number], run, bricks)
+        volume_bricks[run.number] = bricks
+        volume_valid[run.number] = {group: volume.group_valid(setup, run, group) == 1 for group in bricks}
     with open(os.path.join(outdir, "expected_mem.txt"), "w") as handle:
         handle.write("".join(f"{address:08x} {text}\n" for address, text in mem_lines))
     log(f"gen: {len(mem_lines)} memory words expected")
+    if scv.enabled(spec):
+        scv.write_planes(outdir, setups, runs, volume_bricks, volume_valid, log)
 
     # Write the host actions
-    actions = host_actions(setup, spec, runs, attempts, counters, values, volumes, records)
+    actions = host_actions(setup, spec, runs, attempts, counters, values, volumes, records, setups, monitor)
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(actions.text())
     with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
@@ -303,6 +316,8 @@ def generate(case_path, outdir):
     for key, value in spec.get("testbench", {}).items():
         if key != "axi_backpressure":
             config.append((key, value))
+    if monitor:
+        config.append(("hlth_check_allowance", health.check_allowance(setup)))
     config.append(("cycles_estimate", cycles))
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
         handle.write("".join(f"{key}={value}\n" for key, value in config))
@@ -310,10 +325,14 @@ def generate(case_path, outdir):
     return setup, runs, records
 
 
-def host_actions(setup, spec, runs, attempts, counters, values, volumes, records):
+def host_actions(setup, spec, runs, attempts, counters, values, volumes, records, setups=None, monitor=None):
     regs = host.REG
     actions = host.HostList()
     options = spec.get("host", {})
+    if scv.enabled(spec):
+        actions.read(scv.REG["LV_STATUS"], 0)
+    if monitor:
+        actions.read(health.REG["HMASK"], 0)
 
     # Identify the build
     actions.read(regs["ID"], host.ID_VALUE)
@@ -324,15 +343,27 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     actions.load_tables(setup)
     actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
     actions.shadow(setup)
+    if scv.enabled(spec):
+        for offset, value in setup.view.writes():
+            actions.write(offset, value)
+    if monitor:
+        health.setup_actions(actions, monitor.settings)
 
     # Run the volumes
-    actions.write(regs["CTRL"], host.CTRL_START)
-    actions.wait_volume(volumes - 1)
-    if options.get("running_checks", False):
-        actions.write_error(regs["TBL_SEL"], 0)
-        actions.write_error(regs["TBL_DATA"], 0)
-    actions.write(regs["CTRL"], host.CTRL_STOP)
-    actions.wait_stopped()
+    if scv.enabled(spec) or (monitor and monitor.settings.clear_after is not None):
+        between = {}
+        if monitor and monitor.settings.clear_after is not None:
+            between[monitor.settings.clear_after] = lambda: health.clear_actions(
+                actions, monitor, spec.get("health", {}).get("clear_one", []))
+        scv.run_actions(actions, setups, spec, volumes, between)
+    else:
+        actions.write(regs["CTRL"], host.CTRL_START)
+        actions.wait_volume(volumes - 1)
+        if options.get("running_checks", False):
+            actions.write_error(regs["TBL_SEL"], 0)
+            actions.write_error(regs["TBL_DATA"], 0)
+        actions.write(regs["CTRL"], host.CTRL_STOP)
+        actions.wait_stopped()
     aborted = any(run.aborted for run in runs)
     if aborted:
         actions.read(regs["STATUS"], 0, 0x1F)
@@ -356,6 +387,9 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             actions.read(regs["LINK_LATE"], count.late)
             if count.late == 0:
                 actions.read(regs["LINK_ERASED"], count.erased)
+
+    if monitor:
+        monitor.final_reads(actions, spec.get("health", {}).get("read_elements", []))
 
     # Start configurations just past a budget
     for change in spec.get("rejects", []):

@@ -117,6 +117,9 @@ class HostList:
     def wait_stopped(self):
         self.lines.append("WAIT_STOPPED")
 
+    def wait_stream(self, planes):
+        self.lines.append(f"WAIT_STREAM {planes:x}")
+
     def check_records(self):
         self.lines.append("CHECK_RECORDS")
 

@@ -154,6 +154,7 @@ class VolumeRun:
     abort_burst: int = None
     done: dict = field(default_factory=dict)
     failed: set = field(default_factory=set)
+    masks: dict = field(default_factory=dict)
 
 
 def bursts_per_event(setup, pass_index):
@@ -171,7 +172,7 @@ def burst_address(setup, volume, pass_index, group, burst):
     return base + 256 + 256 * brick + 4 * group * brick + 256 * burst
 
 
-def run_sequence(setup, faults, volumes, timing):
+def run_sequence(setup, faults, volumes, timing, health=None):
     """Walk every volume, pass, event and attempt; returns runs, attempts, records, counters."""
     counters = [LinkCounters() for _ in range(setup.ports)]
     records = []
@@ -201,6 +202,7 @@ def run_sequence(setup, faults, volumes, timing):
                     current = event_id if ids_known else None
                     event_id = (event_id + 1) & 0xFF
                     key = (volume, pass_index, event, attempt)
+                    mask = health.attempt_mask(volume) if health else None
                     if key in faults.trig:
                         if key in faults.link:
                             raise ValueError("link faults on an attempt whose trigger is lost")
@@ -216,6 +218,9 @@ def run_sequence(setup, faults, volumes, timing):
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "ports lost"))
                         continue
                     attempts.append(Attempt(volume, pass_index, event, attempt, current, "done"))
+                    if health:
+                        run.masks[(pass_index, event)] = mask
+                        records.extend(health.check(volume, pass_index, event, current, erased))
                     success = erased
                     break
                 if success is None:
