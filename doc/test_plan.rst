@@ -152,7 +152,7 @@ Top-level tests
      - ``NAPPES`` and the live view geometry committed while the first volume
        runs: the first volume is drawn at the old scale and the second at the
        new one
-   * - ``scv_reset_8x8``
+   * - ``scv_reset_core_8x8``
      - A core reset in the middle of the second plane, an ``LV_STATUS`` read
        and ``m_axis_tready`` high in the first clock after it, then the run
        again from its first plane

@@ -21,8 +21,10 @@ HOST_PATTERNS = [
     re.compile(r"^R [0-9a-f]{3} [0-9a-f]{8} [0-9a-f]{8}$"),
     re.compile(r"^WAIT_VOLUME [0-9a-f]+$"),
     re.compile(r"^WAIT_STOPPED$"),
+    re.compile(r"^WAIT_STREAM [0-9a-f]+$"),
     re.compile(r"^CHECK_RECORDS$"),
 ]
+VIEW = re.compile(r"^[0-9]+ [01] view_v[0-9]+_t[01]\.hex$")
 RECORD = re.compile(r"^[0-9a-fx]{8} [0-9a-fx]{8}$")
 MEMORY = re.compile(r"^[0-9a-f]{8} [0-9a-fx]{32}$")
 
@@ -74,8 +76,24 @@ def check_case(name, outdir, problems):
         records = handle.read().splitlines()
     if any(not RECORD.match(line) for line in records):
         problems.append(f"{name}: expected_records.txt format")
+    # Check the live view planes
+    planes = []
+    view_path = os.path.join(outdir, "view.txt")
+    if os.path.exists(view_path):
+        with open(view_path) as handle:
+            planes = handle.read().splitlines()
+        if not planes or any(not VIEW.match(line) for line in planes):
+            problems.append(f"{name}: view.txt format")
+        for line in planes:
+            with open(os.path.join(outdir, line.split()[2])) as handle:
+                rows = handle.read().splitlines()
+            if len(rows) != 512 or any(len(row.split()) != 512 for row in rows):
+                problems.append(f"{name}: {line.split()[2]} is not 512 rows of 512 pixels")
+        waits = [int(line.split()[1], 16) for line in host if line.startswith("WAIT_STREAM")]
+        if not waits or waits[-1] != len(planes):
+            problems.append(f"{name}: host.txt does not wait for all {len(planes)} planes")
     print(f"{NAME}: {name}: {len(host)} host actions, {len(echoes)} echo files, {len(memory)} memory words, "
-          f"{magic} headers, {len(records)} records", flush=True)
+          f"{magic} headers, {len(records)} records, {len(planes)} live view planes", flush=True)
 
 
 def main():
