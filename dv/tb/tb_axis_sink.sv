@@ -52,6 +52,10 @@ module tb_axis_sink #(
   int steady_planes;
   real steady_ratio_min;
 
+  // Pipeline fill from the header of a volume to its first pixel
+  longint volume_done_cycle;
+  longint fill_max;
+
   function automatic void complain(string message);
     if (!(DESIGN && design_idle)) error(message);
   endfunction
@@ -99,6 +103,14 @@ module tb_axis_sink #(
                          plane_volume[plane_index], tid, plane_id[plane_index]));
     $display("[%0d] stream: plane %0d (volume %0d, tid %0d) begins%s", core_cycle, plane_index,
              plane_volume[plane_index], tid, plane_steady ? ", tready held high" : "");
+
+    // Measure the fill when tready was high since the header
+    if (plane_steady && tid == 1'b0 && volume_done_cycle >= 0) begin
+      longint fill;
+      fill = core_cycle - volume_done_cycle;
+      if (fill > fill_max) fill_max = fill;
+      $display("[%0d] stream: first pixel %0d clocks after the header response", core_cycle, fill);
+    end
   endfunction
 
   // Check one pixel against the model
@@ -152,6 +164,8 @@ module tb_axis_sink #(
     pixel = -1;
     steady_planes = 0;
     steady_ratio_min = 2.0;
+    volume_done_cycle = -1;
+    fill_max = -1;
     forever begin
       @(posedge clk);
 

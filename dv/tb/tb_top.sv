@@ -671,13 +671,14 @@ module tb_top;
   // Expect the health records of a triggered attempt by its event ID
   function automatic void expect_health(int event_id, longint trigger);
     int max_skew;
+    int offset;
     longint check_end;
     max_skew = 0;
     for (int port = 0; port < ports; port++) if (link_skew[port] > max_skew) max_skew = link_skew[port];
 
     // Latest end of the check, after the last trailer and the focal points that wait for it
-    check_end = trigger + 128 * frames + max_skew + frame_latency_max +
-        config_int("hlth_check_allowance", 0);
+    offset = 128 * frames + max_skew + frame_latency_max + config_int("hlth_check_allowance", 0);
+    check_end = trigger + longint'(offset);
     foreach (record_word0[index]) begin
       string word0;
       string word1;
@@ -707,7 +708,10 @@ module tb_top;
       while (running && u_mem.done.size() > 0) begin
         done_t entry;
         entry = u_mem.done.pop_front();
-        if (entry.resp == 2'b00 && is_header(entry.address)) compare_volume(entry.address);
+        if (entry.resp == 2'b00 && is_header(entry.address)) begin
+          u_sink.volume_done_cycle = entry.cycle;
+          compare_volume(entry.address);
+        end
       end
     end
   end
@@ -1107,6 +1111,10 @@ module tb_top;
       ratio = u_sink.steady_planes > 0 ? u_sink.steady_ratio_min : 0.0;
       $display("FIGURE scv_tvalid_ratio %.4f target 0.99 (%0d planes with tready held high)", ratio,
                u_sink.steady_planes);
+      $display("FIGURE scv_fill_clocks %0d limit 64", u_sink.fill_max);
+      if (u_sink.fill_max > 64)
+        error($sformatf("first pixel %0d clocks after the header response, the limit is 64",
+                        u_sink.fill_max));
       if (u_sink.steady_planes == 0 || ratio < 0.99)
         error($sformatf("m_axis_tvalid high on %.4f of the clocks of a plane, target 0.99", ratio));
     end
