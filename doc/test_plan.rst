@@ -140,7 +140,8 @@ Top-level tests
      - Both planes of two SIRI volumes of point targets, pixel for pixel,
        under random ``m_axis_tready``, then with ``m_axis_tready`` held high,
        where ``m_axis_tvalid`` must be high on at least 99 % of the clocks of
-       a plane
+       a plane and the first pixel must come within 64 clocks of the header
+       write response
    * - ``scv_compound_1x64``
      - The azimuth plane of three-pass compound volumes (the only plane of
        the 1x64 build), also measured with ``m_axis_tready`` held high
