@@ -302,6 +302,8 @@ def generate(case_path, outdir):
     for item in attempts:
         cycles += setup.trig_timeout if item.outcome == "trigger lost" else \
             timing["trig_delay"] + 8 * setup.samples + 2 * setup.lines * 8 + 512
+    if scv.enabled(spec):
+        cycles += scv.stream_cycles(setups, runs, spec)
     config = [
         ("case", name), ("rows", setup.rows), ("cols", setup.cols), ("depth", setup.depth),
         ("channels", setup.n_ch), ("ports", setup.ports), ("volumes", volumes), ("samples", setup.samples),

@@ -204,6 +204,13 @@ def write_planes(outdir, setups, runs, volume_bricks, volume_valid, log):
     return len(lines)
 
 
+def stream_cycles(setups, runs, spec):
+    """Rough clocks to send every plane under the sink's tready share."""
+    ready = max(spec.get("testbench", {}).get("axis_ready", 70), 10)
+    planes = sum(plane_count(setups[run.number]) for run in runs if not run.aborted)
+    return planes * SIZE * SIZE * 100 // ready
+
+
 def run_actions(actions, setups, spec, volumes, between=None):
     """Run one volume per START and wait for its planes, so no volume is dropped."""
     regs = host.REG
