@@ -165,6 +165,7 @@ Reference model tests
 case. ``model_index_target`` measures the share of steering-based indices
 within one sample of the exact index. ``model_snr_target`` measures the
 beamformed SNR and the log accuracy against the exact arithmetic.
+``model_health_check`` checks the health statistics and every check limit.
 ``model_scv_target`` measures the share of live view pixels within one code
 of the double-precision conversion. ``model_cases`` generates every case. ``sw_regs_header`` checks that
 sw/gbf_regs.h matches the register include file.
