@@ -188,7 +188,7 @@ class Monitor:
             if not self.last["clean"][element // 64]:
                 continue
             actions.write(REG["HLTH_SEL"], element)
-            actions.delay(6)
+            actions.delay(10)
             actions.read(REG["HLTH_STATUS"], 0, 0x80000000)
             actions.read(REG["HLTH_SUM"], int(stats["sum"][element]) & 0xFFFFFFFF)
             actions.read(REG["HLTH_ENERGY"], int(stats["energy"][element]), 0x0FFFFFFF)
