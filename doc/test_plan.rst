@@ -125,7 +125,7 @@ Top-level tests
      - The same faults in the first volume only. The host clears one channel
        by its ``HMASK`` bit and the rest with ``HLTH_CLEAR``, and the next
        volume uses every channel
-   * - ``hlth_reset_8x8``
+   * - ``hlth_reset_core_8x8``
      - A core reset in the fourth event of ``hlth_stuck_8x8``, with an
        ``HMASK`` read in the first clock after it, then the whole run again
    * - ``hlth_short_fault_8x16``
