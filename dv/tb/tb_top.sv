@@ -42,7 +42,10 @@ module tb_top;
   wire [P-1:0] lnk_valid;
   wire [P-1:0] lnk_ctrl;
   wire [112*P-1:0] lnk_data;
+  // Only the port 0 model resets the link side, so the other bits stay unread
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [P-1:0] gap_rst_n;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire txr_valid;
   wire txr_ready;
   wire [7:0] txr_event_id;
