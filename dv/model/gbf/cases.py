@@ -378,6 +378,10 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     if deterministic:
         empty = sum(int(result["empty"].sum()) for result in values.values())
         actions.read(regs["EMPTY_COUNT"], empty)
+
+    # Frames that arrive after a shallower event ends are dropped at a time the model does not know
+    if spec.get("live_view", {}).get("depth_change"):
+        deterministic = False
     actions.read(regs["TBL_SBE_COUNT"], 0)
     actions.read(regs["WIN_SBE_COUNT"], 0)
     actions.read(regs["WIN_DBE_COUNT"], 0)
