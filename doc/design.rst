@@ -134,6 +134,78 @@ reports free entries of ``GBF_CMP_FIFO_DEPTH``), places them by brick and
 writes 256-byte bursts, then the header when ``seq_vol_end`` has come and
 every event it started has delivered its last voxel or was aborted. It pulses
 ``cmp_vol_done`` after the header's B response.
+It also presents each output byte on ``cmp_fin_*`` (at most one per clock, no
+ready) with its line group, nappe and line, as the byte is formed in a
+single-pass volume or in the last pass of a compound volume, including the
+bytes of an attempt that later fails but not those dropped after an AXI error.
+
+Live view
+---------
+
+gbf_scv takes every byte on ``cmp_fin_*``. A 256-entry table, written at
+``seq_evt_start`` and indexed by the line group, gives the tile of the byte's
+event, and a multiply by a reciprocal of the tile width splits the event line
+into its tile row and column without a divide. Bytes on the two centre planes
+are written into the fill half of two plane buffers. Each plane has four
+banks, one per parity of nappe and line, so the four bilinear neighbours come
+out in one clock. Each bank is two ``gbf_ram_1r1w`` of 1024 x 64 bits, one per
+half of the double buffer, and a word holds eight nappes of one line. A byte
+is written by read-modify-write on the fill half, whose read port the
+conversion never uses, and the word written in the previous clock is
+forwarded because the macros leave a read of the address being written
+undefined. The valid bits of a
+plane's lines are set when ``seq_group_valid`` rises for the group of the
+current event. At ``cmp_vol_done`` the fill half and its latched working set
+pass to the converter, or the volume is counted as dropped.
+
+The converter walks the pixels of both planes with accumulated coordinates
+and feeds a fixed pipeline (16 CORDIC stages, 6 stages of gain, scaling and
+range checks, 4 of RAM read and interpolation). It reserves an entry of a
+64-entry output FIFO for every pixel it issues, so the pipeline never stalls
+and ``m_axis_tready`` reaches only the FIFO.
+
+Channel health
+--------------
+
+gbf_hlth taps the core side of gbf_lnk ahead of the weighting. Each port has
+its own slice: a partial RAM per slot parity that accumulates the statistics
+of the frame being written, a fold engine that adds a frame's partial word by
+word into the port's main RAM when its verify event comes, and a checker for
+eight channels. An erase event drops the frame's partial word. The main RAM
+holds two banks, one for the event that accumulates and one for the last
+completed event, which the check and the host read. Sixteen clocks after an
+event completes, the check reads two ports per clock, group by group, and
+finishes within 96 clocks of the completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Use
+   * - ``lnk_wr_*``, ``lnk_slot_*``
+     - gbf_lnk to gbf_hlth
+     - raw samples of written frames, and the slot verdicts
+   * - ``seq_evt_start``, ``seq_evt_active``, ``seq_evt_abort``, ``seq_evt_id``
+     - gbf_seq to gbf_hlth
+     - event boundaries. A fall of ``seq_evt_active`` without
+       ``seq_evt_abort`` is a completion.
+   * - ``cfg_hlth``
+     - gbf_reg to gbf_hlth
+     - working copy of the health thresholds, fields at ``GBF_HC_*``
+   * - ``hlth_wr``, ``hlth_wr_addr``, ``hlth_wr_data``, ``hlth_wr_mask``
+     - gbf_reg to gbf_hlth
+     - every accepted write outside the shadow set, data already masked by
+       the strobes
+   * - ``hlth_rd_addr``, ``hlth_rd_value``
+     - gbf_reg to gbf_hlth and back
+     - read value of the health registers, combinational from the address
+   * - ``hlth_rec_valid``, ``hlth_rec_ready``, ``hlth_rec_data``
+     - gbf_hlth to gbf_reg
+     - health records, source 6 of the round robin
+   * - ``hlth_mask``
+     - gbf_hlth to gbf_das
+     - health mask, one bit per element
 
 Latencies
 ---------

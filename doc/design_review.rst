@@ -101,8 +101,17 @@ test that covers it. A row whose test is not written yet says so.
        fail the CRC also feed the statistics.
      - serious
      - A port's channels are not checked in an event with an erased slot or
-       an incomplete statistics window, and only verified frames count.
-     - Not written yet: the health unit is not built. The rule is in the specification and ``hlth_short_fault`` is in the test plan.
+       an incomplete statistics window, and only verified frames count. The
+       health unit holds each frame's statistics in a partial RAM per slot
+       parity and folds them in only at the frame's verified verdict, and it
+       checks a port only when every window slot was verified in a completed
+       event.
+     - ``hlth_crc_1x64``, ``hlth_crc_16x16`` (saturated frames that fail
+       their CRC before, after and inside the window), ``hlth_erased_1x64``,
+       ``hlth_erased_16x16`` (an erased window slot, a silent port, a window
+       past the event's last slot, a burst of 33 and a run of 64 erased slots
+       below the window). The top-level ``hlth_short_fault`` is not written
+       yet.
    * - S3
      - The host writes a new log gain, a volume boundary copies the shadow
        set, then the host writes the new offset, so a whole volume uses a
@@ -126,9 +135,11 @@ test that covers it. A row whose test is not written yet says so.
        after a depth change.
      - moderate
      - A valid bit per line in each plane buffer, cleared at volume start,
-       set when the group's final event succeeds. Invalid lines are drawn as
-       zero.
-     - Not written yet: the scan converter is not built. The rule is in the specification and ``scv_invalid_group`` is in the test plan.
+       set for the lines of a group's tile when the group becomes valid in
+       the volume header. The converter reads an invalid line as zero, and
+       the bits pass to the converter with the buffer and the volume's own
+       geometry.
+     - ``scv_stream_8x8``, ``scv_stream_1x64`` (the third volume changes the depth and its group on the azimuth plane fails every retry, in the buffer that the first volume filled: its lines are checked as zero pixel by pixel). The top-level ``scv_invalid_group`` is not written yet.
    * - S6
      - With an erasure map of one bit per slot modulo D/16, a new frame
        clears the erasure bit of the slot it replaces while a pending nappe
@@ -136,3 +147,26 @@ test that covers it. A row whose test is not written yet says so.
      - serious
      - The erasure map is indexed by the slot modulo 2D/16.
      - ``win_erasure_map`` (the D = 512 case on port 3)
+   * - C1
+     - In a compound volume, an event that is not aborted but whose last
+       voxels never reach the memory writer leaves its record chunk open. The
+       merge waits for those voxels while the next event's voxels queue behind
+       them, the table never empties and the header is never written. The
+       single-pass path had a 4,096-clock give-up on the same wait.
+     - serious
+     - An event also ends at the first voxel of a later event, because
+       voxels arrive in event order, and its open chunks are then dropped as
+       for an abort. The volume ends when ``seq_vol_end`` has come and every
+       started event has ended at its last voxel, its abort or a later
+       voxel. The give-up timer is removed. The last event of a volume has
+       no later event, so its last voxel or its abort must still come.
+     - ``cmp_lost_voxels`` (hangs before the fix), ``cmp_last_group_fails``, ``cmp_slverr_middle_pass`` (both end and the next volume matches bit for bit)
+   * - C2
+     - The first and middle compounding passes take about 0.8 voxel per
+       clock, because every voxel reads and writes its beat of the chunk
+       buffer and the W beats and R beats share those ports.
+     - moderate
+     - The merge holds the beat of four records in a register, reads it once
+       and writes it once per four voxels, and goes ahead of W and R beats
+       on the buffer ports.
+     - ``cmp_rate`` (1.0000 voxel per clock in the first and middle passes, 0.9964 in the last pass after its first voxel)

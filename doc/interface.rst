@@ -407,26 +407,376 @@ focal point gives exactly one voxel, in the order ``[n][l]``.
 Channel health
 --------------
 
-The health unit is not built yet, and the health mask is zero in this
-release. When it lands it works as follows. Over a window of ``2^k`` samples
-per event, every channel keeps the sum, the energy of the upper 8 bits, the
-saturation count and the stuck-at-0 and stuck-at-1 bit masks, from samples of
-verified frames only. At the end of an event a channel is checked against the
-thresholds and for stuck bits. A port's channels are not checked in an event
-in which the port's statistics window was incomplete or held an erased slot,
-so a short link fault never masks good channels. A failing channel joins the
-health mask at the next event boundary and writes a record.
+The health unit keeps statistics of the raw samples of every channel over a
+window of ``2^K`` samples per event. After each completed event it checks
+every channel of every port whose window was clean against the thresholds.
+A channel that fails is set in the health mask, which excludes it from the
+delay-and-sum exactly like ``CHMASK``, and a record is written for it.
+
+The window covers the sample indices ``W0`` to ``W0 + 2^K - 1``, where
+``W0 = HLTH_START`` with bits 3:0 taken as zero and ``K`` is
+``HLTH_WINDOW`` bits 3:0 limited to the range 4 to 13 (0 to 3 act as 4, 14
+and 15 act as 13). The window therefore holds whole slots, ``W0 / 16`` to
+``W0 / 16 + 2^(K-4) - 1``. Only samples of verified frames count. The
+samples of a frame are counted once the frame's slot is verified, so a frame
+that fails its CRC, or is erased for any other reason, never reaches the
+statistics.
+
+Statistics
+~~~~~~~~~~
+
+For each channel, with ``x`` the raw 14-bit signed sample of a verified frame
+in the window (before weighting) and ``t = x >> 6`` (an arithmetic shift, so
+``t`` is the top 8 bits as a signed value from -128 to 127):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Statistic
+     - Definition
+     - Width
+   * - ``S``
+     - sum of ``x``
+     - 27 bits, signed
+   * - ``E``
+     - sum of ``t * t``
+     - 28 bits, unsigned
+   * - ``C``
+     - number of samples with ``x = 8191`` or ``x = -8192``
+     - 14 bits
+   * - ``Z``
+     - bit ``b`` set when bit ``b`` of ``x`` is 0 in every sample (stuck at 0)
+     - 14 bits
+   * - ``O``
+     - bit ``b`` set when bit ``b`` of ``x`` is 1 in every sample (stuck at 1)
+     - 14 bits
+
+None of the statistics can overflow within ``2^13`` samples.
+
+Check
+~~~~~
+
+With ``M = HLTH_MEAN_MAX`` (unsigned Q14.4 samples), ``EL =
+HLTH_ENERGY_MIN`` and ``EH = HLTH_ENERGY_MAX`` (unsigned Q15.4 of the mean of
+``t * t``), ``SM = HLTH_SAT_MAX`` and ``SC = HLTH_STUCK_CHECK``, a channel
+fails for each of the reasons below that holds. The thresholds are scaled by
+``2^(K-4)`` so that no division is needed, and every comparison is on exact
+integers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detail bit
+     - Reason
+     - Fails when
+   * - 0
+     - mean offset
+     - ``|S| > M << (K - 4)``
+   * - 1
+     - energy too low
+     - ``E < EL << (K - 4)``
+   * - 2
+     - energy too high
+     - ``E > EH << (K - 4)``
+   * - 3
+     - saturation
+     - ``C > SM``
+   * - 4
+     - stuck at 0
+     - ``(Z & SC) != 0``
+   * - 5
+     - stuck at 1
+     - ``(O & SC) != 0``
+
+A channel exactly at a limit passes, and one past it fails. For example, with
+``K = 8`` and ``M = 40`` (2.5 samples), ``|S| = 640`` passes and
+``|S| = 641`` fails.
+
+A port is clean in an event, and its 64 channels are checked, only when all
+of the following hold:
+
+* the event completed (a failed attempt is never checked);
+* every slot of the window was verified before the event ended, so the
+  window lies below ``SAMPLES`` and no slot in it was erased;
+* fewer than 64 of the port's slots below the window were erased in the
+  event.
+
+The last rule exists because the unit holds the statistics of two frames of a
+port while their verdicts wait, and a run of 64 erased slots can delay a
+verdict by more than a frame. A port that is not clean is skipped, so a port
+that is silent for one event never masks its channels. Note that an event
+completes at the last window read of its deepest nappe, so a window slot above
+``hi(N - 1)`` may not be verified before the end. Keep ``W0 + 2^K`` at or below
+``16 floor((hi(N - 1) + 1) / 16)`` for every event you want checked.
+
+Checking is on while ``HLTH_CTRL`` bit 0 is set, as sampled when the event
+completes. The statistics are kept, and ``HLTH_STATUS`` reports clean ports,
+whether checking is on or not.
+
+Health mask
+~~~~~~~~~~~
+
+A channel that fails the check of event ``e`` is excluded from every focal
+point of event ``e + 1`` and later. Its mask bit is set at the start of event
+``e + 1``, or, when the check is still running then, during the first 96
+clocks of event ``e + 1``, which is before its first focal point. The mask
+never changes while the focal points of an event are formed. The check of an
+event ends at most 96 clocks after the event completes.
+
+A bit stays set until you clear it. Writing 1 to a bit of an ``HMASK`` word
+clears that channel, and ``HLTH_CLEAR`` bit 0 clears the whole mask. Either
+clear also drops a failure of that channel that waits for the next event. A
+failure that is set in the clock of a clear stays set.
+
+Each failing channel writes one record of type 0x50 from unit 7, with the
+element number in the index field, the ID of the checked event, and the failed
+reasons in the detail bits. The record is queued within 64 clocks of the
+check. The unit buffers four records. A failing channel found while four
+health records wait is still masked, but its record is dropped and counted in
+``HLTH_LOST``.
+
+Statistics readback
+~~~~~~~~~~~~~~~~~~~
+
+``HLTH_SUM``, ``HLTH_ENERGY``, ``HLTH_SAT`` and ``HLTH_STUCK`` show the
+statistics of the channel in ``HLTH_SEL`` from the last completed event. They
+are loaded after each write to ``HLTH_SEL`` and after each check, and
+``HLTH_STATUS`` bit 31 is set until they are, for at most 24 clocks when no
+check runs. They hold meaning only for a port that ``HLTH_STATUS`` reports
+clean. They read 0 for an element at or above ``N_CH`` and until the first
+check after reset. ``HLTH_STATUS``, ``HLTH_EVENT`` and the statistics change
+when the check of a completed event ends.
+
+Reset
+~~~~~
+
+``rst_n`` clears the health mask, the failures that wait for an event, the
+check in progress, the record buffer and every health register, so checking
+is off after reset. The statistics RAMs are not cleared. Each port's
+statistics are written afresh from its first verified window frame of each
+event, so nothing from before the reset is counted.
 
 Live view
 ---------
 
-The scan converter is not built yet, and ``m_axis_tvalid`` stays low in this
-release. When it lands, each plane buffer keeps a valid bit per line. The bits
-clear when a volume starts and are set for the lines of a line group when the
-group's final event succeeds. Invalid lines are converted as zero, so a line
-group that keeps failing is shown dark rather than frozen. Each plane is sent
-as 512 rows of 512 pixels, with ``m_axis_tlast`` on the last pixel of a row
-and ``m_axis_tuser`` on the first pixel of the plane.
+The scan converter shows two orthogonal cross-sections of every volume. It
+captures the final voxels of the azimuth plane and the elevation plane as the
+volume is formed, and after the volume completes it converts each plane from
+nappes and lines to 512 x 512 pixels by bilinear interpolation and sends both
+planes on the AXI4-Stream port. It never stalls the beamformer or the memory
+writer. The live view is off after reset. Set ``LV_CTRL.enable`` and write
+the geometry registers below before you start the engine.
+
+Plane selection
+~~~~~~~~~~~~~~~
+
+``PLANES`` selects the lines of each plane. The azimuth plane contains the
+lines whose elevation index equals ``PLANES[5:0]``, and line ``a`` of the
+plane is the line at azimuth index ``a`` (0 to ``GRID[6:0] - 1``). The
+elevation plane contains the lines whose azimuth index equals
+``PLANES[13:8]``, and line ``e`` of the plane is the line at elevation index
+``e`` (0 to ``GRID[14:8] - 1``). The line at the crossing of the two planes
+belongs to both.
+
+For a grid with an odd number ``n`` of lines in one direction, the centre
+plane is index ``(n - 1) / 2``. A grid with an even ``n`` has no line on the
+axis, so you choose index ``n / 2 - 1`` or ``n / 2``. The plane shown is then
+the plane of that line, not an average of the two lines beside the axis.
+
+A voxel of line ``l`` of an event belongs to the line at azimuth index
+``az0 + l mod W`` and elevation index ``el0 + l div W`` of the event's line
+group. The converter keeps the geometry of each line group from the start of
+its event, so voxels that leave the memory writer after the next event has
+started are placed correctly.
+
+The voxel captured is the final byte of the volume. In SIRI and zone modes it
+is the output byte of the single pass, and in compound mode the output byte of
+the last pass. A voxel presented again by a retry replaces the earlier one.
+``PLANES``, ``GRID``, ``NAPPES`` and ``NAPPE_R0`` are taken from the working set
+of the volume being captured, together with ``LV_CTRL`` and the ``LV_*``
+geometry registers. A later commit does not change the conversion of a volume
+already captured.
+
+Line valid bits
+~~~~~~~~~~~~~~~
+
+Each plane buffer keeps a valid bit per line. The bits clear when a volume
+starts. When a line group becomes valid in the volume header (its final event
+succeeded, possibly after retries), the bits of the lines of its tile that lie
+in the plane are set. An invalid line reads as zero during the conversion, so
+a line group that fails every retry is drawn dark rather than with the
+samples of an earlier volume.
+
+Geometry registers
+~~~~~~~~~~~~~~~~~~
+
+The geometry registers are shadow registers. Coordinates are in samples, as
+in the rest of this document. In each plane the lateral coordinate ``X`` and
+the depth ``Z`` are measured from the array centre, and a pixel lies at the
+angle ``atan2(X, Z)``, so positive ``X`` lies at positive angles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Bits
+     - Description
+   * - 0x1A0
+     - ``LV_CTRL``
+     - 0
+     - enable, sampled when a volume starts
+   * - 0x1A4
+     - ``LV_NAPPE_SCALE``
+     - 15:0
+     - nappes per sample ``NS``, unsigned Q2.14, normally
+       ``round(2^18 / NAPPE_DR)``
+   * - 0x1A8
+     - ``LV_AZ_X0``
+     - 23:0
+     - ``X`` of the centre of pixel column 0, signed Q12.12
+   * - 0x1AC
+     - ``LV_AZ_Z0``
+     - 23:0
+     - ``Z`` of the centre of pixel row 0, signed Q12.12
+   * - 0x1B0
+     - ``LV_AZ_PIXEL``
+     - 15:0
+     - pixel pitch ``PIX`` in both directions, unsigned Q4.12
+   * - 0x1B4
+     - ``LV_AZ_A0``
+     - 18:0
+     - angle of line 0 in radians, signed Q2.16
+   * - 0x1B8
+     - ``LV_AZ_LSCALE``
+     - 15:0
+     - lines per radian ``LS``, unsigned Q8.8
+   * - 0x1BC to 0x1CC
+     - ``LV_EL_X0``, ``LV_EL_Z0``, ``LV_EL_PIXEL``, ``LV_EL_A0``,
+       ``LV_EL_LSCALE``
+     - as above
+     - the same fields for the elevation plane
+
+The converter assumes that the lines of a plane are equally spaced in angle,
+with line ``k`` at angle ``A0 + k / LS``. Load the ``AZ`` and ``EL`` tables to
+match.
+
+Coordinate transform
+~~~~~~~~~~~~~~~~~~~~
+
+Every step below is exact integer arithmetic on the stated formats. A shift
+``>>`` is arithmetic and rounds towards minus infinity. For the pixel in row
+``y`` and column ``x`` (0 to 511) of a plane with ``M`` lines and ``N`` nappes
+(``NAPPES``), the converter computes:
+
+#. The pixel centre, ``X = X0 + x PIX`` and ``Z = Z0 + y PIX``, both Q.12.
+#. The CORDIC inputs ``cx = Z >> 4`` and ``cy = X >> 4`` (Q.8) and the angle
+   ``ca = 0``. The pixel is zero when ``Z < 0``.
+#. Sixteen CORDIC vectoring iterations, ``i`` from 0 to 15, each from the
+   values of the previous one:
+
+   * if ``cy >= 0``: ``cx' = cx + (cy >> i)``, ``cy' = cy - (cx >> i)``,
+     ``ca' = ca + T[i]``;
+   * otherwise: ``cx' = cx - (cy >> i)``, ``cy' = cy + (cx >> i)``,
+     ``ca' = ca - T[i]``.
+
+   ``T[i] = floor(atan(2^-i) 2^16 + 1/2)``, that is 51472, 30386, 16055, 8150,
+   4091, 2047, 1024, 512, 256, 128, 64, 32, 16, 8, 4 and 2. After the last
+   iteration ``cx`` is the radius times the CORDIC gain (Q.8) and ``ca`` the
+   angle ``atan2(X, Z)`` in radians (Q.16).
+#. The radius with the gain removed, ``r = (cx 39797 + 2^19) >> 20`` (Q.4).
+   39797 is ``round(2^16 / K)`` for the gain ``K = 1.64676`` of sixteen
+   iterations.
+#. The nappe coordinate ``nf = ((r - NAPPE_R0) NS) >> 10`` (Q.8), with
+   ``n0 = nf >> 8`` and ``wn = nf mod 256``.
+#. The line coordinate ``lf = ((ca - A0) LS) >> 16`` (Q.8), with
+   ``l0 = lf >> 8`` and ``wl = lf mod 256``.
+
+The pixel is zero when it lies outside the sector or outside the nappes, that
+is when ``lf < 0``, ``lf > 256 (M - 1)``, ``nf < 0`` or ``nf > 256 (N - 1)``.
+
+Bilinear weights
+~~~~~~~~~~~~~~~~
+
+Otherwise the pixel is interpolated from the four voxels ``v00 = v(n0, l0)``,
+``v01 = v(n0, l0 + 1)``, ``v10 = v(n0 + 1, l0)`` and ``v11 = v(n0 + 1, l0 +
+1)``, where ``v(n, l)`` is the captured voxel when line ``l`` is valid,
+``l < M`` and ``n < N``, and zero otherwise::
+
+    near  = (256 - wl) v00 + wl v01
+    far   = (256 - wl) v10 + wl v11
+    pixel = ((256 - wn) near + wn far + 2^15) >> 16
+
+The result is never above 255. A neighbour with a zero weight never changes
+the pixel, so a pixel on the last nappe or the last line needs no voxel
+beyond it.
+
+Stream format
+~~~~~~~~~~~~~
+
+Each volume is sent as its azimuth plane and then its elevation plane. A
+plane is 512 rows from ``y = 0`` to 511, and each row is 512 pixels from
+``x = 0`` to 511.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value
+   * - ``m_axis_tdata``
+     - pixel value
+   * - ``m_axis_tlast``
+     - 1 on the pixel with ``x = 511``
+   * - ``m_axis_tuser``
+     - 1 on the pixel with ``x = 0`` and ``y = 0``
+   * - ``m_axis_tid``
+     - 0 for the azimuth plane, 1 for the elevation plane
+
+``m_axis_tdata`` and the sidebands hold while ``m_axis_tvalid`` is high and
+``m_axis_tready`` is low. While ``m_axis_tready`` stays high the converter
+offers one pixel per clock, apart from a pipeline fill of at most 64 clocks at
+the start of a volume. In the 1x64 build only the azimuth plane is captured
+and sent, and ``m_axis_tid`` is always 0.
+
+Double buffering and drops
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each plane has two buffers. One fills with the volume being formed while the
+other is converted and sent. A volume completes when the memory writer has
+written its header. If the previous volume has been sent in full at that
+clock, including a last transfer in that same clock, the buffers swap and the
+new volume is sent. Otherwise the new volume is dropped, ``LV_DROPPED``
+counts it, and the next volume fills the same buffer. An aborted volume (AXI
+error or table double-bit error) is neither sent nor counted, because the
+voxels after the abort were never presented. A volume that starts with
+``LV_CTRL.enable`` clear is neither captured nor sent.
+
+.. list-table:: Live view status registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - 0x0E0
+     - ``LV_STATUS``
+     - RO
+     - bit 0 a volume is being sent, bits 31:16 volumes whose sending started
+       since reset (wrapping)
+   * - 0x0E4
+     - ``LV_DROPPED``
+     - RO
+     - bits 15:0 volumes dropped because the previous volume was still being
+       sent (saturating)
+
+Core reset
+~~~~~~~~~~
+
+A core reset empties both buffers, clears the valid bits and the status
+registers and abandons the volume being sent. No transfer is offered while
+``rst_n`` is low. After the reset, nothing is sent until a volume captured
+after the reset completes, and the first pixel sent is the first pixel of an
+azimuth plane, with ``m_axis_tuser`` set.
 
 Volumes in memory
 -----------------
@@ -468,9 +818,11 @@ single-pass volume are written in full 256-byte bursts.
    * - 8 to 15
      - valid bit of line group ``g`` at bit ``g mod 32`` of word ``8 + g div 32``
 
-The header is written after the last B response of the volume's voxel writes.
-A line group is valid when every event that uses it completed, possibly after
-retries.
+The header is written after the last B response of the volume's voxel writes,
+once ``seq_vol_end`` has come and every event that was started has ended. An
+event ends at its last voxel, at its abort, or at the first voxel of a later
+event. A line group is valid when every event that uses it completed, possibly
+after retries.
 
 Compounding records
 -------------------
@@ -621,15 +973,62 @@ registers, get SLVERR with no effect.
      - ``EMPTY_COUNT``
      - RO
      - focal points emitted empty since reset (saturating)
+   * - 0x080
+     - ``HLTH_CTRL``
+     - RW
+     - bit 0 checking on
+   * - 0x084
+     - ``HLTH_CLEAR``
+     - WO
+     - bit 0 clears the whole health mask, bit 1 clears ``HLTH_LOST``
+   * - 0x088
+     - ``HLTH_STATUS``
+     - RO
+     - bits 15:0 port ``p`` clean in the last completed event, bits 26:16
+       channels that failed its check, bit 31 statistics loading
+   * - 0x08C
+     - ``HLTH_LOST``
+     - RO
+     - bits 15:0 health records dropped because four were waiting (saturating)
+   * - 0x090
+     - ``HLTH_SEL``
+     - RW
+     - bits 9:0 element whose statistics the next four registers show
+   * - 0x094
+     - ``HLTH_SUM``
+     - RO
+     - ``S``, sign-extended to 32 bits
+   * - 0x098
+     - ``HLTH_ENERGY``
+     - RO
+     - bits 27:0 ``E``
+   * - 0x09C
+     - ``HLTH_SAT``
+     - RO
+     - bits 13:0 ``C``
+   * - 0x0A0
+     - ``HLTH_STUCK``
+     - RO
+     - bits 13:0 ``Z``, bits 29:16 ``O``
+   * - 0x0A4
+     - ``HLTH_EVENT``
+     - RO
+     - bits 7:0 event ID of the last completed event
+   * - 0x280 to 0x2FC
+     - ``HMASK``
+     - W1C
+     - health mask, bit ``c`` of word ``k`` set when channel ``32k + c`` is
+       excluded; writing 1 clears it
 
 Every register resets to 0 except ``ID`` and ``BUILD``. Address bits 1:0 are
 ignored. In a storage register a byte with its strobe clear keeps its value.
 In an action register (``CTRL``, ``COMMIT``, ``IRQ_STATUS``, ``FAULT_POP``,
-``TBL_DATA``, ``TBL_CRC``) a byte with its strobe clear is taken as zero. A
-read of a write-only register returns 0 with OKAY. ``CHMASK`` words at and
-above ``N_CH / 32`` are unmapped. An interrupt that is set in the clock of its
-W1C clear stays set, and ``irq`` follows ``IRQ_STATUS`` one clock later. A
-read returns its data three clocks after the address is taken.
+``TBL_DATA``, ``TBL_CRC``, ``HLTH_CLEAR``, ``HMASK``) a byte with its strobe
+clear is taken as zero. A read of a write-only register returns 0 with OKAY.
+``CHMASK`` and ``HMASK`` words at and above ``N_CH / 32`` are unmapped, and so
+are 0x0A8 to 0x0BC and 0x174 to 0x17C. An interrupt that is set in the clock
+of its W1C clear stays set, and ``irq`` follows ``IRQ_STATUS`` one clock later.
+A read returns its data three clocks after the address is taken.
 
 Tables may be loaded only while the engine is stopped. A write to
 ``TBL_SEL``, ``TBL_ADDR``, ``TBL_DATA`` or ``TBL_CRC`` while it runs gets
@@ -748,6 +1147,34 @@ copy waits for the next boundary.
      - 5:0, 13:8
      - elevation index of the azimuth plane, azimuth index of the elevation
        plane
+   * - 0x158
+     - ``HLTH_WINDOW``
+     - 3:0
+     - health window length exponent ``K``, 4 to 13
+   * - 0x15C
+     - ``HLTH_START``
+     - 12:4
+     - first sample index of the health window, a multiple of 16
+   * - 0x160
+     - ``HLTH_MEAN_MAX``
+     - 17:0
+     - largest mean offset, Q14.4 samples
+   * - 0x164
+     - ``HLTH_ENERGY_MIN``
+     - 18:0
+     - smallest mean energy of the top 8 bits, Q15.4
+   * - 0x168
+     - ``HLTH_ENERGY_MAX``
+     - 18:0
+     - largest mean energy of the top 8 bits, Q15.4
+   * - 0x16C
+     - ``HLTH_SAT_MAX``
+     - 13:0
+     - largest number of saturated samples in the window
+   * - 0x170
+     - ``HLTH_STUCK_CHECK``
+     - 13:0
+     - sample bits checked for stuck values
    * - 0x180 to 0x18C
      - ``FIR_I``
      - 15:0, 31:16
@@ -884,7 +1311,7 @@ The fault queue holds 32 records of two words.
    * - 0
      - 23:20
      - unit (1 link, 2 window, 3 delay-and-sum, 4 sequencer, 5 memory
-       writer, 6 registers)
+       writer, 6 registers, 7 health)
    * - 0
      - 19:8
      - index: port, channel, table or line group
@@ -973,6 +1400,11 @@ The fault queue holds 32 records of two words.
      - AXI DECERR
      - 0
      - address bits 23:8
+   * - 0x50
+     - channel health
+     - element
+     - failed reasons (bit 0 mean, 1 energy low, 2 energy high, 3 saturation,
+       4 stuck at 0, 5 stuck at 1)
 
 Every record is queued within 64 core clocks of the detection. A record
 pushed while the queue is full is dropped and counted, unless a pop happens in
@@ -1011,6 +1443,11 @@ Requests that meet
      - Ignored.
    * - Two AXI4-Lite requests in one clock (a read and a write)
      - The write is served first.
+   * - Health mask bit cleared by the host in the clock that a failure sets it
+     - The bit stays set.
+   * - ``HLTH_SEL`` written while a check runs
+     - The statistics are loaded once the check ends, and ``HLTH_STATUS``
+       bit 31 stays set until then.
 
 Resets
 ------

@@ -37,6 +37,16 @@
 /* Channel health, 0x080 to 0x0BC */
 #define GBF_REG_HLTH_BASE 0x080u
 #define GBF_REG_HLTH_LAST 0x0BCu
+#define GBF_REG_HLTH_CTRL 0x080u
+#define GBF_REG_HLTH_CLEAR 0x084u
+#define GBF_REG_HLTH_STATUS 0x088u
+#define GBF_REG_HLTH_LOST 0x08Cu
+#define GBF_REG_HLTH_SEL 0x090u
+#define GBF_REG_HLTH_SUM 0x094u
+#define GBF_REG_HLTH_ENERGY 0x098u
+#define GBF_REG_HLTH_SAT 0x09Cu
+#define GBF_REG_HLTH_STUCK 0x0A0u
+#define GBF_REG_HLTH_EVENT 0x0A4u
 
 /* Record loss counters, 0x0C0 to 0x0DC */
 #define GBF_REG_DROP_BASE 0x0C0u
@@ -45,6 +55,8 @@
 /* Live view status, 0x0E0 to 0x0FC */
 #define GBF_REG_SCV_BASE 0x0E0u
 #define GBF_REG_SCV_LAST 0x0FCu
+#define GBF_REG_LV_STATUS 0x0E0u
+#define GBF_REG_LV_DROPPED 0x0E4u
 
 /* Shadow registers */
 #define GBF_REG_MODE 0x100u
@@ -73,12 +85,31 @@
 /* Channel health thresholds, shadow, 0x158 to 0x17C */
 #define GBF_REG_HLTH_CFG_BASE 0x158u
 #define GBF_REG_HLTH_CFG_LAST 0x17Cu
+#define GBF_REG_HLTH_WINDOW 0x158u
+#define GBF_REG_HLTH_START 0x15Cu
+#define GBF_REG_HLTH_MEAN_MAX 0x160u
+#define GBF_REG_HLTH_ENERGY_MIN 0x164u
+#define GBF_REG_HLTH_ENERGY_MAX 0x168u
+#define GBF_REG_HLTH_SAT_MAX 0x16Cu
+#define GBF_REG_HLTH_STUCK_CHECK 0x170u
 #define GBF_REG_FIR_I 0x180u
 #define GBF_REG_FIR_Q 0x190u
 
 /* Live view geometry, shadow, 0x1A0 to 0x1FC */
 #define GBF_REG_SCV_CFG_BASE 0x1A0u
 #define GBF_REG_SCV_CFG_LAST 0x1FCu
+#define GBF_REG_LV_CTRL 0x1A0u
+#define GBF_REG_LV_NAPPE_SCALE 0x1A4u
+#define GBF_REG_LV_AZ_X0 0x1A8u
+#define GBF_REG_LV_AZ_Z0 0x1ACu
+#define GBF_REG_LV_AZ_PIXEL 0x1B0u
+#define GBF_REG_LV_AZ_A0 0x1B4u
+#define GBF_REG_LV_AZ_LSCALE 0x1B8u
+#define GBF_REG_LV_EL_X0 0x1BCu
+#define GBF_REG_LV_EL_Z0 0x1C0u
+#define GBF_REG_LV_EL_PIXEL 0x1C4u
+#define GBF_REG_LV_EL_A0 0x1C8u
+#define GBF_REG_LV_EL_LSCALE 0x1CCu
 #define GBF_REG_CHMASK 0x200u
 
 /* Health mask, 0x280 to 0x2FC */
@@ -100,6 +131,19 @@
 #define GBF_IRQ_TABLE_DBE 4u
 #define GBF_IRQ_W 5u
 #define GBF_FAULT_DEPTH 32u
+
+/* Channel health fields and record detail bits */
+#define GBF_HLTH_CTRL_ENABLE 0u
+#define GBF_HLTH_CLEAR_MASK 0u
+#define GBF_HLTH_CLEAR_LOST 1u
+#define GBF_HLTH_ST_LOADING 31u
+#define GBF_HLTH_FAIL_MEAN 0u
+#define GBF_HLTH_FAIL_ENERGY_LOW 1u
+#define GBF_HLTH_FAIL_ENERGY_HIGH 2u
+#define GBF_HLTH_FAIL_SAT 3u
+#define GBF_HLTH_FAIL_STUCK0 4u
+#define GBF_HLTH_FAIL_STUCK1 5u
+#define GBF_HLTH_REASONS 6u
 
 /* Modes and operators */
 #define GBF_MODE_SIRI 0u

@@ -25,6 +25,9 @@ module gbf_cmp_cpd (
     input  wire         cmp_in_head_last,
     input  wire [  4:0] cmp_in_head_pass,
     input  wire [  7:0] cmp_in_head_byte,
+    input  wire [  7:0] cmp_in_head_group,
+    input  wire [  8:0] cmp_in_head_nappe,
+    input  wire [  6:0] cmp_in_head_line,
     output wire         cpd_idle,
     output wire         cpd_err,
     output wire         cpd_err_pulse,
@@ -51,7 +54,12 @@ module gbf_cmp_cpd (
     input  wire [  3:0] m_axi_rid,
     input  wire [127:0] m_axi_rdata,
     input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast
+    input  wire         m_axi_rlast,
+    output wire         cpd_fin_valid,
+    output wire [  7:0] cpd_fin_group,
+    output wire [  8:0] cpd_fin_nappe,
+    output wire [  6:0] cpd_fin_line,
+    output wire [  7:0] cpd_fin_voxel
 );
 
   `include "gbf_faults.vh"
@@ -194,6 +202,14 @@ module gbf_cmp_cpd (
   wire                  cpd_ord_is_out;
   wire                  cpd_merge_take;
   wire                  cpd_head_ends_rec;
+  wire                  cpd_close;
+  wire    [        7:0] cpd_close_id;
+  wire                  cpd_end_now;
+  wire    [        7:0] cpd_end_id;
+  reg                   cpd_closed_valid;
+  reg     [        7:0] cpd_closed_id;
+  wire                  cpd_gone_valid;
+  wire    [        7:0] cpd_gone_id;
   reg                   cpd_cur_out_valid;
   reg     [  IDX_W-1:0] cpd_cur_out;
   // Buffer ports
@@ -204,6 +220,7 @@ module gbf_cmp_cpd (
   reg     [        7:0] cpd_buf_wr_addr;
   reg     [ BEAT_W-1:0] cpd_buf_wr_data;
   wire                  cpd_merge_wr;
+  wire                  cpd_merge_read;
 
   // Merge results
   wire                  cpd_mrg_wr_en;
@@ -258,7 +275,7 @@ module gbf_cmp_cpd (
   assign cpd_go = cpd_enable && cpd_ready[1];
 
   assign cpd_evq_head_abort = cpd_evq_abort[cpd_evq_rd] ||
-      (seq_evt_abort && seq_evt_id == cpd_evq_id[cpd_evq_rd]);
+      (cpd_end_now && cpd_end_id == cpd_evq_id[cpd_evq_rd]);
   assign cpd_iss_first = cpd_iss_pass == 5'd0;
   assign cpd_iss_final = cpd_iss_pass == cfg_passes - 5'd1;
   assign cpd_iss_pair = cpd_iss_final && (cpd_iss_quad == 2'd0);
@@ -353,9 +370,9 @@ module gbf_cmp_cpd (
         cpd_evq_pass[entry] <= 5'd0;
       end
     end else begin
-      if (seq_evt_abort) begin
+      if (cpd_end_now) begin
         for (entry = 0; entry < EVQ; entry = entry + 1) begin
-          if (cpd_evq_id[entry] == seq_evt_id) cpd_evq_abort[entry] <= 1'b1;
+          if (cpd_evq_id[entry] == cpd_end_id) cpd_evq_abort[entry] <= 1'b1;
         end
       end
       if (seq_evt_start && cpd_select) begin
@@ -409,7 +426,8 @@ module gbf_cmp_cpd (
 
   // Voxels of an aborted event, and every voxel after an AXI error, are dropped
   assign cpd_head_kill = cpd_err_r || cmp_in_aborted[cmp_in_head_id] ||
-      (seq_evt_abort && seq_evt_id == cmp_in_head_id);
+      (seq_evt_abort && seq_evt_id == cmp_in_head_id) ||
+      (cpd_closed_valid && cpd_closed_id == cmp_in_head_id);
   assign cpd_head_kind_final = cmp_in_head_pass == cfg_passes - 5'd1;
   assign cpd_head_kind = cpd_head_kind_final ? KIND_FINAL :
       ((cmp_in_head_pass == 5'd0) ? KIND_FIRST : KIND_MIDDLE);
@@ -418,8 +436,22 @@ module gbf_cmp_cpd (
   // Take a voxel when its record chunk heads the open order and has its data
   assign cpd_merge_take = cmp_in_head_valid && !cpd_head_kill && cpd_ord_nonempty &&
       !cpd_ord_dead && !cpd_ord_is_out && (cpd_tbl_phase[cpd_ord_head] == PH_MERGE) &&
-      (cpd_tbl_evt[cpd_ord_head] == cmp_in_head_id) && !cpd_w_fetch &&
+      (cpd_tbl_evt[cpd_ord_head] == cmp_in_head_id) &&
       (!cpd_head_kind_final || cpd_cur_out_valid);
+
+  // A voxel of another event at the head ends the event whose chunk waits for voxels, because
+  // voxels arrive in event order. Its open chunks are then dropped as if it had been aborted.
+  assign cpd_close = cmp_in_head_valid && !cpd_head_kill && cpd_ord_nonempty && !cpd_ord_dead &&
+      !cpd_ord_is_out && (cpd_tbl_evt[cpd_ord_head] != cmp_in_head_id);
+  assign cpd_close_id = cpd_tbl_evt[cpd_ord_head];
+
+  // Event ends that drop chunks
+  assign cpd_end_now = seq_evt_abort || cpd_close;
+  assign cpd_end_id = seq_evt_abort ? seq_evt_id : cpd_close_id;
+
+  // The merge pipeline still drops a closed event's voxels for a few clocks
+  assign cpd_gone_valid = cpd_close || cpd_closed_valid;
+  assign cpd_gone_id = cpd_close ? cpd_close_id : cpd_closed_id;
 
   assign cpd_in_pop = (cmp_in_head_valid && cpd_head_kill) || cpd_merge_take;
   assign cpd_ord_pop = cpd_ord_dead || cpd_ord_is_out || (cpd_merge_take && cpd_head_ends_rec);
@@ -428,7 +460,15 @@ module gbf_cmp_cpd (
     if (!rst_n) begin
       cpd_cur_out_valid <= 1'b0;
       cpd_cur_out <= {IDX_W{1'b0}};
+      cpd_closed_valid <= 1'b0;
+      cpd_closed_id <= 8'd0;
     end else begin
+      if (cpd_close) begin
+        cpd_closed_valid <= 1'b1;
+        cpd_closed_id <= cpd_close_id;
+      end else if (cpd_vol_clear || (seq_evt_start && seq_evt_id == cpd_closed_id)) begin
+        cpd_closed_valid <= 1'b0;
+      end
       if (cpd_ord_is_out) begin
         cpd_cur_out_valid <= 1'b1;
         cpd_cur_out <= cpd_ord_head;
@@ -444,6 +484,8 @@ module gbf_cmp_cpd (
       .seq_evt_abort (seq_evt_abort),
       .seq_evt_id    (seq_evt_id),
       .cmp_in_aborted(cmp_in_aborted),
+      .mrg_gone_valid(cpd_gone_valid),
+      .mrg_gone_id   (cpd_gone_id),
       .mrg_drop_all  (cpd_err_r),
       .mrg_take      (cpd_merge_take),
       .mrg_take_kind (cpd_head_kind),
@@ -454,7 +496,11 @@ module gbf_cmp_cpd (
       .mrg_take_id   (cmp_in_head_id),
       .mrg_take_tag  (cmp_in_head_pass[0]),
       .mrg_take_last (cmp_in_head_last),
+      .mrg_take_group(cmp_in_head_group),
+      .mrg_take_nappe(cmp_in_head_nappe),
+      .mrg_take_line (cmp_in_head_line),
       .mrg_rd_data   (cpd_buf_rd_data),
+      .mrg_take_read (cpd_merge_read),
       .mrg_wr_busy   (cpd_merge_wr),
       .mrg_wr_en     (cpd_mrg_wr_en),
       .mrg_wr_addr   (cpd_mrg_wr_addr),
@@ -467,21 +513,27 @@ module gbf_cmp_cpd (
       .mrg_rec_entry (cpd_mrg_rec_entry),
       .mrg_out_done  (cpd_mrg_out_done),
       .mrg_out_entry (cpd_mrg_out_entry),
-      .mrg_busy      (cpd_mrg_busy)
+      .mrg_busy      (cpd_mrg_busy),
+      .mrg_fin_valid (cpd_fin_valid),
+      .mrg_fin_group (cpd_fin_group),
+      .mrg_fin_nappe (cpd_fin_nappe),
+      .mrg_fin_line  (cpd_fin_line),
+      .mrg_fin_voxel (cpd_fin_voxel)
   );
 
   // ---------------------------------------------------------------------------
   // Buffer
   // ---------------------------------------------------------------------------
 
+  // The merge reads once per beat and goes first, and W beats take the other clocks
   always @(*) begin
     cpd_buf_rd_en   = 1'b0;
     cpd_buf_rd_addr = {cpd_ord_head, cmp_in_head_byte[5:2]};
-    if (cpd_w_fetch) begin
+    if (cpd_merge_read) begin
+      cpd_buf_rd_en = 1'b1;
+    end else if (cpd_w_fetch) begin
       cpd_buf_rd_en   = 1'b1;
       cpd_buf_rd_addr = {cpd_src_entry, cpd_src_beat};
-    end else if (cpd_merge_take) begin
-      cpd_buf_rd_en = 1'b1;
     end
   end
 
@@ -589,7 +641,7 @@ module gbf_cmp_cpd (
 
   // W beats from the buffer, sent for every presented AW, also during a drain
   assign cpd_w_fire   = cpd_w_valid && m_axi_wready;
-  assign cpd_w_fetch  = cpd_src_valid && (!cpd_w_valid || cpd_w_fire);
+  assign cpd_w_fetch  = cpd_src_valid && (!cpd_w_valid || cpd_w_fire) && !cpd_merge_read;
   assign cpd_src_load = !cpd_src_valid && (cpd_wf_count != 0);
 
   always @(posedge clk or negedge rst_n) begin
@@ -662,7 +714,7 @@ module gbf_cmp_cpd (
         if (cpd_tbl_valid[entry] && (cpd_tbl_phase[entry] != PH_WRITE) && cpd_err_now) begin
           cpd_tbl_drop[entry] <= 1'b1;
         end
-        if (cpd_tbl_valid[entry] && seq_evt_abort && cpd_tbl_evt[entry] == seq_evt_id &&
+        if (cpd_tbl_valid[entry] && cpd_end_now && cpd_tbl_evt[entry] == cpd_end_id &&
             (cpd_tbl_phase[entry] == PH_READ || cpd_tbl_phase[entry] == PH_MERGE)) begin
           cpd_tbl_drop[entry] <= 1'b1;
         end

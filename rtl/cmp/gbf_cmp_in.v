@@ -18,7 +18,6 @@ module gbf_cmp_in (
     input  wire [  6:0] env_vox_line,
     input  wire [  7:0] env_vox_evt_id,
     input  wire         env_vox_last,
-    input  wire         cmp_in_vol_ending,
     output wire [ 10:0] cmp_room,
     output wire [255:0] cmp_in_aborted,
     output wire         cmp_in_pending,
@@ -30,7 +29,10 @@ module gbf_cmp_in (
     output wire         cmp_in_head_last,
     output wire [  4:0] cmp_in_head_pass,
     output wire [ 15:0] cmp_in_head_block,
-    output wire [  7:0] cmp_in_head_byte
+    output wire [  7:0] cmp_in_head_byte,
+    output wire [  7:0] cmp_in_head_group,
+    output wire [  8:0] cmp_in_head_nappe,
+    output wire [  6:0] cmp_in_head_line
 );
 
   `include "gbf_params.vh"
@@ -40,11 +42,10 @@ module gbf_cmp_in (
   localparam integer DEPTH = GBF_CMP_FIFO_DEPTH;
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = PTR_W + 1;
-  localparam integer ENTRY_W = 46;
+  localparam integer ENTRY_W = 70;
   localparam integer BLOCKS_W = 9;
   localparam integer OFFSET_W = 16;
   localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
-  localparam integer WAIT_W = 12;
 
   // Brick size in 256-byte blocks
   reg     [            16:0] cmp_brick_bytes;
@@ -61,8 +62,8 @@ module gbf_cmp_in (
   reg     [        RING-1:0] cmp_ring_base_due;
   reg     [      RING_W-1:0] cmp_ring_wr;
   reg     [      RING_W-1:0] cmp_ring_last;
+  reg     [      RING_W-1:0] cmp_ring_age          [0:RING-1];
   reg     [           255:0] cmp_abort_map;
-  reg     [      WAIT_W-1:0] cmp_last_wait;
 
   // Input pipeline
   reg                        cmp_vox_valid_s1;
@@ -78,6 +79,9 @@ module gbf_cmp_in (
   reg     [             4:0] cmp_vox_pass_s2;
   reg     [            16:0] cmp_vox_base_s2;
   reg     [    OFFSET_W-1:0] cmp_vox_offset_s2;
+  reg     [             7:0] cmp_vox_group_s2;
+  reg     [             8:0] cmp_vox_nappe_s2;
+  reg     [             6:0] cmp_vox_line_s2;
 
   // FIFO
   reg     [       PTR_W-1:0] cmp_fifo_wr;
@@ -124,6 +128,13 @@ module gbf_cmp_in (
     end
   end
 
+  // Starts since each slot's own, zero for the latest
+  always @(*) begin
+    for (slot = 0; slot < RING; slot = slot + 1) begin
+      cmp_ring_age[slot] = cmp_ring_last - slot[RING_W-1:0];
+    end
+  end
+
   assign cmp_offset_product_s1 = cmp_vox_nappe_s1 * cfg_lines;
   assign cmp_offset_s1 = cmp_offset_product_s1[OFFSET_W-1:0] + {9'd0, cmp_vox_line_s1};
 
@@ -137,7 +148,6 @@ module gbf_cmp_in (
       cmp_ring_wr <= {RING_W{1'b0}};
       cmp_ring_last <= {RING_W{1'b0}};
       cmp_abort_map <= 256'd0;
-      cmp_last_wait <= {WAIT_W{1'b0}};
       for (slot = 0; slot < RING; slot = slot + 1) begin
         cmp_ring_id[slot] <= {GBF_EVT_ID_W{1'b0}};
         cmp_ring_brick[slot] <= 8'd0;
@@ -153,18 +163,12 @@ module gbf_cmp_in (
       end
       cmp_ring_base_due <= {RING{1'b0}};
 
-      // Close an event at its last voxel
-      if (cmp_vox_valid_s1 && cmp_vox_last_s1 && cmp_hit_s1) begin
-        cmp_ring_pending[cmp_hit_slot_s1] <= 1'b0;
-      end
-
-      // Stop waiting for last voxels after 4096 quiet clocks at volume end, so a lost last flag cannot hold the header
-      if (!(|cmp_ring_pending) || env_vox_valid || !cmp_in_vol_ending) begin
-        cmp_last_wait <= {WAIT_W{1'b0}};
-      end else if (&cmp_last_wait) begin
-        cmp_ring_pending <= {RING{1'b0}};
-      end else begin
-        cmp_last_wait <= cmp_last_wait + 1'b1;
+      // Close an event at its last voxel, and every older event at a voxel of a later one
+      if (cmp_vox_valid_s1 && cmp_hit_s1) begin
+        for (slot = 0; slot < RING; slot = slot + 1) begin
+          if (cmp_ring_age[slot] > cmp_ring_age[cmp_hit_slot_s1]) cmp_ring_pending[slot] <= 1'b0;
+        end
+        if (cmp_vox_last_s1) cmp_ring_pending[cmp_hit_slot_s1] <= 1'b0;
       end
 
       if (seq_evt_abort) begin
@@ -211,6 +215,9 @@ module gbf_cmp_in (
       cmp_vox_pass_s2   <= 5'd0;
       cmp_vox_base_s2   <= 17'd0;
       cmp_vox_offset_s2 <= {OFFSET_W{1'b0}};
+      cmp_vox_group_s2  <= 8'd0;
+      cmp_vox_nappe_s2  <= 9'd0;
+      cmp_vox_line_s2   <= 7'd0;
     end else begin
       cmp_vox_valid_s1 <= env_vox_valid;
       cmp_vox_data_s1 <= env_vox_data;
@@ -227,6 +234,9 @@ module gbf_cmp_in (
       cmp_vox_pass_s2 <= cmp_ring_pass[cmp_hit_slot_s1];
       cmp_vox_base_s2 <= cmp_ring_base[cmp_hit_slot_s1];
       cmp_vox_offset_s2 <= cmp_offset_s1;
+      cmp_vox_group_s2 <= cmp_ring_brick[cmp_hit_slot_s1];
+      cmp_vox_nappe_s2 <= cmp_vox_nappe_s1;
+      cmp_vox_line_s2 <= cmp_vox_line_s1;
     end
   end
 
@@ -240,7 +250,10 @@ module gbf_cmp_in (
     cmp_vox_last_s2,
     cmp_vox_pass_s2,
     cmp_block_s2[15:0],
-    cmp_vox_offset_s2[7:0]
+    cmp_vox_offset_s2[7:0],
+    cmp_vox_group_s2,
+    cmp_vox_nappe_s2,
+    cmp_vox_line_s2
   };
 
   // Read ahead into the output word whenever it is free or being taken
@@ -286,11 +299,14 @@ module gbf_cmp_in (
       (cmp_fifo_count != {CNT_W{1'b0}});
 
   assign cmp_in_head_valid = cmp_fifo_out_valid;
-  assign cmp_in_head_data = cmp_fifo_rd_data[45:38];
-  assign cmp_in_head_id = cmp_fifo_rd_data[37:30];
-  assign cmp_in_head_last = cmp_fifo_rd_data[29];
-  assign cmp_in_head_pass = cmp_fifo_rd_data[28:24];
-  assign cmp_in_head_block = cmp_fifo_rd_data[23:8];
-  assign cmp_in_head_byte = cmp_fifo_rd_data[7:0];
+  assign cmp_in_head_data = cmp_fifo_rd_data[69:62];
+  assign cmp_in_head_id = cmp_fifo_rd_data[61:54];
+  assign cmp_in_head_last = cmp_fifo_rd_data[53];
+  assign cmp_in_head_pass = cmp_fifo_rd_data[52:48];
+  assign cmp_in_head_block = cmp_fifo_rd_data[47:32];
+  assign cmp_in_head_byte = cmp_fifo_rd_data[31:24];
+  assign cmp_in_head_group = cmp_fifo_rd_data[23:16];
+  assign cmp_in_head_nappe = cmp_fifo_rd_data[15:7];
+  assign cmp_in_head_line = cmp_fifo_rd_data[6:0];
 
 endmodule

@@ -102,7 +102,31 @@ module gbf_reg (
     input  wire [         31:0] win_dbe_count,
     input  wire [         31:0] empty_count,
     input  wire [         31:0] busy_cycles,
-    input  wire [         31:0] budget_cycles
+    input  wire [         31:0] budget_cycles,
+    output wire [         96:0] cfg_hlth,
+    output wire                 hlth_wr,
+    output wire [         11:0] hlth_wr_addr,
+    output wire [         31:0] hlth_wr_data,
+    output wire [         31:0] hlth_wr_mask,
+    output wire [         11:0] hlth_rd_addr,
+    input  wire [         31:0] hlth_rd_value,
+    input  wire                 hlth_rec_valid,
+    output wire                 hlth_rec_ready,
+    input  wire [       44-1:0] hlth_rec_data,
+    output wire                 cfg_lv_enable,
+    output wire [         15:0] cfg_lv_nscale,
+    output wire [         23:0] cfg_lv_az_x0,
+    output wire [         23:0] cfg_lv_az_z0,
+    output wire [         15:0] cfg_lv_az_pixel,
+    output wire [         18:0] cfg_lv_az_a0,
+    output wire [         15:0] cfg_lv_az_lscale,
+    output wire [         23:0] cfg_lv_el_x0,
+    output wire [         23:0] cfg_lv_el_z0,
+    output wire [         15:0] cfg_lv_el_pixel,
+    output wire [         18:0] cfg_lv_el_a0,
+    output wire [         15:0] cfg_lv_el_lscale,
+    input  wire [         31:0] scv_status,
+    input  wire [         15:0] scv_dropped
 );
 
   `include "gbf_params.vh"
@@ -207,11 +231,15 @@ module gbf_reg (
   reg reg_wr_mapped;
   reg reg_wr_refused;
   reg reg_wr_shadow;
+  wire reg_lv_wr_hit;
+  wire reg_lv_rd_hit;
+  wire [31:0] reg_lv_value;
 
   // Find the filter and channel mask words
   wire reg_wr_fir_i = reg_wr_addr[11:4] == GBF_R_FIR_I[11:4];
   wire reg_wr_fir_q = reg_wr_addr[11:4] == GBF_R_FIR_Q[11:4];
   wire        reg_wr_chmask = reg_wr_addr[11:7] == GBF_R_CHMASK[11:7] && {1'b0, reg_wr_addr[6:2]} < CHMASK_LIMIT;
+  wire        reg_wr_hmask = reg_wr_addr[11:7] == GBF_R_HMASK[11:7] && {1'b0, reg_wr_addr[6:2]} < CHMASK_LIMIT;
 
   // Merge the written bytes into a register value
   function [31:0] merge;
@@ -245,11 +273,22 @@ module gbf_reg (
       GBF_R_LOG_GAIN, GBF_R_LOG_OFFSET, GBF_R_VOL_BASE, GBF_R_VOL_STRIDE, GBF_R_VOL_RING,
       GBF_R_TRIG_TIMEOUT, GBF_R_EVT_TIMEOUT, GBF_R_GRID, GBF_R_PLANES:
       reg_wr_shadow = 1'b1;
+      GBF_R_HLTH_CTRL, GBF_R_HLTH_CLEAR, GBF_R_HLTH_SEL: ;
+      GBF_R_HLTH_WINDOW, GBF_R_HLTH_START, GBF_R_HLTH_MEAN_MAX, GBF_R_HLTH_ENERGY_MIN,
+      GBF_R_HLTH_ENERGY_MAX, GBF_R_HLTH_SAT_MAX, GBF_R_HLTH_STUCK_CHECK:
+      reg_wr_shadow = 1'b1;
       default: begin
-        reg_wr_mapped = reg_wr_fir_i || reg_wr_fir_q || reg_wr_chmask;
-        reg_wr_shadow = reg_wr_mapped;
+        reg_wr_shadow = reg_wr_fir_i || reg_wr_fir_q || reg_wr_chmask;
+        reg_wr_mapped = reg_wr_shadow || reg_wr_hmask;
       end
     endcase
+
+    // Live view geometry
+    if (reg_lv_wr_hit) begin
+      reg_wr_mapped = 1'b1;
+      reg_wr_shadow = 1'b1;
+    end
+
     if (reg_wr_shadow) reg_wr_refused = reg_commit_pending;
   end
 
@@ -360,7 +399,34 @@ module gbf_reg (
       .cfg_planes      (cfg_planes),
       .cfg_fir_i       (cfg_fir_i),
       .cfg_fir_q       (cfg_fir_q),
-      .cfg_chmask      (cfg_chmask)
+      .cfg_chmask      (cfg_chmask),
+      .cfg_hlth        (cfg_hlth)
+  );
+
+  gbf_reg_lv u_lv (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_shadow_we   (reg_shadow_we),
+      .reg_wr_addr     (reg_wr_addr),
+      .reg_w_data      (reg_w_data),
+      .reg_wr_mask     (reg_wr_mask),
+      .reg_rd_addr     (reg_rd_addr),
+      .reg_lv_wr_hit   (reg_lv_wr_hit),
+      .reg_lv_rd_hit   (reg_lv_rd_hit),
+      .reg_lv_value    (reg_lv_value),
+      .seq_swap        (seq_swap),
+      .cfg_lv_enable   (cfg_lv_enable),
+      .cfg_lv_nscale   (cfg_lv_nscale),
+      .cfg_lv_az_x0    (cfg_lv_az_x0),
+      .cfg_lv_az_z0    (cfg_lv_az_z0),
+      .cfg_lv_az_pixel (cfg_lv_az_pixel),
+      .cfg_lv_az_a0    (cfg_lv_az_a0),
+      .cfg_lv_az_lscale(cfg_lv_az_lscale),
+      .cfg_lv_el_x0    (cfg_lv_el_x0),
+      .cfg_lv_el_z0    (cfg_lv_el_z0),
+      .cfg_lv_el_pixel (cfg_lv_el_pixel),
+      .cfg_lv_el_a0    (cfg_lv_el_a0),
+      .cfg_lv_el_lscale(cfg_lv_el_lscale)
   );
 
   // Table load port
@@ -423,6 +489,9 @@ module gbf_reg (
       .cmp_rec_valid (cmp_rec_valid),
       .cmp_rec_ready (cmp_rec_ready),
       .cmp_rec_data  (cmp_rec_data),
+      .hlth_rec_valid(hlth_rec_valid),
+      .hlth_rec_ready(hlth_rec_ready),
+      .hlth_rec_data (hlth_rec_data),
       .reg_crc_fail  (reg_crc_fail),
       .reg_crc_table (reg_crc_table),
       .reg_dbe       (tbl_dbe[7:0]),
@@ -439,6 +508,13 @@ module gbf_reg (
       .reg_pushed    (reg_fault_pushed),
       .reg_dropped   (reg_fault_dropped)
   );
+
+  // Channel health registers live in the health unit
+  assign hlth_wr      = reg_wr_ok && !reg_wr_shadow;
+  assign hlth_wr_addr = reg_wr_addr;
+  assign hlth_wr_data = reg_wr_bits;
+  assign hlth_wr_mask = reg_wr_mask;
+  assign hlth_rd_addr = reg_rd_addr;
 
   // Count corrected table words
   reg     [31:0] reg_tbl_sbe_count;
@@ -481,6 +557,7 @@ module gbf_reg (
   wire reg_rd_fir_i = reg_rd_addr[11:4] == GBF_R_FIR_I[11:4];
   wire reg_rd_fir_q = reg_rd_addr[11:4] == GBF_R_FIR_Q[11:4];
   wire       reg_rd_chmask = reg_rd_addr[11:7] == GBF_R_CHMASK[11:7] && {1'b0, reg_rd_addr[6:2]} < CHMASK_LIMIT;
+  wire       reg_rd_hmask = reg_rd_addr[11:7] == GBF_R_HMASK[11:7] && {1'b0, reg_rd_addr[6:2]} < CHMASK_LIMIT;
 
   always @(*) begin
     reg_rd_value  = 32'd0;
@@ -527,11 +604,29 @@ module gbf_reg (
       GBF_R_LOG_GAIN, GBF_R_LOG_OFFSET, GBF_R_VOL_BASE, GBF_R_VOL_STRIDE, GBF_R_VOL_RING,
       GBF_R_TRIG_TIMEOUT, GBF_R_EVT_TIMEOUT, GBF_R_GRID, GBF_R_PLANES:
       reg_rd_value = reg_shadow_value;
+      GBF_R_HLTH_CTRL, GBF_R_HLTH_CLEAR, GBF_R_HLTH_STATUS, GBF_R_HLTH_LOST, GBF_R_HLTH_SEL,
+      GBF_R_HLTH_SUM, GBF_R_HLTH_ENERGY, GBF_R_HLTH_SAT, GBF_R_HLTH_STUCK, GBF_R_HLTH_EVENT:
+      reg_rd_value = hlth_rd_value;
+      GBF_R_HLTH_WINDOW, GBF_R_HLTH_START, GBF_R_HLTH_MEAN_MAX, GBF_R_HLTH_ENERGY_MIN,
+      GBF_R_HLTH_ENERGY_MAX, GBF_R_HLTH_SAT_MAX, GBF_R_HLTH_STUCK_CHECK:
+      reg_rd_value = reg_shadow_value;
       default: begin
-        reg_rd_mapped = reg_rd_fir_i || reg_rd_fir_q || reg_rd_chmask;
-        reg_rd_value  = reg_rd_mapped ? reg_shadow_value : 32'd0;
+        reg_rd_mapped = reg_rd_fir_i || reg_rd_fir_q || reg_rd_chmask || reg_rd_hmask;
+        reg_rd_value  = reg_rd_hmask ? hlth_rd_value : reg_rd_mapped ? reg_shadow_value : 32'd0;
       end
     endcase
+
+    // Live view status and geometry
+    if (reg_lv_rd_hit) begin
+      reg_rd_mapped = 1'b1;
+      reg_rd_value  = reg_lv_value;
+    end else if (reg_rd_addr == GBF_R_LV_STATUS) begin
+      reg_rd_mapped = 1'b1;
+      reg_rd_value  = scv_status;
+    end else if (reg_rd_addr == GBF_R_LV_DROPPED) begin
+      reg_rd_mapped = 1'b1;
+      reg_rd_value  = {16'd0, scv_dropped};
+    end
   end
 
   // Read in two clocks, the second one for the fault queue RAM

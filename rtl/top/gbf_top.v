@@ -112,6 +112,22 @@ module gbf_top (
   wire [             127:0] cfg_fir_q;
   wire [           NCH-1:0] cfg_chmask;
 
+  // Live view geometry and status
+  wire                      cfg_lv_enable;
+  wire [              15:0] cfg_lv_nscale;
+  wire [              23:0] cfg_lv_az_x0;
+  wire [              23:0] cfg_lv_az_z0;
+  wire [              15:0] cfg_lv_az_pixel;
+  wire [              18:0] cfg_lv_az_a0;
+  wire [              15:0] cfg_lv_az_lscale;
+  wire [              23:0] cfg_lv_el_x0;
+  wire [              23:0] cfg_lv_el_z0;
+  wire [              15:0] cfg_lv_el_pixel;
+  wire [              18:0] cfg_lv_el_a0;
+  wire [              15:0] cfg_lv_el_lscale;
+  wire [              31:0] scv_status;
+  wire [              15:0] scv_dropped;
+
   // Table load port
   wire                      tbl_ld_en;
   wire [               3:0] tbl_ld_sel;
@@ -238,6 +254,11 @@ module gbf_top (
   wire [GBF_CMP_ROOM_W-1:0] cmp_room;
   wire                      cmp_axi_err;
   wire                      cmp_vol_done;
+  wire                      cmp_fin_valid;
+  wire [   GBF_GROUP_W-1:0] cmp_fin_group;
+  wire [   GBF_NAPPE_W-1:0] cmp_fin_nappe;
+  wire [    GBF_LINE_W-1:0] cmp_fin_line;
+  wire [               7:0] cmp_fin_voxel;
 
   // Fault records
   wire                      lnk_rec_valid;
@@ -255,6 +276,19 @@ module gbf_top (
   wire                      cmp_rec_valid;
   wire                      cmp_rec_ready;
   wire [     GBF_REC_W-1:0] cmp_rec_data;
+
+  // Channel health
+  wire [              96:0] cfg_hlth;
+  wire                      hlth_wr;
+  wire [              11:0] hlth_wr_addr;
+  wire [              31:0] hlth_wr_data;
+  wire [              31:0] hlth_wr_mask;
+  wire [              11:0] hlth_rd_addr;
+  wire [              31:0] hlth_rd_value;
+  wire                      hlth_rec_valid;
+  wire                      hlth_rec_ready;
+  wire [     GBF_REC_W-1:0] hlth_rec_data;
+  wire [           NCH-1:0] hlth_mask;
 
   // Table errors, one bit per table
   wire [              15:0] wgt_tbl_sbe;
@@ -282,19 +316,10 @@ module gbf_top (
   // Sequencer records are one-clock strobes that gbf_reg always buffers
   assign seq_rec_ready = 1'b1;
 
-  // Health mask and live view, not built yet
-  wire [NCH-1:0] hlth_mask;
 
-  assign hlth_mask     = {NCH{1'b0}};
-  assign m_axis_tdata  = 8'd0;
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tlast  = 1'b0;
-  assign m_axis_tuser  = 1'b0;
-  assign m_axis_tid    = 1'b0;
-
-  // Inputs of the scan converter, and the included count kept for probing
+  // The included count is kept for probing
   /* verilator lint_off UNUSEDSIGNAL */
-  wire top_unused = &{1'b0, m_axis_tready, cfg_planes, das_fp_ninc};
+  wire top_unused = &{1'b0, das_fp_ninc};
   /* verilator lint_on UNUSEDSIGNAL */
 
   gbf_reg u_reg (
@@ -398,7 +423,31 @@ module gbf_top (
       .win_dbe_count   (das_win_dbe_count),
       .empty_count     (das_empty_count),
       .busy_cycles     (txd_busy_cycles),
-      .budget_cycles   (txd_budget_cycles)
+      .budget_cycles   (txd_budget_cycles),
+      .cfg_hlth        (cfg_hlth),
+      .hlth_wr         (hlth_wr),
+      .hlth_wr_addr    (hlth_wr_addr),
+      .hlth_wr_data    (hlth_wr_data),
+      .hlth_wr_mask    (hlth_wr_mask),
+      .hlth_rd_addr    (hlth_rd_addr),
+      .hlth_rd_value   (hlth_rd_value),
+      .hlth_rec_valid  (hlth_rec_valid),
+      .hlth_rec_ready  (hlth_rec_ready),
+      .hlth_rec_data   (hlth_rec_data),
+      .cfg_lv_enable   (cfg_lv_enable),
+      .cfg_lv_nscale   (cfg_lv_nscale),
+      .cfg_lv_az_x0    (cfg_lv_az_x0),
+      .cfg_lv_az_z0    (cfg_lv_az_z0),
+      .cfg_lv_az_pixel (cfg_lv_az_pixel),
+      .cfg_lv_az_a0    (cfg_lv_az_a0),
+      .cfg_lv_az_lscale(cfg_lv_az_lscale),
+      .cfg_lv_el_x0    (cfg_lv_el_x0),
+      .cfg_lv_el_z0    (cfg_lv_el_z0),
+      .cfg_lv_el_pixel (cfg_lv_el_pixel),
+      .cfg_lv_el_a0    (cfg_lv_el_a0),
+      .cfg_lv_el_lscale(cfg_lv_el_lscale),
+      .scv_status      (scv_status),
+      .scv_dropped     (scv_dropped)
   );
 
   gbf_seq u_seq (
@@ -503,6 +552,33 @@ module gbf_top (
       .lnk_stat_dropped(lnk_stat_dropped),
       .lnk_stat_late   (lnk_stat_late),
       .lnk_stat_hwm    (lnk_stat_hwm)
+  );
+
+  gbf_hlth u_hlth (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .seq_evt_start (seq_evt_start),
+      .seq_evt_active(seq_evt_active),
+      .seq_evt_abort (seq_evt_abort),
+      .seq_evt_id    (seq_evt_id),
+      .cfg_hlth      (cfg_hlth),
+      .lnk_wr_valid  (lnk_wr_valid),
+      .lnk_wr_index  (lnk_wr_index),
+      .lnk_wr_group  (lnk_wr_group),
+      .lnk_wr_data   (lnk_wr_data),
+      .lnk_slot_valid(lnk_slot_valid),
+      .lnk_slot_erase(lnk_slot_erase),
+      .lnk_slot_index(lnk_slot_index),
+      .hlth_wr       (hlth_wr),
+      .hlth_wr_addr  (hlth_wr_addr),
+      .hlth_wr_data  (hlth_wr_data),
+      .hlth_wr_mask  (hlth_wr_mask),
+      .hlth_rd_addr  (hlth_rd_addr),
+      .hlth_rd_value (hlth_rd_value),
+      .hlth_rec_valid(hlth_rec_valid),
+      .hlth_rec_ready(hlth_rec_ready),
+      .hlth_rec_data (hlth_rec_data),
+      .hlth_mask     (hlth_mask)
   );
 
   gbf_wgt u_wgt (
@@ -772,7 +848,56 @@ module gbf_top (
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
-      .m_axi_rlast    (m_axi_rlast)
+      .m_axi_rlast    (m_axi_rlast),
+      .cmp_fin_valid  (cmp_fin_valid),
+      .cmp_fin_group  (cmp_fin_group),
+      .cmp_fin_nappe  (cmp_fin_nappe),
+      .cmp_fin_line   (cmp_fin_line),
+      .cmp_fin_voxel  (cmp_fin_voxel)
+  );
+
+  gbf_scv u_scv (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .cfg_grid        (cfg_grid),
+      .cfg_planes      (cfg_planes),
+      .cfg_nappes      (cfg_nappes),
+      .cfg_r0          (cfg_r0),
+      .cfg_lv_enable   (cfg_lv_enable),
+      .cfg_lv_nscale   (cfg_lv_nscale),
+      .cfg_lv_az_x0    (cfg_lv_az_x0),
+      .cfg_lv_az_z0    (cfg_lv_az_z0),
+      .cfg_lv_az_pixel (cfg_lv_az_pixel),
+      .cfg_lv_az_a0    (cfg_lv_az_a0),
+      .cfg_lv_az_lscale(cfg_lv_az_lscale),
+      .cfg_lv_el_x0    (cfg_lv_el_x0),
+      .cfg_lv_el_z0    (cfg_lv_el_z0),
+      .cfg_lv_el_pixel (cfg_lv_el_pixel),
+      .cfg_lv_el_a0    (cfg_lv_el_a0),
+      .cfg_lv_el_lscale(cfg_lv_el_lscale),
+      .seq_vol_start   (seq_vol_start),
+      .seq_vol_aborted (seq_vol_aborted),
+      .seq_evt_start   (seq_evt_start),
+      .seq_evt_brick   (seq_evt_brick),
+      .seq_evt_az0     (seq_evt_az0),
+      .seq_evt_el0     (seq_evt_el0),
+      .seq_evt_width   (seq_evt_width),
+      .seq_evt_height  (seq_evt_height),
+      .seq_group_valid (seq_group_valid),
+      .cmp_vol_done    (cmp_vol_done),
+      .cmp_fin_valid   (cmp_fin_valid),
+      .cmp_fin_group   (cmp_fin_group),
+      .cmp_fin_nappe   (cmp_fin_nappe),
+      .cmp_fin_line    (cmp_fin_line),
+      .cmp_fin_voxel   (cmp_fin_voxel),
+      .m_axis_tdata    (m_axis_tdata),
+      .m_axis_tvalid   (m_axis_tvalid),
+      .m_axis_tready   (m_axis_tready),
+      .m_axis_tlast    (m_axis_tlast),
+      .m_axis_tuser    (m_axis_tuser),
+      .m_axis_tid      (m_axis_tid),
+      .scv_status      (scv_status),
+      .scv_dropped     (scv_dropped)
   );
 
 endmodule
