@@ -85,6 +85,12 @@ Unit tests
        counterexample the protocol models found, SLVERR on a read beat in
        mid read-modify-write, volume ends after a failed last group, an
        SLVERR in a middle pass and lost voxels, the voxel rate of every pass
+   * - gbf_scv
+     - ``scv_stream``, ``scv_drop``, ``scv_reset``, ``scv_rate`` (each in
+       ``_8x8`` and ``_1x64`` builds)
+     - Both planes against the testbench's model under random TREADY,
+       retried and failed groups, a volume dropped while one streams, a core
+       reset in mid-stream, the TVALID share with TREADY held high
    * - gbf_hlth
      - ``hlth_random``, ``hlth_collide``, ``hlth_thresholds``, ``hlth_crc``,
        ``hlth_erased``, ``hlth_clear``, ``hlth_lost``, ``hlth_reset`` (each
@@ -169,6 +175,57 @@ Top-level tests
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, and an access in
        the first clock after it ends
+   * - ``siri_32x32``, ``compound_32x32``
+     - The shipped 1024-channel build with 16 ports, a short SIRI scan and a
+       two-origin compound volume
+   * - ``siri_16x16``, ``zone_16x16``
+     - The 16x16 build with 4 ports, 64 lines per group in SIRI and a zone
+       volume of 16-line groups
+   * - ``lines64_8x8``, ``lines128_8x8``, ``lines128_span80_8x8``
+     - 64 and 128 lines per group
+   * - ``siri_8x8_d256``, ``siri_8x8_d1024``
+     - Window depths 256 and 1024 with the span at the window budget
+   * - ``hlth_stuck_8x8``
+     - One element at a constant code and one with a bit stuck at 1 from the
+       second event: both masked from the next event, a record per failing
+       channel and check within 64 clocks of the latest end of the check, the
+       volumes bit for bit without them, the statistics read back
+   * - ``hlth_clear_8x8``
+     - The same faults in the first volume only. The host clears one channel
+       by its ``HMASK`` bit and the rest with ``HLTH_CLEAR``, and the next
+       volume uses every channel
+   * - ``hlth_reset_core_8x8``
+     - A core reset in the fourth event of ``hlth_stuck_8x8``, with an
+       ``HMASK`` read in the first clock after it, then the whole run again
+   * - ``hlth_short_fault_8x16``
+     - Port 1 silent from just before the window to the end of one event, and
+       a lost frame in the window of port 0 in another: neither port is
+       checked in that event, nothing is masked, every volume bit for bit
+   * - ``hlth_crc_8x16``
+     - Frames of saturated samples with a bad CRC inside the window of one
+       port, and below the window of the other: no channel masked, clean-port
+       bits and statistics read back
+   * - ``scv_siri_8x8``
+     - Both planes of two SIRI volumes of point targets, pixel for pixel,
+       under random ``m_axis_tready``, then with ``m_axis_tready`` held high,
+       where ``m_axis_tvalid`` must be high on at least 99 % of the clocks of
+       a plane and the first pixel must come within 64 clocks of the header
+       write response
+   * - ``scv_compound_1x64``
+     - The azimuth plane of three-pass compound volumes (the only plane of
+       the 1x64 build), also measured with ``m_axis_tready`` held high
+   * - ``scv_invalid_group_8x8``
+     - The line group that crosses both centre planes loses every trigger in
+       the second volume: its lines are zero and the rest of the planes are
+       the second volume's
+   * - ``scv_depth_change_8x8``
+     - ``NAPPES`` and the live view geometry committed while the first volume
+       runs: the first volume is drawn at the old scale and the second at the
+       new one
+   * - ``scv_reset_core_8x8``
+     - A core reset in the middle of the second plane, an ``LV_STATUS`` read
+       and ``m_axis_tready`` high in the first clock after it, then the run
+       again from its first plane
 
 The RAM error tests are built with ``GBF_TB_INJECT``, which adds the
 forces on the window bank and table RAM write ports of the 1x64 build
@@ -185,25 +242,8 @@ within one sample of the exact index. ``model_snr_target`` measures the
 beamformed SNR and the log accuracy against the exact arithmetic, overall and
 per class of focal point by the share of elements included, with 63 dB for the
 worst class.
-``model_cases`` generates every case. ``sw_regs_header`` checks that
-sw/gbf_regs.h matches the register include file.
-
-Planned tests
--------------
-
-These tests are not written yet, because the parts they check are not built.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Planned test
-     - Case
-   * - ``hlth_short_fault``
-     - Port 5 silent for one event: its channels are not checked in that
-       event and are not masked, and a port with CRC failures does not feed
-       the statistics. The channels of a port with a real stuck bit are
-       masked at the next event boundary.
-   * - ``scv_invalid_group``
-     - A line group crossing the azimuth centre plane fails every retry: its
-       lines are drawn as zero in the live view, not with old samples, also
-       after a depth change.
+``model_health_check`` checks the health statistics and every check limit.
+``model_scv_target`` measures the share of live view pixels within one code
+of the double-precision conversion. ``model_cases`` generates every case.
+``sw_regs_header`` checks that sw/gbf_regs.h matches the register include
+file.

@@ -6,7 +6,7 @@ import os
 
 import numpy as np
 
-from . import beamform, echo, fixed, geometry, host, volume
+from . import beamform, echo, fixed, geometry, health, host, scv, volume
 from .geometry import MODES, OPERATORS, mm
 
 # EVENT and GROUP words are read by the checks at START, so no volume begins
@@ -215,30 +215,13 @@ def generate(case_path, outdir):
     log(f"gen: {setup.rows}x{setup.cols}, D {setup.depth}, L {setup.lines}, N {setup.nappes}, "
         f"samples {setup.samples}, step {setup.step / 16:g}, span {setup.span}, lo_0 {list(setup.lo0)}")
 
-    # Walk the events, faults and records
-    fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
-    faults = volume.Faults.parse(fault_lines)
-    runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing)
-    log(f"gen: {len(attempts)} event attempts, {len(records)} records")
-    if len(faults.win_records) != sum(len(items) for items in faults.win.values()):
-        raise ValueError("a window fault must fall on an event attempt that completes")
-
-    # Restart after a table double-bit error
+    # Volume numbers, with the restart after a table double-bit error
     table_fault = spec.get("table_dbe")
-    restart = None
+    volume_numbers = list(range(volumes))
     if table_fault:
-        table, word = table_fault
-        header = table not in TABLES_READ_AT_START
+        header = table_fault[0] not in TABLES_READ_AT_START
         first = volumes + (1 if header else 0)
-        if header:
-            runs.append(volume.VolumeRun(number=volumes, aborted=True, abort_event=(0, 0), abort_burst=0))
-        later, later_attempts, _, _ = volume.run_sequence(setup, volume.Faults(), 2, timing, first=first,
-                                                          ids_known=False)
-        runs += later
-        restart = {"table": table, "word": word, "header": header, "first": first,
-                   "cycles": sum(1 for _ in later_attempts) + len(setup.events) * setup.passes}
-        log(f"gen: table {table} word {word} fails after volume {volumes - 1}, restart at volume {first}")
-    volume_numbers = [run.number for run in runs]
+        volume_numbers += ([volumes] if header else []) + [first, first + 1]
 
     # Simulate the echoes of every event
     rng = np.random.default_rng(seed)
@@ -258,12 +241,42 @@ def generate(case_path, outdir):
                 origin = setup.origin_of(pass_index, event)
                 noise_rng = np.random.default_rng([seed, vol, pass_index, event])
                 samples = echo.quantize(clean_of(origin), scale, spec.get("noise", 2.0), noise_rng)
+                samples = health.inject(spec, samples, vol, pass_index, event)
                 echoes[(vol, pass_index, event)] = samples
                 with open(os.path.join(outdir, f"echo_v{vol}_p{pass_index}_e{event}.hex"), "wb") as handle:
                     handle.write(echo_text(samples))
     log(f"gen: wrote {len(echoes)} echo files")
 
+    # Walk the events, faults and records
+    fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
+    faults = volume.Faults.parse(fault_lines)
+    monitor = health.Monitor(setup, spec, echoes, log) if health.enabled(spec) else None
+    runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing, health=monitor)
+    log(f"gen: {len(attempts)} event attempts, {len(records)} records")
+    if len(faults.win_records) != sum(len(items) for items in faults.win.values()):
+        raise ValueError("a window fault must fall on an event attempt that completes")
+
+    # Restart after a table double-bit error
+    restart = None
+    if table_fault:
+        table, word = table_fault
+        header = table not in TABLES_READ_AT_START
+        first = volumes + (1 if header else 0)
+        if header:
+            runs.append(volume.VolumeRun(number=volumes, aborted=True, abort_event=(0, 0), abort_burst=0))
+        later, later_attempts, _, _ = volume.run_sequence(setup, volume.Faults(), 2, timing, first=first,
+                                                          ids_known=False)
+        runs += later
+        restart = {"table": table, "word": word, "header": header, "first": first,
+                   "cycles": sum(1 for _ in later_attempts) + len(setup.events) * setup.passes}
+        log(f"gen: table {table} word {word} fails after volume {volumes - 1}, restart at volume {first}")
+    if [run.number for run in runs] != volume_numbers:
+        raise ValueError("the volume numbers of the walk differ from those of the echoes")
+
     # Beamform every completed event
+    if scv.enabled(spec):
+        setup.view = scv.Geometry(setup, spec["live_view"])
+    setups = scv.volume_setups(setup, spec, max(volume_numbers) + 1)
     values = {}
     win_dbe_reads = []
     win_nappes = {}
@@ -273,8 +286,9 @@ def generate(case_path, outdir):
             key = (run.number, pass_index, event)
             bad_words = [(channel, sample) for _, (v, p, e, _), channel, sample in faults.win_records
                          if (v, p, e) == key]
-            result = beamform.beamform_event(setup, echoes[key], origin, setup.events[event][0], erased,
-                                             bad_words=bad_words)
+            result = beamform.beamform_event(setups[run.number], echoes[key], origin, setup.events[event][0],
+                                             erased, bad_words=bad_words,
+                                             masked=run.masks.get((pass_index, event)))
             values[key] = result
             for number, (nappe, reads) in enumerate(result["dbe"]):
                 channel, sample = bad_words[number]
@@ -295,6 +309,8 @@ def generate(case_path, outdir):
 
     # Write the expected memory
     mem_lines = []
+    volume_bricks = {}
+    volume_valid = {}
     for run in runs:
         bricks = {}
         for group in sorted(set(group for group, _ in setup.events)):
@@ -307,14 +323,18 @@ def generate(case_path, outdir):
                 bricks[group] = beamform.compound(setup.operator, setup.passes, passes)
             elif setup.passes == 1 and passes[0] is not None:
                 bricks[group] = passes[0]
-        mem_lines += volume.memory_lines(setup, run, bricks)
+        mem_lines += volume.memory_lines(setups[run.number], run, bricks)
+        volume_bricks[run.number] = bricks
+        volume_valid[run.number] = {group: volume.group_valid(setup, run, group) == 1 for group in bricks}
     with open(os.path.join(outdir, "expected_mem.txt"), "w") as handle:
         handle.write("".join(f"{address:08x} {text}\n" for address, text in mem_lines))
     log(f"gen: {len(mem_lines)} memory words expected")
+    if scv.enabled(spec):
+        scv.write_planes(outdir, setups, runs, volume_bricks, volume_valid, log)
 
     # Write the host actions
     actions = host_actions(setup, spec, runs, attempts, counters, values, volumes, records,
-                           win_dbe=sum(win_dbe_reads), restart=restart)
+                           win_dbe=sum(win_dbe_reads), restart=restart, setups=setups, monitor=monitor)
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(actions.text())
     with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
@@ -332,6 +352,8 @@ def generate(case_path, outdir):
     for item in attempts:
         cycles += setup.trig_timeout if item.outcome == "trigger lost" else \
             timing["trig_delay"] + 8 * setup.samples + 2 * setup.lines * 8 + 512
+    if scv.enabled(spec):
+        cycles += scv.stream_cycles(setups, runs, spec)
     config = [
         ("case", name), ("rows", setup.rows), ("cols", setup.cols), ("depth", setup.depth),
         ("channels", setup.n_ch), ("ports", setup.ports), ("volumes", max(volume_numbers) + 1),
@@ -347,6 +369,8 @@ def generate(case_path, outdir):
     for key, value in spec.get("testbench", {}).items():
         if key != "axi_backpressure":
             config.append((key, value))
+    if monitor:
+        config.append(("hlth_check_allowance", health.check_allowance(setup)))
     config.append(("cycles_estimate", cycles))
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
         handle.write("".join(f"{key}={value}\n" for key, value in config))
@@ -363,10 +387,15 @@ def with_nappe(line, nappes):
     return f"{line} {nappes[((volume_number, pass_index, event), channel, sample)]}"
 
 
-def host_actions(setup, spec, runs, attempts, counters, values, volumes, records, win_dbe=0, restart=None):
+def host_actions(setup, spec, runs, attempts, counters, values, volumes, records, win_dbe=0, restart=None,
+                 setups=None, monitor=None):
     regs = host.REG
     actions = host.HostList()
     options = spec.get("host", {})
+    if scv.enabled(spec):
+        actions.read(scv.REG["LV_STATUS"], 0)
+    if monitor:
+        actions.read(health.REG["HMASK"], 0)
 
     # Identify the build
     actions.read(regs["ID"], host.ID_VALUE)
@@ -377,15 +406,27 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     actions.load_tables(setup)
     actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
     actions.shadow(setup)
+    if scv.enabled(spec):
+        for offset, value in setup.view.writes():
+            actions.write(offset, value)
+    if monitor:
+        health.setup_actions(actions, monitor.settings)
 
     # Run the volumes
-    actions.write(regs["CTRL"], host.CTRL_START)
-    actions.wait_volume(volumes - 1)
-    if options.get("running_checks", False):
-        actions.write_error(regs["TBL_SEL"], 0)
-        actions.write_error(regs["TBL_DATA"], 0)
-    actions.write(regs["CTRL"], host.CTRL_STOP)
-    actions.wait_stopped()
+    if scv.enabled(spec) or (monitor and monitor.settings.clear_after is not None):
+        between = {}
+        if monitor and monitor.settings.clear_after is not None:
+            between[monitor.settings.clear_after] = lambda: health.clear_actions(
+                actions, monitor, spec.get("health", {}).get("clear_one", []))
+        scv.run_actions(actions, setups, spec, volumes, between)
+    else:
+        actions.write(regs["CTRL"], host.CTRL_START)
+        actions.wait_volume(volumes - 1)
+        if options.get("running_checks", False):
+            actions.write_error(regs["TBL_SEL"], 0)
+            actions.write_error(regs["TBL_DATA"], 0)
+        actions.write(regs["CTRL"], host.CTRL_STOP)
+        actions.wait_stopped()
     aborted = any(run.aborted for run in runs if run.number < volumes)
     if aborted:
         actions.read(regs["STATUS"], 0, 0x1F)
@@ -398,6 +439,10 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     if deterministic:
         empty = sum(int(result["empty"].sum()) for key, result in values.items() if key[0] < volumes)
         actions.read(regs["EMPTY_COUNT"], empty)
+
+    # Frames that arrive after a shallower event ends are dropped at a time the model does not know
+    if spec.get("live_view", {}).get("depth_change"):
+        deterministic = False
     actions.read(regs["TBL_SBE_COUNT"], 0)
     actions.read(regs["WIN_SBE_COUNT"], 0)
     actions.read(regs["WIN_DBE_COUNT"], win_dbe)
@@ -409,6 +454,9 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             actions.read(regs["LINK_LATE"], count.late)
             if count.late == 0:
                 actions.read(regs["LINK_ERASED"], count.erased)
+
+    if monitor:
+        monitor.final_reads(actions, spec.get("health", {}).get("read_elements", []))
 
     # Start configurations just past a budget
     for change in spec.get("rejects", []):

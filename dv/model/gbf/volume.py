@@ -159,6 +159,7 @@ class VolumeRun:
     abort_burst: int = None
     done: dict = field(default_factory=dict)
     failed: set = field(default_factory=set)
+    masks: dict = field(default_factory=dict)
 
 
 def bursts_per_event(setup, pass_index):
@@ -176,7 +177,7 @@ def burst_address(setup, volume, pass_index, group, burst):
     return base + 256 + 256 * brick + 4 * group * brick + 256 * burst
 
 
-def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True):
+def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health=None):
     """Walk every volume, pass, event and attempt; returns runs, attempts, records, counters.
 
     A window fault leaves a record without its detail in faults.win_records, to be completed
@@ -209,6 +210,7 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True):
                     current = event_id if ids_known else None
                     event_id = (event_id + 1) & 0xFF
                     key = (volume, pass_index, event, attempt)
+                    mask = health.attempt_mask(volume) if health else None
                     if key in faults.trig:
                         if key in faults.link:
                             raise ValueError("link faults on an attempt whose trigger is lost")
@@ -227,6 +229,9 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True):
                     for channel, sample in faults.win.get(key, []):
                         faults.win_records.append((len(records), key, channel, sample))
                         records.append(record(fixed.FT_WIN_DBE, None, channel, current, volume, None))
+                    if health:
+                        run.masks[(pass_index, event)] = mask
+                        records.extend(health.check(volume, pass_index, event, current, erased))
                     success = erased
                     break
                 if success is None:
