@@ -47,14 +47,10 @@ module gbf_scv_plane (
   reg  [      ADDR_W-1:0] scv_wr_addr_s1;
   reg  [      BYTE_W-1:0] scv_wr_byte_s1;
   reg  [             7:0] scv_wr_voxel_s1;
-  reg                     scv_last_valid;
-  reg                     scv_last_buf;
-  reg  [             1:0] scv_last_bank;
-  reg  [      ADDR_W-1:0] scv_last_addr;
   reg  [      WORD_W-1:0] scv_last_word;
   wire [      WORD_W-1:0] scv_old_word_s1;
   reg  [      WORD_W-1:0] scv_new_word_s1;
-  wire                    scv_forward_s1;
+  reg                     scv_forward_s1;
 
   // Neighbour rows in the even and odd banks
   assign scv_rd_nappe_even = rd_nappe[8:1] + {{(NAPPE_ADDR_W - 1) {1'b0}}, rd_nappe[0]};
@@ -66,9 +62,8 @@ module gbf_scv_plane (
   assign scv_wr_addr = {wr_line[5:1], wr_nappe[8:4]};
   assign scv_wr_bank = {wr_line[0], wr_nappe[0]};
 
-  // Merge the voxel into the word read, or into the word written last clock
-  assign scv_forward_s1 = scv_last_valid && scv_last_buf == scv_wr_buf_s1 &&
-      scv_last_bank == scv_wr_bank_s1 && scv_last_addr == scv_wr_addr_s1;
+  // Merge the voxel into the word read, or into the word written last clock.
+  // The match is registered a clock early because its select drives every bit of the word.
   assign scv_old_word_s1 = scv_forward_s1 ? scv_last_word :
       scv_ram_data[{scv_wr_buf_s1, scv_wr_bank_s1}];
 
@@ -80,10 +75,11 @@ module gbf_scv_plane (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scv_wr_valid_s1 <= 1'b0;
-      scv_last_valid  <= 1'b0;
+      scv_forward_s1  <= 1'b0;
     end else begin
       scv_wr_valid_s1 <= wr_en;
-      scv_last_valid  <= scv_wr_valid_s1;
+      scv_forward_s1  <= scv_wr_valid_s1 && wr_buf == scv_wr_buf_s1 &&
+          scv_wr_bank == scv_wr_bank_s1 && scv_wr_addr == scv_wr_addr_s1;
     end
   end
 
@@ -93,9 +89,6 @@ module gbf_scv_plane (
     scv_wr_addr_s1  <= scv_wr_addr;
     scv_wr_byte_s1  <= wr_nappe[3:1];
     scv_wr_voxel_s1 <= wr_voxel;
-    scv_last_buf    <= scv_wr_buf_s1;
-    scv_last_bank   <= scv_wr_bank_s1;
-    scv_last_addr   <= scv_wr_addr_s1;
     scv_last_word   <= scv_new_word_s1;
   end
 
