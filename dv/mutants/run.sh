@@ -44,6 +44,13 @@ run_one() {
     printf 'stale\told text not found in the file (drawn at line %s)\n' "$line" >"$dir/status"
   else
     mv "$dir/$file.mutant" "$dir/$file"
+    for test in ${tests//,/ }; do
+      if ! awk -v name="$test" '$1 == name { found = 1 } END { exit !found }' dv/tests.list; then
+        printf 'no test\t%s is not in dv/tests.list\n' "$test" >"$dir/status"
+        echo "$id no test: $test is not in dv/tests.list"
+        return 0
+      fi
+    done
     (cd "$dir" && OUT=build/tests FIGURES=build/figures.txt TESTS=$tests JOBS=1 BUILD_JOBS=1 \
       bash dv/run_tests.sh >run.log 2>&1)
     results="$dir/build/tests/results.tsv"
@@ -120,6 +127,7 @@ cut -f1 "$out/selected.tsv" | xargs -P "$jobs" -n 1 bash "$0" --one
 killed=0
 survived=0
 nobuild=0
+notest=0
 stale=0
 waived_count=0
 survivors=()
@@ -131,6 +139,7 @@ while IFS=$'\t' read -r id file line old new tests _; do
   case "$verdict" in
     killed) killed=$((killed + 1)) ;;
     "no build") nobuild=$((nobuild + 1)) ;;
+    "no test") notest=$((notest + 1)) ;;
     stale) stale=$((stale + 1)) ;;
     survived)
       if [ -n "${waived[$id]+set}" ]; then
@@ -146,7 +155,7 @@ while IFS=$'\t' read -r id file line old new tests _; do
   printf '%-5s %-9s %-34s %s -> %s\n' "$id" "$verdict" "$file:$line" "$old" "$new"
 done <"$out/selected.tsv"
 echo
-echo "mutants: $killed killed, $survived survived, $waived_count waived, $nobuild no build, $stale stale (results in $out/results.tsv)"
+echo "mutants: $killed killed, $survived survived, $waived_count waived, $nobuild no build, $stale stale, $notest without a test (results in $out/results.tsv)"
 if [ ${#survivors[@]} -gt 0 ]; then
   echo "survivors without a waiver:"
   printf '  %s\n' "${survivors[@]}"
@@ -159,4 +168,5 @@ if [ "$update" -eq 1 ]; then
     !/^#/ && ($1 in verdict) { $7 = verdict[$1] } { print }' "$out/results.tsv" "$table" >"$out/table.tsv" &&
     cp "$out/table.tsv" "$table" && echo "mutants: status column of $table updated"
 fi
-[ "$survived" -eq 0 ]
+[ "$notest" -gt 0 ] && echo "FAIL mutants: $notest rows name a test that is not in dv/tests.list"
+[ "$survived" -eq 0 ] && [ "$notest" -eq 0 ]

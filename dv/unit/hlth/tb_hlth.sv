@@ -891,6 +891,12 @@ module tb_hlth;
     if (value != 32'd1) fail("HLTH_CTRL write in the first clock after reset lost");
     reg_read(R_STATUS, value);
     if (value != 32'd0) fail($sformatf("HLTH_STATUS %08h after reset", value));
+
+    // Read the statistics before any selection, as the reset left them
+    foreach (STAT_REGS[r]) begin
+      reg_read(STAT_REGS[r], value);
+      if (value != 32'd0) fail($sformatf("statistics register %03h reads %08h after reset", STAT_REGS[r], value));
+    end
     check_zero_stats(5);
     if (N_CH < 1024) check_zero_stats(N_CH);
     fill_healthy();

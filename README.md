@@ -4,33 +4,35 @@ Gabardine-BF is a volumetric ultrasound receive beamformer for 32x32 matrix
 probes, written in Verilog-2005. It takes 14-bit echoes from 16 link ports,
 weights them, keeps a sliding window per channel, forms one 1024-channel focal
 point per clock by delay-and-sum with steering-based delays, demodulates and
-log-compresses each line, and writes volumes to external memory over AXI4.
+log-compresses each line, compounds and stitches volumes in external memory
+over AXI4, and scan-converts the two center planes to AXI4-Stream.
 
 ```
  lnk_clk | clk
  PHY x16 -> gbf_lnk -> gbf_wgt -> gbf_win (banks) <- gbf_rxd <- gbf_txd
                |                     |   commit, erasure      ^
                v                     v                        |
-            (gbf_hlth) --mask---> gbf_das -> gbf_env -> gbf_cmp -> AXI4 master
+            gbf_hlth -----mask---> gbf_das -> gbf_env -> gbf_cmp -> AXI4 master
                                                |           |
  AXI4-Lite -> gbf_reg (tables, faults, irq)    |           v
-                 gbf_seq (events, trigger, retry)      (gbf_scv) -> AXI4-Stream
+                 gbf_seq (events, trigger, retry)       gbf_scv -> AXI4-Stream
 ```
-
-Units in parentheses are not built yet.
 
 ## Documents
 
 | Document | Contents |
 | --- | --- |
-| doc/interface.rst | Ports, registers, tables, frame format, arithmetic of the datapath, memory layout, fault records, resets |
-| doc/design.rst | How the units are split and how they talk to each other |
+| doc/interface.rst | Ports, registers, tables, frame format, arithmetic of the datapath, channel health, live view, memory layout, fault records, resets |
+| doc/design.rst | How the units are split, how they talk to each other, and the worst-case fault record paths |
 | doc/wrappers.rst | RAM, SECDED, synchronizer and FIFO wrappers |
 | doc/compounding_protocol.rst | The compounding read-modify-write protocol and its model checking |
-| doc/design_review.rst | Review findings, their fixes and the tests that cover them |
+| doc/design_review.rst | Review findings and later design faults, their fixes and the tests that cover them |
+| doc/test_plan.rst | Unit, top-level and model tests |
+| doc/formal.rst | The proofs of `make formal` |
+| syn/README.rst | Unit synthesis and timing, at 64 channels and at full size |
 | sw/gbf_regs.h | Register header for software, generated from rtl/include/gbf_regs.vh |
 
-## Features that work today
+## Features
 
 - Link ports: header parsing, CRC-32, stripping of header and trailer on the
   link side, one asynchronous FIFO per port, the expected-slot rule, absolute
@@ -39,52 +41,82 @@ Units in parentheses are not built yet.
 - Weighting by a 16-bit apodization per element and a time-gain table, with
   rounding and saturation to 18 bits.
 - The window: one SECDED-protected bank per channel of depth 256, 512 or 1024,
-  an erasure map indexed by slot modulo 2D/16, window safety with overrun
-  detection, and the commit pointer.
+  written a sample at a time into its half of the macro row through the write
+  mask, an erasure map indexed by slot modulo 2D/16, window safety with
+  overrun detection, and the commit pointer.
 - Transmit delays computed exactly with a pipelined square root for
   diverging-wave, zone and compound origins, and the focal point issue gate.
 - Steering-based receive delays for every element in every clock, with the
   quadrant-symmetric reference table prefetched 16 entries per clock into
   three row buffers, the window check and the constant f-number aperture.
-- Delay-and-sum with SECDED correction, the include mask, a pipelined adder
-  tree and gain renormalization by included apodization weight.
+- Delay-and-sum with SECDED correction, the include mask (window, aperture,
+  host mask, health mask, erasure, uncorrectable words), a pipelined adder
+  tree and gain renormalization by included apodization weight, with the
+  reciprocal refined by one Newton-Raphson step on a 16-bit mantissa.
 - Envelope detection by programmable I and Q FIRs along each line, log
   compression from the leading one, gain, offset and the end-of-event flush.
 - The memory writer: brick placement, full 256-byte bursts, the in-flight
   write table, the volume header, SIRI, zone and compound volumes with the
-  average excluding the brightest, maximum and minimum operators, and the
-  abort and drain on SLVERR or DECERR.
+  average excluding the brightest, maximum and minimum operators at one voxel
+  per clock in every pass, event and volume ends that follow the sequencer
+  (no timeout), and the abort and drain on SLVERR or DECERR.
+- Channel health: per-channel sum, energy of the upper 8 bits, saturation
+  count and stuck-at-0 and stuck-at-1 masks over a window of 2^K samples of
+  verified frames, kept in RAMs by a pipelined read-modify-write, checked
+  after every completed event against the threshold registers. A failing
+  channel is masked from the next event and writes a record, a port with an
+  incomplete or erased window is not checked, and the host reads the
+  statistics and clears the mask per channel or whole.
+- Live view: the azimuth and elevation center planes of every volume are
+  captured into double-buffered, parity-banked plane buffers and converted to
+  512x512 pixels by a 16-stage CORDIC and bilinear interpolation at one pixel
+  per clock on AXI4-Stream (TLAST per row, TUSER per plane, TID per plane).
+  Lines of a failed group are drawn as zero, and a volume that completes while
+  the previous one is being sent is dropped and counted. The 1x64 build sends
+  the azimuth plane only.
 - The sequencer: event lists, line groups, SIRI, zone and compound pass
   loops, the transmit request, trigger and event watchdogs, two retries with
-  new event IDs, invalid line groups, configuration checks, and the stop on
-  a table double-bit error.
+  new event IDs, invalid line groups, configuration checks of every field and
+  of the issue and window budgets, and the stop on a table double-bit error.
 - The register file: AXI4-Lite with backpressure, shadow registers with a
-  commit bit, table loading with a CRC check, SECDED on every table, a
-  32-entry fault queue and interrupts.
+  commit bit, table loading with a CRC check, SECDED on every table with
+  write-back at the next read of a corrected word, a 32-entry fault queue,
+  interrupts, and a count of every record that a unit or the queue drops.
+  Every fault record is queued within 64 clocks by design (doc/design.rst
+  gives the worst case of each source), and checker assertions bound each
+  source's wait.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys 0.69 with read_slang and Python 3.11.
-The test command is:
+You need Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang and
+Python 3.11. The test command is:
 
 ```
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang on the 1024-channel and the
-64-channel builds), `make test` (every test in dv/tests.list), `make elab`
-(Yosys elaboration checks) and `make mutants` (the mutation table in
-dv/mutants/). `bash .ci/run` installs NumPy and SciPy into build/pydeps and
-then runs `make ci`. Other targets:
+It runs `make lint` (Verible formatting of every RTL file, then Verilator
+-Wall and slang on the 1024-channel and the 64-channel builds), `make test`
+(every test in dv/tests.list), `make elab` (Yosys elaboration checks),
+`make formal` and `make mutants` (the mutation table in dv/mutants/).
+`bash .ci/run` installs NumPy and SciPy into build/pydeps and then runs
+`make ci`. Other targets:
 
 | Command | What it does |
 | --- | --- |
 | `make test TESTS=a,b` | Runs the named tests only |
+| `make synth-units` | Synthesizes and times each unit of the 64-channel build (outside CI) |
+| `make synth` | Synthesizes and times each unit of the 1024-channel build with its RAM macros as black boxes (outside CI, hours) |
 | `make model` | Model-checks the compounding protocol with Rumur (outside CI) |
-| `bash dv/mutants/draw.sh` | Draws mutant lines into dv/mutants/mutants.tsv (rows are only ever added) |
+| `UNITS="a b" bash dv/mutants/draw.sh N` | Draws N mutant lines of the named units into dv/mutants/mutants.tsv (rows are only ever added) |
 
 The 64-channel build is `+define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64`,
-and the window depth is set with `GBF_WIN_DEPTH`.
+and the window depth is set with `GBF_WIN_DEPTH`. The top-level tests run the
+1x64 and 8x8 builds (one port) for most cases, 8x16 for the health tests that
+need two ports, 16x16 (4 ports) in `siri_16x16` and `zone_16x16`, and the
+shipped 32x32 build (16 ports) in `siri_32x32` and `compound_32x32`. The
+32x32 testbench takes about half an hour to build, so these two tests set the
+length of a CI run.
 
 ## Measured results
 
@@ -94,14 +126,20 @@ from synthesis alone, without placement.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Steering-based indices within one sample of the exact index beyond 2 cm (32x32, full sector) | at least 95% | 98.28% | `make test` (`model_index_target`) |
-| Beamformed SNR against the double-precision sum with the same indices | at least 60 dB | 68.7 dB (1x64), 75.4 dB (16x16) | `make test` (`model_snr_target`) |
+| Beamformed SNR against the double-precision sum with the same indices, overall | at least 60 dB | 81.0 dB (1x64), 79.0 dB (16x16), 83.7 dB (16x16 near field) | `make test` (`model_snr_target`) |
+| Same, worst class of focal point by the share of elements included | at least 63 dB (60 dB and 3 dB margin) | 78.8 dB (1x64), 52.1 dB (16x16, below 5% of elements included) | `make test` (`model_snr_target`) |
 | Log output within one code | 99.9% of voxels | 100% (1x64), 99.998% (16x16) | `make test` (`model_snr_target`) |
-| Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% | `make test` (`busy_1x64`) |
-| Window overruns in a 32-event volume with 50% AXI backpressure | none | none | `make test` (`overrun_1x64`) |
-| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, SLVERR) | 64 clocks | 9 to 26 clocks | `make test` (`faults_1x64`, `axi_slverr_1x64`) |
+| Live view pixels within one code of the double-precision conversion | 99.9% of in-sector pixels | 99.999% (1x64), 99.993% and 99.991% (16x16) | `make test` (`model_scv_target`) |
+| TVALID high with TREADY held high, per plane | at least 99% | 99.99% | `make test` (`scv_rate_8x8`, `scv_rate_1x64`, `scv_siri_8x8`) |
+| Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% (SIRI), 85.3% (compound record passes) | `make test` (`busy_1x64`, `compound_busy_1x64`) |
+| Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first and middle passes), 0.9964 (last pass) | `make test` (`cmp_rate`) |
+| Window overruns in a 32-event volume with 50% AXI backpressure | none | none (SIRI); the compound volume fails for another reason (known issues) | `make test` (`overrun_1x64`, `compound_overrun_1x64`) |
+| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 31 clocks | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
+| Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check | `make test` (`hlth_*` unit tests) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
-| Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.006 dB (10.76 dB if renormalized by count) | `make test` (`das_hann_32x32`) |
-| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns | 0 ps or more | 990 ps (gbf_env) to 1818 ps (gbf_das) | `make synth-units` |
+| Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB | `make test` (`das_hann_32x32`) |
+| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement | 0 ps or more | see syn/README.rst; gbf_hlth 1515 ps | `make synth-units` |
+| Worst setup slack of each unit, 1024-channel build, slow corner, after driver sizing | 0 ps or more | 990 ps (gbf_env) to 1477 ps (gbf_reg) on six units; gbf_rxd, gbf_das, gbf_win, gbf_wgt not finished | `make synth` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded | `make formal` |
 | Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
 
@@ -109,17 +147,16 @@ from synthesis alone, without placement.
 
 | Item | Reason |
 | --- | --- |
-| Channel health (gbf_hlth) not built | The health mask input of the delay-and-sum unit is tied to zero. The rule that a port's channels are not checked in an event with an erased slot is in the specification, and its test is planned. |
-| Scan conversion (gbf_scv) not built | `m_axis_tvalid` is held low. The rule that invalid lines are drawn as zero is in the specification, and its test is planned. |
-| No top-level test of a table double-bit error with a reload | The unit tests cover the stop, the record and the restart; the top-level test with a bit-for-bit volume after the reload is not written. |
-| `make synth` (full size with macros), `make pnr` and `make coverage` do not exist yet | Timing so far is from synthesis of each unit of the 64-channel build without placement or hold checks. The 1024-channel build has been linted and elaborated but not synthesized. |
-| The range check does not test the compound operator or `ENV_SHIFT` | The sequencer has no input for these two fields. |
-| Compound first and middle passes accept about 0.8 voxel per clock | Each voxel reads the chunk buffer and the W beats share its read port; backpressure through `cmp_room` absorbs it, and no overrun was seen. |
-| A compound volume whose last voxel never arrives does not end | The single-pass path gives up after 4,096 quiet clocks; the compounding engine has no such timeout. |
-| Window double-bit records can exceed 64 clocks | Records of one focal point are queued one per clock, and a bank whose first error comes while a batch waits is recorded at its next uncorrectable read. Measured worst latency is 13 clocks. |
-| Table error counts can be low | When several table copies or lanes report in the same clock, one error is counted. A corrected apodization word is written back only in a clock without a link word, which can be after the event. |
-| SNR margin in the near field | On focal points with part of the aperture included, the model measures about 61 dB (1x64) and 60 dB (16x16) against the 60 dB target, because the included weight is cut to 10 bits before the reciprocal ROM. |
-| Line groups of one or two lines | A single nappe can wait up to QUAD/16 + 7 - 2L clocks for its row. |
-| Sequencer records | Its four-entry record buffer can drop a record, uncounted, only if unexpected triggers come in nearly every clock. |
-| Window bank hold register | The fakeregfile macros turn out to have a write mask, so the hold register for the even sample is not needed; it is kept and costs area. |
-| Mutants | Of the 30 drawn lines, one did not build and left the table. In the last run before this landing 26 were killed (two of them by checker assertions added for the survivors m09 and m25), and m21 and m28 survive as waived: both change only the value an AXI4 payload holds while its valid is low. `make mutants` gives the current table. |
+| Compound volume under AXI backpressure (`compound_overrun_1x64` fails) | With 50% AXI backpressure, passes 2 and 3 of a 32-event compound volume request origins 1 and 2 instead of 2 and 3, and the volume differs from the model. The same case without backpressure matches bit for bit. The cause is not found yet. |
+| Busy ratio of compound record passes (`compound_busy_1x64` fails) | 0.853 in the first and middle passes of a five-origin compound volume of 128 lines and 400 nappes, against 0.95 (1.000 in the output pass). |
+| Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. The reciprocal is not the cause (the old rule gave 51.4 dB); the rounding of the 18-bit weighted samples, scaled by the renormalization gain of about 18, is the likely one and is not confirmed. Every other class keeps 78 dB or more. |
+| Frames after an event's last window read (`nearfield_wide_1x64` fails) | When the deepest nappe ends before the event's last sample, the frames that arrive after the last window read are counted in `LINK_DROPPED` rather than verified (592 of 672 good frames). The volumes match the model. The specification does not say which count is right; `scv_depth_change_8x8` does not read the link counters for the same reason. |
+| Reference model range check (`lines128_8x8` fails) | The model does not apply the specification's rule `2 min(SPAN, SAMPLES) >= L`, so it expects volumes for a 128-line group with a span of 53 that the design rejects with a configuration error. The model also lacks the new issue limit for one- and two-line groups and the checks of zero timeouts, the alignment of `VOL_BASE` and `VOL_STRIDE` and `PLANES` outside `GRID`. |
+| Issue limit for one- and two-line groups | The configuration check rejects what the datapath cannot sustain with `2 max(L + 4, QUAD/16 + 4, QUAD/16 + 7 - L) <= STEP`. The limit comes from the measured row wait, and the datapath has not been simulated at it. |
+| Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`, which `REC_LOST_TOTAL` does not include. |
+| Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. An event ended by a later event's voxel drops its open chunks with no fault record. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
+| Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
+| Live view line valid bits | The bits are only set within a volume. If a group appears twice in a SIRI event list, succeeds once and then fails every retry, its lines stay valid in the live view while the header marks the group invalid. The drop rule (`LV_DROPPED`) is exercised by the unit tests only. |
+| Full-size synthesis incomplete | `make synth` finished six units (gbf_lnk, gbf_txd, gbf_env, gbf_reg, gbf_seq, gbf_cmp) on RTL that predates the health unit, the live view, the new renormalization, the window write mask and the record changes. gbf_rxd and gbf_das were stopped in ABC after 81 minutes at about 5 GB each when the machine ran out of memory, and gbf_win and gbf_wgt were stopped at the run's deadline. |
+| `make pnr` and `make coverage` do not exist yet | Timing is from synthesis without placement or hold checks. |
+| Mutants | PLACEHOLDER |
