@@ -16,7 +16,7 @@ SHIPPED := GBF_ASAP7_MACROS
 DEFINES.1024 := $(addprefix +define+,$(SHIPPED))
 DEFINES.64 := $(DEFINES.1024) +define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64
 
-.PHONY: ci lint lint.1024 lint.64 lint.format test elab mutants model clean
+.PHONY: ci lint lint.1024 lint.64 lint.format test test-full elab mutants model clean
 
 ci:
 	$(MAKE) lint
@@ -51,6 +51,11 @@ lint.1024 lint.64: lint.%:
 
 test:
 	bash dv/run_tests.sh
+
+# Run the top-level tests of the 1024-channel build, whose testbench takes
+# longer to build than a CI run should
+test-full:
+	TEST_LIST=dv/tests_full.list OUT=build/tests_full FIGURES=build/figures_full.txt bash dv/run_tests.sh
 
 elab:
 	DEFINES="$(SHIPPED)" bash syn/elab.sh

@@ -105,18 +105,20 @@ It runs `make lint` (Verible formatting of every RTL file, then Verilator
 | Command | What it does |
 | --- | --- |
 | `make test TESTS=a,b` | Runs the named tests only |
+| `make test-full` | Runs the top-level tests of the 1024-channel build (outside CI) |
 | `make synth-units` | Synthesizes and times each unit of the 64-channel build (outside CI) |
 | `make synth` | Synthesizes and times each unit of the 1024-channel build with its RAM macros as black boxes (outside CI, hours) |
 | `make model` | Model-checks the compounding protocol with Rumur (outside CI) |
 | `UNITS="a b" bash dv/mutants/draw.sh N` | Draws N mutant lines of the named units into dv/mutants/mutants.tsv (rows are only ever added) |
 
 The 64-channel build is `+define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64`,
-and the window depth is set with `GBF_WIN_DEPTH`. The top-level tests run the
-1x64 and 8x8 builds (one port) for most cases, 8x16 for the health tests that
-need two ports, 16x16 (4 ports) in `siri_16x16` and `zone_16x16`, and the
-shipped 32x32 build (16 ports) in `siri_32x32` and `compound_32x32`. The
-32x32 testbench takes about half an hour to build, so these two tests set the
-length of a CI run.
+and the window depth is set with `GBF_WIN_DEPTH`. In `make test` the top-level
+tests run the 1x64 and 8x8 builds (one port) for most cases, 8x16 (two ports)
+for the health tests that need them, 16x16 (4 ports) in `siri_16x16` and
+`zone_16x16`, and window depths 256 and 1024 on 8x8. The shipped 32x32 build
+(16 ports) is run by `make test-full` (`siri_32x32`, `compound_32x32`, from
+dv/tests_full.list), because its testbench takes more than half an hour to
+build and would double the length of a CI run.
 
 ## Measured results
 
@@ -147,7 +149,8 @@ from synthesis alone, without placement.
 
 | Item | Reason |
 | --- | --- |
-| Compound volume under AXI backpressure (`compound_overrun_1x64` fails) | With 50% AXI backpressure, passes 2 and 3 of a 32-event compound volume request origins 1 and 2 instead of 2 and 3, and the volume differs from the model. The same case without backpressure matches bit for bit. The cause is not found yet. |
+| The 1024-channel top-level tests are outside CI | `siri_32x32` and `compound_32x32` run with `make test-full`. Both passed bit for bit before this release's last merges of the health unit, the live view and the record changes, and have not been run on the final RTL. |
+| Compound volume under AXI backpressure (`compound_overrun_1x64` fails) | With 50% AXI backpressure, a 32-event compound volume differs from the model. Before the memory-writer rate fix, the design issued eight more transmit requests than the model in the second pass (events retried), and six of eight groups ended invalid. Without backpressure the same case matches bit for bit. The cause is not confirmed. |
 | Busy ratio of compound record passes (`compound_busy_1x64` fails) | 0.853 in the first and middle passes of a five-origin compound volume of 128 lines and 400 nappes, against 0.95 (1.000 in the output pass). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. The reciprocal is not the cause (the old rule gave 51.4 dB); the rounding of the 18-bit weighted samples, scaled by the renormalization gain of about 18, is the likely one and is not confirmed. Every other class keeps 78 dB or more. |
 | Frames after an event's last window read (`nearfield_wide_1x64` fails) | When the deepest nappe ends before the event's last sample, the frames that arrive after the last window read are counted in `LINK_DROPPED` rather than verified (592 of 672 good frames). The volumes match the model. The specification does not say which count is right; `scv_depth_change_8x8` does not read the link counters for the same reason. |
