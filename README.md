@@ -133,10 +133,10 @@ from synthesis alone, without placement.
 | Log output within one code | 99.9% of voxels | 100% (1x64), 99.998% (16x16) | `make test` (`model_snr_target`) |
 | Live view pixels within one code of the double-precision conversion | 99.9% of in-sector pixels | 99.999% (1x64), 99.993% and 99.991% (16x16) | `make test` (`model_scv_target`) |
 | TVALID high with TREADY held high, per plane | at least 99% | 99.99% | `make test` (`scv_rate_8x8`, `scv_rate_1x64`, `scv_siri_8x8`) |
-| Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% (SIRI), 85.3% (compound record passes) | `make test` (`busy_1x64`, `compound_busy_1x64`) |
+| Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% (SIRI and a five-origin compound volume) | `make test` (`busy_1x64`, `compound_busy_1x64`) |
 | Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first and middle passes), 0.9964 (last pass) | `make test` (`cmp_rate`) |
-| Window overruns in a 32-event volume with 50% AXI backpressure | none | none (SIRI); the compound volume fails for another reason (known issues) | `make test` (`overrun_1x64`, `compound_overrun_1x64`) |
-| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 31 clocks | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
+| Window overruns in a 32-event volume with 50% AXI backpressure | none | none (SIRI and compound) | `make test` (`overrun_1x64`, `compound_overrun_1x64`) |
+| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 30 clocks | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check | `make test` (`hlth_*` unit tests) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB | `make test` (`das_hann_32x32`) |
@@ -150,8 +150,6 @@ from synthesis alone, without placement.
 | Item | Reason |
 | --- | --- |
 | The 1024-channel top-level tests are outside CI | `siri_32x32` and `compound_32x32` run with `make test-full`. Both passed bit for bit before this release's last merges of the health unit, the live view and the record changes, and have not been run on the final RTL. |
-| Compound volume under AXI backpressure (`compound_overrun_1x64` fails) | With 50% AXI backpressure, a 32-event compound volume differs from the model. Before the memory-writer rate fix, the design issued eight more transmit requests than the model in the second pass (events retried), and six of eight groups ended invalid. Without backpressure the same case matches bit for bit. The cause is not confirmed. |
-| Busy ratio of compound record passes (`compound_busy_1x64` fails) | 0.853 in the first and middle passes of a five-origin compound volume of 128 lines and 400 nappes, against 0.95 (1.000 in the output pass). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. The reciprocal is not the cause (the old rule gave 51.4 dB); the rounding of the 18-bit weighted samples, scaled by the renormalization gain of about 18, is the likely one and is not confirmed. Every other class keeps 78 dB or more. |
 | Frames after an event's last window read (`nearfield_wide_1x64` fails) | When the deepest nappe ends before the event's last sample, the frames that arrive after the last window read are counted in `LINK_DROPPED` rather than verified (592 of 672 good frames). The volumes match the model. The specification does not say which count is right; `scv_depth_change_8x8` does not read the link counters for the same reason. |
 | Reference model range check (`lines128_8x8` fails) | The model does not apply the specification's rule `2 min(SPAN, SAMPLES) >= L`, so it expects volumes for a 128-line group with a span of 53 that the design rejects with a configuration error. The model also lacks the new issue limit for one- and two-line groups and the checks of zero timeouts, the alignment of `VOL_BASE` and `VOL_STRIDE` and `PLANES` outside `GRID`. |
@@ -162,4 +160,4 @@ from synthesis alone, without placement.
 | Live view line valid bits | The bits are only set within a volume. If a group appears twice in a SIRI event list, succeeds once and then fails every retry, its lines stay valid in the live view while the header marks the group invalid. The drop rule (`LV_DROPPED`) is exercised by the unit tests only. |
 | Full-size synthesis incomplete | `make synth` finished six units (gbf_lnk, gbf_txd, gbf_env, gbf_reg, gbf_seq, gbf_cmp) on RTL that predates the health unit, the live view, the new renormalization, the window write mask and the record changes. gbf_rxd and gbf_das were stopped in ABC after 81 minutes at about 5 GB each when the machine ran out of memory, and gbf_win and gbf_wgt were stopped at the run's deadline. |
 | `make pnr` and `make coverage` do not exist yet | Timing is from synthesis without placement or hold checks. |
-| Mutants | PLACEHOLDER |
+| Mutants | The table holds 51 rows: m01 to m30 as before (m29 did not build), and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv, of which m37 and m38 did not build and left the table. Each new row was run once against its tests. Every row of gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv was killed (m50 only after `hlth_reset` gained a read of the statistics before any selection). Of the gbf_rxd rows, m31 to m33 were killed and m34 (the reset value of an aperture valid flag) survives, so gbf_rxd's rows stay out of CI until m34 has a test or an equivalence proof. m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. `make mutants` gives the current table. |
