@@ -15,6 +15,8 @@ big=${SYNTH_BIG:-wgt win das rxd}
 step=${SYNTH_STEP:-all}
 deadline=${SYNTH_DEADLINE:-}
 summary=$work/summary.txt
+run_start=${SYNTH_RUN_START:-$(date +%s)}
+export SYNTH_RUN_START=$run_start
 commit=$(git -C "$root" rev-parse HEAD)
 lines=$work/lines
 mkdir -p "$work" "$lines"
@@ -30,7 +32,11 @@ record() {
 # Shorten the limit to end at the deadline
 shorten_limit() {
   [ -n "$deadline" ] || return 0
-  local left=$(($(date -u -d "$deadline" +%s) - $(date +%s)))
+  local end
+  end=$(date -u -d "$deadline" +%s)
+  # A clock time earlier than the start of the run means the next day
+  [ "$end" -lt "$run_start" ] && end=$((end + 86400))
+  local left=$((end - $(date +%s)))
   [ $left -lt "$limit" ] && limit=$left
   if [ "$limit" -le 0 ]; then
     echo "synth: $top not finished by $deadline"
