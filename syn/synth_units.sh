@@ -29,7 +29,7 @@ run_unit() {
   local log=$work/$top.synth.log
   local report=$work/$top.timing.rpt
   local netlist=$work/results/asap7/$top/$variant/1_2_yosys.v
-  local start libs cells macros wns tns verdict
+  local start libs lefs cells macros wns tns verdict
 
   if [ ! -f "$source" ]; then
     echo "synth-units: $top has no source, skipped"
@@ -61,10 +61,12 @@ run_unit() {
   fi
   echo "synth-units: $top, synthesis took $(($(date +%s) - start)) s"
 
-  # Time the netlist at the slow corner
+  # Size the drivers and time the netlist at the slow corner
   libs=$("${flow[@]}" DESIGN_NAME="$top" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
-  GBF_LIBS=$libs GBF_NETLIST=$netlist GBF_TOP=$top GBF_SDC=$root/syn/constraint.sdc \
-    sta -no_init -no_splash -exit "$root/syn/unit_timing.tcl" >"$report" 2>&1
+  lefs=$("${flow[@]}" DESIGN_NAME="$top" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS |
+    sed -n 's/^[A-Z_]*LEFS*: //p' | tr '\n' ' ')
+  GBF_LIBS=$libs GBF_LEFS=$lefs GBF_NETLIST=$netlist GBF_TOP=$top GBF_SDC=$root/syn/constraint.sdc \
+    openroad -no_init -no_splash -exit "$root/syn/unit_timing.tcl" >"$report" 2>&1
   read -r cells macros < <(sed -n 's/^== cells \([0-9]*\) macros \([0-9]*\)$/\1 \2/p' "$report")
   wns=$(awk '/^== report_worst_slack/ { getline; print $NF }' "$report")
   tns=$(awk '/^== report_tns/ { getline; print $NF }' "$report")
