@@ -235,6 +235,8 @@ def check_reference(data, reference, members):
     # Recompute sparse points element by element from the formulas
     sparse = [name for name in members if name == "near_field_below_5"]
     if not sparse:
+        print(f"{NAME}: {data['label']}: no sparse class of {target.CLASS_MIN_POINTS} points, "
+              f"scalar recomputation not run", flush=True)
         return failures
     lines = data["events"][0]["include"].shape[1]
     points = np.flatnonzero(members[sparse[0]])
@@ -294,13 +296,17 @@ def describe_classes(data, reference, members):
 
 
 def report(data, reference, members, label, stages):
+    """Print the SNR overall and per class; returns the worst class and its SNR."""
     value = run_stages(data, stages)
-    parts = [f"{snr_db(reference[m], value[m]):6.2f}" for m in members.values()]
+    figures = {name: snr_db(reference[m], value[m]) for name, m in members.items()}
+    parts = [f"{figure:6.2f}" for figure in figures.values()]
     print(f"{NAME}: {data['label']}: {label:<44} {snr_db(reference, value):6.2f} " + " ".join(parts), flush=True)
-    return value
+    worst = min(figures, key=figures.get)
+    data["worst"][label] = (worst, figures[worst])
 
 
 def probe(data):
+    data["worst"] = {}
     reference = double_sum(data, data["samples"].astype(np.float64))
     members = class_members(data)
     failures = check_reference(data, reference, members)
@@ -332,16 +338,29 @@ def probe(data):
 def main():
     parser = argparse.ArgumentParser(description="Beamformed SNR per class with each datapath stage made exact")
     parser.add_argument("--config", default="16x16", choices=list(target.CONFIGS) + ["all"])
-    parser.add_argument("--seed", type=int, help="scene and noise seed in place of the configuration's own")
+    parser.add_argument("--seed", type=int, nargs="+", help="scene and noise seeds in place of the configuration's own")
     args = parser.parse_args()
     labels = list(target.CONFIGS) if args.config == "all" else [args.config]
     start_time = time.time()
     failures = []
+    worst = {}
     for label in labels:
-        spec = dict(target.CONFIGS[label])
-        if args.seed is not None:
-            spec["seed"] = args.seed
-        failures += probe(prepare(label, spec))
+        for seed in args.seed or [target.CONFIGS[label]["seed"]]:
+            print(f"{NAME}: {label}: seed {seed}", flush=True)
+            data = prepare(label, dict(target.CONFIGS[label], seed=seed))
+            failures += probe(data)
+            worst[(label, seed)] = data["worst"]
+
+    # Summarize the worst class of every run under the main settings
+    settings = {"specification": "specification formats", "exact": "weighted and window samples exact",
+                "20 bits": "weighted and window samples 20 bits", "22 bits": "weighted and window samples 22 bits"}
+    print(f"{NAME}: lowest class SNR in dB, over classes of {target.CLASS_MIN_POINTS} points or more", flush=True)
+    print(f"{NAME}: {'run':<20} " + " ".join(f"{short:>13}" for short in settings) + "  class at the specification",
+          flush=True)
+    for (label, seed), figures in worst.items():
+        cells = " ".join(f"{figures[setting][1]:13.2f}" for setting in settings.values())
+        print(f"{NAME}: {label + ' seed ' + str(seed):<20} {cells}  {figures['specification formats'][0]}",
+              flush=True)
     print(f"{NAME}: {time.time() - start_time:.1f} s")
     if failures:
         print(f"FAIL {NAME}: {'; '.join(failures)}")
