@@ -606,6 +606,7 @@ module tb_top;
             (action.command == "WAIT_STOPPED" && words.size() == 1) ||
             (action.command == "INJECT_TBL" && words.size() == 3) ||
             (action.command == "WAIT_STREAM" && words.size() == 2) ||
+            (action.command == "STREAM_READY" && words.size() == 2) ||
             (action.command == "CHECK_RECORDS" && words.size() == 1)))
         fail_now($sformatf("host.txt line %0d: cannot read %s", line_number, line));
       actions.push_back(action);
@@ -973,6 +974,10 @@ module tb_top;
         end
         "WAIT_VOLUME", "WAIT_STOPPED": host_wait(action);
         "WAIT_STREAM": wait_stream(int'(action.address));
+        "STREAM_READY": begin
+          u_sink.ready_percent = int'(action.address);
+          $display("[%0d] host: tready now %0d%% random", core_cycle, u_sink.ready_percent);
+        end
         "CHECK_RECORDS": check_records();
         "INJECT_TBL": u_inject.arm_table(int'(action.address), int'(action.data));
         default: ;

@@ -330,7 +330,7 @@ def generate(case_path, outdir):
         handle.write("".join(f"{address:08x} {text}\n" for address, text in mem_lines))
     log(f"gen: {len(mem_lines)} memory words expected")
     if scv.enabled(spec):
-        scv.write_planes(outdir, setups, runs, volume_bricks, volume_valid, log)
+        scv.write_planes(outdir, setups, runs, volume_bricks, volume_valid, log, spec)
 
     # Write the host actions
     actions = host_actions(setup, spec, runs, attempts, counters, values, volumes, records,
@@ -418,7 +418,7 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
         if monitor and monitor.settings.clear_after is not None:
             between[monitor.settings.clear_after] = lambda: health.clear_actions(
                 actions, monitor, spec.get("health", {}).get("clear_one", []))
-        scv.run_actions(actions, setups, spec, volumes, between)
+        scv.run_actions(actions, setups, spec, volumes, between, runs)
     else:
         actions.write(regs["CTRL"], host.CTRL_START)
         actions.wait_volume(volumes - 1)

@@ -120,6 +120,9 @@ class HostList:
     def wait_stream(self, planes):
         self.lines.append(f"WAIT_STREAM {planes:x}")
 
+    def stream_ready(self, percent):
+        self.lines.append(f"STREAM_READY {percent:x}")
+
     def check_records(self):
         self.lines.append("CHECK_RECORDS")
 

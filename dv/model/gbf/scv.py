@@ -184,11 +184,38 @@ def volume_setups(setup, spec, volumes):
     return setups
 
 
-def write_planes(outdir, setups, runs, volume_bricks, volume_valid, log):
-    """Expected planes of every volume sent, and the stream order in view.txt."""
-    lines = []
+def held_volumes(spec):
+    """Volumes run back to back while tready is held low."""
+    return spec.get("live_view", {}).get("hold", 0)
+
+
+def sent_volumes(runs, spec):
+    """Numbers of the volumes sent and of those dropped.
+
+    While tready is held low the first volume to complete stays in sending, so
+    every later one that completes is dropped. Aborted volumes are neither.
+    """
+    hold = held_volumes(spec)
+    sent = []
+    dropped = []
     for run in runs:
         if run.aborted:
+            continue
+        if run.number < hold and any(number < hold for number in sent):
+            dropped.append(run.number)
+        else:
+            sent.append(run.number)
+    return sent, dropped
+
+
+def write_planes(outdir, setups, runs, volume_bricks, volume_valid, log, spec=None):
+    """Expected planes of every volume sent, and the stream order in view.txt."""
+    lines = []
+    sent, dropped = sent_volumes(runs, spec or {})
+    for number in dropped:
+        log(f"gen: live view volume {number} dropped")
+    for run in runs:
+        if run.number not in sent:
             continue
         setup = setups[run.number]
         voxels, _ = capture(setup, volume_bricks[run.number], volume_valid[run.number])
@@ -207,15 +234,43 @@ def write_planes(outdir, setups, runs, volume_bricks, volume_valid, log):
 def stream_cycles(setups, runs, spec):
     """Rough clocks to send every plane under the sink's tready share."""
     ready = max(spec.get("testbench", {}).get("axis_ready", 70), 10)
-    planes = sum(plane_count(setups[run.number]) for run in runs if not run.aborted)
+    sent, _ = sent_volumes(runs, spec)
+    planes = sum(plane_count(setups[number]) for number in sent)
     return planes * SIZE * SIZE * 100 // ready
 
 
-def run_actions(actions, setups, spec, volumes, between=None):
-    """Run one volume per START and wait for its planes, so no volume is dropped."""
+def run_actions(actions, setups, spec, volumes, between=None, runs=None):
+    """Run one volume per START and wait for its planes, so no volume is dropped.
+
+    With a hold, the first volumes run back to back under a single START while
+    tready is low, and all but the first of them are dropped.
+    """
     regs = host.REG
     planes = 0
-    for number in range(volumes):
+    hold = held_volumes(spec)
+    if hold:
+        if hold > volumes or spec["live_view"].get("depth_change") or any(run.aborted for run in runs):
+            raise ValueError("a live view hold needs volumes that complete and one working set")
+        ready = spec.get("testbench", {}).get("axis_ready", 70)
+
+        # Run the held volumes with tready low
+        actions.stream_ready(0)
+        actions.write(regs["CTRL"], host.CTRL_START)
+        actions.wait_volume(hold - 1)
+        actions.write(regs["CTRL"], host.CTRL_STOP)
+        actions.wait_stopped()
+
+        # Read the drop count a few reads after the stop, because the specification gives it no latency
+        actions.delay(4)
+        actions.read(REG["LV_STATUS"], 1 | (1 << 16), 0xFFFF0001)
+        actions.read(REG["LV_DROPPED"], hold - 1, 0xFFFF)
+
+        # Release tready and wait for the first volume
+        actions.stream_ready(ready)
+        planes += plane_count(setups[0])
+        actions.wait_stream(planes)
+        actions.read(REG["LV_STATUS"], 1 << 16, 0xFFFF0001)
+    for number in range(hold, volumes):
         setup = setups[number]
         actions.write(regs["CTRL"], host.CTRL_START)
         actions.delay(len(setup.events) // 2 + 8)
@@ -235,5 +290,6 @@ def run_actions(actions, setups, spec, volumes, between=None):
         if between and number in between:
             between[number]()
     if enabled(spec):
-        actions.read(REG["LV_STATUS"], volumes << 16, 0xFFFF0001)
-        actions.read(REG["LV_DROPPED"], 0, 0xFFFF)
+        dropped = max(hold - 1, 0)
+        actions.read(REG["LV_STATUS"], (volumes - dropped) << 16, 0xFFFF0001)
+        actions.read(REG["LV_DROPPED"], dropped, 0xFFFF)
