@@ -178,9 +178,17 @@ Top-level tests
    * - ``siri_32x32``, ``compound_32x32``
      - The shipped 1024-channel build with 16 ports, a short SIRI scan and a
        two-origin compound volume
+   * - ``zone_32x32``, ``lines64_32x32``
+     - The shipped build with a 2x2 zone volume of 4-line groups over 16
+       nappes, and a SIRI volume of one 64-line group over 12 nappes. Both
+       run in ``make test-full`` and share the build of ``siri_32x32``
    * - ``siri_16x16``, ``zone_16x16``
      - The 16x16 build with 4 ports, 64 lines per group in SIRI and a zone
        volume of 16-line groups
+   * - ``compound_16x16``
+     - Three compound origins on the 16x16 build, steered to (0, 0), (-8, 4)
+       and (8, -4) degrees in azimuth and elevation, with the average
+       excluding the brightest and two masked channels
    * - ``lines64_8x8``, ``lines128_8x8``, ``lines128_span80_8x8``
      - 64 and 128 lines per group
    * - ``siri_8x8_d256``, ``siri_8x8_d1024``
@@ -218,6 +226,19 @@ Top-level tests
      - The line group that crosses both centre planes loses every trigger in
        the second volume: its lines are zero and the rest of the planes are
        the second volume's
+   * - ``lv_dropped_8x8``
+     - ``m_axis_tready`` held low while three volumes run under one ``START``.
+       The first volume stays in sending, the next two are dropped, and
+       ``LV_STATUS`` and ``LV_DROPPED`` are read before and after
+       ``m_axis_tready`` is released. The fourth volume, in which the line
+       group crossing both centre planes loses every trigger, is captured
+       into the buffer the dropped volumes filled. Only the first and fourth
+       volumes may appear on the stream, each pixel for pixel
+   * - ``lv_group_twice_8x8``
+     - The line group crossing both centre planes is the first and the last
+       event of the list. In the second volume its first event succeeds and
+       its last loses every trigger, so the header marks it invalid and its
+       lines must be zero in both planes
    * - ``scv_depth_change_8x8``
      - ``NAPPES`` and the live view geometry committed while the first volume
        runs: the first volume is drawn at the old scale and the second at the

@@ -22,6 +22,7 @@ HOST_PATTERNS = [
     re.compile(r"^WAIT_VOLUME [0-9a-f]+$"),
     re.compile(r"^WAIT_STOPPED$"),
     re.compile(r"^WAIT_STREAM [0-9a-f]+$"),
+    re.compile(r"^STREAM_READY [0-9a-f]+$"),
     re.compile(r"^CHECK_RECORDS$"),
     re.compile(r"^INJECT_TBL [0-7] [0-9a-f]+$"),
 ]
