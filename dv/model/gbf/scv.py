@@ -240,10 +240,10 @@ def stream_cycles(setups, runs, spec):
 
 
 def run_actions(actions, setups, spec, volumes, between=None, runs=None):
-    """Run one volume per START and wait for its planes, so no volume is dropped.
+    """Run one volume per START and wait for its planes, so none of them is dropped.
 
-    With a hold, the first volumes run back to back under a single START while
-    tready is low, and all but the first of them are dropped.
+    A hold first runs that many volumes back to back under one START while
+    tready is low, so all but the first of them are dropped.
     """
     regs = host.REG
     planes = 0
