@@ -308,7 +308,7 @@ gbf_txd u_txd (
 
   // Flow control
   // Commit: 0 holds, 1 random frames, 2 random frames up to a hold point, then
-  // everything at once.
+  // everything at once, 3 everything from the start of the event.
   int commit_mode;
   int commit_percent;
   int commit_hold;
@@ -322,7 +322,9 @@ gbf_txd u_txd (
   int room_hold;
 
   always @(posedge clk) begin
-    if (commit_mode == 0 || !evt_started || planning || cycle < evt_start_cycle + WARM_CLOCKS) begin
+    if (commit_mode == 3) begin
+      win_commit <= {1'b0, cfg_samples};
+    end else if (commit_mode == 0 || !evt_started || planning || cycle < evt_start_cycle + WARM_CLOCKS) begin
       win_commit <= '0;
     end else if (commit_mode == 2 && commit_release) begin
       win_commit <= {1'b0, cfg_samples};
@@ -855,6 +857,58 @@ gbf_txd u_txd (
     $display("event started in the first clock after the reset completed");
   endtask
 
+  // Pitch changed twice, at every offset into the element walk
+  // Each event starts in the clock that restores the pitch and has every sample
+  // committed, so its first points read the aperture as soon as rows are ready.
+  task automatic test_pitch();
+    int pitch;
+    int other;
+    int changed;
+    int qi;
+    int qj;
+    real extent;
+    commit_mode = 3;
+    room_mode = 0;
+    set_depth(30.0, 45.0, 4, 330);
+
+    // Put the edge of the aperture halfway out to the farthest element
+    extent = PITCH_SAMPLES / 2.0 * $sqrt((2.0 * GBF_QCOLS - 1) ** 2 +
+                                         ((GBF_ROWS > 1) ? (2.0 * GBF_QROWS - 1) ** 2 : 0.0));
+    cfg_fnum <= 8'(int'(cfg_r0 / extent));
+    make_ref(4, PITCH_SAMPLES);
+    load_ref(4);
+    cfg_lines <= 8'd2;
+    clocks(1);
+    place_window(0, 30, 30, 2, 1, 20, 330, 0);
+    pitch = cfg_pitch;
+    other = pitch / 2;
+
+    // Check that constants left from the other pitch would change the mask
+    changed = 0;
+    for (int q = 0; q < GBF_QUAD; q++) begin
+      qi = q % GBF_QCOLS;
+      qj = q / GBF_QCOLS;
+      if (model_inside(cfg_r0, cfg_fnum, pitch, qi, qj, GBF_ROWS) !=
+          model_inside(cfg_r0, cfg_fnum, other, qi, qj, GBF_ROWS))
+        changed++;
+    end
+    $display("pitch %0d and %0d differ in the aperture of %0d of %0d elements at the first nappe",
+             pitch, other, changed, GBF_QUAD);
+    if (changed == 0) fail("the two pitches give the same aperture");
+
+    // Sweep the offset of the second change over the walk and past its end
+    for (int offset = 1; offset <= GBF_QUAD + 8; offset++) begin
+      clocks(GBF_QUAD + 16);
+      prepare_event(0, 30, 30, 2, 1);
+      cfg_pitch <= 16'(other);
+      clocks(offset);
+      cfg_pitch <= 16'(pitch);
+      start_event(1'b0);
+      finish_event(-1);
+      $display("pitch restored %0d clocks after the first change", offset);
+    end
+  endtask
+
   initial begin
     tbl_ld_en = 1'b0;
     tbl_ld_sel = '0;
@@ -905,6 +959,7 @@ gbf_txd u_txd (
     else if (starts_with(test_name, "rxd_deep")) test_deep();
     else if (starts_with(test_name, "rxd_tbl_error")) test_table_error();
     else if (starts_with(test_name, "rxd_reset")) test_reset();
+    else if (starts_with(test_name, "rxd_pitch")) test_pitch();
     else fail("unknown test");
     clocks(10);
     $display(
