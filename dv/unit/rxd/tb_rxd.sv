@@ -417,7 +417,7 @@ gbf_txd u_txd (
              rxd_rd_index[e*IW+:IW],
              rxd_rd_outwin[e],
              rxd_rd_outap[e],
-             IW'(index),
+             index & ((64'd1 << IW) - 1),
              outwin,
              !in_aperture,
              index
