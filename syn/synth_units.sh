@@ -11,6 +11,7 @@ limit=${SYNTH_LIMIT:-1200}
 cores=${NUM_CORES:-2}
 units=${UNITS:-lnk wgt win txd rxd das env reg seq cmp}
 variant=64
+step=${SYNTH_STEP:-all}
 summary=$work/summary.txt
 mkdir -p "$work"
 
@@ -43,25 +44,34 @@ run_unit() {
   fi
 
   # Synthesize
-  echo "synth-units: $top, synthesis (limit $limit s, log in ${log#"$root"/})"
-  start=$(date +%s)
-  "${flow[@]}" DESIGN_NAME="$top" clean_synth >/dev/null 2>&1
-  timeout -k 30 "$limit" "${flow[@]}" DESIGN_NAME="$top" synth >"$log" 2>&1
-  local status=$?
-  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
-    echo "synth-units: $top ran past $limit s and was stopped"
-    record "$top" - - - - "FAIL timeout"
-    return 1
+  if [ "$step" = timing ]; then
+    echo "synth-units: $top, timing the netlist already in ${netlist#"$root"/}"
+    [ -f "$netlist" ] || {
+      echo "synth-units: $top has no netlist to time"
+      record "$top" - - - - "FAIL no netlist"
+      return 1
+    }
+  else
+    echo "synth-units: $top, synthesis (limit $limit s, log in ${log#"$root"/})"
+    start=$(date +%s)
+    "${flow[@]}" DESIGN_NAME="$top" clean_synth >/dev/null 2>&1
+    timeout -k 30 "$limit" "${flow[@]}" DESIGN_NAME="$top" synth >"$log" 2>&1
+    local status=$?
+    if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+      echo "synth-units: $top ran past $limit s and was stopped"
+      record "$top" - - - - "FAIL timeout"
+      return 1
+    fi
+    if [ $status -ne 0 ] || [ ! -f "$netlist" ]; then
+      echo "synth-units: $top, synthesis failed"
+      grep -E -m 10 'ERROR|Error' "$log" | sed 's/^/  /'
+      record "$top" - - - - "FAIL synthesis"
+      return 1
+    fi
+    echo "synth-units: $top, synthesis took $(($(date +%s) - start)) s"
   fi
-  if [ $status -ne 0 ] || [ ! -f "$netlist" ]; then
-    echo "synth-units: $top, synthesis failed"
-    grep -E -m 10 'ERROR|Error' "$log" | sed 's/^/  /'
-    record "$top" - - - - "FAIL synthesis"
-    return 1
-  fi
-  echo "synth-units: $top, synthesis took $(($(date +%s) - start)) s"
 
-  # Size the drivers and time the netlist at the slow corner
+  # Buffer, size and time the netlist at the slow corner
   libs=$("${flow[@]}" DESIGN_NAME="$top" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
   lefs=$("${flow[@]}" DESIGN_NAME="$top" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS |
     sed -n 's/^[A-Z_]*LEFS*: //p' | tr '\n' ' ')

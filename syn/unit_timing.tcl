@@ -19,12 +19,13 @@ read_sdc $::env(GBF_SDC)
 # recovery checks mean nothing yet.
 set sta_recovery_removal_checks_enabled 0
 
-# Size the drivers in OpenROAD as the flow does before placement. Yosys can
-# leave one small inverter on a net of several hundred loads, such as a
-# reset synchronizer that it merged across ports.
+# Buffer and size the nets in OpenROAD before timing. Yosys leaves every net
+# on one driver, such as a reset synchronizer merged across ports or the
+# write mask bit shared by all window macros of a port, and without
+# placement only the gain-based mode of repair_design inserts buffers.
 if {$repair} {
   puts "== worst slack before repair [format %.1f [expr {[sta::worst_slack_cmd max] * 1e12}]]"
-  repair_design
+  repair_design -pre_placement
 }
 
 # Check the constraints
