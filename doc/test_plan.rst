@@ -172,6 +172,20 @@ Top-level tests
      - 32 events with 50% AXI backpressure and no overrun
    * - ``config_reject_1x64``
      - Configurations at and just past the issue and window budgets
+   * - ``config_rules_1x64``, ``config_fields_1x64``
+     - After two clean volumes, one rejected ``START`` for each check and
+       for each field of the range check, every one with a single value out
+       of its range (an offset of ``SPAN = D + 1`` also fails the window
+       check). Each must write exactly the config record whose detail bits
+       the model predicts
+   * - ``lines128_reject_8x8``
+     - A 128-line group with a span of 53, which breaks
+       ``2 min(SPAN, SAMPLES) >= L``. The first ``START`` must write one
+       config record with the range bit and start no volume
+   * - ``issue_l1_1x64``, ``issue_l2_1x64``
+     - Groups of one and of two lines over 512 nappes with ``STEP`` at the
+       smallest value that the issue check accepts (16 and 14), bit for bit,
+       then a ``START`` with ``STEP`` one below, which must be rejected
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, and an access in
        the first clock after it ends
@@ -181,7 +195,7 @@ Top-level tests
    * - ``siri_16x16``, ``zone_16x16``
      - The 16x16 build with 4 ports, 64 lines per group in SIRI and a zone
        volume of 16-line groups
-   * - ``lines64_8x8``, ``lines128_8x8``, ``lines128_span80_8x8``
+   * - ``lines64_8x8``, ``lines128_span80_8x8``
      - 64 and 128 lines per group
    * - ``siri_8x8_d256``, ``siri_8x8_d1024``
      - Window depths 256 and 1024 with the span at the window budget

@@ -210,6 +210,8 @@ def generate(case_path, outdir):
     setup.trig_timeout = spec.get("trig_timeout", 8 * timing["trig_delay"] + 256)
     setup.evt_timeout = spec.get("evt_timeout", 2 * 8 * setup.samples + 65536)
     detail = geometry.check_config(setup)
+    if spec.get("rejected_at_start"):
+        return generate_rejected(setup, spec, name, outdir, detail, timing)
     if detail:
         raise ValueError(f"the case configuration fails the checks (detail {detail:#x})")
     log(f"gen: {setup.rows}x{setup.cols}, D {setup.depth}, L {setup.lines}, N {setup.nappes}, "
@@ -458,27 +460,9 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     if monitor:
         monitor.final_reads(actions, spec.get("health", {}).get("read_elements", []))
 
-    # Start configurations just past a budget
+    # Start configurations that the checks reject
     for change in spec.get("rejects", []):
-        trial = dict(step=setup.step, span=setup.span, skew=setup.skew)
-        for key, delta in change.items():
-            trial[key] += delta
-        saved = (setup.step, setup.span, setup.skew)
-        setup.step, setup.span, setup.skew = trial["step"], trial["span"], trial["skew"]
-        detail = geometry.check_config(setup)
-        setup.step, setup.span, setup.skew = saved
-        if not detail:
-            raise ValueError(f"reject {change} passes the checks")
-        actions.write(regs["STEP"], trial["step"])
-        actions.write(regs["SPAN"], trial["span"])
-        actions.write(regs["SKEW"], trial["skew"])
-        actions.write(regs["CTRL"], host.CTRL_START)
-        actions.delay(32)
-        actions.read(regs["STATUS"], 1 << 2, 0x1F)
-        records.append(volume.record(fixed.FT_CONFIG, None, 0, None, None, detail))
-        actions.write(regs["STEP"], setup.step)
-        actions.write(regs["SPAN"], setup.span)
-        actions.write(regs["SKEW"], setup.skew)
+        reject_actions(setup, actions, records, change)
 
     # Drain the fault queue
     queued = min(len(records), 32)
@@ -488,6 +472,117 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     if restart:
         table_restart(setup, actions, records, restart)
     return actions
+
+
+CHECK_NAMES = {"issue": fixed.CE_ISSUE, "window": fixed.CE_WINDOW, "zones": fixed.CE_ZONES,
+               "tables": fixed.CE_TABLES, "range": fixed.CE_RANGE}
+
+
+def reject_overrides(setup, change):
+    """Register values of a rejected START, from offsets to step, span and skew and from named registers."""
+    overrides = {}
+    for key in ("step", "span", "skew"):
+        if key in change:
+            overrides[key.upper()] = getattr(setup, key) + change[key]
+    overrides.update(change.get("registers", {}))
+    return overrides
+
+
+def check_clocks(setup, fields):
+    """Clocks that the checks at START take, with the zone pass in zone mode."""
+    clocks = fields["events"] + 12
+    if fields["mode"] == geometry.MODES["zone"]:
+        groups = set(group for group, _ in setup.events[:fields["events"]])
+        clocks += 256 + 3 * len(groups) + sum(setup.groups[group][3] for group in groups)
+    return clocks
+
+
+def reject_actions(setup, actions, records, change):
+    """Write one configuration, START it, expect the config record of the model and restore the setup."""
+    regs = host.REG
+    overrides = reject_overrides(setup, change)
+    table = change.get("table")
+    tables_valid = 0xFF & ~(1 << table) if table is not None else 0xFF
+    detail = geometry.check_config(setup, tables_valid=tables_valid, overrides=overrides)
+    if not detail:
+        raise ValueError(f"reject {change} passes the checks")
+    if "expect" in change:
+        expected = sum(CHECK_NAMES[check] for check in change["expect"])
+        if detail != expected:
+            raise ValueError(f"reject {change} fails the checks {detail:#x}, not {expected:#x}")
+    log(f"gen: reject {change}, detail {detail:#x}")
+
+    # Write the failing values and start
+    for name, value in overrides.items():
+        actions.write(regs[name], value)
+    if table is not None:
+        actions.write(regs["TBL_SEL"], table)
+        actions.read(regs["TBL_VALID"], tables_valid, 0xFF)
+    actions.write(regs["CTRL"], host.CTRL_START)
+
+    # Wait out the checks, with a margin for invalid event counts
+    fields = geometry.working_fields(setup, overrides)
+    actions.delay(32 + check_clocks(setup, fields) // 2)
+    actions.read(regs["STATUS"], 1 << 2, 0x1F)
+    records.append(volume.record(fixed.FT_CONFIG, None, 0, None, None, detail))
+
+    # Restore the working values
+    shadow = dict(host.shadow_values(setup))
+    for name in overrides:
+        actions.write(regs[name], shadow[regs[name]])
+    if table is not None:
+        actions.load_table(table, host.table_words(setup)[table])
+        actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
+
+
+def generate_rejected(setup, spec, name, outdir, detail, timing):
+    """A case whose own configuration fails the checks: one START, one config record, no volume."""
+    if not detail:
+        raise ValueError("the case is marked rejected_at_start, but its configuration passes the checks")
+    if "expect" in spec and detail != sum(CHECK_NAMES[check] for check in spec["expect"]):
+        raise ValueError(f"the case configuration fails the checks {detail:#x}, not those of expect")
+    log(f"gen: {setup.rows}x{setup.cols}, D {setup.depth}, L {setup.lines}, N {setup.nappes}, "
+        f"samples {setup.samples}, step {setup.step / 16:g}, span {setup.span}, rejected with detail {detail:#x}")
+    regs = host.REG
+    actions = host.HostList()
+    records = [volume.record(fixed.FT_CONFIG, None, 0, None, None, detail)]
+
+    # Load, start and expect the record
+    actions.read(regs["ID"], host.ID_VALUE)
+    actions.read(regs["BUILD"], setup.cols | (setup.rows << 8) | (setup.depth << 16))
+    actions.load_tables(setup)
+    actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
+    actions.shadow(setup)
+    actions.write(regs["CTRL"], host.CTRL_START)
+    actions.delay(32 + check_clocks(setup, geometry.working_fields(setup)) // 2)
+    actions.read(regs["STATUS"], 1 << 2, 0xFFFF001F)
+    actions.wait_stopped()
+    actions.read(regs["FAULT_STATUS"], 1, 0xFFFF003F)
+    actions.check_records()
+    actions.read(regs["FAULT_STATUS"], 0, 0xFFFF003F)
+
+    # Write the case files
+    with open(os.path.join(outdir, "host.txt"), "w") as handle:
+        handle.write(actions.text())
+    with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
+        handle.write("".join(f"{word0} {word1}\n" for word0, word1 in records))
+    for empty in ("expected_mem.txt", "faults.txt"):
+        open(os.path.join(outdir, empty), "w").close()
+    config = [
+        ("case", name), ("rows", setup.rows), ("cols", setup.cols), ("depth", setup.depth),
+        ("channels", setup.n_ch), ("ports", setup.ports), ("volumes", 0), ("samples", setup.samples),
+        ("frames", setup.samples // 16), ("passes", setup.passes), ("events", len(setup.events)),
+        ("vol_base", f"{setup.vol_base:08x}"), ("vol_stride", f"{setup.vol_stride:08x}"),
+        ("vol_ring", setup.vol_ring), ("trig_delay", timing["trig_delay"]),
+        ("frame_latency_max", timing["frame_latency_max"]),
+        ("link_clk_mhz", timing["link_clk_mhz"]), ("core_clk_mhz", timing["core_clk_mhz"]),
+    ]
+    config += [(f"link_skew_{port}", 0) for port in range(setup.ports)]
+    config += [("axi_backpressure", 0), ("cycles_estimate", len(actions.lines) * 8)]
+    with open(os.path.join(outdir, "config.txt"), "w") as handle:
+        handle.write("".join(f"{key}={value}\n" for key, value in config))
+    log(f"gen: wrote {outdir}")
+    return setup, [], records
 
 
 def table_restart(setup, actions, records, restart):

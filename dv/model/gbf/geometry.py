@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import fixed
+from . import fixed, host
 
 SOUND_SPEED = 1540.0
 SAMPLE_RATE = 40e6
@@ -230,57 +230,137 @@ def fir_taps(setup, window_len=8):
 
 
 def window_limit(setup, step=None, skew=None):
-    """Largest SPAN that the window budget accepts."""
+    """Largest SPAN that the window check accepts ("Operation")."""
     step = setup.step if step is None else step
     skew = setup.skew if skew is None else skew
     return setup.depth - (-(-step // 16)) - 32 - (-(-skew // 8)) - 8
 
 
 def issue_limit(setup, lines=None):
-    """Smallest STEP that the issue budget accepts."""
+    """Smallest STEP that the issue check accepts ("Operation").
+
+    A group of one or two lines issues its nappe before the next reference row
+    is fetched, so its nappe takes QUAD / 16 + 7 - L clocks.
+    """
     lines = setup.lines if lines is None else lines
-    return 2 * (max(lines, setup.quad // 16) + 4)
+    row_fetch = setup.quad // 16
+    return 2 * max(lines + 4, row_fetch + 4, row_fetch + 7 - lines)
 
 
-def check_config(setup, tables_valid=0xFF):
-    """Failed-check bits of the configuration checks at START."""
+def working_fields(setup, overrides=None):
+    """Working-set fields as START reads them from the shadow registers ("Shadow registers").
+
+    The values are those of the register writes, cut to the field widths, so a
+    rejection test can name a register value that the Setup cannot hold.
+    """
+    regs = dict(host.shadow_values(setup))
+    for name, value in (overrides or {}).items():
+        regs[host.REG[name]] = value & 0xFFFFFFFF
+    mode = regs[host.REG["MODE"]]
+    grid = regs[host.REG["GRID"]]
+    planes = regs[host.REG["PLANES"]]
+    return {
+        "mode": mode & 0x3, "operator": (mode >> 2) & 0x3, "zone_code": (mode >> 4) & 0x3,
+        "passes": (mode >> 8) & 0x1F,
+        "events": regs[host.REG["EVENTS"]] & 0x1FF,
+        "lines": regs[host.REG["LINES"]] & 0xFF,
+        "nappes": regs[host.REG["NAPPES"]] & 0x3FF,
+        "samples": regs[host.REG["SAMPLES"]] & 0x3FFF,
+        "step": regs[host.REG["STEP"]] & 0x1FFF,
+        "span": regs[host.REG["SPAN"]] & 0x7FF,
+        "r0": regs[host.REG["NAPPE_R0"]] & 0xFFFF,
+        "dr": regs[host.REG["NAPPE_DR"]] & 0xFFF,
+        "skew": regs[host.REG["SKEW"]] & 0xFF,
+        "env_shift": regs[host.REG["ENV_SHIFT"]] & 0xF,
+        "vol_base": regs[host.REG["VOL_BASE"]],
+        "vol_stride": regs[host.REG["VOL_STRIDE"]],
+        "vol_ring": regs[host.REG["VOL_RING"]] & 0x7,
+        "trig_timeout": regs[host.REG["TRIG_TIMEOUT"]] & 0xFFFFFF,
+        "evt_timeout": regs[host.REG["EVT_TIMEOUT"]],
+        "grid_az": grid & 0x7F, "grid_el": (grid >> 8) & 0x7F,
+        "plane_el": planes & 0x3F, "plane_az": (planes >> 8) & 0x3F,
+    }
+
+
+def used_groups(setup, events):
+    """Line groups named by the first entries of the event table."""
+    if events > len(setup.events) and events <= 256:
+        raise ValueError(f"EVENTS {events} reaches event table entries that the case does not load")
+    return sorted(set(group for group, _ in setup.events[:events]))
+
+
+def range_ok(setup, fields):
+    """Range check ("Operation", the table of fields with invalid values)."""
+    valid = [
+        fields["mode"] <= 2 and fields["operator"] <= 2 and fields["zone_code"] <= 2,
+        1 <= fields["passes"] <= 25,
+        1 <= fields["events"] <= 256,
+        1 <= fields["lines"] <= 128,
+        1 <= fields["nappes"] <= 512,
+        16 <= fields["samples"] <= 8192 and fields["samples"] % 16 == 0,
+        1 <= fields["span"] <= setup.depth,
+        fields["env_shift"] <= 10,
+        fields["vol_base"] % 256 == 0 and fields["vol_stride"] % 256 == 0,
+        2 <= fields["vol_ring"] <= 4,
+        fields["trig_timeout"] >= 1 and fields["evt_timeout"] >= 1,
+        1 <= fields["grid_az"] <= 64 and 1 <= fields["grid_el"] <= 64,
+        fields["plane_el"] < fields["grid_el"] and fields["plane_az"] < fields["grid_az"],
+        fields["r0"] + (fields["nappes"] - 1) * fields["dr"] < 1 << 16,
+        2 * min(fields["span"], fields["samples"]) >= fields["lines"],
+    ]
+    if 1 <= fields["events"] <= 256:
+        for group in used_groups(setup, fields["events"]):
+            _, _, width, height = setup.groups[group]
+            valid.append(width * height == fields["lines"])
+    return all(valid)
+
+
+def zones_ok(setup, fields):
+    """Zones check ("Operation"): each group used lies in one zone and the groups tile the grid."""
+    zones = 2 << fields["zone_code"]
+    grid_az, grid_el = fields["grid_az"], fields["grid_el"]
+    cover = np.zeros((grid_el, grid_az), dtype=np.int64)
+    tiled = True
+    for group in used_groups(setup, fields["events"]):
+        az0, el0, width, height = setup.groups[group]
+        if az0 + width > grid_az or el0 + height > grid_el:
+            tiled = False
+            continue
+        cover[el0:el0 + height, az0:az0 + width] += 1
+        zone_az = {az * zones // grid_az for az in range(az0, az0 + width)}
+        zone_el = {el * zones // grid_el for el in range(el0, el0 + height)}
+        if len(zone_az) > 1 or len(zone_el) > 1:
+            tiled = False
+    return tiled and bool(np.all(cover == 1))
+
+
+def check_config(setup, tables_valid=0xFF, overrides=None):
+    """Detail bits of the config record that START writes, 0 when every check passes ("Operation").
+
+    overrides maps register names to the values written in place of those of
+    the Setup. The zones check is made only for zone mode with a valid zone
+    grid, 1 to 256 events and a grid of 1 to 64 lines each way, because the
+    specification gives no zones for other values and the range check already
+    fails there.
+    """
+    fields = working_fields(setup, overrides)
     detail = 0
-    if issue_limit(setup) > setup.step:
+
+    # Issue and window budgets
+    if issue_limit(setup, fields["lines"]) > fields["step"]:
         detail |= fixed.CE_ISSUE
-    if setup.span > window_limit(setup):
+    if fields["span"] > window_limit(setup, step=fields["step"], skew=fields["skew"]):
         detail |= fixed.CE_WINDOW
-    if tables_valid != 0xFF:
+
+    # Zones
+    zoned = (fields["mode"] == MODES["zone"] and fields["zone_code"] <= 2 and 1 <= fields["events"] <= 256
+             and 1 <= fields["grid_az"] <= 64 and 1 <= fields["grid_el"] <= 64)
+    if zoned and not zones_ok(setup, fields):
+        detail |= fixed.CE_ZONES
+
+    # Tables and field ranges
+    if tables_valid & 0xFF != 0xFF:
         detail |= fixed.CE_TABLES
-
-    grid_az, grid_el = setup.grid
-    used = sorted(set(group for group, _ in setup.events))
-    ok = (setup.mode in (0, 1, 2) and setup.operator in (0, 1, 2) and setup.zone_grid in ZONE_GRIDS
-          and 1 <= setup.passes <= 25 and 1 <= len(setup.events) <= 256 and 1 <= setup.lines <= 128
-          and 1 <= setup.nappes <= 512 and 0 < setup.samples <= 8192 and setup.samples % 16 == 0
-          and 1 <= setup.span <= setup.depth and 0 <= setup.env_shift <= 10 and 2 <= setup.vol_ring <= 4
-          and 1 <= grid_az <= 64 and 1 <= grid_el <= 64
-          and setup.r0 + (setup.nappes - 1) * setup.dr < 1 << 16)
-    for group in used:
-        _, _, width, height = setup.groups[group]
-        ok = ok and width * height == setup.lines
-    if not ok:
+    if not range_ok(setup, fields):
         detail |= fixed.CE_RANGE
-
-    # Zones: groups within one zone, tiling the grid
-    if setup.mode == MODES["zone"]:
-        zones = setup.zone_grid
-        cover = np.zeros((grid_el, grid_az), dtype=np.int64)
-        tiled = True
-        for group in used:
-            az0, el0, width, height = setup.groups[group]
-            if az0 + width > grid_az or el0 + height > grid_el:
-                tiled = False
-                continue
-            cover[el0:el0 + height, az0:az0 + width] += 1
-            zone_az = {az * zones // grid_az for az in range(az0, az0 + width)}
-            zone_el = {el * zones // grid_el for el in range(el0, el0 + height)}
-            if len(zone_az) > 1 or len(zone_el) > 1:
-                tiled = False
-        if not tiled or not np.all(cover == 1):
-            detail |= fixed.CE_ZONES
     return detail

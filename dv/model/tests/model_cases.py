@@ -53,8 +53,9 @@ def check_case(name, outdir, problems):
 
     # Echo files: one line per sample index, every element as 4 hex digits
     echoes = sorted(f for f in os.listdir(outdir) if f.startswith("echo_"))
-    if not echoes:
-        problems.append(f"{name}: no echo files")
+    volumes = int(config.get("volumes", "1"))
+    if bool(echoes) != (volumes > 0):
+        problems.append(f"{name}: {len(echoes)} echo files for {volumes} volumes")
     for echo_file in echoes[:2]:
         with open(os.path.join(outdir, echo_file)) as handle:
             lines = handle.read().splitlines()
@@ -77,13 +78,15 @@ def check_case(name, outdir, problems):
     if any(len(set(group)) != len(group) for group in volume_addresses):
         problems.append(f"{name}: expected_mem.txt lists an address twice in one volume")
     magic = sum(1 for line in memory if line.endswith("47424656"))
-    if magic < 1:
-        problems.append(f"{name}: no volume header in expected_mem.txt")
+    if (magic < 1) != (volumes == 0):
+        problems.append(f"{name}: {magic} volume headers in expected_mem.txt for {volumes} volumes")
 
     with open(os.path.join(outdir, "expected_records.txt")) as handle:
         records = handle.read().splitlines()
     if any(not RECORD.match(line) for line in records):
         problems.append(f"{name}: expected_records.txt format")
+    if volumes == 0 and not records:
+        problems.append(f"{name}: no volume and no record expected")
     # Check the live view planes
     planes = []
     view_path = os.path.join(outdir, "view.txt")
