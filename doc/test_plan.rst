@@ -182,10 +182,14 @@ Top-level tests
      - A 128-line group with a span of 53, which breaks
        ``2 min(SPAN, SAMPLES) >= L``. The first ``START`` must write one
        config record with the range bit and start no volume
-   * - ``issue_l1_1x64``, ``issue_l2_1x64``
+   * - ``issue_l1_1x64``, ``issue_l2_1x64``, ``issue_l1_8x8``,
+       ``issue_l2_8x8``
      - Groups of one and of two lines over 512 nappes with ``STEP`` at the
-       smallest value that the issue check accepts (16 and 14), bit for bit,
-       then a ``START`` with ``STEP`` one below, which must be rejected
+       smallest value that the issue check accepts (16 and 14 on the 1x64
+       build, 14 and 12 on the 8x8 build), bit for bit, then a ``START``
+       with ``STEP`` one below, which must be rejected. ``EVT_TIMEOUT`` is
+       ``8 SAMPLES + SKEW + 256``, so an issue that falls behind the frames
+       by one clock per nappe trips the event watchdog
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, and an access in
        the first clock after it ends

@@ -209,6 +209,8 @@ def generate(case_path, outdir):
     setup.vol_base = setup.vol_stride
     setup.trig_timeout = spec.get("trig_timeout", 8 * timing["trig_delay"] + 256)
     setup.evt_timeout = spec.get("evt_timeout", 2 * 8 * setup.samples + 65536)
+    if "evt_timeout_margin" in spec:
+        setup.evt_timeout = 8 * setup.samples + setup.skew + spec["evt_timeout_margin"]
     detail = geometry.check_config(setup)
     if spec.get("rejected_at_start"):
         return generate_rejected(setup, spec, name, outdir, detail, timing)
@@ -512,6 +514,14 @@ def reject_actions(setup, actions, records, change):
             raise ValueError(f"reject {change} fails the checks {detail:#x}, not {expected:#x}")
     log(f"gen: reject {change}, detail {detail:#x}")
 
+    # Fill the event table past EVENTS with copies of the last entry. The checks read EVENTS entries, and a
+    # word that was never loaded can hold a double-bit error, which would stop the engine on a table fault.
+    fields = geometry.working_fields(setup, overrides)
+    if fields["events"] > len(setup.events):
+        words = host.table_words(setup)[7]
+        actions.load_table(7, words + [words[-1]] * (256 - len(words)))
+        actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
+
     # Write the failing values and start
     for name, value in overrides.items():
         actions.write(regs[name], value)
@@ -521,7 +531,6 @@ def reject_actions(setup, actions, records, change):
     actions.write(regs["CTRL"], host.CTRL_START)
 
     # Wait out the checks, with a margin for invalid event counts
-    fields = geometry.working_fields(setup, overrides)
     actions.delay(32 + check_clocks(setup, fields) // 2)
     actions.read(regs["STATUS"], 1 << 2, 0x1F)
     records.append(volume.record(fixed.FT_CONFIG, None, 0, None, None, detail))
