@@ -360,6 +360,75 @@ def check_renormalization_case():
     check(abs(error_db) <= 0.1, f"near-field output differs from far field by {error_db:.4f} dB")
 
 
+def config_setup(rows, cols, lines):
+    """A small stopped configuration that passes every check."""
+    setup = geometry.Setup(rows=rows, cols=cols, depth=512)
+    setup.az_rad = np.zeros(16)
+    setup.el_rad = np.zeros(1)
+    setup.groups = geometry.tile_groups(16, 1, lines, 1)
+    setup.events = [(group, 0) for group in range(len(setup.groups))]
+    setup.lines = lines
+    setup.nappes, setup.samples, setup.step, setup.span, setup.r0, setup.dr = 64, 2240, 520, 193, 884, 260
+    setup.fir_i = np.zeros(8, dtype=np.int64)
+    setup.fir_q = np.zeros(8, dtype=np.int64)
+    setup.chmask = np.zeros(setup.n_ch, dtype=bool)
+    return setup
+
+
+def check_config_rules():
+    # Compare the issue limit with the rule worked by hand
+    limits = {(1, 64, 1): 16, (1, 64, 2): 14, (1, 64, 3): 14, (1, 64, 8): 24, (8, 8, 1): 14, (8, 8, 2): 12,
+              (8, 8, 128): 264, (32, 32, 1): 44, (32, 32, 2): 42, (32, 32, 16): 40}
+    for (rows, cols, lines), limit in limits.items():
+        value = geometry.issue_limit(config_setup(rows, cols, 1), lines)
+        check(value == limit, f"issue limit of {rows}x{cols}, L {lines} is {value}, not {limit}")
+
+    # Accept each field at its limit and reject it one past
+    setup = config_setup(1, 64, 8)
+    check(geometry.window_limit(setup) == 427, "window limit at STEP 520, SKEW 96, D 512")
+    check(geometry.check_config(setup) == 0, "the base configuration fails a check")
+    r0_limit = 65535 - 63 * 260
+    pairs = [
+        ({"STEP": 24}, {"STEP": 23}, fixed.CE_ISSUE),
+        ({"SPAN": 427}, {"SPAN": 428}, fixed.CE_WINDOW),
+        ({"MODE": 0x1900}, {"MODE": 0x1A00}, fixed.CE_RANGE),
+        ({"MODE": 0x100 | (2 << 4)}, {"MODE": 0x100 | (3 << 4)}, fixed.CE_RANGE),
+        ({"MODE": 0x100 | (2 << 2)}, {"MODE": 0x100 | (3 << 2)}, fixed.CE_RANGE),
+        ({"EVENTS": 1}, {"EVENTS": 0}, fixed.CE_RANGE),
+        ({"LINES": 8}, {"LINES": 9}, fixed.CE_RANGE),
+        ({"NAPPES": 1}, {"NAPPES": 0}, fixed.CE_RANGE),
+        ({"SAMPLES": 16}, {"SAMPLES": 0}, fixed.CE_RANGE),
+        ({"SAMPLES": 8192}, {"SAMPLES": 8208}, fixed.CE_RANGE),
+        ({"SAMPLES": 2256}, {"SAMPLES": 2248}, fixed.CE_RANGE),
+        ({"ENV_SHIFT": 10}, {"ENV_SHIFT": 11}, fixed.CE_RANGE),
+        ({"VOL_BASE": 0x100}, {"VOL_BASE": 0x180}, fixed.CE_RANGE),
+        ({"VOL_STRIDE": 0x100}, {"VOL_STRIDE": 0x1F0}, fixed.CE_RANGE),
+        ({"VOL_RING": 2}, {"VOL_RING": 1}, fixed.CE_RANGE),
+        ({"VOL_RING": 4}, {"VOL_RING": 5}, fixed.CE_RANGE),
+        ({"TRIG_TIMEOUT": 1}, {"TRIG_TIMEOUT": 0}, fixed.CE_RANGE),
+        ({"EVT_TIMEOUT": 1}, {"EVT_TIMEOUT": 0}, fixed.CE_RANGE),
+        ({"GRID": 64 | (64 << 8)}, {"GRID": 65 | (64 << 8)}, fixed.CE_RANGE),
+        ({"GRID": 64 | (64 << 8)}, {"GRID": 64 | (65 << 8)}, fixed.CE_RANGE),
+        ({"PLANES": 15 << 8}, {"PLANES": 16 << 8}, fixed.CE_RANGE),
+        ({"PLANES": 0}, {"PLANES": 1}, fixed.CE_RANGE),
+        ({"NAPPE_R0": r0_limit}, {"NAPPE_R0": r0_limit + 1}, fixed.CE_RANGE),
+        ({"SPAN": 4}, {"SPAN": 3}, fixed.CE_RANGE),
+        ({"MODE": 0x101}, {"MODE": 0x101 | (1 << 4)}, fixed.CE_ZONES),
+    ]
+    print(f"{NAME}: configuration checks, {len(pairs)} fields at and one past their limits", flush=True)
+    for inside, outside, bit in pairs:
+        detail = geometry.check_config(setup, overrides=inside)
+        check(detail == 0, f"{inside} fails the checks with {detail:#x}")
+        detail = geometry.check_config(setup, overrides=outside)
+        check(detail == bit, f"{outside} gives detail {detail:#x}, not {bit:#x}")
+    check(geometry.check_config(setup, tables_valid=0x7F) == fixed.CE_TABLES, "a table without its valid flag")
+
+    # Accept a span of one sample only for one or two lines
+    pair = config_setup(1, 64, 2)
+    check(geometry.check_config(pair, overrides={"SPAN": 1}) == 0, "SPAN 1 with two lines")
+    check(geometry.check_config(pair, overrides={"SPAN": 0}) == fixed.CE_RANGE, "SPAN 0 with two lines")
+
+
 def main():
     rng = np.random.default_rng(20261220)
     check_crc(rng)
@@ -372,6 +441,7 @@ def main():
     check_records()
     check_newton_step()
     check_renormalization_case()
+    check_config_rules()
     if failures:
         print(f"FAIL {NAME}: {len(failures)} checks failed, first: {failures[0]}")
         return 1
