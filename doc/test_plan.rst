@@ -175,9 +175,9 @@ Top-level tests
    * - ``config_rules_1x64``, ``config_fields_1x64``
      - After two clean volumes, one rejected ``START`` for each check and
        for each field of the range check, every one with a single value out
-       of its range (an offset of ``SPAN = D + 1`` also fails the window
-       check). Each must write exactly the config record whose detail bits
-       the model predicts
+       of its range (``SPAN = D + 1`` also fails the window check). Each
+       must write exactly the config record whose detail bits the model
+       predicts
    * - ``lines128_reject_8x8``
      - A 128-line group with a span of 53, which breaks
        ``2 min(SPAN, SAMPLES) >= L``. The first ``START`` must write one
@@ -188,8 +188,9 @@ Top-level tests
        smallest value that the issue check accepts (16 and 14 on the 1x64
        build, 14 and 12 on the 8x8 build), bit for bit, then a ``START``
        with ``STEP`` one below, which must be rejected. ``EVT_TIMEOUT`` is
-       ``8 SAMPLES + SKEW + 256``, so an issue that falls behind the frames
-       by one clock per nappe trips the event watchdog
+       ``8 SAMPLES + SKEW + 256``. An issue one clock per nappe slower than
+       the limit would end about 512 clocks later and trip the event
+       watchdog, but no slowed design has been run against these tests
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, and an access in
        the first clock after it ends
