@@ -248,3 +248,17 @@ names the test that covers it. A row whose test is not written yet says so.
        <= STEP``, so such settings are rejected.
      - ``seq_config``, ``seq_config_8x8`` (one and two lines at the limit
        and one below)
+   * - C9
+     - A line group listed twice in a SIRI event list succeeded once, and its
+       later event then failed every retry. The volume header marked the group
+       invalid, but the live view had set the line valid bits at the first
+       success and never cleared them, so stale samples were drawn. The bits
+       were also taken from the header bit of the group in
+       ``seq_evt_brick``, which still names the previous event's group when
+       every attempt loses its trigger.
+     - moderate
+     - The scan converter compares every header bit with its value in the
+       previous clock, finds the group that changed, and sets or clears the
+       lines of that group's tile as recorded at the start of its event.
+     - ``scv_cleared_8x8``, ``scv_cleared_1x64`` (second event failing with
+       triggers, without triggers, and succeeding)

@@ -610,12 +610,23 @@ already captured.
 Line valid bits
 ~~~~~~~~~~~~~~~
 
-Each plane buffer keeps a valid bit per line. The bits clear when a volume
-starts. When a line group becomes valid in the volume header (its final event
-succeeded, possibly after retries), the bits of the lines of its tile that lie
-in the plane are set. An invalid line reads as zero during the conversion, so
-a line group that fails every retry is drawn dark rather than with the
-samples of an earlier volume.
+Each plane buffer keeps a valid bit per line, and the bits follow the line
+group valid bits of the volume header. The bits clear when a volume starts.
+Whenever the header bit of a line group changes during the volume, the bits
+of the lines of its tile that lie in the plane take the new value. The tile
+is the one recorded at the start of the group's event. A group listed twice
+in the event list whose later event fails every retry is therefore cleared
+again, also when none of those attempts received a trigger. The conversion
+uses the bits as they stand when the header is written, so a line is drawn
+exactly when its group is valid in the header of the volume being converted.
+An invalid line reads as zero, so it is drawn dark rather than with stale
+samples.
+
+A header bit change reaches the line valid bits 6 clocks after the
+sequencer makes it. The header is written well after the last change of a
+volume, so the bits are always complete when the conversion takes them. Note
+that where the tiles of two groups overlap, the group whose header bit changed
+last decides the shared lines.
 
 Geometry registers
 ~~~~~~~~~~~~~~~~~~

@@ -6,24 +6,32 @@
 module gbf_scv_chk #(
     parameter int TWO_PLANES = 1
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [7:0] m_axis_tdata,
-    input logic       m_axis_tvalid,
-    input logic       m_axis_tready,
-    input logic       m_axis_tlast,
-    input logic       m_axis_tuser,
-    input logic       m_axis_tid,
-    input logic       scv_busy,
-    input logic       scv_fill_buf,
-    input logic       scv_conv_buf,
-    input logic       scv_issuing,
-    input logic       cap_az_we,
-    input logic       cap_el_we,
-    input logic       cap_wr_buf,
-    input logic       scv_rd_en,
-    input logic       pix_valid,
-    input logic [6:0] scv_fifo_count
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] m_axis_tdata,
+    input logic         m_axis_tvalid,
+    input logic         m_axis_tready,
+    input logic         m_axis_tlast,
+    input logic         m_axis_tuser,
+    input logic         m_axis_tid,
+    input logic         scv_busy,
+    input logic         scv_fill_buf,
+    input logic         scv_conv_buf,
+    input logic         scv_issuing,
+    input logic         cap_az_we,
+    input logic         cap_el_we,
+    input logic         cap_wr_buf,
+    input logic         scv_rd_en,
+    input logic         pix_valid,
+    input logic [  6:0] scv_fifo_count,
+    input logic         seq_vol_start,
+    input logic [255:0] seq_group_valid,
+    input logic [255:0] scv_grp_seen,
+    input logic         cmp_vol_done,
+    input logic [ 15:0] scv_chunk_hit,
+    input logic         scv_chg_valid,
+    input logic         scv_look_valid,
+    input logic         scv_span_valid
 );
 
   localparam int LAST = 511;
@@ -60,7 +68,9 @@ module gbf_scv_chk #(
   a_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid &&
-      $stable({m_axis_tdata, m_axis_tlast, m_axis_tuser, m_axis_tid}))
+      $stable(
+      {m_axis_tdata, m_axis_tlast, m_axis_tuser, m_axis_tid}
+  ))
   else $error("scv: stream beat changed before tready");
 
   a_quiet_in_reset :
@@ -105,5 +115,18 @@ module gbf_scv_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !scv_busy |-> !m_axis_tvalid && col == 9'd0 && row == 9'd0 && !plane)
   else $error("scv: stream stopped away from a plane boundary");
+
+  // Line valid bits against the header bits
+  a_one_group_change :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_vol_start |-> $countones(
+      seq_group_valid ^ scv_grp_seen
+  ) <= 1)
+  else $error("scv: several group valid bits changed in one clock");
+
+  a_bits_settled_at_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmp_vol_done |-> seq_group_valid == scv_grp_seen && scv_chunk_hit == 16'd0 &&
+      !scv_chg_valid && !scv_look_valid && !scv_span_valid)
+  else $error("scv: header written before a group valid change reached the line bits");
 
 endmodule

@@ -60,116 +60,139 @@ module gbf_scv (
   localparam integer FIFO_AW = 6;
   localparam integer ENTRY_W = TAG_W + 8;
   localparam [FIFO_AW:0] FIFO_FULL = 7'd64;
+  localparam integer GEOM_W = 26;
+  localparam integer CHUNK = 16;
+  localparam integer CHUNK_W = 4;
+  localparam integer CHUNKS = GBF_MAX_GROUPS / CHUNK;
+
+  integer                      chunk;
+  integer                      position;
 
   // Volume being captured
-  reg                scv_f_enable;
-  reg  [       13:0] scv_f_grid;
-  reg  [       13:0] scv_f_planes;
-  reg  [        9:0] scv_f_nappes;
-  reg  [       15:0] scv_f_r0;
-  reg  [       15:0] scv_f_nscale;
-  reg  [       23:0] scv_f_az_x0;
-  reg  [       23:0] scv_f_az_z0;
-  reg  [       15:0] scv_f_az_pixel;
-  reg  [       18:0] scv_f_az_a0;
-  reg  [       15:0] scv_f_az_lscale;
-  reg  [       23:0] scv_f_el_x0;
-  reg  [       23:0] scv_f_el_z0;
-  reg  [       15:0] scv_f_el_pixel;
-  reg  [       18:0] scv_f_el_a0;
-  reg  [       15:0] scv_f_el_lscale;
-  reg  [       63:0] scv_f_az_valid;
-  reg  [       63:0] scv_f_el_valid;
-  reg                scv_fill_buf;
+  reg                          scv_f_enable;
+  reg     [              13:0] scv_f_grid;
+  reg     [              13:0] scv_f_planes;
+  reg     [               9:0] scv_f_nappes;
+  reg     [              15:0] scv_f_r0;
+  reg     [              15:0] scv_f_nscale;
+  reg     [              23:0] scv_f_az_x0;
+  reg     [              23:0] scv_f_az_z0;
+  reg     [              15:0] scv_f_az_pixel;
+  reg     [              18:0] scv_f_az_a0;
+  reg     [              15:0] scv_f_az_lscale;
+  reg     [              23:0] scv_f_el_x0;
+  reg     [              23:0] scv_f_el_z0;
+  reg     [              15:0] scv_f_el_pixel;
+  reg     [              18:0] scv_f_el_a0;
+  reg     [              15:0] scv_f_el_lscale;
+  reg     [              63:0] scv_f_az_valid;
+  reg     [              63:0] scv_f_el_valid;
+  reg                          scv_fill_buf;
 
   // Volume being converted
-  reg  [       13:0] scv_c_grid;
-  reg  [        9:0] scv_c_nappes;
-  reg  [       15:0] scv_c_r0;
-  reg  [       15:0] scv_c_nscale;
-  reg  [       23:0] scv_c_el_x0;
-  reg  [       23:0] scv_c_el_z0;
-  reg  [       15:0] scv_c_az_pixel;
-  reg  [       15:0] scv_c_el_pixel;
-  reg  [       23:0] scv_c_az_x0;
-  reg  [       18:0] scv_c_az_a0;
-  reg  [       15:0] scv_c_az_lscale;
-  reg  [       18:0] scv_c_el_a0;
-  reg  [       15:0] scv_c_el_lscale;
-  reg  [       63:0] scv_c_az_valid;
-  reg  [       63:0] scv_c_el_valid;
-  reg                scv_conv_buf;
-  reg                scv_busy;
-  reg  [       15:0] scv_vol_count;
-  reg  [       15:0] scv_drop_count;
+  reg     [              13:0] scv_c_grid;
+  reg     [               9:0] scv_c_nappes;
+  reg     [              15:0] scv_c_r0;
+  reg     [              15:0] scv_c_nscale;
+  reg     [              23:0] scv_c_el_x0;
+  reg     [              23:0] scv_c_el_z0;
+  reg     [              15:0] scv_c_az_pixel;
+  reg     [              15:0] scv_c_el_pixel;
+  reg     [              23:0] scv_c_az_x0;
+  reg     [              18:0] scv_c_az_a0;
+  reg     [              15:0] scv_c_az_lscale;
+  reg     [              18:0] scv_c_el_a0;
+  reg     [              15:0] scv_c_el_lscale;
+  reg     [              63:0] scv_c_az_valid;
+  reg     [              63:0] scv_c_el_valid;
+  reg                          scv_conv_buf;
+  reg                          scv_busy;
+  reg     [              15:0] scv_vol_count;
+  reg     [              15:0] scv_drop_count;
 
   // Line valid bits
-  reg                scv_grp_prev;
-  wire               scv_grp_now;
-  wire               scv_grp_rise;
-  wire [        7:0] scv_evt_az_end;
-  wire [        7:0] scv_evt_el_end;
-  wire               scv_evt_in_az;
-  wire               scv_evt_in_el;
-  wire [       63:0] scv_az_span;
-  wire [       63:0] scv_el_span;
+  reg     [GBF_MAX_GROUPS-1:0] scv_grp_seen;
+  wire    [GBF_MAX_GROUPS-1:0] scv_grp_diff;
+  reg     [        CHUNKS-1:0] scv_chunk_hit;
+  reg     [        CHUNKS-1:0] scv_chunk_set;
+  reg     [CHUNKS*CHUNK_W-1:0] scv_chunk_index;
+  reg     [CHUNKS*CHUNK_W-1:0] scv_chunk_index_next;
+  reg     [   GBF_GROUP_W-1:0] scv_chg_group_next;
+  reg                          scv_chg_valid;
+  reg                          scv_chg_set;
+  reg     [   GBF_GROUP_W-1:0] scv_chg_group;
+  reg                          scv_look_valid;
+  reg                          scv_look_set;
+  reg                          scv_look_fwd;
+  reg     [        GEOM_W-1:0] scv_look_fwd_geom;
+  wire    [        GEOM_W-1:0] scv_geom_wr_data;
+  wire    [        GEOM_W-1:0] scv_geom_rd_data;
+  wire    [        GEOM_W-1:0] scv_geom;
+  wire    [               7:0] scv_grp_az_end;
+  wire    [               7:0] scv_grp_el_end;
+  wire                         scv_grp_in_az;
+  wire                         scv_grp_in_el;
+  reg                          scv_span_valid;
+  reg                          scv_span_set;
+  reg     [              63:0] scv_az_span;
+  reg     [              63:0] scv_el_span;
 
   // Pixel issue
-  reg                scv_issuing;
-  reg                scv_plane;
-  reg  [  PIX_W-1:0] scv_px;
-  reg  [  PIX_W-1:0] scv_py;
-  reg  [COORD_W-1:0] scv_px_x;
-  reg  [COORD_W-1:0] scv_px_z;
-  reg  [  FIFO_AW:0] scv_reserved;
-  wire               scv_issue;
-  wire [  TAG_W-1:0] scv_issue_tag;
-  wire [       15:0] scv_pitch;
-  wire [       23:0] scv_next_x0;
+  reg                          scv_issuing;
+  reg                          scv_plane;
+  reg     [         PIX_W-1:0] scv_px;
+  reg     [         PIX_W-1:0] scv_py;
+  reg     [       COORD_W-1:0] scv_px_x;
+  reg     [       COORD_W-1:0] scv_px_z;
+  reg     [         FIFO_AW:0] scv_reserved;
+  wire                         scv_issue;
+  wire    [         TAG_W-1:0] scv_issue_tag;
+  wire    [              15:0] scv_pitch;
+  wire    [              23:0] scv_next_x0;
 
   // Capture and plane buffers
-  wire               cap_az_we;
-  wire               cap_el_we;
-  wire               cap_wr_buf;
-  wire [        8:0] cap_wr_nappe;
-  wire [        5:0] cap_az_line;
-  wire [        5:0] cap_el_line;
-  wire [        7:0] cap_wr_voxel;
-  wire               scv_rd_en;
-  wire [        8:0] scv_rd_nappe;
-  wire [        5:0] scv_rd_line;
-  wire [        7:0] scv_az_v00;
-  wire [        7:0] scv_az_v01;
-  wire [        7:0] scv_az_v10;
-  wire [        7:0] scv_az_v11;
-  wire [        7:0] scv_el_v00;
-  wire [        7:0] scv_el_v01;
-  wire [        7:0] scv_el_v10;
-  wire [        7:0] scv_el_v11;
+  wire                         cap_az_we;
+  wire                         cap_el_we;
+  wire                         cap_wr_buf;
+  wire    [               8:0] cap_wr_nappe;
+  wire    [               5:0] cap_az_line;
+  wire    [               5:0] cap_el_line;
+  wire    [               7:0] cap_wr_voxel;
+  wire                         scv_rd_en;
+  wire    [               8:0] scv_rd_nappe;
+  wire    [               5:0] scv_rd_line;
+  wire    [               7:0] scv_az_v00;
+  wire    [               7:0] scv_az_v01;
+  wire    [               7:0] scv_az_v10;
+  wire    [               7:0] scv_az_v11;
+  wire    [               7:0] scv_el_v00;
+  wire    [               7:0] scv_el_v01;
+  wire    [               7:0] scv_el_v10;
+  wire    [               7:0] scv_el_v11;
 
   // Conversion pipeline
-  wire               map_valid;
-  wire [  TAG_W-1:0] map_tag;
-  wire               map_zero;
-  wire [        8:0] map_nappe;
-  wire [        7:0] map_nappe_frac;
-  wire [        5:0] map_line;
-  wire [        7:0] map_line_frac;
-  wire               pix_valid;
-  wire [  TAG_W-1:0] pix_tag;
-  wire [        7:0] pix_data;
+  wire                         map_valid;
+  wire    [         TAG_W-1:0] map_tag;
+  wire                         map_zero;
+  wire    [               8:0] map_nappe;
+  wire    [               7:0] map_nappe_frac;
+  wire    [               5:0] map_line;
+  wire    [               7:0] map_line_frac;
+  wire                         pix_valid;
+  wire    [         TAG_W-1:0] pix_tag;
+  wire    [               7:0] pix_data;
 
   // Output FIFO
-  reg  [ENTRY_W-1:0] scv_fifo        [0:FIFO_DEPTH-1];
-  reg  [FIFO_AW-1:0] scv_fifo_wr;
-  reg  [FIFO_AW-1:0] scv_fifo_rd;
-  reg  [  FIFO_AW:0] scv_fifo_count;
-  wire [ENTRY_W-1:0] scv_head;
-  wire               scv_pop;
-  wire               scv_last_xfer;
-  wire               scv_done_ok;
-  wire               scv_take;
-  wire               scv_drop;
+  reg     [       ENTRY_W-1:0] scv_fifo             [0:FIFO_DEPTH-1];
+  reg     [       FIFO_AW-1:0] scv_fifo_wr;
+  reg     [       FIFO_AW-1:0] scv_fifo_rd;
+  reg     [         FIFO_AW:0] scv_fifo_count;
+  wire    [       ENTRY_W-1:0] scv_head;
+  wire                         scv_pop;
+  wire                         scv_last_xfer;
+  wire                         scv_done_ok;
+  wire                         scv_take;
+  wire                         scv_drop;
 
   // Latch the working set when a volume starts
   always @(posedge clk or negedge rst_n) begin
@@ -210,31 +233,135 @@ module gbf_scv (
     end
   end
 
-  // Find the line group that just became valid
-  assign scv_grp_now = seq_group_valid[seq_evt_brick];
-  assign scv_grp_rise = scv_grp_now && !scv_grp_prev;
-  assign scv_evt_az_end = {2'b00, seq_evt_az0} + {1'b0, seq_evt_width};
-  assign scv_evt_el_end = {2'b00, seq_evt_el0} + {1'b0, seq_evt_height};
-  assign scv_evt_in_az = scv_f_planes[5:0] >= seq_evt_el0 &&
-      {2'b00, scv_f_planes[5:0]} < scv_evt_el_end;
-  assign scv_evt_in_el = scv_f_planes[13:8] >= seq_evt_az0 &&
-      {2'b00, scv_f_planes[13:8]} < scv_evt_az_end;
-  assign scv_az_span = ~({64{1'b1}} << scv_evt_az_end) & ({64{1'b1}} << seq_evt_az0);
-  assign scv_el_span = ~({64{1'b1}} << scv_evt_el_end) & ({64{1'b1}} << seq_evt_el0);
+  // Record each group's tile when its event starts
+  assign scv_geom_wr_data = {seq_evt_height, seq_evt_width, seq_evt_el0, seq_evt_az0};
+
+  gbf_ram_1r1w #(
+      .WIDTH(GEOM_W),
+      .DEPTH(GBF_MAX_GROUPS)
+  ) u_grp_geom (
+      .clk    (clk),
+      .wr_en  (seq_evt_start),
+      .wr_addr(seq_evt_brick),
+      .wr_data(scv_geom_wr_data),
+      .rd_en  (scv_chg_valid),
+      .rd_addr(scv_chg_group),
+      .rd_data(scv_geom_rd_data)
+  );
+
+  // Follow the header bits. The sequencer changes one bit per clock, except
+  // for the clear at a volume start, so each chunk is encoded as one-hot.
+  assign scv_grp_diff = seq_group_valid ^ scv_grp_seen;
+
+  always @(*) begin
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+      scv_chunk_index_next[chunk*CHUNK_W+:CHUNK_W] = {CHUNK_W{1'b0}};
+      for (position = 0; position < CHUNK; position = position + 1) begin
+        if (scv_grp_diff[chunk*CHUNK+position]) begin
+          scv_chunk_index_next[chunk*CHUNK_W+:CHUNK_W] =
+              scv_chunk_index_next[chunk*CHUNK_W+:CHUNK_W] | position[CHUNK_W-1:0];
+        end
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scv_grp_prev   <= 1'b0;
+      scv_grp_seen <= {GBF_MAX_GROUPS{1'b0}};
+      scv_chunk_hit <= {CHUNKS{1'b0}};
+      scv_chunk_set <= {CHUNKS{1'b0}};
+      scv_chunk_index <= {(CHUNKS * CHUNK_W) {1'b0}};
+    end else begin
+      scv_grp_seen <= seq_group_valid;
+      scv_chunk_index <= scv_chunk_index_next;
+      for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+        scv_chunk_hit[chunk] <= !seq_vol_start && |scv_grp_diff[chunk*CHUNK+:CHUNK];
+        scv_chunk_set[chunk] <= |(scv_grp_diff[chunk*CHUNK+:CHUNK] &
+                                  seq_group_valid[chunk*CHUNK+:CHUNK]);
+      end
+    end
+  end
+
+  // Pick the chunk
+  always @(*) begin
+    scv_chg_group_next = {GBF_GROUP_W{1'b0}};
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+      if (scv_chunk_hit[chunk]) begin
+        scv_chg_group_next = scv_chg_group_next |
+            {chunk[GBF_GROUP_W-CHUNK_W-1:0], scv_chunk_index[chunk*CHUNK_W+:CHUNK_W]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_chg_valid <= 1'b0;
+      scv_chg_set   <= 1'b0;
+      scv_chg_group <= {GBF_GROUP_W{1'b0}};
+    end else begin
+      scv_chg_valid <= !seq_vol_start && |scv_chunk_hit;
+      scv_chg_set   <= |scv_chunk_set;
+      scv_chg_group <= scv_chg_group_next;
+    end
+  end
+
+  // Look up the group's tile. The macro leaves a read of the row being written
+  // undefined, so a tile written in the same clock is forwarded.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_look_valid <= 1'b0;
+      scv_look_set <= 1'b0;
+      scv_look_fwd <= 1'b0;
+      scv_look_fwd_geom <= {GEOM_W{1'b0}};
+    end else begin
+      scv_look_valid <= scv_chg_valid && !seq_vol_start;
+      scv_look_set <= scv_chg_set;
+      scv_look_fwd <= seq_evt_start && seq_evt_brick == scv_chg_group;
+      scv_look_fwd_geom <= scv_geom_wr_data;
+    end
+  end
+
+  assign scv_geom = scv_look_fwd ? scv_look_fwd_geom : scv_geom_rd_data;
+
+  // Mask the tile's lines in each plane
+  assign scv_grp_az_end = {2'b00, scv_geom[5:0]} + {1'b0, scv_geom[18:12]};
+  assign scv_grp_el_end = {2'b00, scv_geom[11:6]} + {1'b0, scv_geom[25:19]};
+  assign scv_grp_in_az = scv_f_planes[5:0] >= scv_geom[11:6] &&
+      {2'b00, scv_f_planes[5:0]} < scv_grp_el_end;
+  assign scv_grp_in_el = scv_f_planes[13:8] >= scv_geom[5:0] &&
+      {2'b00, scv_f_planes[13:8]} < scv_grp_az_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scv_span_valid <= 1'b0;
+      scv_span_set <= 1'b0;
+      scv_az_span <= 64'd0;
+      scv_el_span <= 64'd0;
+    end else begin
+      scv_span_valid <= scv_look_valid && !seq_vol_start;
+      scv_span_set <= scv_look_set;
+      scv_az_span <= scv_grp_in_az ?
+          ~({64{1'b1}} << scv_grp_az_end) & ({64{1'b1}} << scv_geom[5:0]) : 64'd0;
+      scv_el_span <= scv_grp_in_el ?
+          ~({64{1'b1}} << scv_grp_el_end) & ({64{1'b1}} << scv_geom[11:6]) : 64'd0;
+    end
+  end
+
+  // Set or clear the lines as the header bit went
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       scv_f_az_valid <= 64'd0;
       scv_f_el_valid <= 64'd0;
-    end else begin
-      scv_grp_prev <= scv_grp_now;
-      if (seq_vol_start) begin
-        scv_f_az_valid <= 64'd0;
-        scv_f_el_valid <= 64'd0;
-      end else if (scv_grp_rise) begin
-        if (scv_evt_in_az) scv_f_az_valid <= scv_f_az_valid | scv_az_span;
-        if (scv_evt_in_el) scv_f_el_valid <= scv_f_el_valid | scv_el_span;
+    end else if (seq_vol_start) begin
+      scv_f_az_valid <= 64'd0;
+      scv_f_el_valid <= 64'd0;
+    end else if (scv_span_valid) begin
+      if (scv_span_set) begin
+        scv_f_az_valid <= scv_f_az_valid | scv_az_span;
+        scv_f_el_valid <= scv_f_el_valid | scv_el_span;
+      end else begin
+        scv_f_az_valid <= scv_f_az_valid & ~scv_az_span;
+        scv_f_el_valid <= scv_f_el_valid & ~scv_el_span;
       end
     end
   end

@@ -19,6 +19,11 @@ module tb_scv;
   localparam int ROWS = `GBF_ARRAY_ROWS;
   localparam int TWO_PLANES = (ROWS > 1) ? 1 : 0;
   localparam int SIZE = 512;
+
+  // Outcome of the second event of a group listed twice
+  localparam int REPEAT_GOOD = 0;
+  localparam int REPEAT_FAILS = 1;
+  localparam int REPEAT_NO_TRIGGER = 2;
   localparam longint GAIN_INV = 39797;
   localparam int ATAN[16] = '{
       51472, 30386, 16055, 8150, 4091, 2047, 1024, 512, 256, 128, 64, 32, 16, 8, 4, 2
@@ -47,6 +52,8 @@ module tb_scv;
     int tile_h;
     int fail_group;
     int retry_group;
+    int repeat_group;
+    int repeat_mode;
     byte unsigned vox[];
     bit line_ok[2][64];
 
@@ -269,6 +276,8 @@ module tb_scv;
     v.tile_h = TWO_PLANES ? random_range(1, 3) : 1;
     v.fail_group = -1;
     v.retry_group = -1;
+    v.repeat_group = -1;
+    v.repeat_mode = REPEAT_GOOD;
     plane_geometry(v, 0, v.grid_az);
     plane_geometry(v, 1, v.grid_el);
     v.vox = new[v.grid_az * v.grid_el * v.nappes];
@@ -330,6 +339,8 @@ module tb_scv;
     int att_group[$];
     bit att_good[$];
     bit att_final[$];
+    bit att_started[$];
+    bit att_clear[$];
     int groups;
 
     // Tile the grid
@@ -351,16 +362,42 @@ module tb_scv;
           att_group.push_back(g);
           att_good.push_back(1'b0);
           att_final.push_back(1'b0);
+          att_started.push_back(1'b1);
+          att_clear.push_back(1'b0);
         end
       end else begin
         if (g == v.retry_group) begin
           att_group.push_back(g);
           att_good.push_back(1'b0);
           att_final.push_back(1'b0);
+          att_started.push_back(1'b1);
+          att_clear.push_back(1'b0);
         end
         att_group.push_back(g);
         att_good.push_back(1'b1);
         att_final.push_back(1'b1);
+        att_started.push_back(1'b1);
+        att_clear.push_back(1'b0);
+      end
+
+      // List the repeated group again after the next one
+      if (v.repeat_group >= 0 &&
+          g == (v.repeat_group + 1 < groups ? v.repeat_group + 1 : v.repeat_group)) begin
+        if (v.repeat_mode == REPEAT_GOOD) begin
+          att_group.push_back(v.repeat_group);
+          att_good.push_back(1'b1);
+          att_final.push_back(1'b1);
+          att_started.push_back(1'b1);
+          att_clear.push_back(1'b0);
+        end else begin
+          for (int k = 0; k < 3; k++) begin
+            att_group.push_back(v.repeat_group);
+            att_good.push_back(1'b0);
+            att_final.push_back(1'b0);
+            att_started.push_back(v.repeat_mode == REPEAT_FAILS);
+            att_clear.push_back(k == 2);
+          end
+        end
       end
     end
 
@@ -380,13 +417,27 @@ module tb_scv;
       int g = att_group[a];
       int lines = ws[g] * hs[g];
       int total = lines * v.nappes;
+      bit start_next = a + 1 < att_group.size() && att_started[a+1];
+
+      // Wait out a lost trigger, then start the next event
+      if (!att_started[a]) begin
+        repeat (random_range(10, 40)) @(posedge clk);
+        if (att_clear[a]) seq_group_valid[bricks[g]] <= 1'b0;
+        if (start_next) begin
+          int h = att_group[a+1];
+          start_event(bricks[h], az0s[h], el0s[h], ws[h], hs[h]);
+        end
+        continue;
+      end
+
       for (int i = 0; i < total; i++) begin
         int n = i / lines;
         int l = i % lines;
         int az = az0s[g] + l % ws[g];
         int el = el0s[g] + l / ws[g];
         if (i == total / 2 - 2 && att_final[a]) seq_group_valid[bricks[g]] <= 1'b1;
-        if (i == total / 2 && a + 1 < att_group.size()) begin
+        if (i == total / 2 - 2 && att_clear[a]) seq_group_valid[bricks[g]] <= 1'b0;
+        if (i == total / 2 && start_next) begin
           int h = att_group[a+1];
           start_event(bricks[h], az0s[h], el0s[h], ws[h], hs[h]);
         end
@@ -399,6 +450,7 @@ module tb_scv;
     // Lines of the valid groups
     for (int g = 0; g < groups; g++) begin
       if (g == v.fail_group) continue;
+      if (g == v.repeat_group && v.repeat_mode != REPEAT_GOOD) continue;
       for (int l = 0; l < ws[g] * hs[g]; l++) begin
         int az = az0s[g] + l % ws[g];
         int el = el0s[g] + l / ws[g];
@@ -648,6 +700,27 @@ module tb_scv;
                                                     scv_status[31:16]));
   endtask
 
+  // A group listed twice whose second event fails, with and without triggers,
+  // then one whose second event succeeds
+  task automatic run_cleared();
+    volume_c v;
+    int modes[3] = '{REPEAT_FAILS, REPEAT_NO_TRIGGER, REPEAT_GOOD};
+    string outcome[3] = '{"succeeds", "fails every retry", "loses every trigger"};
+    ready_percent = 80;
+    for (int k = 0; k < 3; k++) begin
+      v = make_volume(k + 1);
+      v.repeat_group = group_on_az_plane(v);
+      v.repeat_mode = modes[k];
+      $display("cleared: volume %0d, grid %0dx%0d, group %0d listed twice, second event %s",
+               k + 1, v.grid_az, v.grid_el, v.repeat_group, outcome[modes[k]]);
+      capture_volume(v, 1'b0);
+      wait_sent();
+      complete_volume(v);
+    end
+    wait_sent();
+    if (volumes_sent != 3) fail($sformatf("%0d volumes sent, expected 3", volumes_sent));
+  endtask
+
   // Throughput with tready held high
   task automatic run_rate();
     volume_c v = make_volume(1);
@@ -688,6 +761,7 @@ module tb_scv;
       "drop": run_drop();
       "reset": run_reset();
       "rate": run_rate();
+      "cleared": run_cleared();
       default: fail({"unknown scenario ", scenario});
     endcase
     $display("%s: %0d pixels checked (%0d not zero), %0d volumes sent, %0d dropped", test_name,
