@@ -262,3 +262,12 @@ names the test that covers it. A row whose test is not written yet says so.
        lines of that group's tile as recorded at the start of its event.
      - ``scv_cleared_8x8``, ``scv_cleared_1x64`` (second event failing with
        triggers, without triggers, and succeeding)
+   * - C10
+     - ``REC_LOST_TOTAL`` left out the health records dropped in the health
+       unit, so software reading only the total missed them.
+     - minor
+     - The register file counts the health unit's drops since reset and adds
+       them to the total, in two pipeline steps of two additions each.
+     - ``reg_faults`` (random drop counts and saturation against the sum of
+       the counts driven), ``hlth_lost_1x64`` (drop count against the
+       dropped records)

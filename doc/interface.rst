@@ -1058,9 +1058,10 @@ registers, get SLVERR with no effect.
    * - 0x0D0
      - ``REC_LOST_TOTAL``
      - RO
-     - sum of ``REC_LOST_LNK``, ``REC_LOST_SEQ``, ``REC_LOST_REG`` and the
-       records lost to a full queue since reset (saturating); health records
-       dropped in the health unit are counted in ``HLTH_LOST`` only
+     - sum of ``REC_LOST_LNK``, ``REC_LOST_SEQ``, ``REC_LOST_REG``, the
+       records lost to a full queue and the health records dropped in the
+       health unit, all since reset (saturating). Clearing ``HLTH_LOST`` or
+       ``FAULT_STATUS`` bits 31:16 does not change it
    * - 0x280 to 0x2FC
      - ``HMASK``
      - W1C

@@ -25,6 +25,7 @@ module gbf_hlth (
     output wire                      hlth_rec_valid,
     input  wire                      hlth_rec_ready,
     output wire [              43:0] hlth_rec_data,
+    output wire [   `GBF_DROP_W-1:0] hlth_rec_lost,
     output wire [     `GBF_N_CH-1:0] hlth_mask
 );
 
@@ -346,6 +347,8 @@ module gbf_hlth (
       .hlth_rec_data (hlth_rec_data),
       .rec_lost      (rec_lost)
   );
+
+  assign hlth_rec_lost = rec_lost;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

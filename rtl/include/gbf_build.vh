@@ -88,4 +88,7 @@
 `define GBF_AXI_DATA_W 128
 `define GBF_AXI_LEN_W 8
 
+// Health records dropped in one clock
+`define GBF_DROP_W 5
+
 `endif

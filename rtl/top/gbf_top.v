@@ -291,6 +291,7 @@ module gbf_top (
   wire                      hlth_rec_valid;
   wire                      hlth_rec_ready;
   wire [     GBF_REC_W-1:0] hlth_rec_data;
+  wire [   `GBF_DROP_W-1:0] hlth_rec_lost;
   wire [           NCH-1:0] hlth_mask;
 
   // Table errors, one bit per table
@@ -441,6 +442,7 @@ module gbf_top (
       .hlth_rec_valid  (hlth_rec_valid),
       .hlth_rec_ready  (hlth_rec_ready),
       .hlth_rec_data   (hlth_rec_data),
+      .hlth_rec_lost   (hlth_rec_lost),
       .cfg_lv_enable   (cfg_lv_enable),
       .cfg_lv_nscale   (cfg_lv_nscale),
       .cfg_lv_az_x0    (cfg_lv_az_x0),
@@ -592,6 +594,7 @@ module gbf_top (
       .hlth_rec_valid(hlth_rec_valid),
       .hlth_rec_ready(hlth_rec_ready),
       .hlth_rec_data (hlth_rec_data),
+      .hlth_rec_lost (hlth_rec_lost),
       .hlth_mask     (hlth_mask)
   );
 

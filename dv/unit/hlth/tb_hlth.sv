@@ -84,6 +84,7 @@ module tb_hlth;
   logic hlth_rec_valid;
   logic hlth_rec_ready;
   logic [43:0] hlth_rec_data;
+  logic [4:0] hlth_rec_lost;
   logic [N_CH-1:0] hlth_mask;
 
   gbf_hlth u_dut (
@@ -110,6 +111,7 @@ module tb_hlth;
       .hlth_rec_valid(hlth_rec_valid),
       .hlth_rec_ready(hlth_rec_ready),
       .hlth_rec_data (hlth_rec_data),
+      .hlth_rec_lost (hlth_rec_lost),
       .hlth_mask     (hlth_mask)
   );
 
@@ -167,7 +169,9 @@ module tb_hlth;
   bit m_clean[P];
   int m_fail_count;
   int m_lost;
+  int m_dropped;
   byte unsigned m_evt;
+  int port_dropped;
 
   typedef struct {
     int channel;
@@ -474,7 +478,11 @@ module tb_hlth;
       expected_records.delete(match);
     end
     m_lost += want - got;
+    m_dropped += want - got;
     if (value != 32'(m_lost)) fail($sformatf("HLTH_LOST %0d, expected %0d", value, m_lost));
+    if (port_dropped != m_dropped)
+      fail($sformatf("hlth_rec_lost adds up to %0d since reset, expected %0d", port_dropped,
+                     m_dropped));
     if (want > 0) $display("  event %0d: %0d failing channels, %0d records", m_evt, want, got);
     expected_records.delete();
     seen_records.delete();
@@ -823,6 +831,12 @@ module tb_hlth;
     clear_all();
   endtask
 
+  // Add up the drop count that the register file sums into REC_LOST_TOTAL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_dropped <= 0;
+    else port_dropped <= port_dropped + int'(hlth_rec_lost);
+  end
+
   // Many failures: records are buffered four deep and the rest are counted
   task automatic test_lost();
     slots = 4;
@@ -835,6 +849,7 @@ module tb_hlth;
     $display("lost: %0d failing channels with slow record service", (N_CH + 2) / 3);
     run_event();
     if (m_lost == 0) fail("no record was dropped");
+    $display("lost: %0d records dropped, hlth_rec_lost adds up to %0d", m_dropped, port_dropped);
     reg_write(R_CLEAR, 32'd2);
     m_lost = 0;
     ready_percent = 70;
@@ -881,6 +896,7 @@ module tb_hlth;
     m_mask = '0;
     m_pending = '0;
     m_lost = 0;
+    m_dropped = 0;
     expected_records.delete();
     seen_records.delete();
     seen_cycles.delete();
@@ -945,6 +961,7 @@ module tb_hlth;
     m_mask = '0;
     m_pending = '0;
     m_lost = 0;
+    m_dropped = 0;
     m_evt = 8'($urandom);
     k_reg = 4;
     start_reg = 0;

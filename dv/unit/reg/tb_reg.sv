@@ -163,6 +163,7 @@ module tb_reg;
   logic [        31:0] lnk_rec_lost;
   logic [        31:0] das_rec_merged;
   logic [        31:0] seq_rec_lost;
+  logic [         4:0] hlth_rec_lost = 5'd0;
   logic [        15:0] tbl_dbe = 16'd0;
   logic [        15:0] tbl_err_addr = 16'd0;
   logic [        15:0] lnk_stat                [      5];
@@ -289,6 +290,7 @@ module tb_reg;
       .hlth_rec_valid  (1'b0),
       .hlth_rec_ready  (hlth_rec_ready),
       .hlth_rec_data   (44'd0),
+      .hlth_rec_lost   (hlth_rec_lost),
       .cfg_lv_enable   (cfg_lv_enable),
       .cfg_lv_nscale   (cfg_lv_nscale),
       .cfg_lv_az_x0    (cfg_lv_az_x0),
@@ -465,6 +467,7 @@ module tb_reg;
   int          m_lost;
   logic [31:0] m_own_lost;
   logic [31:0] m_queue_lost;
+  logic [31:0] m_hlth_lost;
 
   task automatic model_reset();
     m_shadow.delete();
@@ -490,6 +493,7 @@ module tb_reg;
     m_lost = 0;
     m_own_lost = 32'd0;
     m_queue_lost = 32'd0;
+    m_hlth_lost = 32'd0;
   endtask
 
   // Drive fixed statistics so that reads of them can be checked
@@ -508,6 +512,13 @@ module tb_reg;
     seq_evt_index = 8'($urandom);
     seq_evt_pass = 5'($urandom);
   endtask
+
+  // Saturating sum of every record loss count
+  function automatic logic [31:0] lost_total();
+    logic [63:0] sum = 64'(lnk_rec_lost) + 64'(seq_rec_lost) + 64'(m_own_lost) +
+        64'(m_queue_lost) + 64'(m_hlth_lost);
+    return sum > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : sum[31:0];
+  endfunction
 
   function automatic logic [31:0] model_read(input logic [11:0] addr);
     case (addr)
@@ -543,7 +554,7 @@ module tb_reg;
       12'h0C4: return das_rec_merged;
       12'h0C8: return seq_rec_lost;
       12'h0CC: return m_own_lost;
-      12'h0D0: return lnk_rec_lost + seq_rec_lost + m_own_lost + m_queue_lost;
+      12'h0D0: return lost_total();
       default: begin
         if (kind_of(addr) == K_SHADOW) return m_shadow[addr];
         if (kind_of(addr) == K_HLTH || kind_of(addr) == K_HLTH_RO) return hlth_value(addr);
@@ -1342,6 +1353,41 @@ module tb_reg;
     for (int n = 0; n < 5; n++) void'(expect_q[GBF_UNIT_LNK].pop_back());
     m_queue_lost += 5;
     host_read(12'h0D0);
+
+    $display("faults: health records dropped in the health unit add to REC_LOST_TOTAL");
+    for (int n = 0; n < 40; n++) begin
+      int count = $urandom_range(16);
+      @(negedge clk);
+      hlth_rec_lost = 5'(count);
+      m_hlth_lost += 32'(count);
+    end
+    @(negedge clk);
+    hlth_rec_lost = 5'd0;
+    clocks(4);
+    host_read(12'h0D0);
+    read_value(12'h0D0, value);
+    $display("faults: REC_LOST_TOTAL %0d with %0d health records lost", value, m_hlth_lost);
+
+    $display("faults: REC_LOST_TOTAL at its limit, then saturated");
+    begin
+      logic [31:0] lnk_before = lnk_rec_lost;
+      lnk_rec_lost = 32'hFFFF_FFFF - seq_rec_lost - m_own_lost - m_queue_lost - m_hlth_lost;
+      clocks(4);
+      read_value(12'h0D0, value);
+      if (value !== 32'hFFFF_FFFF) fail($sformatf("REC_LOST_TOTAL %08h at the limit", value));
+      @(negedge clk);
+      hlth_rec_lost = 5'd3;
+      m_hlth_lost += 32'd3;
+      @(negedge clk);
+      hlth_rec_lost = 5'd0;
+      clocks(4);
+      read_value(12'h0D0, value);
+      if (value !== 32'hFFFF_FFFF) fail($sformatf("REC_LOST_TOTAL %08h past the limit", value));
+      host_read(12'h0D0);
+      lnk_rec_lost = lnk_before;
+      clocks(4);
+      host_read(12'h0D0);
+    end
 
     $display("faults: a push in the clock of a pop while full");
     max_delay = 0;
