@@ -88,7 +88,87 @@
 `define GBF_AXI_DATA_W 128
 `define GBF_AXI_LEN_W 8
 
-// Health records dropped in one clock
+// Live view and register file ports. Names that other units also use are
+// guarded, so that a definition made with those units takes precedence.
 `define GBF_DROP_W 5
+`define GBF_LV_LINE_W 6
+`define GBF_LV_LINES_W 7
+`define GBF_LV_MAX_LINES 64
+`define GBF_LV_FRAC_W 8
+`define GBF_LV_TAG_W 4
+`define GBF_LV_COORD_W 27
+`define GBF_LV_COUNT_W 16
+`define GBF_FAULT_W 64
+`define GBF_FAULT_COUNT_W 6
+`define GBF_FAULT_LOST_W 16
+`ifndef GBF_GRID_W
+`define GBF_GRID_W 14
+`endif
+`ifndef GBF_PLANES_W
+`define GBF_PLANES_W 14
+`endif
+`ifndef GBF_LV_SCALE_W
+`define GBF_LV_SCALE_W 16
+`endif
+`ifndef GBF_LV_POS_W
+`define GBF_LV_POS_W 24
+`endif
+`ifndef GBF_LV_PIXEL_W
+`define GBF_LV_PIXEL_W 16
+`endif
+`ifndef GBF_LV_ANGLE_W
+`define GBF_LV_ANGLE_W 19
+`endif
+`ifndef GBF_GROUP_W
+`define GBF_GROUP_W 8
+`endif
+`ifndef GBF_MAX_GROUPS
+`define GBF_MAX_GROUPS 256
+`endif
+`ifndef GBF_EVENT_W
+`define GBF_EVENT_W 8
+`endif
+`ifndef GBF_EVENTS_W
+`define GBF_EVENTS_W 9
+`endif
+`ifndef GBF_VOL_W
+`define GBF_VOL_W 16
+`endif
+`ifndef GBF_VOL_RING_W
+`define GBF_VOL_RING_W 3
+`endif
+`ifndef GBF_MODE_W
+`define GBF_MODE_W 2
+`endif
+`ifndef GBF_OP_W
+`define GBF_OP_W 2
+`endif
+`ifndef GBF_ZONE_W
+`define GBF_ZONE_W 2
+`endif
+`ifndef GBF_PASS_W
+`define GBF_PASS_W 5
+`endif
+`ifndef GBF_TRIG_TIMEOUT_W
+`define GBF_TRIG_TIMEOUT_W 24
+`endif
+`ifndef GBF_EVT_TIMEOUT_W
+`define GBF_EVT_TIMEOUT_W 32
+`endif
+`ifndef GBF_TABLES
+`define GBF_TABLES 8
+`endif
+`ifndef GBF_SBE_COUNT_W
+`define GBF_SBE_COUNT_W 8
+`endif
+`ifndef GBF_HLTH_CFG_W
+`define GBF_HLTH_CFG_W 97
+`endif
+`ifndef GBF_AXI_PROT_W
+`define GBF_AXI_PROT_W 3
+`endif
+`ifndef GBF_AXI_RESP_W
+`define GBF_AXI_RESP_W 2
+`endif
 
 `endif

@@ -85,3 +85,17 @@ localparam integer GBF_HL_EMAX_LSB = GBF_HL_EMIN_LSB + GBF_HS_ENERGY_W;
 localparam integer GBF_HL_SAT_LSB = GBF_HL_EMAX_LSB + GBF_HS_ENERGY_W;
 localparam integer GBF_HL_STUCK_LSB = GBF_HL_SAT_LSB + GBF_HS_SAT_W;
 localparam integer GBF_HL_W = GBF_HL_STUCK_LSB + GBF_RAW_W;
+
+// Live view and register file fields
+localparam integer GBF_LV_LINE_W = `GBF_LV_LINE_W;
+localparam integer GBF_LV_LINES_W = `GBF_LV_LINES_W;
+localparam integer GBF_LV_MAX_LINES = `GBF_LV_MAX_LINES;
+localparam integer GBF_LV_FRAC_W = `GBF_LV_FRAC_W;
+localparam integer GBF_LV_TAG_W = `GBF_LV_TAG_W;
+localparam integer GBF_LV_COORD_W = `GBF_LV_COORD_W;
+localparam integer GBF_LV_COUNT_W = `GBF_LV_COUNT_W;
+localparam integer GBF_LV_GEOM_W = 2 * `GBF_ANGLE_W + 2 * `GBF_LINE_W;
+localparam integer GBF_FAULT_W = `GBF_FAULT_W;
+localparam integer GBF_FAULT_COUNT_W = `GBF_FAULT_COUNT_W;
+localparam integer GBF_FAULT_LOST_W = `GBF_FAULT_LOST_W;
+localparam integer GBF_REG_WORD_W = `GBF_AXIL_ADDR_W - 2;

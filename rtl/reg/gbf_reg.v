@@ -2,137 +2,137 @@
 `include "gbf_build.vh"
 
 module gbf_reg (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   s_axil_awvalid,
-    output wire                   s_axil_awready,
-    input  wire [           11:0] s_axil_awaddr,
-    input  wire [            2:0] s_axil_awprot,
-    input  wire                   s_axil_wvalid,
-    output wire                   s_axil_wready,
-    input  wire [           31:0] s_axil_wdata,
-    input  wire [            3:0] s_axil_wstrb,
-    output wire                   s_axil_bvalid,
-    input  wire                   s_axil_bready,
-    output wire [            1:0] s_axil_bresp,
-    input  wire                   s_axil_arvalid,
-    output wire                   s_axil_arready,
-    input  wire [           11:0] s_axil_araddr,
-    input  wire [            2:0] s_axil_arprot,
-    output wire                   s_axil_rvalid,
-    input  wire                   s_axil_rready,
-    output wire [           31:0] s_axil_rdata,
-    output wire [            1:0] s_axil_rresp,
-    output wire                   irq,
-    output wire [            1:0] cfg_mode,
-    output wire [            1:0] cfg_op,
-    output wire [            1:0] cfg_zone,
-    output wire [            4:0] cfg_passes,
-    output wire [            8:0] cfg_events,
-    output wire [            7:0] cfg_lines,
-    output wire [            9:0] cfg_nappes,
-    output wire [           13:0] cfg_samples,
-    output wire [           12:0] cfg_step,
-    output wire [           10:0] cfg_span,
-    output wire [           15:0] cfg_r0,
-    output wire [           11:0] cfg_dr,
-    output wire [           15:0] cfg_pitch,
-    output wire [            7:0] cfg_fnum,
-    output wire [            7:0] cfg_skew,
-    output wire [            3:0] cfg_env_shift,
-    output wire [           15:0] cfg_log_gain,
-    output wire [           31:0] cfg_log_offset,
-    output wire [           31:0] cfg_vol_base,
-    output wire [           31:0] cfg_vol_stride,
-    output wire [            2:0] cfg_vol_ring,
-    output wire [           23:0] cfg_trig_timeout,
-    output wire [           31:0] cfg_evt_timeout,
-    output wire [           13:0] cfg_grid,
-    output wire [           13:0] cfg_planes,
-    output wire [          127:0] cfg_fir_i,
-    output wire [          127:0] cfg_fir_q,
-    output wire [  `GBF_N_CH-1:0] cfg_chmask,
-    output wire                   tbl_ld_en,
-    output wire [            3:0] tbl_ld_sel,
-    output wire [           17:0] tbl_ld_addr,
-    output wire [           31:0] tbl_ld_data,
-    output wire                   reg_start,
-    output wire                   reg_stop,
-    output wire                   reg_commit,
-    output wire [            7:0] reg_tbl_valid,
-    output wire                   reg_tbl_dbe,
-    output wire [            3:0] reg_link_sel,
-    input  wire                   seq_swap,
-    input  wire                   seq_running,
-    input  wire                   seq_stopping,
-    input  wire                   seq_cfg_error,
-    input  wire                   seq_table_fault,
-    input  wire [           15:0] seq_vol_count,
-    input  wire [           15:0] seq_vol_number,
-    input  wire                   seq_vol_aborted,
-    input  wire [            7:0] seq_evt_id,
-    input  wire [            7:0] seq_evt_index,
-    input  wire [            4:0] seq_evt_pass,
-    input  wire                   seq_irq_vol_done,
-    input  wire                   seq_irq_stopped,
-    input  wire                   lnk_rec_valid,
-    output wire                   lnk_rec_ready,
-    input  wire [         44-1:0] lnk_rec_data,
-    input  wire                   win_rec_valid,
-    output wire                   win_rec_ready,
-    input  wire [         44-1:0] win_rec_data,
-    input  wire                   das_rec_valid,
-    output wire                   das_rec_ready,
-    input  wire [         44-1:0] das_rec_data,
-    input  wire                   seq_rec_valid,
-    output wire                   seq_rec_ready,
-    input  wire [         44-1:0] seq_rec_data,
-    input  wire                   cmp_rec_valid,
-    output wire                   cmp_rec_ready,
-    input  wire [         44-1:0] cmp_rec_data,
-    input  wire [           15:0] tbl_sbe,
-    input  wire [            7:0] wgt_sbe_count,
-    input  wire [            7:0] rxd_sbe_count,
-    input  wire [           15:0] tbl_dbe,
-    input  wire [           15:0] tbl_err_addr,
-    input  wire [           15:0] lnk_stat_good,
-    input  wire [           15:0] lnk_stat_erased,
-    input  wire [           15:0] lnk_stat_dropped,
-    input  wire [           15:0] lnk_stat_late,
-    input  wire [           15:0] lnk_stat_hwm,
-    input  wire [           31:0] win_sbe_count,
-    input  wire [           31:0] win_dbe_count,
-    input  wire [           31:0] lnk_rec_lost,
-    input  wire [           31:0] das_rec_merged,
-    input  wire [           31:0] seq_rec_lost,
-    input  wire [           31:0] empty_count,
-    input  wire [           31:0] busy_cycles,
-    input  wire [           31:0] budget_cycles,
-    output wire [           96:0] cfg_hlth,
-    output wire                   hlth_wr,
-    output wire [           11:0] hlth_wr_addr,
-    output wire [           31:0] hlth_wr_data,
-    output wire [           31:0] hlth_wr_mask,
-    output wire [           11:0] hlth_rd_addr,
-    input  wire [           31:0] hlth_rd_value,
-    input  wire                   hlth_rec_valid,
-    output wire                   hlth_rec_ready,
-    input  wire [         44-1:0] hlth_rec_data,
-    input  wire [`GBF_DROP_W-1:0] hlth_rec_lost,
-    output wire                   cfg_lv_enable,
-    output wire [           15:0] cfg_lv_nscale,
-    output wire [           23:0] cfg_lv_az_x0,
-    output wire [           23:0] cfg_lv_az_z0,
-    output wire [           15:0] cfg_lv_az_pixel,
-    output wire [           18:0] cfg_lv_az_a0,
-    output wire [           15:0] cfg_lv_az_lscale,
-    output wire [           23:0] cfg_lv_el_x0,
-    output wire [           23:0] cfg_lv_el_z0,
-    output wire [           15:0] cfg_lv_el_pixel,
-    output wire [           18:0] cfg_lv_el_a0,
-    output wire [           15:0] cfg_lv_el_lscale,
-    input  wire [           31:0] scv_status,
-    input  wire [           15:0] scv_dropped
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                s_axil_awvalid,
+    output wire                                s_axil_awready,
+    input  wire [        `GBF_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [         `GBF_AXI_PROT_W-1:0] s_axil_awprot,
+    input  wire                                s_axil_wvalid,
+    output wire                                s_axil_wready,
+    input  wire [        `GBF_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [      `GBF_AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    output wire                                s_axil_bvalid,
+    input  wire                                s_axil_bready,
+    output wire [         `GBF_AXI_RESP_W-1:0] s_axil_bresp,
+    input  wire                                s_axil_arvalid,
+    output wire                                s_axil_arready,
+    input  wire [        `GBF_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [         `GBF_AXI_PROT_W-1:0] s_axil_arprot,
+    output wire                                s_axil_rvalid,
+    input  wire                                s_axil_rready,
+    output wire [        `GBF_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [         `GBF_AXI_RESP_W-1:0] s_axil_rresp,
+    output wire                                irq,
+    output wire [             `GBF_MODE_W-1:0] cfg_mode,
+    output wire [               `GBF_OP_W-1:0] cfg_op,
+    output wire [             `GBF_ZONE_W-1:0] cfg_zone,
+    output wire [             `GBF_PASS_W-1:0] cfg_passes,
+    output wire [           `GBF_EVENTS_W-1:0] cfg_events,
+    output wire [            `GBF_LINES_W-1:0] cfg_lines,
+    output wire [           `GBF_NAPPES_W-1:0] cfg_nappes,
+    output wire [              `GBF_IDX_W-1:0] cfg_samples,
+    output wire [             `GBF_STEP_W-1:0] cfg_step,
+    output wire [             `GBF_SPAN_W-1:0] cfg_span,
+    output wire [           `GBF_RADIUS_W-1:0] cfg_r0,
+    output wire [      `GBF_RADIUS_STEP_W-1:0] cfg_dr,
+    output wire [            `GBF_PITCH_W-1:0] cfg_pitch,
+    output wire [             `GBF_FNUM_W-1:0] cfg_fnum,
+    output wire [             `GBF_SKEW_W-1:0] cfg_skew,
+    output wire [        `GBF_ENV_SHIFT_W-1:0] cfg_env_shift,
+    output wire [         `GBF_LOG_GAIN_W-1:0] cfg_log_gain,
+    output wire [       `GBF_LOG_OFFSET_W-1:0] cfg_log_offset,
+    output wire [         `GBF_AXI_ADDR_W-1:0] cfg_vol_base,
+    output wire [         `GBF_AXI_ADDR_W-1:0] cfg_vol_stride,
+    output wire [         `GBF_VOL_RING_W-1:0] cfg_vol_ring,
+    output wire [     `GBF_TRIG_TIMEOUT_W-1:0] cfg_trig_timeout,
+    output wire [      `GBF_EVT_TIMEOUT_W-1:0] cfg_evt_timeout,
+    output wire [             `GBF_GRID_W-1:0] cfg_grid,
+    output wire [           `GBF_PLANES_W-1:0] cfg_planes,
+    output wire [`GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_i,
+    output wire [`GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_q,
+    output wire [               `GBF_N_CH-1:0] cfg_chmask,
+    output wire                                tbl_ld_en,
+    output wire [          `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    output wire [         `GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
+    output wire [         `GBF_TBL_DATA_W-1:0] tbl_ld_data,
+    output wire                                reg_start,
+    output wire                                reg_stop,
+    output wire                                reg_commit,
+    output wire [             `GBF_TABLES-1:0] reg_tbl_valid,
+    output wire                                reg_tbl_dbe,
+    output wire [         `GBF_LINK_SEL_W-1:0] reg_link_sel,
+    input  wire                                seq_swap,
+    input  wire                                seq_running,
+    input  wire                                seq_stopping,
+    input  wire                                seq_cfg_error,
+    input  wire                                seq_table_fault,
+    input  wire [              `GBF_VOL_W-1:0] seq_vol_count,
+    input  wire [              `GBF_VOL_W-1:0] seq_vol_number,
+    input  wire                                seq_vol_aborted,
+    input  wire [           `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input  wire [            `GBF_EVENT_W-1:0] seq_evt_index,
+    input  wire [             `GBF_PASS_W-1:0] seq_evt_pass,
+    input  wire                                seq_irq_vol_done,
+    input  wire                                seq_irq_stopped,
+    input  wire                                lnk_rec_valid,
+    output wire                                lnk_rec_ready,
+    input  wire [              `GBF_REC_W-1:0] lnk_rec_data,
+    input  wire                                win_rec_valid,
+    output wire                                win_rec_ready,
+    input  wire [              `GBF_REC_W-1:0] win_rec_data,
+    input  wire                                das_rec_valid,
+    output wire                                das_rec_ready,
+    input  wire [              `GBF_REC_W-1:0] das_rec_data,
+    input  wire                                seq_rec_valid,
+    output wire                                seq_rec_ready,
+    input  wire [              `GBF_REC_W-1:0] seq_rec_data,
+    input  wire                                cmp_rec_valid,
+    output wire                                cmp_rec_ready,
+    input  wire [              `GBF_REC_W-1:0] cmp_rec_data,
+    input  wire [          `GBF_TBL_ERR_W-1:0] tbl_sbe,
+    input  wire [        `GBF_SBE_COUNT_W-1:0] wgt_sbe_count,
+    input  wire [        `GBF_SBE_COUNT_W-1:0] rxd_sbe_count,
+    input  wire [          `GBF_TBL_ERR_W-1:0] tbl_dbe,
+    input  wire [          `GBF_TBL_ERR_W-1:0] tbl_err_addr,
+    input  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_good,
+    input  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_erased,
+    input  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_dropped,
+    input  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_late,
+    input  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_hwm,
+    input  wire [            `GBF_COUNT_W-1:0] win_sbe_count,
+    input  wire [            `GBF_COUNT_W-1:0] win_dbe_count,
+    input  wire [            `GBF_COUNT_W-1:0] lnk_rec_lost,
+    input  wire [            `GBF_COUNT_W-1:0] das_rec_merged,
+    input  wire [            `GBF_COUNT_W-1:0] seq_rec_lost,
+    input  wire [            `GBF_COUNT_W-1:0] empty_count,
+    input  wire [            `GBF_COUNT_W-1:0] busy_cycles,
+    input  wire [            `GBF_COUNT_W-1:0] budget_cycles,
+    output wire [         `GBF_HLTH_CFG_W-1:0] cfg_hlth,
+    output wire                                hlth_wr,
+    output wire [        `GBF_AXIL_ADDR_W-1:0] hlth_wr_addr,
+    output wire [        `GBF_AXIL_DATA_W-1:0] hlth_wr_data,
+    output wire [        `GBF_AXIL_DATA_W-1:0] hlth_wr_mask,
+    output wire [        `GBF_AXIL_ADDR_W-1:0] hlth_rd_addr,
+    input  wire [        `GBF_AXIL_DATA_W-1:0] hlth_rd_value,
+    input  wire                                hlth_rec_valid,
+    output wire                                hlth_rec_ready,
+    input  wire [              `GBF_REC_W-1:0] hlth_rec_data,
+    input  wire [             `GBF_DROP_W-1:0] hlth_rec_lost,
+    output wire                                cfg_lv_enable,
+    output wire [         `GBF_LV_SCALE_W-1:0] cfg_lv_nscale,
+    output wire [           `GBF_LV_POS_W-1:0] cfg_lv_az_x0,
+    output wire [           `GBF_LV_POS_W-1:0] cfg_lv_az_z0,
+    output wire [         `GBF_LV_PIXEL_W-1:0] cfg_lv_az_pixel,
+    output wire [         `GBF_LV_ANGLE_W-1:0] cfg_lv_az_a0,
+    output wire [         `GBF_LV_SCALE_W-1:0] cfg_lv_az_lscale,
+    output wire [           `GBF_LV_POS_W-1:0] cfg_lv_el_x0,
+    output wire [           `GBF_LV_POS_W-1:0] cfg_lv_el_z0,
+    output wire [         `GBF_LV_PIXEL_W-1:0] cfg_lv_el_pixel,
+    output wire [         `GBF_LV_ANGLE_W-1:0] cfg_lv_el_a0,
+    output wire [         `GBF_LV_SCALE_W-1:0] cfg_lv_el_lscale,
+    input  wire [        `GBF_AXIL_DATA_W-1:0] scv_status,
+    input  wire [         `GBF_LV_COUNT_W-1:0] scv_dropped
 );
 
   `include "gbf_params.vh"
@@ -158,17 +158,17 @@ module gbf_reg (
   end
 
   // Capture the write address and data in any order
-  reg         reg_aw_full;
-  reg  [ 9:0] reg_aw_word;
-  reg         reg_w_full;
-  reg  [31:0] reg_w_data;
-  reg  [ 3:0] reg_w_strb;
-  reg         reg_bvalid;
-  reg  [ 1:0] reg_bresp;
-  wire        reg_aw_take = s_axil_awvalid && s_axil_awready;
-  wire        reg_w_take = s_axil_wvalid && s_axil_wready;
-  wire        reg_wr_go = reg_aw_full && reg_w_full;
-  wire        reg_wr_error;
+  reg                           reg_aw_full;
+  reg  [    GBF_REG_WORD_W-1:0] reg_aw_word;
+  reg                           reg_w_full;
+  reg  [  `GBF_AXIL_DATA_W-1:0] reg_w_data;
+  reg  [`GBF_AXIL_DATA_W/8-1:0] reg_w_strb;
+  reg                           reg_bvalid;
+  reg  [   `GBF_AXI_RESP_W-1:0] reg_bresp;
+  wire                          reg_aw_take = s_axil_awvalid && s_axil_awready;
+  wire                          reg_w_take = s_axil_wvalid && s_axil_wready;
+  wire                          reg_wr_go = reg_aw_full && reg_w_full;
+  wire                          reg_wr_error;
 
   assign s_axil_awready = reg_live && !reg_aw_full && !reg_bvalid;
   assign s_axil_wready  = reg_live && !reg_w_full && !reg_bvalid;
@@ -208,14 +208,14 @@ module gbf_reg (
   end
 
   // Capture the read address, and hold it while a write goes first
-  reg         reg_ar_full;
-  reg  [ 9:0] reg_ar_word;
-  reg         reg_rd_s1;
-  reg         reg_rvalid;
-  reg  [31:0] reg_rdata;
-  reg  [ 1:0] reg_rresp;
-  wire        reg_ar_take = s_axil_arvalid && s_axil_arready;
-  wire        reg_rd_go = reg_ar_full && !reg_wr_go;
+  reg                         reg_ar_full;
+  reg  [  GBF_REG_WORD_W-1:0] reg_ar_word;
+  reg                         reg_rd_s1;
+  reg                         reg_rvalid;
+  reg  [`GBF_AXIL_DATA_W-1:0] reg_rdata;
+  reg  [ `GBF_AXI_RESP_W-1:0] reg_rresp;
+  wire                        reg_ar_take = s_axil_arvalid && s_axil_arready;
+  wire                        reg_rd_go = reg_ar_full && !reg_wr_go;
 
   assign s_axil_arready = reg_live && !reg_ar_full && !reg_rd_s1 && !reg_rvalid;
   assign s_axil_rvalid  = reg_rvalid;
@@ -223,23 +223,23 @@ module gbf_reg (
   assign s_axil_rresp   = reg_rresp;
 
   // Decode the write
-  wire [11:0] reg_wr_addr = {reg_aw_word, 2'b00};
-  wire [31:0] reg_wr_mask = {
+  wire [`GBF_AXIL_ADDR_W-1:0] reg_wr_addr = {reg_aw_word, 2'b00};
+  wire [`GBF_AXIL_DATA_W-1:0] reg_wr_mask = {
     {8{reg_w_strb[3]}}, {8{reg_w_strb[2]}}, {8{reg_w_strb[1]}}, {8{reg_w_strb[0]}}
   };
-  wire [31:0] reg_wr_bits = reg_w_data & reg_wr_mask;
+  wire [`GBF_AXIL_DATA_W-1:0] reg_wr_bits = reg_w_data & reg_wr_mask;
   wire reg_busy;
   reg reg_start_pulse;
   reg reg_commit_pending;
   wire reg_tbl_in_range;
-  wire [3:0] reg_tbl_sel;
-  wire [17:0] reg_tbl_addr;
+  wire [`GBF_TBL_SEL_W-1:0] reg_tbl_sel;
+  wire [`GBF_TBL_ADDR_W-1:0] reg_tbl_addr;
   reg reg_wr_mapped;
   reg reg_wr_refused;
   reg reg_wr_shadow;
   wire reg_lv_wr_hit;
   wire reg_lv_rd_hit;
-  wire [31:0] reg_lv_value;
+  wire [`GBF_AXIL_DATA_W-1:0] reg_lv_value;
 
   // Find the filter and channel mask words
   wire reg_wr_fir_i = reg_wr_addr[11:4] == GBF_R_FIR_I[11:4];
@@ -248,19 +248,23 @@ module gbf_reg (
   wire        reg_wr_hmask = reg_wr_addr[11:7] == GBF_R_HMASK[11:7] && {1'b0, reg_wr_addr[6:2]} < CHMASK_LIMIT;
 
   // Merge the written bytes into a register value
-  function [31:0] merge;
-    input [31:0] old;
-    input [31:0] data;
-    input [31:0] mask;
-    input [31:0] field;
+  function [`GBF_AXIL_DATA_W-1:0] merge;
+    input [`GBF_AXIL_DATA_W-1:0] old;
+    input [`GBF_AXIL_DATA_W-1:0] data;
+    input [`GBF_AXIL_DATA_W-1:0] mask;
+    input [`GBF_AXIL_DATA_W-1:0] field;
     begin
       merge = ((old & ~mask) | (data & mask)) & field;
     end
   endfunction
 
   // Table selection and address after the written bytes
-  wire [31:0] reg_sel_next = merge({28'd0, reg_tbl_sel}, reg_w_data, reg_wr_mask, 32'hF);
-  wire [31:0] reg_addr_next = merge({14'd0, reg_tbl_addr}, reg_w_data, reg_wr_mask, 32'h3FFFF);
+  wire [`GBF_AXIL_DATA_W-1:0] reg_sel_next = merge(
+      {28'd0, reg_tbl_sel}, reg_w_data, reg_wr_mask, 32'hF
+  );
+  wire [`GBF_AXIL_DATA_W-1:0] reg_addr_next = merge(
+      {14'd0, reg_tbl_addr}, reg_w_data, reg_wr_mask, 32'h3FFFF
+  );
 
   always @(*) begin
     reg_wr_mapped  = 1'b1;
@@ -306,21 +310,23 @@ module gbf_reg (
 
   // Control, commit, interrupts and link selection
   reg reg_stop_pulse;
-  reg [4:0] reg_irq_status;
-  reg [4:0] reg_irq_enable;
+  reg [GBF_IRQ_W-1:0] reg_irq_status;
+  reg [GBF_IRQ_W-1:0] reg_irq_enable;
   reg reg_irq;
-  reg [3:0] reg_link_select;
+  reg [`GBF_LINK_SEL_W-1:0] reg_link_select;
   reg reg_dbe_pulse;
   wire reg_fault_pushed;
   wire reg_fault_dropped;
-  wire [4:0] reg_irq_set = {
+  wire [GBF_IRQ_W-1:0] reg_irq_set = {
     tbl_dbe[7:0] != 8'd0, reg_fault_dropped, seq_irq_stopped, reg_fault_pushed, seq_irq_vol_done
   };
-  wire [4:0] reg_irq_clear = (reg_wr_ok && reg_wr_addr == GBF_R_IRQ_STATUS) ? reg_wr_bits[4:0] : 5'd0;
+  wire [GBF_IRQ_W-1:0] reg_irq_clear = (reg_wr_ok && reg_wr_addr == GBF_R_IRQ_STATUS) ? reg_wr_bits[4:0] : 5'd0;
   wire reg_commit_set = reg_wr_ok && reg_wr_addr == GBF_R_COMMIT && reg_wr_bits[0];
 
-  wire [31:0] reg_irq_enable_next = merge({27'd0, reg_irq_enable}, reg_w_data, reg_wr_mask, 32'h1F);
-  wire [31:0] reg_link_select_next = merge(
+  wire [`GBF_AXIL_DATA_W-1:0] reg_irq_enable_next = merge(
+      {27'd0, reg_irq_enable}, reg_w_data, reg_wr_mask, 32'h1F
+  );
+  wire [`GBF_AXIL_DATA_W-1:0] reg_link_select_next = merge(
       {28'd0, reg_link_select}, reg_w_data, reg_wr_mask, 32'hF
   );
 
@@ -365,8 +371,8 @@ module gbf_reg (
   assign reg_link_sel = reg_link_select;
 
   // Shadow and working sets
-  wire [31:0] reg_shadow_value;
-  wire [11:0] reg_rd_addr = {reg_ar_word, 2'b00};
+  wire [`GBF_AXIL_DATA_W-1:0] reg_shadow_value;
+  wire [`GBF_AXIL_ADDR_W-1:0] reg_rd_addr = {reg_ar_word, 2'b00};
 
   gbf_reg_cfg u_cfg (
       .clk             (clk),
@@ -436,8 +442,8 @@ module gbf_reg (
   );
 
   // Table load port
-  wire       reg_crc_fail;
-  wire [3:0] reg_crc_table;
+  wire                      reg_crc_fail;
+  wire [`GBF_TBL_SEL_W-1:0] reg_crc_table;
 
   gbf_reg_tbl u_tbl (
       .clk                (clk),
@@ -463,20 +469,20 @@ module gbf_reg (
   );
 
   // Re-arm the double-bit records of a table at a start or a reload
-  wire [7:0] reg_dbe_rearm;
+  wire [`GBF_TABLES-1:0] reg_dbe_rearm;
   wire reg_sel_write = reg_wr_ok && reg_wr_addr == GBF_R_TBL_SEL;
   wire       reg_start_stopped = reg_wr_ok && reg_wr_addr == GBF_R_CTRL && reg_wr_bits[GBF_CTRL_START] && !reg_busy;
 
   assign reg_dbe_rearm = {8{reg_start_stopped}} | ({7'd0, reg_sel_write} << reg_sel_next[2:0]);
 
   // Fault records
-  wire [63:0] reg_fault_head;
-  wire [ 5:0] reg_fault_count;
-  wire [15:0] reg_fault_lost;
-  wire        reg_head_rd;
-  wire [31:0] reg_rec_lost_own;
-  wire        reg_fault_pop = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[0];
-  wire        reg_fault_clear = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[1];
+  wire [GBF_FAULT_W-1:0] reg_fault_head;
+  wire [GBF_FAULT_COUNT_W-1:0] reg_fault_count;
+  wire [GBF_FAULT_LOST_W-1:0] reg_fault_lost;
+  wire reg_head_rd;
+  wire [`GBF_COUNT_W-1:0] reg_rec_lost_own;
+  wire reg_fault_pop = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[0];
+  wire reg_fault_clear = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[1];
   assign reg_head_rd = reg_rd_go && (reg_rd_addr == GBF_R_FAULT_WORD0 || reg_rd_addr == GBF_R_FAULT_WORD1);
 
   gbf_reg_fault u_fault (
@@ -526,9 +532,9 @@ module gbf_reg (
   assign hlth_rd_addr = reg_rd_addr;
 
   // Count records lost to the queue and in the health unit
-  reg [31:0] reg_rec_lost_queue;
-  reg [31:0] reg_rec_lost_hlth;
-  wire [32:0] reg_rec_lost_hlth_next = {1'b0, reg_rec_lost_hlth} +
+  reg [`GBF_COUNT_W-1:0] reg_rec_lost_queue;
+  reg [`GBF_COUNT_W-1:0] reg_rec_lost_hlth;
+  wire [`GBF_COUNT_W:0] reg_rec_lost_hlth_next = {1'b0, reg_rec_lost_hlth} +
       {{(33 - `GBF_DROP_W) {1'b0}}, hlth_rec_lost};
 
   always @(posedge clk or negedge rst_n) begin
@@ -544,11 +550,11 @@ module gbf_reg (
   end
 
   // Sum every loss count in two steps, two additions each
-  reg [32:0] reg_rec_lost_units;
-  reg [32:0] reg_rec_lost_local;
-  reg [31:0] reg_rec_lost_hlth_d;
-  reg [34:0] reg_rec_lost_sum;
-  wire [31:0] reg_rec_lost_total = reg_rec_lost_sum[34:32] != 3'd0 ? SATURATED :
+  reg [`GBF_COUNT_W:0] reg_rec_lost_units;
+  reg [`GBF_COUNT_W:0] reg_rec_lost_local;
+  reg [`GBF_COUNT_W-1:0] reg_rec_lost_hlth_d;
+  reg [`GBF_COUNT_W+2:0] reg_rec_lost_sum;
+  wire [`GBF_COUNT_W-1:0] reg_rec_lost_total = reg_rec_lost_sum[34:32] != 3'd0 ? SATURATED :
       reg_rec_lost_sum[31:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -570,10 +576,10 @@ module gbf_reg (
   // in lanes come as counts, the others as one flag per table.
   localparam [15:0] COUNTED_TABLES = (16'd1 << GBF_TBL_APOD) | (16'd1 << GBF_TBL_TGC) |
       (16'd1 << GBF_TBL_REF);
-  reg     [31:0] reg_tbl_sbe_count;
-  reg     [ 9:0] reg_sbe_bits;
-  wire    [15:0] reg_sbe_flags = tbl_sbe & ~COUNTED_TABLES;
-  integer        sbe_index;
+  reg     [  `GBF_COUNT_W-1:0] reg_tbl_sbe_count;
+  reg     [               9:0] reg_sbe_bits;
+  wire    [`GBF_TBL_ERR_W-1:0] reg_sbe_flags = tbl_sbe & ~COUNTED_TABLES;
+  integer                      sbe_index;
 
   always @(*) begin
     reg_sbe_bits = {2'd0, wgt_sbe_count} + {2'd0, rxd_sbe_count};
@@ -592,8 +598,8 @@ module gbf_reg (
   end
 
   // Latch the status of the last volume
-  reg [15:0] reg_last_volume;
-  reg        reg_last_complete;
+  reg [`GBF_VOL_W-1:0] reg_last_volume;
+  reg                  reg_last_complete;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -606,7 +612,7 @@ module gbf_reg (
   end
 
   // Select the read value
-  reg [31:0] reg_rd_value;
+  reg [`GBF_AXIL_DATA_W-1:0] reg_rd_value;
   reg reg_rd_mapped;
   wire reg_rd_fir_i = reg_rd_addr[11:4] == GBF_R_FIR_I[11:4];
   wire reg_rd_fir_q = reg_rd_addr[11:4] == GBF_R_FIR_Q[11:4];
@@ -689,11 +695,11 @@ module gbf_reg (
   end
 
   // Read in two clocks, the second one for the fault queue RAM
-  reg        reg_rd_head_s1;
-  reg        reg_rd_word1_s1;
-  reg        reg_rd_empty_s1;
-  reg [31:0] reg_rd_value_s1;
-  reg [ 1:0] reg_rd_resp_s1;
+  reg                        reg_rd_head_s1;
+  reg                        reg_rd_word1_s1;
+  reg                        reg_rd_empty_s1;
+  reg [`GBF_AXIL_DATA_W-1:0] reg_rd_value_s1;
+  reg [ `GBF_AXI_RESP_W-1:0] reg_rd_resp_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,42 +2,42 @@
 `include "gbf_build.vh"
 
 module gbf_reg_fault (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        lnk_rec_valid,
-    output wire        lnk_rec_ready,
-    input  wire [43:0] lnk_rec_data,
-    input  wire        win_rec_valid,
-    output wire        win_rec_ready,
-    input  wire [43:0] win_rec_data,
-    input  wire        das_rec_valid,
-    output wire        das_rec_ready,
-    input  wire [43:0] das_rec_data,
-    input  wire        seq_rec_valid,
-    output wire        seq_rec_ready,
-    input  wire [43:0] seq_rec_data,
-    input  wire        cmp_rec_valid,
-    output wire        cmp_rec_ready,
-    input  wire [43:0] cmp_rec_data,
-    input  wire        hlth_rec_valid,
-    output wire        hlth_rec_ready,
-    input  wire [43:0] hlth_rec_data,
-    input  wire        reg_crc_fail,
-    input  wire [ 3:0] reg_crc_table,
-    input  wire [ 7:0] reg_dbe,
-    input  wire [15:0] reg_dbe_addr,
-    input  wire [ 7:0] reg_dbe_rearm,
-    input  wire [ 7:0] reg_evt_id,
-    input  wire [15:0] reg_vol_number,
-    input  wire        reg_pop,
-    input  wire        reg_clear_lost,
-    input  wire        reg_head_rd,
-    output wire [63:0] reg_head,
-    output reg  [ 5:0] reg_count,
-    output reg  [15:0] reg_lost,
-    output reg         reg_pushed,
-    output reg         reg_dropped,
-    output reg  [31:0] reg_own_lost
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          lnk_rec_valid,
+    output wire                          lnk_rec_ready,
+    input  wire [        `GBF_REC_W-1:0] lnk_rec_data,
+    input  wire                          win_rec_valid,
+    output wire                          win_rec_ready,
+    input  wire [        `GBF_REC_W-1:0] win_rec_data,
+    input  wire                          das_rec_valid,
+    output wire                          das_rec_ready,
+    input  wire [        `GBF_REC_W-1:0] das_rec_data,
+    input  wire                          seq_rec_valid,
+    output wire                          seq_rec_ready,
+    input  wire [        `GBF_REC_W-1:0] seq_rec_data,
+    input  wire                          cmp_rec_valid,
+    output wire                          cmp_rec_ready,
+    input  wire [        `GBF_REC_W-1:0] cmp_rec_data,
+    input  wire                          hlth_rec_valid,
+    output wire                          hlth_rec_ready,
+    input  wire [        `GBF_REC_W-1:0] hlth_rec_data,
+    input  wire                          reg_crc_fail,
+    input  wire [    `GBF_TBL_SEL_W-1:0] reg_crc_table,
+    input  wire [       `GBF_TABLES-1:0] reg_dbe,
+    input  wire [    `GBF_TBL_ERR_W-1:0] reg_dbe_addr,
+    input  wire [       `GBF_TABLES-1:0] reg_dbe_rearm,
+    input  wire [     `GBF_EVT_ID_W-1:0] reg_evt_id,
+    input  wire [        `GBF_VOL_W-1:0] reg_vol_number,
+    input  wire                          reg_pop,
+    input  wire                          reg_clear_lost,
+    input  wire                          reg_head_rd,
+    output wire [      `GBF_FAULT_W-1:0] reg_head,
+    output reg  [`GBF_FAULT_COUNT_W-1:0] reg_count,
+    output reg  [ `GBF_FAULT_LOST_W-1:0] reg_lost,
+    output reg                           reg_pushed,
+    output reg                           reg_dropped,
+    output reg  [      `GBF_COUNT_W-1:0] reg_own_lost
 );
 
   `include "gbf_params.vh"
@@ -61,18 +61,18 @@ module gbf_reg_fault (
   localparam [31:0] OWN_LOST_MAX = 32'hFFFF_FFFF;
 
   // Own records, one table CRC mismatch and one double-bit error per table
-  reg             reg_crc_pending;
-  reg     [  3:0] reg_crc_pending_table;
-  reg     [  7:0] reg_dbe_pending;
-  reg     [  7:0] reg_dbe_seen;
-  reg     [127:0] reg_dbe_addr_held;
-  wire    [  7:0] reg_dbe_new = reg_dbe & ~reg_dbe_seen;
-  wire    [  7:0] reg_dbe_pick = reg_dbe_pending & (~reg_dbe_pending + 8'd1);
-  reg     [  2:0] reg_dbe_table;
-  reg             reg_crc_lost;
-  wire            reg_crc_take;
-  wire            reg_dbe_take;
-  integer         table_index;
+  reg reg_crc_pending;
+  reg [`GBF_TBL_SEL_W-1:0] reg_crc_pending_table;
+  reg [`GBF_TABLES-1:0] reg_dbe_pending;
+  reg [`GBF_TABLES-1:0] reg_dbe_seen;
+  reg [`GBF_TABLES*`GBF_TBL_ERR_W-1:0] reg_dbe_addr_held;
+  wire [`GBF_TABLES-1:0] reg_dbe_new = reg_dbe & ~reg_dbe_seen;
+  wire [`GBF_TABLES-1:0] reg_dbe_pick = reg_dbe_pending & (~reg_dbe_pending + 8'd1);
+  reg [2:0] reg_dbe_table;
+  reg reg_crc_lost;
+  wire reg_crc_take;
+  wire reg_dbe_take;
+  integer table_index;
 
   always @(*) begin
     reg_dbe_table = 3'd0;
@@ -196,8 +196,8 @@ module gbf_reg_fault (
   end
 
   // Register the granted record with its unit and volume
-  reg        reg_push_s1;
-  reg [63:0] reg_record_s1;
+  reg                   reg_push_s1;
+  reg [GBF_FAULT_W-1:0] reg_record_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

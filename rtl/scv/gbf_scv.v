@@ -2,197 +2,198 @@
 `include "gbf_build.vh"
 
 module gbf_scv (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 13:0] cfg_grid,
-    input  wire [ 13:0] cfg_planes,
-    input  wire [  9:0] cfg_nappes,
-    input  wire [ 15:0] cfg_r0,
-    input  wire         cfg_lv_enable,
-    input  wire [ 15:0] cfg_lv_nscale,
-    input  wire [ 23:0] cfg_lv_az_x0,
-    input  wire [ 23:0] cfg_lv_az_z0,
-    input  wire [ 15:0] cfg_lv_az_pixel,
-    input  wire [ 18:0] cfg_lv_az_a0,
-    input  wire [ 15:0] cfg_lv_az_lscale,
-    input  wire [ 23:0] cfg_lv_el_x0,
-    input  wire [ 23:0] cfg_lv_el_z0,
-    input  wire [ 15:0] cfg_lv_el_pixel,
-    input  wire [ 18:0] cfg_lv_el_a0,
-    input  wire [ 15:0] cfg_lv_el_lscale,
-    input  wire         seq_vol_start,
-    input  wire         seq_vol_aborted,
-    input  wire         seq_evt_start,
-    input  wire [  7:0] seq_evt_brick,
-    input  wire [  5:0] seq_evt_az0,
-    input  wire [  5:0] seq_evt_el0,
-    input  wire [  6:0] seq_evt_width,
-    input  wire [  6:0] seq_evt_height,
-    input  wire [255:0] seq_group_valid,
-    input  wire         cmp_vol_done,
-    input  wire         cmp_fin_valid,
-    input  wire [  7:0] cmp_fin_group,
-    input  wire [  8:0] cmp_fin_nappe,
-    input  wire [  6:0] cmp_fin_line,
-    input  wire [  7:0] cmp_fin_voxel,
-    output wire [  7:0] m_axis_tdata,
-    output wire         m_axis_tvalid,
-    input  wire         m_axis_tready,
-    output wire         m_axis_tlast,
-    output wire         m_axis_tuser,
-    output wire         m_axis_tid,
-    output wire [ 31:0] scv_status,
-    output wire [ 15:0] scv_dropped
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [     `GBF_GRID_W-1:0] cfg_grid,
+    input  wire [   `GBF_PLANES_W-1:0] cfg_planes,
+    input  wire [   `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [   `GBF_RADIUS_W-1:0] cfg_r0,
+    input  wire                        cfg_lv_enable,
+    input  wire [ `GBF_LV_SCALE_W-1:0] cfg_lv_nscale,
+    input  wire [   `GBF_LV_POS_W-1:0] cfg_lv_az_x0,
+    input  wire [   `GBF_LV_POS_W-1:0] cfg_lv_az_z0,
+    input  wire [ `GBF_LV_PIXEL_W-1:0] cfg_lv_az_pixel,
+    input  wire [ `GBF_LV_ANGLE_W-1:0] cfg_lv_az_a0,
+    input  wire [ `GBF_LV_SCALE_W-1:0] cfg_lv_az_lscale,
+    input  wire [   `GBF_LV_POS_W-1:0] cfg_lv_el_x0,
+    input  wire [   `GBF_LV_POS_W-1:0] cfg_lv_el_z0,
+    input  wire [ `GBF_LV_PIXEL_W-1:0] cfg_lv_el_pixel,
+    input  wire [ `GBF_LV_ANGLE_W-1:0] cfg_lv_el_a0,
+    input  wire [ `GBF_LV_SCALE_W-1:0] cfg_lv_el_lscale,
+    input  wire                        seq_vol_start,
+    input  wire                        seq_vol_aborted,
+    input  wire                        seq_evt_start,
+    input  wire [    `GBF_GROUP_W-1:0] seq_evt_brick,
+    input  wire [    `GBF_ANGLE_W-1:0] seq_evt_az0,
+    input  wire [    `GBF_ANGLE_W-1:0] seq_evt_el0,
+    input  wire [     `GBF_LINE_W-1:0] seq_evt_width,
+    input  wire [     `GBF_LINE_W-1:0] seq_evt_height,
+    input  wire [ `GBF_MAX_GROUPS-1:0] seq_group_valid,
+    input  wire                        cmp_vol_done,
+    input  wire                        cmp_fin_valid,
+    input  wire [    `GBF_GROUP_W-1:0] cmp_fin_group,
+    input  wire [    `GBF_NAPPE_W-1:0] cmp_fin_nappe,
+    input  wire [     `GBF_LINE_W-1:0] cmp_fin_line,
+    input  wire [      `GBF_VOX_W-1:0] cmp_fin_voxel,
+    output wire [      `GBF_VOX_W-1:0] m_axis_tdata,
+    output wire                        m_axis_tvalid,
+    input  wire                        m_axis_tready,
+    output wire                        m_axis_tlast,
+    output wire                        m_axis_tuser,
+    output wire                        m_axis_tid,
+    output wire [`GBF_AXIL_DATA_W-1:0] scv_status,
+    output wire [ `GBF_LV_COUNT_W-1:0] scv_dropped
 );
 
   `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam integer TWO_PLANES = (GBF_ROWS > 1) ? 1 : 0;
   localparam integer PIX_W = 9;
   localparam [PIX_W-1:0] PIX_LAST = 9'd511;
-  localparam integer COORD_W = 27;
-  localparam integer TAG_W = 4;
+  localparam integer COORD_W = GBF_LV_COORD_W;
+  localparam integer TAG_W = GBF_LV_TAG_W;
   localparam integer TAG_EL = 0;
   localparam integer TAG_LAST = 1;
   localparam integer TAG_USER = 2;
   localparam integer TAG_FINAL = 3;
   localparam integer FIFO_DEPTH = 64;
   localparam integer FIFO_AW = 6;
-  localparam integer ENTRY_W = TAG_W + 8;
+  localparam integer ENTRY_W = TAG_W + GBF_VOX_W;
   localparam [FIFO_AW:0] FIFO_FULL = 7'd64;
-  localparam integer GEOM_W = 26;
+  localparam integer GEOM_W = GBF_LV_GEOM_W;
   localparam integer CHUNK = 16;
   localparam integer CHUNK_W = 4;
   localparam integer CHUNKS = GBF_MAX_GROUPS / CHUNK;
 
-  integer                      chunk;
-  integer                      position;
+  integer                        chunk;
+  integer                        position;
 
   // Volume being captured
-  reg                          scv_f_enable;
-  reg     [              13:0] scv_f_grid;
-  reg     [              13:0] scv_f_planes;
-  reg     [               9:0] scv_f_nappes;
-  reg     [              15:0] scv_f_r0;
-  reg     [              15:0] scv_f_nscale;
-  reg     [              23:0] scv_f_az_x0;
-  reg     [              23:0] scv_f_az_z0;
-  reg     [              15:0] scv_f_az_pixel;
-  reg     [              18:0] scv_f_az_a0;
-  reg     [              15:0] scv_f_az_lscale;
-  reg     [              23:0] scv_f_el_x0;
-  reg     [              23:0] scv_f_el_z0;
-  reg     [              15:0] scv_f_el_pixel;
-  reg     [              18:0] scv_f_el_a0;
-  reg     [              15:0] scv_f_el_lscale;
-  reg     [              63:0] scv_f_az_valid;
-  reg     [              63:0] scv_f_el_valid;
-  reg                          scv_fill_buf;
+  reg                            scv_f_enable;
+  reg     [     `GBF_GRID_W-1:0] scv_f_grid;
+  reg     [   `GBF_PLANES_W-1:0] scv_f_planes;
+  reg     [   `GBF_NAPPES_W-1:0] scv_f_nappes;
+  reg     [   `GBF_RADIUS_W-1:0] scv_f_r0;
+  reg     [ `GBF_LV_SCALE_W-1:0] scv_f_nscale;
+  reg     [   `GBF_LV_POS_W-1:0] scv_f_az_x0;
+  reg     [   `GBF_LV_POS_W-1:0] scv_f_az_z0;
+  reg     [ `GBF_LV_PIXEL_W-1:0] scv_f_az_pixel;
+  reg     [ `GBF_LV_ANGLE_W-1:0] scv_f_az_a0;
+  reg     [ `GBF_LV_SCALE_W-1:0] scv_f_az_lscale;
+  reg     [   `GBF_LV_POS_W-1:0] scv_f_el_x0;
+  reg     [   `GBF_LV_POS_W-1:0] scv_f_el_z0;
+  reg     [ `GBF_LV_PIXEL_W-1:0] scv_f_el_pixel;
+  reg     [ `GBF_LV_ANGLE_W-1:0] scv_f_el_a0;
+  reg     [ `GBF_LV_SCALE_W-1:0] scv_f_el_lscale;
+  reg     [GBF_LV_MAX_LINES-1:0] scv_f_az_valid;
+  reg     [GBF_LV_MAX_LINES-1:0] scv_f_el_valid;
+  reg                            scv_fill_buf;
 
   // Volume being converted
-  reg     [              13:0] scv_c_grid;
-  reg     [               9:0] scv_c_nappes;
-  reg     [              15:0] scv_c_r0;
-  reg     [              15:0] scv_c_nscale;
-  reg     [              23:0] scv_c_el_x0;
-  reg     [              23:0] scv_c_el_z0;
-  reg     [              15:0] scv_c_az_pixel;
-  reg     [              15:0] scv_c_el_pixel;
-  reg     [              23:0] scv_c_az_x0;
-  reg     [              18:0] scv_c_az_a0;
-  reg     [              15:0] scv_c_az_lscale;
-  reg     [              18:0] scv_c_el_a0;
-  reg     [              15:0] scv_c_el_lscale;
-  reg     [              63:0] scv_c_az_valid;
-  reg     [              63:0] scv_c_el_valid;
-  reg                          scv_conv_buf;
-  reg                          scv_busy;
-  reg     [              15:0] scv_vol_count;
-  reg     [              15:0] scv_drop_count;
+  reg     [     `GBF_GRID_W-1:0] scv_c_grid;
+  reg     [   `GBF_NAPPES_W-1:0] scv_c_nappes;
+  reg     [   `GBF_RADIUS_W-1:0] scv_c_r0;
+  reg     [ `GBF_LV_SCALE_W-1:0] scv_c_nscale;
+  reg     [   `GBF_LV_POS_W-1:0] scv_c_el_x0;
+  reg     [   `GBF_LV_POS_W-1:0] scv_c_el_z0;
+  reg     [ `GBF_LV_PIXEL_W-1:0] scv_c_az_pixel;
+  reg     [ `GBF_LV_PIXEL_W-1:0] scv_c_el_pixel;
+  reg     [   `GBF_LV_POS_W-1:0] scv_c_az_x0;
+  reg     [ `GBF_LV_ANGLE_W-1:0] scv_c_az_a0;
+  reg     [ `GBF_LV_SCALE_W-1:0] scv_c_az_lscale;
+  reg     [ `GBF_LV_ANGLE_W-1:0] scv_c_el_a0;
+  reg     [ `GBF_LV_SCALE_W-1:0] scv_c_el_lscale;
+  reg     [GBF_LV_MAX_LINES-1:0] scv_c_az_valid;
+  reg     [GBF_LV_MAX_LINES-1:0] scv_c_el_valid;
+  reg                            scv_conv_buf;
+  reg                            scv_busy;
+  reg     [  GBF_LV_COUNT_W-1:0] scv_vol_count;
+  reg     [  GBF_LV_COUNT_W-1:0] scv_drop_count;
 
   // Line valid bits
-  reg     [GBF_MAX_GROUPS-1:0] scv_grp_seen;
-  wire    [GBF_MAX_GROUPS-1:0] scv_grp_diff;
-  reg     [        CHUNKS-1:0] scv_chunk_hit;
-  reg     [        CHUNKS-1:0] scv_chunk_set;
-  reg     [CHUNKS*CHUNK_W-1:0] scv_chunk_index;
-  reg     [CHUNKS*CHUNK_W-1:0] scv_chunk_index_next;
-  reg     [   GBF_GROUP_W-1:0] scv_chg_group_next;
-  reg                          scv_chg_valid;
-  reg                          scv_chg_set;
-  reg     [   GBF_GROUP_W-1:0] scv_chg_group;
-  reg                          scv_look_valid;
-  reg                          scv_look_set;
-  reg                          scv_look_fwd;
-  reg     [        GEOM_W-1:0] scv_look_fwd_geom;
-  wire    [        GEOM_W-1:0] scv_geom_wr_data;
-  wire    [        GEOM_W-1:0] scv_geom_rd_data;
-  wire    [        GEOM_W-1:0] scv_geom;
-  wire    [               7:0] scv_grp_az_end;
-  wire    [               7:0] scv_grp_el_end;
-  wire                         scv_grp_in_az;
-  wire                         scv_grp_in_el;
-  reg                          scv_span_valid;
-  reg                          scv_span_set;
-  reg     [              63:0] scv_az_span;
-  reg     [              63:0] scv_el_span;
+  reg     [  GBF_MAX_GROUPS-1:0] scv_grp_seen;
+  wire    [  GBF_MAX_GROUPS-1:0] scv_grp_diff;
+  reg     [          CHUNKS-1:0] scv_chunk_hit;
+  reg     [          CHUNKS-1:0] scv_chunk_set;
+  reg     [  CHUNKS*CHUNK_W-1:0] scv_chunk_index;
+  reg     [  CHUNKS*CHUNK_W-1:0] scv_chunk_index_next;
+  reg     [     GBF_GROUP_W-1:0] scv_chg_group_next;
+  reg                            scv_chg_valid;
+  reg                            scv_chg_set;
+  reg     [     GBF_GROUP_W-1:0] scv_chg_group;
+  reg                            scv_look_valid;
+  reg                            scv_look_set;
+  reg                            scv_look_fwd;
+  reg     [          GEOM_W-1:0] scv_look_fwd_geom;
+  wire    [          GEOM_W-1:0] scv_geom_wr_data;
+  wire    [          GEOM_W-1:0] scv_geom_rd_data;
+  wire    [          GEOM_W-1:0] scv_geom;
+  wire    [        GBF_LINE_W:0] scv_grp_az_end;
+  wire    [        GBF_LINE_W:0] scv_grp_el_end;
+  wire                           scv_grp_in_az;
+  wire                           scv_grp_in_el;
+  reg                            scv_span_valid;
+  reg                            scv_span_set;
+  reg     [GBF_LV_MAX_LINES-1:0] scv_az_span;
+  reg     [GBF_LV_MAX_LINES-1:0] scv_el_span;
 
   // Pixel issue
-  reg                          scv_issuing;
-  reg                          scv_plane;
-  reg     [         PIX_W-1:0] scv_px;
-  reg     [         PIX_W-1:0] scv_py;
-  reg     [       COORD_W-1:0] scv_px_x;
-  reg     [       COORD_W-1:0] scv_px_z;
-  reg     [         FIFO_AW:0] scv_reserved;
-  wire                         scv_issue;
-  wire    [         TAG_W-1:0] scv_issue_tag;
-  wire    [              15:0] scv_pitch;
-  wire    [              23:0] scv_next_x0;
+  reg                            scv_issuing;
+  reg                            scv_plane;
+  reg     [           PIX_W-1:0] scv_px;
+  reg     [           PIX_W-1:0] scv_py;
+  reg     [         COORD_W-1:0] scv_px_x;
+  reg     [         COORD_W-1:0] scv_px_z;
+  reg     [           FIFO_AW:0] scv_reserved;
+  wire                           scv_issue;
+  wire    [           TAG_W-1:0] scv_issue_tag;
+  wire    [ `GBF_LV_PIXEL_W-1:0] scv_pitch;
+  wire    [   `GBF_LV_POS_W-1:0] scv_next_x0;
 
   // Capture and plane buffers
-  wire                         cap_az_we;
-  wire                         cap_el_we;
-  wire                         cap_wr_buf;
-  wire    [               8:0] cap_wr_nappe;
-  wire    [               5:0] cap_az_line;
-  wire    [               5:0] cap_el_line;
-  wire    [               7:0] cap_wr_voxel;
-  wire                         scv_rd_en;
-  wire    [               8:0] scv_rd_nappe;
-  wire    [               5:0] scv_rd_line;
-  wire    [               7:0] scv_az_v00;
-  wire    [               7:0] scv_az_v01;
-  wire    [               7:0] scv_az_v10;
-  wire    [               7:0] scv_az_v11;
-  wire    [               7:0] scv_el_v00;
-  wire    [               7:0] scv_el_v01;
-  wire    [               7:0] scv_el_v10;
-  wire    [               7:0] scv_el_v11;
+  wire                           cap_az_we;
+  wire                           cap_el_we;
+  wire                           cap_wr_buf;
+  wire    [     GBF_NAPPE_W-1:0] cap_wr_nappe;
+  wire    [   GBF_LV_LINE_W-1:0] cap_az_line;
+  wire    [   GBF_LV_LINE_W-1:0] cap_el_line;
+  wire    [       GBF_VOX_W-1:0] cap_wr_voxel;
+  wire                           scv_rd_en;
+  wire    [     GBF_NAPPE_W-1:0] scv_rd_nappe;
+  wire    [   GBF_LV_LINE_W-1:0] scv_rd_line;
+  wire    [       GBF_VOX_W-1:0] scv_az_v00;
+  wire    [       GBF_VOX_W-1:0] scv_az_v01;
+  wire    [       GBF_VOX_W-1:0] scv_az_v10;
+  wire    [       GBF_VOX_W-1:0] scv_az_v11;
+  wire    [       GBF_VOX_W-1:0] scv_el_v00;
+  wire    [       GBF_VOX_W-1:0] scv_el_v01;
+  wire    [       GBF_VOX_W-1:0] scv_el_v10;
+  wire    [       GBF_VOX_W-1:0] scv_el_v11;
 
   // Conversion pipeline
-  wire                         map_valid;
-  wire    [         TAG_W-1:0] map_tag;
-  wire                         map_zero;
-  wire    [               8:0] map_nappe;
-  wire    [               7:0] map_nappe_frac;
-  wire    [               5:0] map_line;
-  wire    [               7:0] map_line_frac;
-  wire                         pix_valid;
-  wire    [         TAG_W-1:0] pix_tag;
-  wire    [               7:0] pix_data;
+  wire                           map_valid;
+  wire    [           TAG_W-1:0] map_tag;
+  wire                           map_zero;
+  wire    [     GBF_NAPPE_W-1:0] map_nappe;
+  wire    [   GBF_LV_FRAC_W-1:0] map_nappe_frac;
+  wire    [   GBF_LV_LINE_W-1:0] map_line;
+  wire    [   GBF_LV_FRAC_W-1:0] map_line_frac;
+  wire                           pix_valid;
+  wire    [           TAG_W-1:0] pix_tag;
+  wire    [       GBF_VOX_W-1:0] pix_data;
 
   // Output FIFO
-  reg     [       ENTRY_W-1:0] scv_fifo             [0:FIFO_DEPTH-1];
-  reg     [       FIFO_AW-1:0] scv_fifo_wr;
-  reg     [       FIFO_AW-1:0] scv_fifo_rd;
-  reg     [         FIFO_AW:0] scv_fifo_count;
-  wire    [       ENTRY_W-1:0] scv_head;
-  wire                         scv_pop;
-  wire                         scv_last_xfer;
-  wire                         scv_done_ok;
-  wire                         scv_take;
-  wire                         scv_drop;
+  reg     [         ENTRY_W-1:0] scv_fifo             [0:FIFO_DEPTH-1];
+  reg     [         FIFO_AW-1:0] scv_fifo_wr;
+  reg     [         FIFO_AW-1:0] scv_fifo_rd;
+  reg     [           FIFO_AW:0] scv_fifo_count;
+  wire    [         ENTRY_W-1:0] scv_head;
+  wire                           scv_pop;
+  wire                           scv_last_xfer;
+  wire                           scv_done_ok;
+  wire                           scv_take;
+  wire                           scv_drop;
 
   // Latch the working set when a volume starts
   always @(posedge clk or negedge rst_n) begin

@@ -2,31 +2,32 @@
 `include "gbf_build.vh"
 
 module gbf_scv_cap (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        cap_enable,
-    input  wire        cap_buf,
-    input  wire [13:0] cap_planes,
-    input  wire        seq_evt_start,
-    input  wire [ 7:0] seq_evt_brick,
-    input  wire [ 5:0] seq_evt_az0,
-    input  wire [ 5:0] seq_evt_el0,
-    input  wire [ 6:0] seq_evt_width,
-    input  wire        cmp_fin_valid,
-    input  wire [ 7:0] cmp_fin_group,
-    input  wire [ 8:0] cmp_fin_nappe,
-    input  wire [ 6:0] cmp_fin_line,
-    input  wire [ 7:0] cmp_fin_voxel,
-    output wire        cap_az_we,
-    output wire        cap_el_we,
-    output wire        cap_wr_buf,
-    output wire [ 8:0] cap_wr_nappe,
-    output wire [ 5:0] cap_az_line,
-    output wire [ 5:0] cap_el_line,
-    output wire [ 7:0] cap_wr_voxel
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      cap_enable,
+    input  wire                      cap_buf,
+    input  wire [ `GBF_PLANES_W-1:0] cap_planes,
+    input  wire                      seq_evt_start,
+    input  wire [  `GBF_GROUP_W-1:0] seq_evt_brick,
+    input  wire [  `GBF_ANGLE_W-1:0] seq_evt_az0,
+    input  wire [  `GBF_ANGLE_W-1:0] seq_evt_el0,
+    input  wire [   `GBF_LINE_W-1:0] seq_evt_width,
+    input  wire                      cmp_fin_valid,
+    input  wire [  `GBF_GROUP_W-1:0] cmp_fin_group,
+    input  wire [  `GBF_NAPPE_W-1:0] cmp_fin_nappe,
+    input  wire [   `GBF_LINE_W-1:0] cmp_fin_line,
+    input  wire [    `GBF_VOX_W-1:0] cmp_fin_voxel,
+    output wire                      cap_az_we,
+    output wire                      cap_el_we,
+    output wire                      cap_wr_buf,
+    output wire [  `GBF_NAPPE_W-1:0] cap_wr_nappe,
+    output wire [`GBF_LV_LINE_W-1:0] cap_az_line,
+    output wire [`GBF_LV_LINE_W-1:0] cap_el_line,
+    output wire [    `GBF_VOX_W-1:0] cap_wr_voxel
 );
 
   `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam integer GEOM_W = 19;
   localparam integer RECIP_W = 15;
@@ -35,52 +36,52 @@ module gbf_scv_cap (
   localparam integer PROD_W = GBF_LINE_W + RECIP_W;
 
   // Group geometry table
-  wire [     GEOM_W-1:0] scv_geom_wr_data;
-  wire [     GEOM_W-1:0] scv_geom_rd_data;
-  wire [     GEOM_W-1:0] scv_geom_s2;
+  wire [       GEOM_W-1:0] scv_geom_wr_data;
+  wire [       GEOM_W-1:0] scv_geom_rd_data;
+  wire [       GEOM_W-1:0] scv_geom_s2;
 
   // Reciprocals of the group width
-  wire [    RECIP_W-1:0] scv_recip_rom      [0:WIDTHS-1];
+  wire [      RECIP_W-1:0] scv_recip_rom      [0:WIDTHS-1];
 
   // Stage 1
-  reg                    scv_valid_s1;
-  reg                    scv_buf_s1;
-  reg  [GBF_NAPPE_W-1:0] scv_nappe_s1;
-  reg  [ GBF_LINE_W-1:0] scv_line_s1;
-  reg  [            7:0] scv_voxel_s1;
-  reg                    scv_bypass_s1;
-  reg  [     GEOM_W-1:0] scv_bypass_geom_s1;
+  reg                      scv_valid_s1;
+  reg                      scv_buf_s1;
+  reg  [  GBF_NAPPE_W-1:0] scv_nappe_s1;
+  reg  [   GBF_LINE_W-1:0] scv_line_s1;
+  reg  [    GBF_VOX_W-1:0] scv_voxel_s1;
+  reg                      scv_bypass_s1;
+  reg  [       GEOM_W-1:0] scv_bypass_geom_s1;
 
   // Stage 2
-  reg                    scv_valid_s2;
-  reg                    scv_buf_s2;
-  reg  [GBF_NAPPE_W-1:0] scv_nappe_s2;
-  reg  [ GBF_LINE_W-1:0] scv_line_s2;
-  reg  [            7:0] scv_voxel_s2;
-  reg  [            5:0] scv_az0_s2;
-  reg  [            5:0] scv_el0_s2;
-  reg  [            6:0] scv_width_s2;
-  wire [     PROD_W-1:0] scv_prod_s1;
+  reg                      scv_valid_s2;
+  reg                      scv_buf_s2;
+  reg  [  GBF_NAPPE_W-1:0] scv_nappe_s2;
+  reg  [   GBF_LINE_W-1:0] scv_line_s2;
+  reg  [    GBF_VOX_W-1:0] scv_voxel_s2;
+  reg  [  GBF_ANGLE_W-1:0] scv_az0_s2;
+  reg  [  GBF_ANGLE_W-1:0] scv_el0_s2;
+  reg  [   GBF_LINE_W-1:0] scv_width_s2;
+  wire [       PROD_W-1:0] scv_prod_s1;
 
   // Stage 3
-  reg  [ GBF_LINE_W-1:0] scv_row_s2;
-  wire [           13:0] scv_row_start_s2;
-  wire [ GBF_LINE_W-1:0] scv_col_s2;
-  reg                    scv_valid_s3;
-  reg                    scv_buf_s3;
-  reg  [GBF_NAPPE_W-1:0] scv_nappe_s3;
-  reg  [            7:0] scv_voxel_s3;
-  reg  [            7:0] scv_az_s3;
-  reg  [            7:0] scv_el_s3;
+  reg  [   GBF_LINE_W-1:0] scv_row_s2;
+  wire [ 2*GBF_LINE_W-1:0] scv_row_start_s2;
+  wire [   GBF_LINE_W-1:0] scv_col_s2;
+  reg                      scv_valid_s3;
+  reg                      scv_buf_s3;
+  reg  [  GBF_NAPPE_W-1:0] scv_nappe_s3;
+  reg  [    GBF_VOX_W-1:0] scv_voxel_s3;
+  reg  [     GBF_LINE_W:0] scv_az_s3;
+  reg  [     GBF_LINE_W:0] scv_el_s3;
 
   // Stage 4
-  reg                    scv_az_we_s4;
-  reg                    scv_el_we_s4;
-  reg                    scv_buf_s4;
-  reg  [GBF_NAPPE_W-1:0] scv_nappe_s4;
-  reg  [            5:0] scv_az_s4;
-  reg  [            5:0] scv_el_s4;
-  reg  [            7:0] scv_voxel_s4;
+  reg                      scv_az_we_s4;
+  reg                      scv_el_we_s4;
+  reg                      scv_buf_s4;
+  reg  [  GBF_NAPPE_W-1:0] scv_nappe_s4;
+  reg  [GBF_LV_LINE_W-1:0] scv_az_s4;
+  reg  [GBF_LV_LINE_W-1:0] scv_el_s4;
+  reg  [    GBF_VOX_W-1:0] scv_voxel_s4;
 
   // Build the reciprocal table
   genvar width;

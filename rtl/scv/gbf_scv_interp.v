@@ -1,81 +1,85 @@
 // Live view bilinear interpolation
+`include "gbf_build.vh"
 
 module gbf_scv_interp (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 9:0] cfg_nappes,
-    input  wire [ 6:0] cfg_az_lines,
-    input  wire [ 6:0] cfg_el_lines,
-    input  wire [63:0] cfg_az_valid,
-    input  wire [63:0] cfg_el_valid,
-    input  wire        map_valid,
-    input  wire [ 3:0] map_tag,
-    input  wire        map_zero,
-    input  wire [ 8:0] map_nappe,
-    input  wire [ 7:0] map_nappe_frac,
-    input  wire [ 5:0] map_line,
-    input  wire [ 7:0] map_line_frac,
-    output wire        rd_en,
-    output wire [ 8:0] rd_nappe,
-    output wire [ 5:0] rd_line,
-    input  wire [ 7:0] az_v00,
-    input  wire [ 7:0] az_v01,
-    input  wire [ 7:0] az_v10,
-    input  wire [ 7:0] az_v11,
-    input  wire [ 7:0] el_v00,
-    input  wire [ 7:0] el_v01,
-    input  wire [ 7:0] el_v10,
-    input  wire [ 7:0] el_v11,
-    output wire        pix_valid,
-    output wire [ 3:0] pix_tag,
-    output wire [ 7:0] pix_data
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [    `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [  `GBF_LV_LINES_W-1:0] cfg_az_lines,
+    input  wire [  `GBF_LV_LINES_W-1:0] cfg_el_lines,
+    input  wire [`GBF_LV_MAX_LINES-1:0] cfg_az_valid,
+    input  wire [`GBF_LV_MAX_LINES-1:0] cfg_el_valid,
+    input  wire                         map_valid,
+    input  wire [    `GBF_LV_TAG_W-1:0] map_tag,
+    input  wire                         map_zero,
+    input  wire [     `GBF_NAPPE_W-1:0] map_nappe,
+    input  wire [   `GBF_LV_FRAC_W-1:0] map_nappe_frac,
+    input  wire [   `GBF_LV_LINE_W-1:0] map_line,
+    input  wire [   `GBF_LV_FRAC_W-1:0] map_line_frac,
+    output wire                         rd_en,
+    output wire [     `GBF_NAPPE_W-1:0] rd_nappe,
+    output wire [   `GBF_LV_LINE_W-1:0] rd_line,
+    input  wire [       `GBF_VOX_W-1:0] az_v00,
+    input  wire [       `GBF_VOX_W-1:0] az_v01,
+    input  wire [       `GBF_VOX_W-1:0] az_v10,
+    input  wire [       `GBF_VOX_W-1:0] az_v11,
+    input  wire [       `GBF_VOX_W-1:0] el_v00,
+    input  wire [       `GBF_VOX_W-1:0] el_v01,
+    input  wire [       `GBF_VOX_W-1:0] el_v10,
+    input  wire [       `GBF_VOX_W-1:0] el_v11,
+    output wire                         pix_valid,
+    output wire [    `GBF_LV_TAG_W-1:0] pix_tag,
+    output wire [       `GBF_VOX_W-1:0] pix_data
 );
 
-  localparam integer TAG_W = 4;
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+
+  localparam integer TAG_W = GBF_LV_TAG_W;
 
   // Stage R, RAM read
-  reg              scv_valid_r;
-  reg  [TAG_W-1:0] scv_tag_r;
-  reg              scv_zero_r;
-  reg  [      7:0] scv_wn_r;
-  reg  [      7:0] scv_wl_r;
-  reg              scv_use00_r;
-  reg              scv_use01_r;
-  reg              scv_use10_r;
-  reg              scv_use11_r;
+  reg scv_valid_r;
+  reg [TAG_W-1:0] scv_tag_r;
+  reg scv_zero_r;
+  reg [GBF_LV_FRAC_W-1:0] scv_wn_r;
+  reg [GBF_LV_FRAC_W-1:0] scv_wl_r;
+  reg scv_use00_r;
+  reg scv_use01_r;
+  reg scv_use10_r;
+  reg scv_use11_r;
 
   // Stage V, neighbours
-  reg              scv_valid_v;
-  reg  [TAG_W-1:0] scv_tag_v;
-  reg              scv_zero_v;
-  reg  [      7:0] scv_wn_v;
-  reg  [      7:0] scv_wl_v;
-  reg  [      7:0] scv_v00_v;
-  reg  [      7:0] scv_v01_v;
-  reg  [      7:0] scv_v10_v;
-  reg  [      7:0] scv_v11_v;
+  reg scv_valid_v;
+  reg [TAG_W-1:0] scv_tag_v;
+  reg scv_zero_v;
+  reg [GBF_LV_FRAC_W-1:0] scv_wn_v;
+  reg [GBF_LV_FRAC_W-1:0] scv_wl_v;
+  reg [GBF_VOX_W-1:0] scv_v00_v;
+  reg [GBF_VOX_W-1:0] scv_v01_v;
+  reg [GBF_VOX_W-1:0] scv_v10_v;
+  reg [GBF_VOX_W-1:0] scv_v11_v;
 
   // Stage L, along the lines
-  reg              scv_valid_l;
-  reg  [TAG_W-1:0] scv_tag_l;
-  reg              scv_zero_l;
-  reg  [      7:0] scv_wn_l;
-  reg  [     16:0] scv_near_l;
-  reg  [     16:0] scv_far_l;
+  reg scv_valid_l;
+  reg [TAG_W-1:0] scv_tag_l;
+  reg scv_zero_l;
+  reg [GBF_LV_FRAC_W-1:0] scv_wn_l;
+  reg [16:0] scv_near_l;
+  reg [16:0] scv_far_l;
 
   // Stage P, pixel
-  reg              scv_valid_p;
-  reg  [TAG_W-1:0] scv_tag_p;
-  reg  [      7:0] scv_pix_p;
+  reg scv_valid_p;
+  reg [TAG_W-1:0] scv_tag_p;
+  reg [GBF_VOX_W-1:0] scv_pix_p;
 
   // Decide which neighbours exist
-  wire [     63:0] scv_line_valid = map_tag[0] ? cfg_el_valid : cfg_az_valid;
-  wire [      6:0] scv_lines = map_tag[0] ? cfg_el_lines : cfg_az_lines;
-  wire [      6:0] scv_next_line = {1'b0, map_line} + 7'd1;
-  wire [      9:0] scv_next_nappe = {1'b0, map_nappe} + 10'd1;
-  wire             scv_base_ok = scv_line_valid[map_line];
-  wire             scv_side_ok = scv_next_line < scv_lines && scv_line_valid[scv_next_line[5:0]];
-  wire             scv_deep_ok = scv_next_nappe < cfg_nappes;
+  wire [GBF_LV_MAX_LINES-1:0] scv_line_valid = map_tag[0] ? cfg_el_valid : cfg_az_valid;
+  wire [GBF_LV_LINES_W-1:0] scv_lines = map_tag[0] ? cfg_el_lines : cfg_az_lines;
+  wire [GBF_LV_LINES_W-1:0] scv_next_line = {1'b0, map_line} + 7'd1;
+  wire [`GBF_NAPPES_W-1:0] scv_next_nappe = {1'b0, map_nappe} + 10'd1;
+  wire scv_base_ok = scv_line_valid[map_line];
+  wire scv_side_ok = scv_next_line < scv_lines && scv_line_valid[scv_next_line[5:0]];
+  wire scv_deep_ok = scv_next_nappe < cfg_nappes;
 
   assign rd_en    = map_valid;
   assign rd_nappe = map_nappe;

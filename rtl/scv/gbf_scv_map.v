@@ -1,32 +1,36 @@
 // Live view pixel to nappe and line
+`include "gbf_build.vh"
 
 module gbf_scv_map (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [18:0] cfg_az_a0,
-    input  wire [15:0] cfg_az_lscale,
-    input  wire [18:0] cfg_el_a0,
-    input  wire [15:0] cfg_el_lscale,
-    input  wire [15:0] cfg_r0,
-    input  wire [15:0] cfg_nscale,
-    input  wire [ 9:0] cfg_nappes,
-    input  wire [ 6:0] cfg_az_lines,
-    input  wire [ 6:0] cfg_el_lines,
-    input  wire        pix_valid,
-    input  wire [26:0] pix_x,
-    input  wire [26:0] pix_z,
-    input  wire [ 3:0] pix_tag,
-    output wire        map_valid,
-    output wire [ 3:0] map_tag,
-    output wire        map_zero,
-    output wire [ 8:0] map_nappe,
-    output wire [ 7:0] map_nappe_frac,
-    output wire [ 5:0] map_line,
-    output wire [ 7:0] map_line_frac
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire [`GBF_LV_ANGLE_W-1:0] cfg_az_a0,
+    input  wire [`GBF_LV_SCALE_W-1:0] cfg_az_lscale,
+    input  wire [`GBF_LV_ANGLE_W-1:0] cfg_el_a0,
+    input  wire [`GBF_LV_SCALE_W-1:0] cfg_el_lscale,
+    input  wire [  `GBF_RADIUS_W-1:0] cfg_r0,
+    input  wire [`GBF_LV_SCALE_W-1:0] cfg_nscale,
+    input  wire [  `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [`GBF_LV_LINES_W-1:0] cfg_az_lines,
+    input  wire [`GBF_LV_LINES_W-1:0] cfg_el_lines,
+    input  wire                       pix_valid,
+    input  wire [`GBF_LV_COORD_W-1:0] pix_x,
+    input  wire [`GBF_LV_COORD_W-1:0] pix_z,
+    input  wire [  `GBF_LV_TAG_W-1:0] pix_tag,
+    output wire                       map_valid,
+    output wire [  `GBF_LV_TAG_W-1:0] map_tag,
+    output wire                       map_zero,
+    output wire [   `GBF_NAPPE_W-1:0] map_nappe,
+    output wire [ `GBF_LV_FRAC_W-1:0] map_nappe_frac,
+    output wire [ `GBF_LV_LINE_W-1:0] map_line,
+    output wire [ `GBF_LV_FRAC_W-1:0] map_line_frac
 );
 
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+
   // Tag bit 0 selects the elevation plane
-  localparam integer TAG_W = 4;
+  localparam integer TAG_W = GBF_LV_TAG_W;
   localparam integer ITER = 16;
   localparam integer CW = 26;
   localparam integer AW = 19;
@@ -118,64 +122,64 @@ module gbf_scv_map (
     end
   endgenerate
 
-  wire                        scv_valid_c = g_iter[ITER-1].valid;
-  wire        [    TAG_W-1:0] scv_tag_c = g_iter[ITER-1].tag;
-  wire                        scv_zero_c = g_iter[ITER-1].zero;
-  wire signed [       CW-1:0] scv_cx_c = g_iter[ITER-1].cx;
-  wire signed [       AW-1:0] scv_ca_c = g_iter[ITER-1].ca;
+  wire                              scv_valid_c = g_iter[ITER-1].valid;
+  wire        [          TAG_W-1:0] scv_tag_c = g_iter[ITER-1].tag;
+  wire                              scv_zero_c = g_iter[ITER-1].zero;
+  wire signed [             CW-1:0] scv_cx_c = g_iter[ITER-1].cx;
+  wire signed [             AW-1:0] scv_ca_c = g_iter[ITER-1].ca;
 
   // Stage A
-  reg                         scv_valid_a;
-  reg         [    TAG_W-1:0] scv_tag_a;
-  reg                         scv_zero_a;
-  reg signed  [         30:0] scv_rad_hi_a;
-  reg         [         27:0] scv_rad_lo_a;
-  reg signed  [ANGLE_D_W-1:0] scv_dang_a;
+  reg                               scv_valid_a;
+  reg         [          TAG_W-1:0] scv_tag_a;
+  reg                               scv_zero_a;
+  reg signed  [               30:0] scv_rad_hi_a;
+  reg         [               27:0] scv_rad_lo_a;
+  reg signed  [      ANGLE_D_W-1:0] scv_dang_a;
 
   // Stage B
-  reg                         scv_valid_b;
-  reg         [    TAG_W-1:0] scv_tag_b;
-  reg                         scv_zero_b;
-  reg signed  [ RADIUS_W-1:0] scv_radius_b;
-  reg signed  [         26:0] scv_ang_hi_b;
-  reg         [         24:0] scv_ang_lo_b;
+  reg                               scv_valid_b;
+  reg         [          TAG_W-1:0] scv_tag_b;
+  reg                               scv_zero_b;
+  reg signed  [       RADIUS_W-1:0] scv_radius_b;
+  reg signed  [               26:0] scv_ang_hi_b;
+  reg         [               24:0] scv_ang_lo_b;
 
   // Stage C
-  reg                         scv_valid_c2;
-  reg         [    TAG_W-1:0] scv_tag_c2;
-  reg                         scv_zero_c2;
-  reg signed  [ RADIUS_W-1:0] scv_dn_c2;
-  reg signed  [     LF_W-1:0] scv_lf_c2;
+  reg                               scv_valid_c2;
+  reg         [          TAG_W-1:0] scv_tag_c2;
+  reg                               scv_zero_c2;
+  reg signed  [       RADIUS_W-1:0] scv_dn_c2;
+  reg signed  [           LF_W-1:0] scv_lf_c2;
 
   // Stage D
-  reg                         scv_valid_d;
-  reg         [    TAG_W-1:0] scv_tag_d;
-  reg                         scv_zero_d;
-  reg signed  [         27:0] scv_nf_hi_d;
-  reg         [         26:0] scv_nf_lo_d;
-  reg signed  [     LF_W-1:0] scv_lf_d;
+  reg                               scv_valid_d;
+  reg         [          TAG_W-1:0] scv_tag_d;
+  reg                               scv_zero_d;
+  reg signed  [               27:0] scv_nf_hi_d;
+  reg         [               26:0] scv_nf_lo_d;
+  reg signed  [           LF_W-1:0] scv_lf_d;
 
   // Stage E
-  reg                         scv_valid_e;
-  reg         [    TAG_W-1:0] scv_tag_e;
-  reg                         scv_zero_e;
-  reg signed  [     NF_W-1:0] scv_nf_e;
-  reg signed  [     LF_W-1:0] scv_lf_e;
+  reg                               scv_valid_e;
+  reg         [          TAG_W-1:0] scv_tag_e;
+  reg                               scv_zero_e;
+  reg signed  [           NF_W-1:0] scv_nf_e;
+  reg signed  [           LF_W-1:0] scv_lf_e;
 
   // Stage F
-  reg                         scv_valid_f;
-  reg         [    TAG_W-1:0] scv_tag_f;
-  reg                         scv_zero_f;
-  reg         [          8:0] scv_nappe_f;
-  reg         [          7:0] scv_nappe_frac_f;
-  reg         [          5:0] scv_line_f;
-  reg         [          7:0] scv_line_frac_f;
+  reg                               scv_valid_f;
+  reg         [          TAG_W-1:0] scv_tag_f;
+  reg                               scv_zero_f;
+  reg         [    GBF_NAPPE_W-1:0] scv_nappe_f;
+  reg         [  GBF_LV_FRAC_W-1:0] scv_nappe_frac_f;
+  reg         [  GBF_LV_LINE_W-1:0] scv_line_f;
+  reg         [  GBF_LV_FRAC_W-1:0] scv_line_frac_f;
 
-  wire signed [         13:0] scv_cx_hi_c = scv_cx_c[CW-1:12];
-  wire        [         11:0] scv_cx_lo_c = scv_cx_c[11:0];
-  wire signed [       AW-1:0] scv_a0_c = scv_tag_c[0] ? cfg_el_a0 : cfg_az_a0;
-  wire        [         15:0] scv_lscale_b = scv_tag_a[0] ? cfg_el_lscale : cfg_az_lscale;
-  wire        [          6:0] scv_lines_f = scv_tag_e[0] ? cfg_el_lines : cfg_az_lines;
+  wire signed [               13:0] scv_cx_hi_c = scv_cx_c[CW-1:12];
+  wire        [               11:0] scv_cx_lo_c = scv_cx_c[11:0];
+  wire signed [             AW-1:0] scv_a0_c = scv_tag_c[0] ? cfg_el_a0 : cfg_az_a0;
+  wire        [`GBF_LV_SCALE_W-1:0] scv_lscale_b = scv_tag_a[0] ? cfg_el_lscale : cfg_az_lscale;
+  wire        [ GBF_LV_LINES_W-1:0] scv_lines_f = scv_tag_e[0] ? cfg_el_lines : cfg_az_lines;
 
   // Remove the gain, and offset the angle
   always @(posedge clk) begin

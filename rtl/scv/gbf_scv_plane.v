@@ -1,22 +1,26 @@
 // Live view plane buffer
+`include "gbf_build.vh"
 
 module gbf_scv_plane (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       wr_en,
-    input  wire       wr_buf,
-    input  wire [8:0] wr_nappe,
-    input  wire [5:0] wr_line,
-    input  wire [7:0] wr_voxel,
-    input  wire       rd_en,
-    input  wire       rd_buf,
-    input  wire [8:0] rd_nappe,
-    input  wire [5:0] rd_line,
-    output wire [7:0] rd_v00,
-    output wire [7:0] rd_v01,
-    output wire [7:0] rd_v10,
-    output wire [7:0] rd_v11
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      wr_en,
+    input  wire                      wr_buf,
+    input  wire [  `GBF_NAPPE_W-1:0] wr_nappe,
+    input  wire [`GBF_LV_LINE_W-1:0] wr_line,
+    input  wire [    `GBF_VOX_W-1:0] wr_voxel,
+    input  wire                      rd_en,
+    input  wire                      rd_buf,
+    input  wire [  `GBF_NAPPE_W-1:0] rd_nappe,
+    input  wire [`GBF_LV_LINE_W-1:0] rd_line,
+    output wire [    `GBF_VOX_W-1:0] rd_v00,
+    output wire [    `GBF_VOX_W-1:0] rd_v01,
+    output wire [    `GBF_VOX_W-1:0] rd_v10,
+    output wire [    `GBF_VOX_W-1:0] rd_v11
 );
+
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam integer BANKS = 4;
   localparam integer RAMS = 2 * BANKS;
@@ -33,7 +37,7 @@ module gbf_scv_plane (
   wire [ LINE_ADDR_W-1:0] scv_rd_line_even;
   wire [ LINE_ADDR_W-1:0] scv_rd_line_odd;
   wire [      WORD_W-1:0] scv_ram_data      [ 0:RAMS-1];
-  wire [             7:0] scv_bank_byte     [0:BANKS-1];
+  wire [   GBF_VOX_W-1:0] scv_bank_byte     [0:BANKS-1];
   reg                     scv_rd_buf_s1;
   reg                     scv_nappe_odd_s1;
   reg                     scv_line_odd_s1;
@@ -46,7 +50,7 @@ module gbf_scv_plane (
   reg  [             1:0] scv_wr_bank_s1;
   reg  [      ADDR_W-1:0] scv_wr_addr_s1;
   reg  [      BYTE_W-1:0] scv_wr_byte_s1;
-  reg  [             7:0] scv_wr_voxel_s1;
+  reg  [   GBF_VOX_W-1:0] scv_wr_voxel_s1;
   reg  [      WORD_W-1:0] scv_last_word;
   wire [      WORD_W-1:0] scv_old_word_s1;
   reg  [      WORD_W-1:0] scv_new_word_s1;
