@@ -615,18 +615,17 @@ group valid bits of the volume header. The bits clear when a volume starts.
 Whenever the header bit of a line group changes during the volume, the bits
 of the lines of its tile that lie in the plane take the new value. The tile
 is the one recorded at the start of the group's event. A group listed twice
-in the event list whose later event fails every retry is therefore cleared
-again, also when none of those attempts received a trigger. The conversion
-uses the bits as they stand when the header is written, so a line is drawn
-exactly when its group is valid in the header of the volume being converted.
-An invalid line reads as zero, so it is drawn dark rather than with stale
-samples.
+in the event list whose later event fails every retry is cleared again, also
+when none of those attempts received a trigger. The conversion uses the bits
+as they stand when the header is written, and a line is drawn only when its
+group is valid in the header of the volume being converted. An invalid line
+reads as zero and is drawn dark rather than with stale samples.
 
-A header bit change reaches the line valid bits 6 clocks after the
-sequencer makes it. The header is written well after the last change of a
-volume, so the bits are always complete when the conversion takes them. Note
-that where the tiles of two groups overlap, the group whose header bit changed
-last decides the shared lines.
+A header bit change reaches the line valid bits five clocks after the
+sequencer makes it. The header of a volume is written more than five clocks
+after its last change, and the conversion therefore takes the final bits.
+Note that where the tiles of two groups overlap, the group whose header bit
+changed last decides the shared lines.
 
 Geometry registers
 ~~~~~~~~~~~~~~~~~~
@@ -1060,8 +1059,8 @@ registers, get SLVERR with no effect.
      - RO
      - sum of ``REC_LOST_LNK``, ``REC_LOST_SEQ``, ``REC_LOST_REG``, the
        records lost to a full queue and the health records dropped in the
-       health unit, all since reset (saturating). Clearing ``HLTH_LOST`` or
-       ``FAULT_STATUS`` bits 31:16 does not change it
+       health unit, all counted since reset and kept when ``HLTH_LOST`` or
+       ``FAULT_STATUS`` bits 31:16 are cleared (saturating)
    * - 0x280 to 0x2FC
      - ``HMASK``
      - W1C
