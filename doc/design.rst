@@ -240,8 +240,11 @@ is written by read-modify-write on the fill half, whose read port the
 conversion never uses, and the word written in the previous clock is
 forwarded because the macros leave a read of the address being written
 undefined. The valid bits of a
-plane's lines are set when ``seq_group_valid`` rises for the group of the
-current event. At ``cmp_vol_done`` the fill half and its latched working set
+plane's lines follow ``seq_group_valid``. It is compared with its value in the
+previous clock, the one bit that changed is encoded in two stages of 16-bit
+chunks, and a second 256-entry tile table, also written at ``seq_evt_start``,
+gives the lines to set or clear, five clocks after the change. At
+``cmp_vol_done`` the fill half and its latched working set
 pass to the converter, or the volume is counted as dropped.
 
 The converter walks the pixels of both planes with accumulated coordinates
