@@ -610,12 +610,22 @@ already captured.
 Line valid bits
 ~~~~~~~~~~~~~~~
 
-Each plane buffer keeps a valid bit per line. The bits clear when a volume
-starts. When a line group becomes valid in the volume header (its final event
-succeeded, possibly after retries), the bits of the lines of its tile that lie
-in the plane are set. An invalid line reads as zero during the conversion, so
-a line group that fails every retry is drawn dark rather than with the
-samples of an earlier volume.
+Each plane buffer keeps a valid bit per line, and the bits follow the line
+group valid bits of the volume header. The bits clear when a volume starts.
+Whenever the header bit of a line group changes during the volume, the bits
+of the lines of its tile that lie in the plane take the new value. The tile
+is the one recorded at the start of the group's event. A group listed twice
+in the event list whose later event fails every retry is cleared again, also
+when none of those attempts received a trigger. The conversion uses the bits
+as they stand when the header is written, and a line is drawn only when its
+group is valid in the header of the volume being converted. An invalid line
+reads as zero and is drawn dark rather than with stale samples.
+
+A header bit change reaches the line valid bits five clocks after the
+sequencer makes it. The header of a volume is written more than five clocks
+after its last change, and the conversion therefore takes the final bits.
+Note that where the tiles of two groups overlap, the group whose header bit
+changed last decides the shared lines.
 
 Geometry registers
 ~~~~~~~~~~~~~~~~~~
@@ -1047,9 +1057,10 @@ registers, get SLVERR with no effect.
    * - 0x0D0
      - ``REC_LOST_TOTAL``
      - RO
-     - sum of ``REC_LOST_LNK``, ``REC_LOST_SEQ``, ``REC_LOST_REG`` and the
-       records lost to a full queue since reset (saturating); health records
-       dropped in the health unit are counted in ``HLTH_LOST`` only
+     - sum of ``REC_LOST_LNK``, ``REC_LOST_SEQ``, ``REC_LOST_REG``, the
+       records lost to a full queue and the health records dropped in the
+       health unit, all counted since reset and kept when ``HLTH_LOST`` or
+       ``FAULT_STATUS`` bits 31:16 are cleared (saturating)
    * - 0x280 to 0x2FC
      - ``HMASK``
      - W1C
