@@ -1,4 +1,5 @@
 // Window bank RAM
+`include "gbf_build.vh"
 
 module gbf_ram_win #(
     parameter DEPTH = 512
@@ -7,14 +8,14 @@ module gbf_ram_win #(
     input rst_n,
     input wr_en,
     input [$clog2(DEPTH)-1:0] wr_addr,
-    input [23:0] wr_data,
+    input [`GBF_WCODE_W-1:0] wr_data,
     input rd_en,
     input [$clog2(DEPTH)-1:0] rd_addr,
-    output [23:0] rd_data
+    output [`GBF_WCODE_W-1:0] rd_data
 );
 
   localparam AW = $clog2(DEPTH);
-  localparam WORD_W = 24;
+  localparam WORD_W = `GBF_WCODE_W;
   localparam PAIR_W = 2 * WORD_W;
   localparam ROW_AW = AW - 1;
   localparam ROWS = DEPTH / 2;

@@ -2,17 +2,17 @@
 `include "gbf_build.vh"
 
 module gbf_hlth_rec (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [15:0] rec_fail,
-    input  wire [95:0] rec_reason,
-    input  wire [11:0] rec_base_low,
-    input  wire [11:0] rec_base_high,
-    input  wire [ 7:0] rec_evt_id,
-    output reg         hlth_rec_valid,
-    input  wire        hlth_rec_ready,
-    output reg  [43:0] hlth_rec_data,
-    output reg  [ 4:0] rec_lost
+    input  wire                                              clk,
+    input  wire                                              rst_n,
+    input  wire [                  `GBF_HLTH_PAIR_LANES-1:0] rec_fail,
+    input  wire [`GBF_HLTH_PAIR_LANES*`GBF_HLTH_REASONS-1:0] rec_reason,
+    input  wire [                      `GBF_REC_INDEX_W-1:0] rec_base_low,
+    input  wire [                      `GBF_REC_INDEX_W-1:0] rec_base_high,
+    input  wire [                         `GBF_EVT_ID_W-1:0] rec_evt_id,
+    output reg                                               hlth_rec_valid,
+    input  wire                                              hlth_rec_ready,
+    output reg  [                            `GBF_REC_W-1:0] hlth_rec_data,
+    output reg  [                      `GBF_HLTH_LOST_W-1:0] rec_lost
 );
 
   `include "gbf_params.vh"

@@ -38,11 +38,19 @@ localparam [3:0] GBF_TBL_AZ = 4'd4;
 localparam [3:0] GBF_TBL_EL = 4'd5;
 localparam [3:0] GBF_TBL_GROUP = 4'd6;
 localparam [3:0] GBF_TBL_EVENT = 4'd7;
-localparam integer GBF_TABLES = 8;
+localparam integer GBF_TABLES = `GBF_TABLES;
 localparam integer GBF_TBL_ADDR_W = `GBF_TBL_ADDR_W;
 
 // Record bus from a unit: {type, index, event ID, detail}
 localparam integer GBF_REC_W = `GBF_REC_W;
+localparam integer GBF_REC_TYPE_W = `GBF_REC_TYPE_W;
+localparam integer GBF_REC_INDEX_W = `GBF_REC_INDEX_W;
+localparam integer GBF_REC_EVT_W = `GBF_EVT_ID_W;
+localparam integer GBF_REC_DETAIL_W = `GBF_REC_DETAIL_W;
+localparam integer GBF_REC_DETAIL_LSB = 0;
+localparam integer GBF_REC_EVT_LSB = GBF_REC_DETAIL_LSB + GBF_REC_DETAIL_W;
+localparam integer GBF_REC_INDEX_LSB = GBF_REC_EVT_LSB + GBF_REC_EVT_W;
+localparam integer GBF_REC_TYPE_LSB = GBF_REC_INDEX_LSB + GBF_REC_INDEX_W;
 
 // Channel health statistics, one lane of a main word
 localparam integer GBF_HS_SUM_W = 27;
@@ -74,7 +82,7 @@ localparam integer GBF_HC_EMIN_LSB = 31;
 localparam integer GBF_HC_EMAX_LSB = 50;
 localparam integer GBF_HC_SAT_LSB = 69;
 localparam integer GBF_HC_STUCK_LSB = 83;
-localparam integer GBF_HC_W = 97;
+localparam integer GBF_HC_W = `GBF_HLTH_CFG_W;
 localparam integer GBF_HC_MEAN_W = 18;
 localparam integer GBF_HC_ENERGY_W = 19;
 

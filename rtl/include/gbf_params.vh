@@ -31,13 +31,13 @@ localparam integer GBF_MAX_NAPPES = 512;
 localparam integer GBF_NAPPE_W = `GBF_NAPPE_W;
 localparam integer GBF_MAX_ORIGINS = 64;
 localparam integer GBF_ORIGIN_W = `GBF_ORIGIN_W;
-localparam integer GBF_MAX_EVENTS = 256;
-localparam integer GBF_EVENT_W = 8;
-localparam integer GBF_MAX_GROUPS = 256;
-localparam integer GBF_GROUP_W = 8;
+localparam integer GBF_MAX_EVENTS = `GBF_MAX_EVENTS;
+localparam integer GBF_EVENT_W = `GBF_EVENT_W;
+localparam integer GBF_MAX_GROUPS = `GBF_MAX_GROUPS;
+localparam integer GBF_GROUP_W = `GBF_GROUP_W;
 localparam integer GBF_ANGLE_W = `GBF_ANGLE_W;
 localparam integer GBF_EVT_ID_W = `GBF_EVT_ID_W;
-localparam integer GBF_VOL_W = 16;
+localparam integer GBF_VOL_W = `GBF_VOL_W;
 
 // Fixed pipeline latencies shared between units
 localparam integer GBF_WGT_LATENCY = 6;

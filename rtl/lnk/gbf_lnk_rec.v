@@ -4,14 +4,14 @@
 module gbf_lnk_rec #(
     parameter integer SOURCES = 2
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire [   SOURCES-1:0] lnk_req,
-    input  wire [SOURCES*44-1:0] lnk_req_data,
-    output wire [   SOURCES-1:0] lnk_take,
-    output reg                   lnk_rec_valid,
-    input  wire                  lnk_rec_ready,
-    output reg  [          43:0] lnk_rec_data
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire [           SOURCES-1:0] lnk_req,
+    input  wire [SOURCES*`GBF_REC_W-1:0] lnk_req_data,
+    output wire [           SOURCES-1:0] lnk_take,
+    output reg                           lnk_rec_valid,
+    input  wire                          lnk_rec_ready,
+    output reg  [        `GBF_REC_W-1:0] lnk_rec_data
 );
 
   `include "gbf_params.vh"

@@ -1,29 +1,30 @@
 // Live view shadow and working registers
+`include "gbf_build.vh"
 
 module gbf_reg_lv (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        reg_shadow_we,
-    input  wire [11:0] reg_wr_addr,
-    input  wire [31:0] reg_w_data,
-    input  wire [31:0] reg_wr_mask,
-    input  wire [11:0] reg_rd_addr,
-    output wire        reg_lv_wr_hit,
-    output wire        reg_lv_rd_hit,
-    output wire [31:0] reg_lv_value,
-    input  wire        seq_swap,
-    output wire        cfg_lv_enable,
-    output wire [15:0] cfg_lv_nscale,
-    output wire [23:0] cfg_lv_az_x0,
-    output wire [23:0] cfg_lv_az_z0,
-    output wire [15:0] cfg_lv_az_pixel,
-    output wire [18:0] cfg_lv_az_a0,
-    output wire [15:0] cfg_lv_az_lscale,
-    output wire [23:0] cfg_lv_el_x0,
-    output wire [23:0] cfg_lv_el_z0,
-    output wire [15:0] cfg_lv_el_pixel,
-    output wire [18:0] cfg_lv_el_a0,
-    output wire [15:0] cfg_lv_el_lscale
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        reg_shadow_we,
+    input  wire [`GBF_AXIL_ADDR_W-1:0] reg_wr_addr,
+    input  wire [`GBF_AXIL_DATA_W-1:0] reg_w_data,
+    input  wire [`GBF_AXIL_DATA_W-1:0] reg_wr_mask,
+    input  wire [`GBF_AXIL_ADDR_W-1:0] reg_rd_addr,
+    output wire                        reg_lv_wr_hit,
+    output wire                        reg_lv_rd_hit,
+    output wire [`GBF_AXIL_DATA_W-1:0] reg_lv_value,
+    input  wire                        seq_swap,
+    output wire                        cfg_lv_enable,
+    output wire [ `GBF_LV_SCALE_W-1:0] cfg_lv_nscale,
+    output wire [   `GBF_LV_POS_W-1:0] cfg_lv_az_x0,
+    output wire [   `GBF_LV_POS_W-1:0] cfg_lv_az_z0,
+    output wire [ `GBF_LV_PIXEL_W-1:0] cfg_lv_az_pixel,
+    output wire [ `GBF_LV_ANGLE_W-1:0] cfg_lv_az_a0,
+    output wire [ `GBF_LV_SCALE_W-1:0] cfg_lv_az_lscale,
+    output wire [   `GBF_LV_POS_W-1:0] cfg_lv_el_x0,
+    output wire [   `GBF_LV_POS_W-1:0] cfg_lv_el_z0,
+    output wire [ `GBF_LV_PIXEL_W-1:0] cfg_lv_el_pixel,
+    output wire [ `GBF_LV_ANGLE_W-1:0] cfg_lv_el_a0,
+    output wire [ `GBF_LV_SCALE_W-1:0] cfg_lv_el_lscale
 );
 
   `include "gbf_regs.vh"

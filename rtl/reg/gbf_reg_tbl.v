@@ -2,26 +2,26 @@
 `include "gbf_build.vh"
 
 module gbf_reg_tbl (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        reg_sel_wr,
-    input  wire [ 3:0] reg_sel_value,
-    input  wire        reg_addr_wr,
-    input  wire [17:0] reg_addr_value,
-    input  wire        reg_data_wr,
-    input  wire [31:0] reg_data_value,
-    input  wire        reg_crc_wr,
-    input  wire [31:0] reg_crc_value,
-    output reg  [ 3:0] reg_tbl_sel,
-    output reg  [17:0] reg_tbl_addr,
-    output wire        reg_tbl_in_range,
-    output reg  [ 7:0] reg_tbl_valid_flags,
-    output reg         reg_crc_fail,
-    output reg  [ 3:0] reg_crc_table,
-    output reg         tbl_ld_en,
-    output reg  [ 3:0] tbl_ld_sel,
-    output reg  [17:0] tbl_ld_addr,
-    output reg  [31:0] tbl_ld_data
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       reg_sel_wr,
+    input  wire [ `GBF_TBL_SEL_W-1:0] reg_sel_value,
+    input  wire                       reg_addr_wr,
+    input  wire [`GBF_TBL_ADDR_W-1:0] reg_addr_value,
+    input  wire                       reg_data_wr,
+    input  wire [`GBF_TBL_DATA_W-1:0] reg_data_value,
+    input  wire                       reg_crc_wr,
+    input  wire [     `GBF_CRC_W-1:0] reg_crc_value,
+    output reg  [ `GBF_TBL_SEL_W-1:0] reg_tbl_sel,
+    output reg  [`GBF_TBL_ADDR_W-1:0] reg_tbl_addr,
+    output wire                       reg_tbl_in_range,
+    output reg  [    `GBF_TABLES-1:0] reg_tbl_valid_flags,
+    output reg                        reg_crc_fail,
+    output reg  [ `GBF_TBL_SEL_W-1:0] reg_crc_table,
+    output reg                        tbl_ld_en,
+    output reg  [ `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    output reg  [`GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
+    output reg  [`GBF_TBL_DATA_W-1:0] tbl_ld_data
 );
 
   `include "gbf_params.vh"

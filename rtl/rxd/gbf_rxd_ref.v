@@ -4,31 +4,31 @@
 module gbf_rxd_ref #(
     parameter QUAD = 256
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       tbl_ld_en,
-    input  wire [ `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
-    input  wire [`GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        tbl_ld_en,
+    input  wire [  `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    input  wire [ `GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
     // An entry is the low half of a loaded word.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`GBF_TBL_DATA_W-1:0] tbl_ld_data,
+    input  wire [ `GBF_TBL_DATA_W-1:0] tbl_ld_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                       seq_evt_start,
-    input  wire                       seq_evt_abort,
-    input  wire [  `GBF_NAPPES_W-1:0] cfg_nappes,
-    input  wire [   `GBF_NAPPE_W-1:0] txd_next_nappe,
-    input  wire                       txd_fp_valid,
-    input  wire                       txd_fp_last,
-    input  wire [   `GBF_NAPPE_W-1:0] txd_fp_nappe,
-    input  wire                       ap_valid,
-    output wire                       row_ready,
-    output reg  [                1:0] fp_slot,
-    input  wire [                1:0] use_slot,
-    output reg  [QUAD*`GBF_REF_W-1:0] use_row,
-    output reg  [ `GBF_TBL_ERR_W-1:0] tbl_sbe,
-    output reg  [                7:0] tbl_sbe_count,
-    output reg  [ `GBF_TBL_ERR_W-1:0] tbl_dbe,
-    output reg  [ `GBF_TBL_ERR_W-1:0] tbl_err_addr
+    input  wire                        seq_evt_start,
+    input  wire                        seq_evt_abort,
+    input  wire [   `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [    `GBF_NAPPE_W-1:0] txd_next_nappe,
+    input  wire                        txd_fp_valid,
+    input  wire                        txd_fp_last,
+    input  wire [    `GBF_NAPPE_W-1:0] txd_fp_nappe,
+    input  wire                        ap_valid,
+    output wire                        row_ready,
+    output reg  [ `GBF_ROW_SLOT_W-1:0] fp_slot,
+    input  wire [ `GBF_ROW_SLOT_W-1:0] use_slot,
+    output reg  [ QUAD*`GBF_REF_W-1:0] use_row,
+    output reg  [  `GBF_TBL_ERR_W-1:0] tbl_sbe,
+    output reg  [`GBF_SBE_COUNT_W-1:0] tbl_sbe_count,
+    output reg  [  `GBF_TBL_ERR_W-1:0] tbl_dbe,
+    output reg  [  `GBF_TBL_ERR_W-1:0] tbl_err_addr
 );
 
   `include "gbf_params.vh"

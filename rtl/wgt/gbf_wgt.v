@@ -19,7 +19,7 @@ module gbf_wgt (
     output wire [            `GBF_PORTS*`GBF_WORD_GROUP_W-1:0] wgt_wr_group,
     output wire [`GBF_PORTS*`GBF_SMP_PER_WORD*`GBF_WSMP_W-1:0] wgt_wr_data,
     output wire [                          `GBF_TBL_ERR_W-1:0] wgt_tbl_sbe,
-    output reg  [                                         7:0] wgt_tbl_sbe_count,
+    output reg  [                        `GBF_SBE_COUNT_W-1:0] wgt_tbl_sbe_count,
     output wire [                          `GBF_TBL_ERR_W-1:0] wgt_tbl_dbe,
     output wire [                          `GBF_TBL_ERR_W-1:0] wgt_tbl_err_addr
 );

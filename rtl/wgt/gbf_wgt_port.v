@@ -20,7 +20,7 @@ module gbf_wgt_port (
     output wire [            `GBF_WORD_GROUP_W-1:0] out_group,
     output wire [`GBF_SMP_PER_WORD*`GBF_WSMP_W-1:0] out_data,
     output reg                                      apod_sbe,
-    output reg  [                              3:0] apod_sbe_count,
+    output reg  [              `GBF_APOD_SBE_W-1:0] apod_sbe_count,
     output reg                                      apod_dbe,
     output reg  [               `GBF_PORT_CH_W-1:0] apod_err_addr,
     output reg                                      tgc_sbe,

@@ -17,7 +17,7 @@ module gbf_win (
     input  wire [                  `GBF_PORTS*`GBF_SLOT_W-1:0] lnk_slot_index,
     input  wire [                              `GBF_IDX_W-1:0] txd_lo_pending,
     input  wire                                                rxd_rd_valid,
-    input  wire [                  `GBF_N_CH*(`GBF_D_W+1)-1:0] rxd_rd_index,
+    input  wire [               `GBF_N_CH*`GBF_RD_INDEX_W-1:0] rxd_rd_index,
     output wire [                  `GBF_N_CH*`GBF_WCODE_W-1:0] win_rd_data,
     output wire [                               `GBF_N_CH-1:0] win_rd_erased,
     output wire [                           `GBF_COMMIT_W-1:0] win_commit,

@@ -2,27 +2,27 @@
 `include "gbf_build.vh"
 
 module gbf_win_port (
-    input  wire                                     clk,
-    input  wire                                     rst_n,
-    input  wire                                     evt_start,
-    input  wire                                     guard,
-    input  wire [                   `GBF_IDX_W-1:0] samples,
-    input  wire [                `GBF_COMMIT_W-1:0] limit,
-    input  wire                                     wr_valid,
-    input  wire                                     wr_first,
-    input  wire [                   `GBF_IDX_W-1:0] wr_index,
-    input  wire [            `GBF_WORD_GROUP_W-1:0] wr_group,
-    input  wire [`GBF_SMP_PER_WORD*`GBF_WSMP_W-1:0] wr_data,
-    input  wire                                     slot_valid,
-    input  wire                                     slot_erase,
-    input  wire [                  `GBF_SLOT_W-1:0] slot_index,
-    input  wire                                     rd_valid,
-    input  wire [`GBF_CH_PER_PORT*(`GBF_D_W+1)-1:0] rd_index,
-    output wire [`GBF_CH_PER_PORT*`GBF_WCODE_W-1:0] rd_data,
-    output wire [             `GBF_CH_PER_PORT-1:0] rd_erased,
-    output wire [                   `GBF_IDX_W-1:0] pointer,
-    output wire                                     over,
-    output wire [                 `GBF_SLOTS_W-1:0] over_slot
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire                                        evt_start,
+    input  wire                                        guard,
+    input  wire [                      `GBF_IDX_W-1:0] samples,
+    input  wire [                   `GBF_COMMIT_W-1:0] limit,
+    input  wire                                        wr_valid,
+    input  wire                                        wr_first,
+    input  wire [                      `GBF_IDX_W-1:0] wr_index,
+    input  wire [               `GBF_WORD_GROUP_W-1:0] wr_group,
+    input  wire [   `GBF_SMP_PER_WORD*`GBF_WSMP_W-1:0] wr_data,
+    input  wire                                        slot_valid,
+    input  wire                                        slot_erase,
+    input  wire [                     `GBF_SLOT_W-1:0] slot_index,
+    input  wire                                        rd_valid,
+    input  wire [`GBF_CH_PER_PORT*`GBF_RD_INDEX_W-1:0] rd_index,
+    output wire [   `GBF_CH_PER_PORT*`GBF_WCODE_W-1:0] rd_data,
+    output wire [                `GBF_CH_PER_PORT-1:0] rd_erased,
+    output wire [                      `GBF_IDX_W-1:0] pointer,
+    output wire                                        over,
+    output wire [                    `GBF_SLOTS_W-1:0] over_slot
 );
 
   `include "gbf_params.vh"
