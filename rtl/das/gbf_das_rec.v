@@ -23,13 +23,13 @@ module gbf_das_rec (
   localparam integer GROUPS = (GBF_N_CH + GROUP_W - 1) / GROUP_W;
   localparam integer PARTS = 4;
   localparam integer PART_GROUPS = 8;
-  localparam integer INDEX_W = 12;
+  localparam integer INDEX_W = GBF_REC_INDEX_W;
   localparam integer COUNT_W = 11;
   localparam integer EXTRA_W = 16;
-  localparam integer SHOWN_W = 7;
+  localparam integer SHOWN_W = GBF_REC_DETAIL_W - GBF_NAPPE_W;
   localparam [EXTRA_W-1:0] EXTRA_MAX = {EXTRA_W{1'b1}};
   localparam [EXTRA_W-1:0] SHOWN_MAX = {{(EXTRA_W - SHOWN_W) {1'b0}}, {SHOWN_W{1'b1}}};
-  localparam [31:0] MERGED_MAX = 32'hFFFF_FFFF;
+  localparam [`GBF_COUNT_W-1:0] MERGED_MAX = 32'hFFFF_FFFF;
 
   // Return the position of the lowest set bit of a 32-bit word
   function [GROUP_SEL_W-1:0] lowest_set;
@@ -75,13 +75,13 @@ module gbf_das_rec (
     end
   endfunction
 
-  integer                group;
-  integer                part;
+  integer                    group;
+  integer                    part;
 
   // Register the hits of the focal point
-  reg     [GBF_N_CH-1:0] das_hit_s1;
-  reg     [         8:0] das_nappe_s1;
-  reg     [         7:0] das_evt_s1;
+  reg     [    GBF_N_CH-1:0] das_hit_s1;
+  reg     [ GBF_NAPPE_W-1:0] das_nappe_s1;
+  reg     [GBF_EVT_ID_W-1:0] das_evt_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,10 +111,10 @@ module gbf_das_rec (
   end
 
   // Register the first errors of the focal point
-  reg [GBF_N_CH-1:0] das_first_a;
-  reg                das_any_a;
-  reg [         8:0] das_nappe_a;
-  reg [         7:0] das_evt_a;
+  reg [    GBF_N_CH-1:0] das_first_a;
+  reg                    das_any_a;
+  reg [ GBF_NAPPE_W-1:0] das_nappe_a;
+  reg [GBF_EVT_ID_W-1:0] das_evt_a;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,8 +139,8 @@ module gbf_das_rec (
   reg [GROUP_SEL_W-1:0] das_group_sel_b;
   reg [GROUP_W-1:0] das_group_bits_b;
   reg das_any_b;
-  reg [8:0] das_nappe_b;
-  reg [7:0] das_evt_b;
+  reg [GBF_NAPPE_W-1:0] das_nappe_b;
+  reg [GBF_EVT_ID_W-1:0] das_evt_b;
 
   always @(*) begin
     das_group_any_a = {GROUP_W{1'b0}};
@@ -185,8 +185,8 @@ module gbf_das_rec (
   reg [COUNT_W*PARTS-1:0] das_part_c;
   reg [INDEX_W-1:0] das_index_c;
   reg das_any_c;
-  reg [8:0] das_nappe_c;
-  reg [7:0] das_evt_c;
+  reg [GBF_NAPPE_W-1:0] das_nappe_c;
+  reg [GBF_EVT_ID_W-1:0] das_evt_c;
 
   always @(*) begin
     for (group = 0; group < GROUP_W; group = group + 1) begin
@@ -228,8 +228,8 @@ module gbf_das_rec (
   reg [COUNT_W-1:0] das_count_d;
   reg [INDEX_W-1:0] das_index_d;
   reg das_any_d;
-  reg [8:0] das_nappe_d;
-  reg [7:0] das_evt_d;
+  reg [GBF_NAPPE_W-1:0] das_nappe_d;
+  reg [GBF_EVT_ID_W-1:0] das_evt_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,10 +255,10 @@ module gbf_das_rec (
   reg [GBF_REC_W-1:0] das_out_data;
   reg das_acc_valid;
   reg [INDEX_W-1:0] das_acc_index;
-  reg [8:0] das_acc_nappe;
-  reg [7:0] das_acc_evt;
+  reg [GBF_NAPPE_W-1:0] das_acc_nappe;
+  reg [GBF_EVT_ID_W-1:0] das_acc_evt;
   reg [EXTRA_W-1:0] das_acc_extra;
-  reg [31:0] das_merged_count;
+  reg [`GBF_COUNT_W-1:0] das_merged_count;
   wire das_out_free = !das_out_valid || das_rec_ready;
   wire [EXTRA_W-1:0] das_new_extra = {
     {(EXTRA_W - COUNT_W) {1'b0}}, das_count_d - {{(COUNT_W - 1) {1'b0}}, 1'b1}
@@ -272,15 +272,15 @@ module gbf_das_rec (
   wire [  EXTRA_W-1:0] das_acc_extra_next = das_acc_extra_sum < das_acc_extra ? EXTRA_MAX : das_acc_extra_sum;
   wire [SHOWN_W-1:0] das_acc_shown = das_acc_extra > SHOWN_MAX ? SHOWN_MAX[SHOWN_W-1:0] : das_acc_extra[SHOWN_W-1:0];
   wire [SHOWN_W-1:0] das_new_shown = das_new_extra > SHOWN_MAX ? SHOWN_MAX[SHOWN_W-1:0] : das_new_extra[SHOWN_W-1:0];
-  wire [         31:0] das_merged_step = (das_any_d && !das_merge && !das_drop) ?
-      {{(32 - EXTRA_W) {1'b0}}, das_new_extra} : (das_any_d ? {{(32 - EXTRA_W) {1'b0}}, das_count_wide} : 32'd0);
+  wire [`GBF_COUNT_W-1:0] das_merged_step = (das_any_d && !das_merge && !das_drop) ?
+      {{(`GBF_COUNT_W - EXTRA_W) {1'b0}}, das_new_extra} : (das_any_d ? {{(`GBF_COUNT_W - EXTRA_W) {1'b0}}, das_count_wide} : 32'd0);
 
   // Return a record from its fields
   function [GBF_REC_W-1:0] record;
     input [INDEX_W-1:0] index;
-    input [7:0] evt;
+    input [GBF_EVT_ID_W-1:0] evt;
     input [SHOWN_W-1:0] shown;
-    input [8:0] nappe;
+    input [GBF_NAPPE_W-1:0] nappe;
     begin
       record = {GBF_FT_WIN_DBE, index, evt, shown, nappe};
     end

@@ -55,11 +55,11 @@ module gbf_hlth (
   integer read_word;
 
   // Window and limits of the working set
-  wire [3:0] cfg_k = cfg_hlth[GBF_HC_K_LSB+:4];
+  wire [GBF_HC_K_W-1:0] cfg_k = cfg_hlth[GBF_HC_K_LSB+:GBF_HC_K_W];
   wire [3:0] win_k = (cfg_k < 4'd4) ? 4'd4 : (cfg_k > 4'd13) ? 4'd13 : cfg_k;
   wire [3:0] win_shift = win_k - 4'd4;
-  reg [8:0] win_first;
-  reg [9:0] win_slots;
+  reg [GBF_SLOT_W-1:0] win_first;
+  reg [`GBF_SLOTS_W-1:0] win_slots;
   reg [GBF_HL_W-1:0] limits;
 
   always @(posedge clk or negedge rst_n) begin
@@ -68,7 +68,7 @@ module gbf_hlth (
       win_slots <= 10'd1;
       limits <= {GBF_HL_W{1'b0}};
     end else begin
-      win_first <= cfg_hlth[GBF_HC_START_LSB+:9];
+      win_first <= cfg_hlth[GBF_HC_START_LSB+:GBF_SLOT_W];
       win_slots <= 10'd1 << win_shift;
       limits[GBF_HL_MEAN_LSB+:GBF_HS_SUM_W] <= {
         {(GBF_HS_SUM_W - GBF_HC_MEAN_W) {1'b0}}, cfg_hlth[GBF_HC_MEAN_LSB+:GBF_HC_MEAN_W]
@@ -109,7 +109,7 @@ module gbf_hlth (
 
   // Event boundaries
   reg evt_active_d;
-  reg [7:0] evt_id;
+  reg [GBF_EVT_ID_W-1:0] evt_id;
   reg acc_bank;
   wire evt_done = evt_active_d && !seq_evt_active && !seq_evt_abort;
 
@@ -139,8 +139,8 @@ module gbf_hlth (
   reg check_bank;
   reg [SCAN_W-1:0] scan_count;
   reg scan_on;
-  reg [3:0] snap_addr;
-  reg [2:0] snap_lane;
+  reg [`GBF_HLTH_MAIN_ADDR_W-1:0] snap_addr;
+  reg [`GBF_LANE_W-1:0] snap_lane;
 
   genvar port_index;
   generate
@@ -154,12 +154,12 @@ module gbf_hlth (
           .hlth_slots     (win_slots),
           .hlth_limits    (limits),
           .lnk_wr_valid   (lnk_wr_valid[port_index]),
-          .lnk_wr_index   (lnk_wr_index[14*port_index+:14]),
-          .lnk_wr_group   (lnk_wr_group[3*port_index+:3]),
-          .lnk_wr_data    (lnk_wr_data[112*port_index+:112]),
+          .lnk_wr_index   (lnk_wr_index[GBF_IDX_W*port_index+:GBF_IDX_W]),
+          .lnk_wr_group   (lnk_wr_group[`GBF_WORD_GROUP_W*port_index+:`GBF_WORD_GROUP_W]),
+          .lnk_wr_data    (lnk_wr_data[GBF_LNK_W*port_index+:GBF_LNK_W]),
           .lnk_slot_valid (lnk_slot_valid[port_index]),
           .lnk_slot_erase (lnk_slot_erase[port_index]),
-          .lnk_slot_index (lnk_slot_index[9*port_index+:9]),
+          .lnk_slot_index (lnk_slot_index[GBF_SLOT_W*port_index+:GBF_SLOT_W]),
           .port_clean     (port_clean[port_index]),
           .port_idle      (port_idle[port_index]),
           .scan_en        (scan_port[port_index]),
@@ -182,7 +182,7 @@ module gbf_hlth (
   // a clock late, so that a verdict in the last clock of the event counts.
   reg [4:0] drain;
   reg check_on;
-  reg [7:0] check_evt;
+  reg [GBF_EVT_ID_W-1:0] check_evt;
   reg [P-1:0] check_clean;
   reg scan_valid_a;
   reg scan_valid_b;
@@ -330,8 +330,8 @@ module gbf_hlth (
   assign hlth_mask = mask;
 
   // Records
-  wire [ 4:0] rec_lost;
-  reg  [15:0] lost;
+  wire [`GBF_HLTH_LOST_W-1:0] rec_lost;
+  reg [15:0] lost;
 
   gbf_hlth_rec u_rec (
       .clk           (clk),
@@ -360,11 +360,11 @@ module gbf_hlth (
   end
 
   // Status of the last check
-  reg [15:0] status_clean;
-  reg [10:0] status_failures;
-  reg [ 7:0] status_evt;
-  reg        last_bank;
-  reg        checked;
+  reg [            15:0] status_clean;
+  reg [            10:0] status_failures;
+  reg [GBF_EVT_ID_W-1:0] status_evt;
+  reg                    last_bank;
+  reg                    checked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -42,6 +42,7 @@ module gbf_hlth_port (
   localparam integer MW = GBF_HS_W;
   localparam integer RW = GBF_HLTH_REASONS;
   localparam integer MAIN_DEPTH = 2 * GBF_GROUPS;
+  localparam integer FRAME_W = $clog2(GBF_FRAME_SMP);
   localparam [6:0] ERASED_LIMIT = 7'd64;
   localparam [X_W-1:0] FULL_SCALE_HIGH = 14'h1FFF;
   localparam [X_W-1:0] FULL_SCALE_LOW = 14'h2000;
@@ -59,7 +60,7 @@ module gbf_hlth_port (
 
   // Window membership of a slot
   function in_window;
-    input [8:0] slot;
+    input [GBF_SLOT_W-1:0] slot;
     begin
       in_window = (slot >= hlth_first_slot) &&
           (({1'b0, slot} - {1'b0, hlth_first_slot}) < hlth_slots);
@@ -149,11 +150,11 @@ module gbf_hlth_port (
 
   // Take the window's samples. Indices stay below 8192, so bit 13 is not
   // looked at.
-  wire [8:0] wr_slot = lnk_wr_index[12:4];
+  wire [GBF_SLOT_W-1:0] wr_slot = lnk_wr_index[FRAME_W+:GBF_SLOT_W];
   reg part_valid_a;
   reg part_buf_a;
-  reg [8:0] part_slot_a;
-  reg [2:0] part_group_a;
+  reg [GBF_SLOT_W-1:0] part_slot_a;
+  reg [`GBF_WORD_GROUP_W-1:0] part_group_a;
   reg part_init_a;
   reg [LANES*X_W-1:0] part_x_a;
 
@@ -166,18 +167,18 @@ module gbf_hlth_port (
     part_buf_a   <= wr_slot[0];
     part_slot_a  <= wr_slot;
     part_group_a <= lnk_wr_group;
-    part_init_a  <= lnk_wr_index[3:0] == 4'd0;
+    part_init_a  <= lnk_wr_index[FRAME_W-1:0] == {FRAME_W{1'b0}};
     part_x_a     <= lnk_wr_data;
   end
 
   // Square the top 8 bits and flag full scale
-  reg                  part_valid_b;
-  reg                  part_buf_b;
-  reg [           2:0] part_group_b;
-  reg                  part_init_b;
-  reg [ LANES*X_W-1:0] part_x_b;
-  reg [LANES*SQ_W-1:0] part_square_b;
-  reg [     LANES-1:0] part_sat_b;
+  reg                         part_valid_b;
+  reg                         part_buf_b;
+  reg [`GBF_WORD_GROUP_W-1:0] part_group_b;
+  reg                         part_init_b;
+  reg [        LANES*X_W-1:0] part_x_b;
+  reg [       LANES*SQ_W-1:0] part_square_b;
+  reg [            LANES-1:0] part_sat_b;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) part_valid_b <= 1'b0;
@@ -203,17 +204,17 @@ module gbf_hlth_port (
   reg [2:0] part_rd_addr[0:1];
   reg part_valid_c;
   reg part_buf_c;
-  reg [2:0] part_group_c;
+  reg [`GBF_WORD_GROUP_W-1:0] part_group_c;
   reg [LANES*PW-1:0] part_word_c;
   reg part_valid_d;
   reg part_buf_d;
-  reg [2:0] part_group_d;
+  reg [`GBF_WORD_GROUP_W-1:0] part_group_d;
   reg [LANES*PW-1:0] part_word_d;
 
   // Fold engine state, read in the partial RAM arbitration
   reg fold_busy;
   reg fold_buf;
-  reg [2:0] fold_group;
+  reg [`GBF_WORD_GROUP_W-1:0] fold_group;
   reg fold_bank;
   reg fold_init;
   wire part_rmw_read = part_valid_a && !part_init_a;
@@ -292,9 +293,9 @@ module gbf_hlth_port (
   end
 
   // Take the slot verdicts
-  reg       slot_valid_e;
-  reg       slot_erase_e;
-  reg [8:0] slot_index_e;
+  reg                  slot_valid_e;
+  reg                  slot_erase_e;
+  reg [GBF_SLOT_W-1:0] slot_index_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_valid_e <= 1'b0;
@@ -313,7 +314,7 @@ module gbf_hlth_port (
 
   // Track the frame held in each partial buffer
   reg [1:0] held;
-  reg [8:0] held_slot[0:1];
+  reg [GBF_SLOT_W-1:0] held_slot[0:1];
   wire frame_start = part_valid_a && part_init_a && part_group_a == 3'd0;
   wire fold_done = fold_busy && fold_group == 3'd7;
   reg held_overwrite;
@@ -346,7 +347,7 @@ module gbf_hlth_port (
   end
 
   // Window state of the event
-  reg [9:0] verified_count;
+  reg [`GBF_SLOTS_W-1:0] verified_count;
   reg [6:0] erased_below;
   reg window_bad;
   reg folded_any;
@@ -416,14 +417,14 @@ module gbf_hlth_port (
   // Main RAM read port: fold first, then the check, then the host
   wire [LANES*MW-1:0] main_rd_data;
   wire main_rd_en = fold_busy || scan_en || host_req;
-  wire [3:0] main_rd_addr = fold_busy ? {fold_bank, fold_group} :
+  wire [`GBF_HLTH_MAIN_ADDR_W-1:0] main_rd_addr = fold_busy ? {fold_bank, fold_group} :
       scan_en ? {scan_bank, scan_group} : host_addr;
   reg main_valid_f;
-  reg [3:0] main_addr_f;
+  reg [`GBF_HLTH_MAIN_ADDR_W-1:0] main_addr_f;
   reg fold_buf_f;
   reg fold_init_f;
   reg main_valid_g;
-  reg [3:0] main_addr_g;
+  reg [`GBF_HLTH_MAIN_ADDR_W-1:0] main_addr_g;
   reg [LANES*MW-1:0] main_word_g;
 
   assign host_grant = host_req && !fold_busy && !scan_en;
@@ -497,8 +498,8 @@ module gbf_hlth_port (
   assign scan_reason = scan_valid_g ? scan_reason_g : {LANES * RW{1'b0}};
 
   // Return a host read
-  reg       host_valid_f;
-  reg [2:0] host_lane_f;
+  reg                   host_valid_f;
+  reg [`GBF_LANE_W-1:0] host_lane_f;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

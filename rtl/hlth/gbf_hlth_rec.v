@@ -20,7 +20,8 @@ module gbf_hlth_rec (
   `include "gbf_faults.vh"
   `include "gbf_regs.vh"
 
-  localparam integer BITS = 16;
+  localparam integer BITS = `GBF_HLTH_PAIR_LANES;
+  localparam integer LANE_W = `GBF_LANE_W;
   localparam integer RW = GBF_HLTH_REASONS;
   localparam integer DEPTH = 4;
   localparam [2:0] OWED_MAX = 3'd4;
@@ -30,8 +31,8 @@ module gbf_hlth_rec (
   // Accept failures in channel order while fewer than four records are owed
   reg [2:0] owed;
   reg [BITS-1:0] accept;
-  reg [4:0] seen;
-  reg [4:0] taken;
+  reg [`GBF_HLTH_LOST_W-1:0] seen;
+  reg [`GBF_HLTH_LOST_W-1:0] taken;
   wire [2:0] room = OWED_MAX - owed;
 
   always @(*) begin
@@ -52,9 +53,9 @@ module gbf_hlth_rec (
   // Entries of accepted failures, one per checked word pair
   reg [BITS-1:0] entry_bits[0:DEPTH-1];
   reg [BITS*RW-1:0] entry_reason[0:DEPTH-1];
-  reg [11:0] entry_base_low[0:DEPTH-1];
-  reg [11:0] entry_base_high[0:DEPTH-1];
-  reg [7:0] entry_evt[0:DEPTH-1];
+  reg [GBF_REC_INDEX_W-1:0] entry_base_low[0:DEPTH-1];
+  reg [GBF_REC_INDEX_W-1:0] entry_base_high[0:DEPTH-1];
+  reg [GBF_EVT_ID_W-1:0] entry_evt[0:DEPTH-1];
   reg [1:0] wr_ptr;
   reg [1:0] rd_ptr;
   reg [2:0] count;
@@ -64,7 +65,7 @@ module gbf_hlth_rec (
   wire [BITS-1:0] head_bits = entry_bits[rd_ptr];
   wire [BITS-1:0] head_pick = head_bits & (~head_bits + 1'b1);
   wire [BITS-1:0] head_rest = head_bits & ~head_pick;
-  reg [3:0] head_lane;
+  reg [LANE_W:0] head_lane;
   wire head_ready = count != 3'd0;
   wire load = head_ready && (!hlth_rec_valid || hlth_rec_ready);
   wire pop = load && head_rest == {BITS{1'b0}};
@@ -77,8 +78,9 @@ module gbf_hlth_rec (
     end
   end
 
-  wire [11:0] head_channel = head_lane[3] ? entry_base_high[rd_ptr] + {9'd0, head_lane[2:0]} :
-      entry_base_low[rd_ptr] + {9'd0, head_lane[2:0]};
+  wire [GBF_REC_INDEX_W-1:0] head_channel = head_lane[LANE_W] ?
+      entry_base_high[rd_ptr] + {{(GBF_REC_INDEX_W - LANE_W) {1'b0}}, head_lane[LANE_W-1:0]} :
+      entry_base_low[rd_ptr] + {{(GBF_REC_INDEX_W - LANE_W) {1'b0}}, head_lane[LANE_W-1:0]};
   wire [RW-1:0] head_reason = entry_reason[rd_ptr][RW*head_lane+:RW];
 
   always @(posedge clk or negedge rst_n) begin
@@ -99,7 +101,11 @@ module gbf_hlth_rec (
       if (load) begin
         hlth_rec_valid <= 1'b1;
         hlth_rec_data <= {
-          GBF_FT_HLTH, head_channel, entry_evt[rd_ptr], {(16 - RW) {1'b0}}, head_reason
+          GBF_FT_HLTH,
+          head_channel,
+          entry_evt[rd_ptr],
+          {(GBF_REC_DETAIL_W - RW) {1'b0}},
+          head_reason
         };
       end else if (sent) begin
         hlth_rec_valid <= 1'b0;

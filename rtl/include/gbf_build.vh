@@ -33,6 +33,7 @@
 `define GBF_REC_TYPE_W 8
 `define GBF_REC_INDEX_W 12
 `define GBF_REC_DETAIL_W 16
+`define GBF_UNIT_W 4
 `define GBF_LINK_SEL_W 4
 `define GBF_LINK_STAT_W 16
 `define GBF_LANE_W 3

@@ -75,6 +75,7 @@ localparam integer GBF_HP_ONE_LSB = GBF_HP_ZERO_LSB + GBF_RAW_W;
 localparam integer GBF_HP_W = GBF_HP_ONE_LSB + GBF_RAW_W;
 
 // Channel health thresholds, working set bus
+localparam integer GBF_HC_K_W = 4;
 localparam integer GBF_HC_K_LSB = 0;
 localparam integer GBF_HC_START_LSB = 4;
 localparam integer GBF_HC_MEAN_LSB = 13;
