@@ -77,6 +77,7 @@ module gbf_cmp (
 
 
   `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam integer MOD_STEPS = 16;
   localparam [1:0] MODE_COMPOUND = 2'd2;
@@ -474,17 +475,17 @@ module gbf_cmp (
   assign cmp_vol_done  = cmp_vol_done_r;
 
   // Fixed burst shape: 16 beats of 16 bytes, INCR, full strobes
-  assign m_axi_awlen   = 8'd15;
-  assign m_axi_awsize  = 3'd4;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = 3'b000;
-  assign m_axi_wstrb   = 16'hffff;
+  assign m_axi_awlen   = GBF_AXI_LEN_16;
+  assign m_axi_awsize  = GBF_AXI_SIZE_16B;
+  assign m_axi_awburst = GBF_AXI_BURST_INCR;
+  assign m_axi_awcache = GBF_AXI_CACHE_BUFFERABLE;
+  assign m_axi_awprot  = GBF_AXI_PROT_DATA;
+  assign m_axi_wstrb   = {(`GBF_AXI_DATA_W / 8) {1'b1}};
 
-  assign m_axi_arlen   = 8'd15;
-  assign m_axi_arsize  = 3'd4;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arlen   = GBF_AXI_LEN_16;
+  assign m_axi_arsize  = GBF_AXI_SIZE_16B;
+  assign m_axi_arburst = GBF_AXI_BURST_INCR;
+  assign m_axi_arcache = GBF_AXI_CACHE_BUFFERABLE;
+  assign m_axi_arprot  = GBF_AXI_PROT_DATA;
 
 endmodule

@@ -38,11 +38,13 @@ module gbf_cmp_axi (
     input  wire [    `GBF_AXI_RESP_W-1:0] m_axi_bresp
 );
 
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
   `include "gbf_faults.vh"
 
   localparam integer SLOTS = 4;
   localparam integer ENTRIES = 16;
-  localparam integer BLOCK_W = 24;
+  localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
   localparam [2:0] SLOTS_ALL = 3'd4;
   localparam [3:0] LAST_BEAT = 4'd15;
 
@@ -268,10 +270,10 @@ module gbf_cmp_axi (
         cmp_err_pulse_r <= 1'b1;
         cmp_rec_valid_r <= 1'b1;
         cmp_rec_data_r <= {
-          m_axi_bresp[0] ? GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
-          12'd0,
+          m_axi_bresp[GBF_AXI_RESP_DEC] ? GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
+          {GBF_REC_INDEX_W{1'b0}},
           cmp_tbl_evt[m_axi_bid],
-          cmp_tbl_addr[m_axi_bid][15:0]
+          cmp_tbl_addr[m_axi_bid][GBF_REC_DETAIL_W-1:0]
         };
       end
     end
@@ -288,7 +290,7 @@ module gbf_cmp_axi (
 
   assign m_axi_awvalid = cmp_aw_valid;
   assign m_axi_awid = cmp_aw_id;
-  assign m_axi_awaddr = {cmp_aw_block, 8'd0};
+  assign m_axi_awaddr = {cmp_aw_block, {(`GBF_AXI_ADDR_W - BLOCK_W) {1'b0}}};
   assign m_axi_wvalid = cmp_w_valid;
   assign m_axi_wdata = cmp_w_keep ? cmp_buf_rd_data : 128'd0;
   assign m_axi_wlast = cmp_w_beat == LAST_BEAT;

@@ -62,11 +62,13 @@ module gbf_cmp_cpd (
     output wire [      `GBF_VOX_W-1:0] cpd_fin_voxel
 );
 
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
   `include "gbf_faults.vh"
 
   localparam integer ENTRIES = 16;
   localparam integer IDX_W = 4;
-  localparam integer BLOCK_W = 24;
+  localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
   localparam integer EVQ = 16;
   localparam integer EVQ_W = 4;
   localparam integer BEAT_W = 128;
@@ -410,9 +412,9 @@ module gbf_cmp_cpd (
 
   // R beats go straight into the buffer unless the merge writes it this clock
   assign cpd_r_fire = m_axi_rvalid && !cpd_merge_wr;
-  assign cpd_r_error = cpd_r_fire && m_axi_rresp[1] && cpd_tbl_valid[m_axi_rid];
+  assign cpd_r_error = cpd_r_fire && m_axi_rresp[GBF_AXI_RESP_ERR] && cpd_tbl_valid[m_axi_rid];
   assign cpd_b_fire = m_axi_bvalid;
-  assign cpd_b_error = cpd_b_fire && m_axi_bresp[1] && cpd_tbl_valid[m_axi_bid];
+  assign cpd_b_error = cpd_b_fire && m_axi_bresp[GBF_AXI_RESP_ERR] && cpd_tbl_valid[m_axi_bid];
   assign cpd_err_now = cpd_r_error || cpd_b_error;
 
   // ---------------------------------------------------------------------------
@@ -794,10 +796,11 @@ module gbf_cmp_cpd (
         cpd_err_pulse_r <= 1'b1;
         cpd_rec_valid_r <= 1'b1;
         cpd_rec_data_r <= {
-          (cpd_b_error ? m_axi_bresp[0] : m_axi_rresp[0]) ? GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
-          12'd0,
+          (cpd_b_error ? m_axi_bresp[GBF_AXI_RESP_DEC] : m_axi_rresp[GBF_AXI_RESP_DEC]) ?
+              GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
+          {GBF_REC_INDEX_W{1'b0}},
           cpd_tbl_evt[cpd_err_entry],
-          cpd_tbl_addr[cpd_err_entry][15:0]
+          cpd_tbl_addr[cpd_err_entry][GBF_REC_DETAIL_W-1:0]
         };
       end
     end
@@ -813,13 +816,13 @@ module gbf_cmp_cpd (
 
   assign cpd_awvalid = cpd_aw_valid;
   assign cpd_awid = cpd_aw_id;
-  assign cpd_awaddr = {cpd_aw_block, 8'd0};
+  assign cpd_awaddr = {cpd_aw_block, {(`GBF_AXI_ADDR_W - BLOCK_W) {1'b0}}};
   assign cpd_wvalid = cpd_w_valid;
   assign cpd_wdata = cpd_w_keep ? (cpd_w_fresh ? cpd_buf_rd_data : cpd_w_hold) : {BEAT_W{1'b0}};
   assign cpd_wlast = cpd_w_last;
   assign m_axi_arvalid = cpd_ar_valid;
   assign m_axi_arid = cpd_ar_id;
-  assign m_axi_araddr = {cpd_ar_block, 8'd0};
+  assign m_axi_araddr = {cpd_ar_block, {(`GBF_AXI_ADDR_W - BLOCK_W) {1'b0}}};
   assign m_axi_rready = !cpd_merge_wr;
 
 endmodule
