@@ -60,7 +60,7 @@ module gbf_cmp_mrg (
 
   // Reciprocals of 2k for the average excluding the brightest, Q1.16
   function [16:0] reciprocal;
-    input [4:0] k;
+    input [`GBF_PASS_W-1:0] k;
     begin
       case (k)
         5'd1: reciprocal = 17'd65536;
@@ -93,10 +93,10 @@ module gbf_cmp_mrg (
   endfunction
 
   // Fold operator: the brightest for the average and the maximum, else the darkest
-  function [7:0] fold;
-    input [1:0] op;
-    input [7:0] a;
-    input [7:0] b;
+  function [`GBF_VOX_W-1:0] fold;
+    input [`GBF_OP_W-1:0] op;
+    input [`GBF_VOX_W-1:0] a;
+    input [`GBF_VOX_W-1:0] b;
     begin
       if (op == OP_MIN) fold = (a < b) ? a : b;
       else fold = (a > b) ? a : b;

@@ -76,11 +76,11 @@ module gbf_reg_cfg (
   integer read_word;
 
   // Merge the written bytes into a register value
-  function [31:0] merge;
-    input [31:0] old;
-    input [31:0] data;
-    input [31:0] mask;
-    input [31:0] field;
+  function [`GBF_AXIL_DATA_W-1:0] merge;
+    input [`GBF_AXIL_DATA_W-1:0] old;
+    input [`GBF_AXIL_DATA_W-1:0] data;
+    input [`GBF_AXIL_DATA_W-1:0] mask;
+    input [`GBF_AXIL_DATA_W-1:0] field;
     begin
       merge = ((old & ~mask) | (data & mask)) & field;
     end

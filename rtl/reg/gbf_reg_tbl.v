@@ -43,9 +43,9 @@ module gbf_reg_tbl (
   reg [18:0] reg_tbl_size;
 
   // Advance the reflected CRC-32 by one word, least significant byte first
-  function [31:0] crc_word;
-    input [31:0] crc;
-    input [31:0] data;
+  function [`GBF_CRC_W-1:0] crc_word;
+    input [`GBF_CRC_W-1:0] crc;
+    input [`GBF_TBL_DATA_W-1:0] data;
     integer bit_index;
     reg [31:0] state;
     begin

@@ -99,9 +99,9 @@ module gbf_win (
   endgenerate
 
   // Smaller of two pointers
-  function [13:0] min2;
-    input [13:0] a;
-    input [13:0] b;
+  function [GBF_IDX_W-1:0] min2;
+    input [GBF_IDX_W-1:0] a;
+    input [GBF_IDX_W-1:0] b;
     begin
       min2 = (a < b) ? a : b;
     end
