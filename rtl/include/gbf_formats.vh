@@ -52,6 +52,15 @@ localparam integer GBF_REC_EVT_LSB = GBF_REC_DETAIL_LSB + GBF_REC_DETAIL_W;
 localparam integer GBF_REC_INDEX_LSB = GBF_REC_EVT_LSB + GBF_REC_EVT_W;
 localparam integer GBF_REC_TYPE_LSB = GBF_REC_INDEX_LSB + GBF_REC_INDEX_W;
 
+// AXI4 burst fields and response bits
+localparam [`GBF_AXI_LEN_W-1:0] GBF_AXI_LEN_16 = 8'd15;
+localparam [`GBF_AXI_SIZE_W-1:0] GBF_AXI_SIZE_16B = 3'd4;
+localparam [`GBF_AXI_BURST_W-1:0] GBF_AXI_BURST_INCR = 2'b01;
+localparam [`GBF_AXI_CACHE_W-1:0] GBF_AXI_CACHE_BUFFERABLE = 4'b0011;
+localparam [`GBF_AXI_PROT_W-1:0] GBF_AXI_PROT_DATA = 3'b000;
+localparam integer GBF_AXI_RESP_ERR = 1;
+localparam integer GBF_AXI_RESP_DEC = 0;
+
 // Channel health statistics, one lane of a main word
 localparam integer GBF_HS_SUM_W = 27;
 localparam integer GBF_HS_ENERGY_W = 28;
@@ -94,12 +103,3 @@ localparam integer GBF_HL_EMAX_LSB = GBF_HL_EMIN_LSB + GBF_HS_ENERGY_W;
 localparam integer GBF_HL_SAT_LSB = GBF_HL_EMAX_LSB + GBF_HS_ENERGY_W;
 localparam integer GBF_HL_STUCK_LSB = GBF_HL_SAT_LSB + GBF_HS_SAT_W;
 localparam integer GBF_HL_W = GBF_HL_STUCK_LSB + GBF_RAW_W;
-
-// AXI4 burst fields and response bits
-localparam [`GBF_AXI_LEN_W-1:0] GBF_AXI_LEN_16 = 8'd15;
-localparam [`GBF_AXI_SIZE_W-1:0] GBF_AXI_SIZE_16B = 3'd4;
-localparam [`GBF_AXI_BURST_W-1:0] GBF_AXI_BURST_INCR = 2'b01;
-localparam [`GBF_AXI_CACHE_W-1:0] GBF_AXI_CACHE_BUFFERABLE = 4'b0011;
-localparam [`GBF_AXI_PROT_W-1:0] GBF_AXI_PROT_DATA = 3'b000;
-localparam integer GBF_AXI_RESP_ERR = 1;
-localparam integer GBF_AXI_RESP_DEC = 0;
