@@ -35,6 +35,7 @@ module gbf_rxd_ref #(
   `include "gbf_formats.vh"
 
   localparam integer LANES = 16;
+  localparam integer LANE_W = $clog2(LANES);
   localparam integer GROUPS = QUAD / LANES;
   localparam integer GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam integer LANE_DEPTH = GBF_MAX_NAPPES * GROUPS;
@@ -315,14 +316,14 @@ module gbf_rxd_ref #(
 
   // Word address of a lane entry, bits 15:0
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [15:0] word_address;
-    input [8:0] row;
+  function automatic [`GBF_TBL_ERR_W-1:0] word_address;
+    input [GBF_NAPPE_W-1:0] row;
     input [GROUP_W-1:0] group;
-    input [3:0] lane_index;
+    input [LANE_W-1:0] lane_index;
     reg [31:0] full;
     begin
       full = row * QUAD + group * LANES + {28'd0, lane_index};
-      word_address = full[15:0];
+      word_address = full[`GBF_TBL_ERR_W-1:0];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
