@@ -2,81 +2,82 @@
 `include "gbf_build.vh"
 
 module gbf_cmp (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   1:0] cfg_mode,
-    input  wire [   1:0] cfg_op,
-    input  wire [   4:0] cfg_passes,
-    input  wire [   8:0] cfg_events,
-    input  wire [   7:0] cfg_lines,
-    input  wire [   9:0] cfg_nappes,
-    input  wire [  31:0] cfg_vol_base,
-    input  wire [  31:0] cfg_vol_stride,
-    input  wire [   2:0] cfg_vol_ring,
-    input  wire          seq_vol_start,
-    input  wire [  15:0] seq_vol_number,
-    input  wire          seq_vol_end,
-    input  wire          seq_vol_aborted,
-    input  wire [ 255:0] seq_group_valid,
-    input  wire          seq_evt_start,
-    input  wire          seq_evt_abort,
-    input  wire [   7:0] seq_evt_id,
-    input  wire [   7:0] seq_evt_brick,
-    input  wire [   4:0] seq_evt_pass,
-    input  wire          env_vox_valid,
-    input  wire [   7:0] env_vox_data,
-    input  wire [   8:0] env_vox_nappe,
-    input  wire [   6:0] env_vox_line,
-    input  wire [   7:0] env_vox_evt_id,
-    input  wire          env_vox_last,
-    output wire [11-1:0] cmp_room,
-    output wire          cmp_axi_err,
-    output wire          cmp_vol_done,
-    output wire          cmp_rec_valid,
-    input  wire          cmp_rec_ready,
-    output wire [44-1:0] cmp_rec_data,
-    output wire          m_axi_awvalid,
-    input  wire          m_axi_awready,
-    output wire [   3:0] m_axi_awid,
-    output wire [  31:0] m_axi_awaddr,
-    output wire [   7:0] m_axi_awlen,
-    output wire [   2:0] m_axi_awsize,
-    output wire [   1:0] m_axi_awburst,
-    output wire [   3:0] m_axi_awcache,
-    output wire [   2:0] m_axi_awprot,
-    output wire          m_axi_wvalid,
-    input  wire          m_axi_wready,
-    output wire [ 127:0] m_axi_wdata,
-    output wire [  15:0] m_axi_wstrb,
-    output wire          m_axi_wlast,
-    input  wire          m_axi_bvalid,
-    output wire          m_axi_bready,
-    input  wire [   3:0] m_axi_bid,
-    input  wire [   1:0] m_axi_bresp,
-    output wire          m_axi_arvalid,
-    input  wire          m_axi_arready,
-    output wire [   3:0] m_axi_arid,
-    output wire [  31:0] m_axi_araddr,
-    output wire [   7:0] m_axi_arlen,
-    output wire [   2:0] m_axi_arsize,
-    output wire [   1:0] m_axi_arburst,
-    output wire [   3:0] m_axi_arcache,
-    output wire [   2:0] m_axi_arprot,
-    input  wire          m_axi_rvalid,
-    output wire          m_axi_rready,
-    input  wire [   3:0] m_axi_rid,
-    input  wire [ 127:0] m_axi_rdata,
-    input  wire [   1:0] m_axi_rresp,
-    input  wire          m_axi_rlast,
-    output wire          cmp_fin_valid,
-    output wire [   7:0] cmp_fin_group,
-    output wire [   8:0] cmp_fin_nappe,
-    output wire [   6:0] cmp_fin_line,
-    output wire [   7:0] cmp_fin_voxel
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [      `GBF_MODE_W-1:0] cfg_mode,
+    input  wire [        `GBF_OP_W-1:0] cfg_op,
+    input  wire [      `GBF_PASS_W-1:0] cfg_passes,
+    input  wire [    `GBF_EVENTS_W-1:0] cfg_events,
+    input  wire [     `GBF_LINES_W-1:0] cfg_lines,
+    input  wire [    `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [  `GBF_AXI_ADDR_W-1:0] cfg_vol_base,
+    input  wire [  `GBF_AXI_ADDR_W-1:0] cfg_vol_stride,
+    input  wire [  `GBF_VOL_RING_W-1:0] cfg_vol_ring,
+    input  wire                         seq_vol_start,
+    input  wire [       `GBF_VOL_W-1:0] seq_vol_number,
+    input  wire                         seq_vol_end,
+    input  wire                         seq_vol_aborted,
+    input  wire [  `GBF_MAX_GROUPS-1:0] seq_group_valid,
+    input  wire                         seq_evt_start,
+    input  wire                         seq_evt_abort,
+    input  wire [    `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input  wire [     `GBF_GROUP_W-1:0] seq_evt_brick,
+    input  wire [      `GBF_PASS_W-1:0] seq_evt_pass,
+    input  wire                         env_vox_valid,
+    input  wire [       `GBF_VOX_W-1:0] env_vox_data,
+    input  wire [     `GBF_NAPPE_W-1:0] env_vox_nappe,
+    input  wire [      `GBF_LINE_W-1:0] env_vox_line,
+    input  wire [    `GBF_EVT_ID_W-1:0] env_vox_evt_id,
+    input  wire                         env_vox_last,
+    output wire [  `GBF_CMP_ROOM_W-1:0] cmp_room,
+    output wire                         cmp_axi_err,
+    output wire                         cmp_vol_done,
+    output wire                         cmp_rec_valid,
+    input  wire                         cmp_rec_ready,
+    output wire [       `GBF_REC_W-1:0] cmp_rec_data,
+    output wire                         m_axi_awvalid,
+    input  wire                         m_axi_awready,
+    output wire [    `GBF_AXI_ID_W-1:0] m_axi_awid,
+    output wire [  `GBF_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [   `GBF_AXI_LEN_W-1:0] m_axi_awlen,
+    output wire [  `GBF_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [ `GBF_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire [ `GBF_AXI_CACHE_W-1:0] m_axi_awcache,
+    output wire [  `GBF_AXI_PROT_W-1:0] m_axi_awprot,
+    output wire                         m_axi_wvalid,
+    input  wire                         m_axi_wready,
+    output wire [  `GBF_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`GBF_AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output wire                         m_axi_wlast,
+    input  wire                         m_axi_bvalid,
+    output wire                         m_axi_bready,
+    input  wire [    `GBF_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [  `GBF_AXI_RESP_W-1:0] m_axi_bresp,
+    output wire                         m_axi_arvalid,
+    input  wire                         m_axi_arready,
+    output wire [    `GBF_AXI_ID_W-1:0] m_axi_arid,
+    output wire [  `GBF_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [   `GBF_AXI_LEN_W-1:0] m_axi_arlen,
+    output wire [  `GBF_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [ `GBF_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire [ `GBF_AXI_CACHE_W-1:0] m_axi_arcache,
+    output wire [  `GBF_AXI_PROT_W-1:0] m_axi_arprot,
+    input  wire                         m_axi_rvalid,
+    output wire                         m_axi_rready,
+    input  wire [    `GBF_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `GBF_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [  `GBF_AXI_RESP_W-1:0] m_axi_rresp,
+    input  wire                         m_axi_rlast,
+    output wire                         cmp_fin_valid,
+    output wire [     `GBF_GROUP_W-1:0] cmp_fin_group,
+    output wire [     `GBF_NAPPE_W-1:0] cmp_fin_nappe,
+    output wire [      `GBF_LINE_W-1:0] cmp_fin_line,
+    output wire [       `GBF_VOX_W-1:0] cmp_fin_voxel
 );
 
 
   `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam integer MOD_STEPS = 16;
   localparam [1:0] MODE_COMPOUND = 2'd2;
@@ -474,17 +475,17 @@ module gbf_cmp (
   assign cmp_vol_done  = cmp_vol_done_r;
 
   // Fixed burst shape: 16 beats of 16 bytes, INCR, full strobes
-  assign m_axi_awlen   = 8'd15;
-  assign m_axi_awsize  = 3'd4;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = 3'b000;
-  assign m_axi_wstrb   = 16'hffff;
+  assign m_axi_awlen   = GBF_AXI_LEN_16;
+  assign m_axi_awsize  = GBF_AXI_SIZE_16B;
+  assign m_axi_awburst = GBF_AXI_BURST_INCR;
+  assign m_axi_awcache = GBF_AXI_CACHE_BUFFERABLE;
+  assign m_axi_awprot  = GBF_AXI_PROT_DATA;
+  assign m_axi_wstrb   = {(`GBF_AXI_DATA_W / 8) {1'b1}};
 
-  assign m_axi_arlen   = 8'd15;
-  assign m_axi_arsize  = 3'd4;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arlen   = GBF_AXI_LEN_16;
+  assign m_axi_arsize  = GBF_AXI_SIZE_16B;
+  assign m_axi_arburst = GBF_AXI_BURST_INCR;
+  assign m_axi_arcache = GBF_AXI_CACHE_BUFFERABLE;
+  assign m_axi_arprot  = GBF_AXI_PROT_DATA;
 
 endmodule

@@ -2,47 +2,49 @@
 `include "gbf_build.vh"
 
 module gbf_cmp_axi (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 23:0] cmp_vol_block,
-    input  wire         cmp_vol_clear,
-    output wire         cmp_slot_free,
-    output wire [  1:0] cmp_slot_fill,
-    input  wire         cmp_slot_close,
-    input  wire         cmp_slot_header,
-    input  wire [ 15:0] cmp_slot_block,
-    input  wire [  7:0] cmp_slot_id,
-    input  wire [ 15:0] cmp_slot_mask,
-    input  wire         cmp_buf_wr_en,
-    input  wire [  5:0] cmp_buf_wr_addr,
-    input  wire [127:0] cmp_buf_wr_data,
-    input  wire         cmp_err_ext,
-    output wire         cmp_err,
-    output wire         cmp_err_pulse,
-    output wire         cmp_axi_idle,
-    output wire         cmp_hdr_done,
-    output wire         cmp_rec_valid,
-    input  wire         cmp_rec_ready,
-    output wire [ 43:0] cmp_rec_data,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [  3:0] m_axi_awid,
-    output wire [ 31:0] m_axi_awaddr,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    output wire [127:0] m_axi_wdata,
-    output wire         m_axi_wlast,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-    input  wire [  3:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [   `GBF_CMP_BLOCK_W-1:0] cmp_vol_block,
+    input  wire                           cmp_vol_clear,
+    output wire                           cmp_slot_free,
+    output wire [    `GBF_CMP_SLOT_W-1:0] cmp_slot_fill,
+    input  wire                           cmp_slot_close,
+    input  wire                           cmp_slot_header,
+    input  wire [  `GBF_CMP_OFFSET_W-1:0] cmp_slot_block,
+    input  wire [      `GBF_EVT_ID_W-1:0] cmp_slot_id,
+    input  wire [     `GBF_CMP_BEATS-1:0] cmp_slot_mask,
+    input  wire                           cmp_buf_wr_en,
+    input  wire [`GBF_CMP_BUF_ADDR_W-1:0] cmp_buf_wr_addr,
+    input  wire [    `GBF_AXI_DATA_W-1:0] cmp_buf_wr_data,
+    input  wire                           cmp_err_ext,
+    output wire                           cmp_err,
+    output wire                           cmp_err_pulse,
+    output wire                           cmp_axi_idle,
+    output wire                           cmp_hdr_done,
+    output wire                           cmp_rec_valid,
+    input  wire                           cmp_rec_ready,
+    output wire [         `GBF_REC_W-1:0] cmp_rec_data,
+    output wire                           m_axi_awvalid,
+    input  wire                           m_axi_awready,
+    output wire [      `GBF_AXI_ID_W-1:0] m_axi_awid,
+    output wire [    `GBF_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire                           m_axi_wvalid,
+    input  wire                           m_axi_wready,
+    output wire [    `GBF_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire                           m_axi_wlast,
+    input  wire                           m_axi_bvalid,
+    output wire                           m_axi_bready,
+    input  wire [      `GBF_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [    `GBF_AXI_RESP_W-1:0] m_axi_bresp
 );
 
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
   `include "gbf_faults.vh"
 
   localparam integer SLOTS = 4;
   localparam integer ENTRIES = 16;
-  localparam integer BLOCK_W = 24;
+  localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
   localparam [2:0] SLOTS_ALL = 3'd4;
   localparam [3:0] LAST_BEAT = 4'd15;
 
@@ -268,10 +270,10 @@ module gbf_cmp_axi (
         cmp_err_pulse_r <= 1'b1;
         cmp_rec_valid_r <= 1'b1;
         cmp_rec_data_r <= {
-          m_axi_bresp[0] ? GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
-          12'd0,
+          m_axi_bresp[GBF_AXI_RESP_DEC] ? GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
+          {GBF_REC_INDEX_W{1'b0}},
           cmp_tbl_evt[m_axi_bid],
-          cmp_tbl_addr[m_axi_bid][15:0]
+          cmp_tbl_addr[m_axi_bid][GBF_REC_DETAIL_W-1:0]
         };
       end
     end
@@ -288,7 +290,7 @@ module gbf_cmp_axi (
 
   assign m_axi_awvalid = cmp_aw_valid;
   assign m_axi_awid = cmp_aw_id;
-  assign m_axi_awaddr = {cmp_aw_block, 8'd0};
+  assign m_axi_awaddr = {cmp_aw_block, {(`GBF_AXI_ADDR_W - BLOCK_W) {1'b0}}};
   assign m_axi_wvalid = cmp_w_valid;
   assign m_axi_wdata = cmp_w_keep ? cmp_buf_rd_data : 128'd0;
   assign m_axi_wlast = cmp_w_beat == LAST_BEAT;

@@ -2,71 +2,73 @@
 `include "gbf_build.vh"
 
 module gbf_cmp_cpd (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  1:0] cfg_op,
-    input  wire [  4:0] cfg_passes,
-    input  wire [  7:0] cfg_lines,
-    input  wire [  9:0] cfg_nappes,
-    input  wire         cpd_select,
-    input  wire         cpd_enable,
-    input  wire [ 23:0] cpd_vol_block,
-    input  wire         cpd_vol_clear,
-    input  wire         seq_evt_start,
-    input  wire         seq_evt_abort,
-    input  wire [  7:0] seq_evt_id,
-    input  wire [  7:0] seq_evt_brick,
-    input  wire [  4:0] seq_evt_pass,
-    input  wire [255:0] cmp_in_aborted,
-    input  wire         cmp_in_head_valid,
-    output wire         cpd_in_pop,
-    input  wire [  7:0] cmp_in_head_data,
-    input  wire [  7:0] cmp_in_head_id,
-    input  wire         cmp_in_head_last,
-    input  wire [  4:0] cmp_in_head_pass,
-    input  wire [  7:0] cmp_in_head_byte,
-    input  wire [  7:0] cmp_in_head_group,
-    input  wire [  8:0] cmp_in_head_nappe,
-    input  wire [  6:0] cmp_in_head_line,
-    output wire         cpd_idle,
-    output wire         cpd_err,
-    output wire         cpd_err_pulse,
-    output wire         cpd_rec_valid,
-    input  wire         cpd_rec_ready,
-    output wire [ 43:0] cpd_rec_data,
-    output wire         cpd_awvalid,
-    input  wire         m_axi_awready,
-    output wire [  3:0] cpd_awid,
-    output wire [ 31:0] cpd_awaddr,
-    output wire         cpd_wvalid,
-    input  wire         m_axi_wready,
-    output wire [127:0] cpd_wdata,
-    output wire         cpd_wlast,
-    input  wire         m_axi_bvalid,
-    input  wire [  3:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    output wire [  3:0] m_axi_arid,
-    output wire [ 31:0] m_axi_araddr,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-    input  wire [  3:0] m_axi_rid,
-    input  wire [127:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    output wire         cpd_fin_valid,
-    output wire [  7:0] cpd_fin_group,
-    output wire [  8:0] cpd_fin_nappe,
-    output wire [  6:0] cpd_fin_line,
-    output wire [  7:0] cpd_fin_voxel
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [       `GBF_OP_W-1:0] cfg_op,
+    input  wire [     `GBF_PASS_W-1:0] cfg_passes,
+    input  wire [    `GBF_LINES_W-1:0] cfg_lines,
+    input  wire [   `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire                        cpd_select,
+    input  wire                        cpd_enable,
+    input  wire [`GBF_CMP_BLOCK_W-1:0] cpd_vol_block,
+    input  wire                        cpd_vol_clear,
+    input  wire                        seq_evt_start,
+    input  wire                        seq_evt_abort,
+    input  wire [   `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input  wire [    `GBF_GROUP_W-1:0] seq_evt_brick,
+    input  wire [     `GBF_PASS_W-1:0] seq_evt_pass,
+    input  wire [ `GBF_MAX_EVENTS-1:0] cmp_in_aborted,
+    input  wire                        cmp_in_head_valid,
+    output wire                        cpd_in_pop,
+    input  wire [      `GBF_VOX_W-1:0] cmp_in_head_data,
+    input  wire [   `GBF_EVT_ID_W-1:0] cmp_in_head_id,
+    input  wire                        cmp_in_head_last,
+    input  wire [     `GBF_PASS_W-1:0] cmp_in_head_pass,
+    input  wire [ `GBF_CMP_BYTE_W-1:0] cmp_in_head_byte,
+    input  wire [    `GBF_GROUP_W-1:0] cmp_in_head_group,
+    input  wire [    `GBF_NAPPE_W-1:0] cmp_in_head_nappe,
+    input  wire [     `GBF_LINE_W-1:0] cmp_in_head_line,
+    output wire                        cpd_idle,
+    output wire                        cpd_err,
+    output wire                        cpd_err_pulse,
+    output wire                        cpd_rec_valid,
+    input  wire                        cpd_rec_ready,
+    output wire [      `GBF_REC_W-1:0] cpd_rec_data,
+    output wire                        cpd_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [   `GBF_AXI_ID_W-1:0] cpd_awid,
+    output wire [ `GBF_AXI_ADDR_W-1:0] cpd_awaddr,
+    output wire                        cpd_wvalid,
+    input  wire                        m_axi_wready,
+    output wire [ `GBF_AXI_DATA_W-1:0] cpd_wdata,
+    output wire                        cpd_wlast,
+    input  wire                        m_axi_bvalid,
+    input  wire [   `GBF_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [ `GBF_AXI_RESP_W-1:0] m_axi_bresp,
+    output wire                        m_axi_arvalid,
+    input  wire                        m_axi_arready,
+    output wire [   `GBF_AXI_ID_W-1:0] m_axi_arid,
+    output wire [ `GBF_AXI_ADDR_W-1:0] m_axi_araddr,
+    input  wire                        m_axi_rvalid,
+    output wire                        m_axi_rready,
+    input  wire [   `GBF_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [ `GBF_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [ `GBF_AXI_RESP_W-1:0] m_axi_rresp,
+    input  wire                        m_axi_rlast,
+    output wire                        cpd_fin_valid,
+    output wire [    `GBF_GROUP_W-1:0] cpd_fin_group,
+    output wire [    `GBF_NAPPE_W-1:0] cpd_fin_nappe,
+    output wire [     `GBF_LINE_W-1:0] cpd_fin_line,
+    output wire [      `GBF_VOX_W-1:0] cpd_fin_voxel
 );
 
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
   `include "gbf_faults.vh"
 
   localparam integer ENTRIES = 16;
   localparam integer IDX_W = 4;
-  localparam integer BLOCK_W = 24;
+  localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
   localparam integer EVQ = 16;
   localparam integer EVQ_W = 4;
   localparam integer BEAT_W = 128;
@@ -410,9 +412,9 @@ module gbf_cmp_cpd (
 
   // R beats go straight into the buffer unless the merge writes it this clock
   assign cpd_r_fire = m_axi_rvalid && !cpd_merge_wr;
-  assign cpd_r_error = cpd_r_fire && m_axi_rresp[1] && cpd_tbl_valid[m_axi_rid];
+  assign cpd_r_error = cpd_r_fire && m_axi_rresp[GBF_AXI_RESP_ERR] && cpd_tbl_valid[m_axi_rid];
   assign cpd_b_fire = m_axi_bvalid;
-  assign cpd_b_error = cpd_b_fire && m_axi_bresp[1] && cpd_tbl_valid[m_axi_bid];
+  assign cpd_b_error = cpd_b_fire && m_axi_bresp[GBF_AXI_RESP_ERR] && cpd_tbl_valid[m_axi_bid];
   assign cpd_err_now = cpd_r_error || cpd_b_error;
 
   // ---------------------------------------------------------------------------
@@ -794,10 +796,11 @@ module gbf_cmp_cpd (
         cpd_err_pulse_r <= 1'b1;
         cpd_rec_valid_r <= 1'b1;
         cpd_rec_data_r <= {
-          (cpd_b_error ? m_axi_bresp[0] : m_axi_rresp[0]) ? GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
-          12'd0,
+          (cpd_b_error ? m_axi_bresp[GBF_AXI_RESP_DEC] : m_axi_rresp[GBF_AXI_RESP_DEC]) ?
+              GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
+          {GBF_REC_INDEX_W{1'b0}},
           cpd_tbl_evt[cpd_err_entry],
-          cpd_tbl_addr[cpd_err_entry][15:0]
+          cpd_tbl_addr[cpd_err_entry][GBF_REC_DETAIL_W-1:0]
         };
       end
     end
@@ -813,13 +816,13 @@ module gbf_cmp_cpd (
 
   assign cpd_awvalid = cpd_aw_valid;
   assign cpd_awid = cpd_aw_id;
-  assign cpd_awaddr = {cpd_aw_block, 8'd0};
+  assign cpd_awaddr = {cpd_aw_block, {(`GBF_AXI_ADDR_W - BLOCK_W) {1'b0}}};
   assign cpd_wvalid = cpd_w_valid;
   assign cpd_wdata = cpd_w_keep ? (cpd_w_fresh ? cpd_buf_rd_data : cpd_w_hold) : {BEAT_W{1'b0}};
   assign cpd_wlast = cpd_w_last;
   assign m_axi_arvalid = cpd_ar_valid;
   assign m_axi_arid = cpd_ar_id;
-  assign m_axi_araddr = {cpd_ar_block, 8'd0};
+  assign m_axi_araddr = {cpd_ar_block, {(`GBF_AXI_ADDR_W - BLOCK_W) {1'b0}}};
   assign m_axi_rready = !cpd_merge_wr;
 
 endmodule

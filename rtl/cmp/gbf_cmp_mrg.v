@@ -2,48 +2,48 @@
 `include "gbf_build.vh"
 
 module gbf_cmp_mrg (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  1:0] cfg_op,
-    input  wire [  4:0] cfg_passes,
-    input  wire         seq_evt_abort,
-    input  wire [  7:0] seq_evt_id,
-    input  wire [255:0] cmp_in_aborted,
-    input  wire         mrg_gone_valid,
-    input  wire [  7:0] mrg_gone_id,
-    input  wire         mrg_drop_all,
-    input  wire         mrg_take,
-    input  wire [  1:0] mrg_take_kind,
-    input  wire [  3:0] mrg_take_entry,
-    input  wire [  3:0] mrg_take_out,
-    input  wire [  7:0] mrg_take_byte,
-    input  wire [  7:0] mrg_take_data,
-    input  wire [  7:0] mrg_take_id,
-    input  wire         mrg_take_tag,
-    input  wire         mrg_take_last,
-    input  wire [  7:0] mrg_take_group,
-    input  wire [  8:0] mrg_take_nappe,
-    input  wire [  6:0] mrg_take_line,
-    input  wire [127:0] mrg_rd_data,
-    output wire         mrg_take_read,
-    output wire         mrg_wr_busy,
-    output wire         mrg_wr_en,
-    output wire [  7:0] mrg_wr_addr,
-    output wire [127:0] mrg_wr_data,
-    output wire         mrg_mask_en,
-    output wire [  3:0] mrg_mask_entry,
-    output wire [  3:0] mrg_mask_beat,
-    output wire         mrg_rec_done,
-    output wire         mrg_final_done,
-    output wire [  3:0] mrg_rec_entry,
-    output wire         mrg_out_done,
-    output wire [  3:0] mrg_out_entry,
-    output wire         mrg_busy,
-    output wire         mrg_fin_valid,
-    output wire [  7:0] mrg_fin_group,
-    output wire [  8:0] mrg_fin_nappe,
-    output wire [  6:0] mrg_fin_line,
-    output wire [  7:0] mrg_fin_voxel
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire [          `GBF_OP_W-1:0] cfg_op,
+    input  wire [        `GBF_PASS_W-1:0] cfg_passes,
+    input  wire                           seq_evt_abort,
+    input  wire [      `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input  wire [    `GBF_MAX_EVENTS-1:0] cmp_in_aborted,
+    input  wire                           mrg_gone_valid,
+    input  wire [      `GBF_EVT_ID_W-1:0] mrg_gone_id,
+    input  wire                           mrg_drop_all,
+    input  wire                           mrg_take,
+    input  wire [    `GBF_CMP_KIND_W-1:0] mrg_take_kind,
+    input  wire [   `GBF_CMP_ENTRY_W-1:0] mrg_take_entry,
+    input  wire [   `GBF_CMP_ENTRY_W-1:0] mrg_take_out,
+    input  wire [    `GBF_CMP_BYTE_W-1:0] mrg_take_byte,
+    input  wire [         `GBF_VOX_W-1:0] mrg_take_data,
+    input  wire [      `GBF_EVT_ID_W-1:0] mrg_take_id,
+    input  wire                           mrg_take_tag,
+    input  wire                           mrg_take_last,
+    input  wire [       `GBF_GROUP_W-1:0] mrg_take_group,
+    input  wire [       `GBF_NAPPE_W-1:0] mrg_take_nappe,
+    input  wire [        `GBF_LINE_W-1:0] mrg_take_line,
+    input  wire [    `GBF_AXI_DATA_W-1:0] mrg_rd_data,
+    output wire                           mrg_take_read,
+    output wire                           mrg_wr_busy,
+    output wire                           mrg_wr_en,
+    output wire [`GBF_CMP_MRG_ADDR_W-1:0] mrg_wr_addr,
+    output wire [    `GBF_AXI_DATA_W-1:0] mrg_wr_data,
+    output wire                           mrg_mask_en,
+    output wire [   `GBF_CMP_ENTRY_W-1:0] mrg_mask_entry,
+    output wire [    `GBF_CMP_BEAT_W-1:0] mrg_mask_beat,
+    output wire                           mrg_rec_done,
+    output wire                           mrg_final_done,
+    output wire [   `GBF_CMP_ENTRY_W-1:0] mrg_rec_entry,
+    output wire                           mrg_out_done,
+    output wire [   `GBF_CMP_ENTRY_W-1:0] mrg_out_entry,
+    output wire                           mrg_busy,
+    output wire                           mrg_fin_valid,
+    output wire [       `GBF_GROUP_W-1:0] mrg_fin_group,
+    output wire [       `GBF_NAPPE_W-1:0] mrg_fin_nappe,
+    output wire [        `GBF_LINE_W-1:0] mrg_fin_line,
+    output wire [         `GBF_VOX_W-1:0] mrg_fin_voxel
 );
 
   localparam integer IDX_W = 4;
@@ -60,7 +60,7 @@ module gbf_cmp_mrg (
 
   // Reciprocals of 2k for the average excluding the brightest, Q1.16
   function [16:0] reciprocal;
-    input [4:0] k;
+    input [`GBF_PASS_W-1:0] k;
     begin
       case (k)
         5'd1: reciprocal = 17'd65536;
@@ -93,10 +93,10 @@ module gbf_cmp_mrg (
   endfunction
 
   // Fold operator: the brightest for the average and the maximum, else the darkest
-  function [7:0] fold;
-    input [1:0] op;
-    input [7:0] a;
-    input [7:0] b;
+  function [`GBF_VOX_W-1:0] fold;
+    input [`GBF_OP_W-1:0] op;
+    input [`GBF_VOX_W-1:0] a;
+    input [`GBF_VOX_W-1:0] b;
     begin
       if (op == OP_MIN) fold = (a < b) ? a : b;
       else fold = (a > b) ? a : b;

@@ -38,11 +38,28 @@ localparam [3:0] GBF_TBL_AZ = 4'd4;
 localparam [3:0] GBF_TBL_EL = 4'd5;
 localparam [3:0] GBF_TBL_GROUP = 4'd6;
 localparam [3:0] GBF_TBL_EVENT = 4'd7;
-localparam integer GBF_TABLES = 8;
+localparam integer GBF_TABLES = `GBF_TABLES;
 localparam integer GBF_TBL_ADDR_W = `GBF_TBL_ADDR_W;
 
 // Record bus from a unit: {type, index, event ID, detail}
 localparam integer GBF_REC_W = `GBF_REC_W;
+localparam integer GBF_REC_TYPE_W = `GBF_REC_TYPE_W;
+localparam integer GBF_REC_INDEX_W = `GBF_REC_INDEX_W;
+localparam integer GBF_REC_EVT_W = `GBF_EVT_ID_W;
+localparam integer GBF_REC_DETAIL_W = `GBF_REC_DETAIL_W;
+localparam integer GBF_REC_DETAIL_LSB = 0;
+localparam integer GBF_REC_EVT_LSB = GBF_REC_DETAIL_LSB + GBF_REC_DETAIL_W;
+localparam integer GBF_REC_INDEX_LSB = GBF_REC_EVT_LSB + GBF_REC_EVT_W;
+localparam integer GBF_REC_TYPE_LSB = GBF_REC_INDEX_LSB + GBF_REC_INDEX_W;
+
+// AXI4 burst fields and response bits
+localparam [`GBF_AXI_LEN_W-1:0] GBF_AXI_LEN_16 = 8'd15;
+localparam [`GBF_AXI_SIZE_W-1:0] GBF_AXI_SIZE_16B = 3'd4;
+localparam [`GBF_AXI_BURST_W-1:0] GBF_AXI_BURST_INCR = 2'b01;
+localparam [`GBF_AXI_CACHE_W-1:0] GBF_AXI_CACHE_BUFFERABLE = 4'b0011;
+localparam [`GBF_AXI_PROT_W-1:0] GBF_AXI_PROT_DATA = 3'b000;
+localparam integer GBF_AXI_RESP_ERR = 1;
+localparam integer GBF_AXI_RESP_DEC = 0;
 
 // Channel health statistics, one lane of a main word
 localparam integer GBF_HS_SUM_W = 27;
@@ -67,6 +84,7 @@ localparam integer GBF_HP_ONE_LSB = GBF_HP_ZERO_LSB + GBF_RAW_W;
 localparam integer GBF_HP_W = GBF_HP_ONE_LSB + GBF_RAW_W;
 
 // Channel health thresholds, working set bus
+localparam integer GBF_HC_K_W = 4;
 localparam integer GBF_HC_K_LSB = 0;
 localparam integer GBF_HC_START_LSB = 4;
 localparam integer GBF_HC_MEAN_LSB = 13;
@@ -74,7 +92,7 @@ localparam integer GBF_HC_EMIN_LSB = 31;
 localparam integer GBF_HC_EMAX_LSB = 50;
 localparam integer GBF_HC_SAT_LSB = 69;
 localparam integer GBF_HC_STUCK_LSB = 83;
-localparam integer GBF_HC_W = 97;
+localparam integer GBF_HC_W = `GBF_HLTH_CFG_W;
 localparam integer GBF_HC_MEAN_W = 18;
 localparam integer GBF_HC_ENERGY_W = 19;
 

@@ -118,7 +118,7 @@ module gbf_reg (
     input  wire                                hlth_rec_valid,
     output wire                                hlth_rec_ready,
     input  wire [              `GBF_REC_W-1:0] hlth_rec_data,
-    input  wire [             `GBF_DROP_W-1:0] hlth_rec_lost,
+    input  wire [        `GBF_HLTH_LOST_W-1:0] hlth_rec_lost,
     output wire                                cfg_lv_enable,
     output wire [         `GBF_LV_SCALE_W-1:0] cfg_lv_nscale,
     output wire [           `GBF_LV_POS_W-1:0] cfg_lv_az_x0,
@@ -535,7 +535,7 @@ module gbf_reg (
   reg [`GBF_COUNT_W-1:0] reg_rec_lost_queue;
   reg [`GBF_COUNT_W-1:0] reg_rec_lost_hlth;
   wire [`GBF_COUNT_W:0] reg_rec_lost_hlth_next = {1'b0, reg_rec_lost_hlth} +
-      {{(33 - `GBF_DROP_W) {1'b0}}, hlth_rec_lost};
+      {{(33 - `GBF_HLTH_LOST_W) {1'b0}}, hlth_rec_lost};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

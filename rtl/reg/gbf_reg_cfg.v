@@ -2,44 +2,44 @@
 `include "gbf_build.vh"
 
 module gbf_reg_cfg (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 reg_shadow_we,
-    input  wire [         11:0] reg_wr_addr,
-    input  wire [         31:0] reg_w_data,
-    input  wire [         31:0] reg_wr_mask,
-    input  wire [         11:0] reg_rd_addr,
-    output reg  [         31:0] reg_shadow_value,
-    input  wire                 seq_swap,
-    output wire [          1:0] cfg_mode,
-    output wire [          1:0] cfg_op,
-    output wire [          1:0] cfg_zone,
-    output wire [          4:0] cfg_passes,
-    output wire [          8:0] cfg_events,
-    output wire [          7:0] cfg_lines,
-    output wire [          9:0] cfg_nappes,
-    output wire [         13:0] cfg_samples,
-    output wire [         12:0] cfg_step,
-    output wire [         10:0] cfg_span,
-    output wire [         15:0] cfg_r0,
-    output wire [         11:0] cfg_dr,
-    output wire [         15:0] cfg_pitch,
-    output wire [          7:0] cfg_fnum,
-    output wire [          7:0] cfg_skew,
-    output wire [          3:0] cfg_env_shift,
-    output wire [         15:0] cfg_log_gain,
-    output wire [         31:0] cfg_log_offset,
-    output wire [         31:0] cfg_vol_base,
-    output wire [         31:0] cfg_vol_stride,
-    output wire [          2:0] cfg_vol_ring,
-    output wire [         23:0] cfg_trig_timeout,
-    output wire [         31:0] cfg_evt_timeout,
-    output wire [         13:0] cfg_grid,
-    output wire [         13:0] cfg_planes,
-    output wire [        127:0] cfg_fir_i,
-    output wire [        127:0] cfg_fir_q,
-    output wire [`GBF_N_CH-1:0] cfg_chmask,
-    output wire [         96:0] cfg_hlth
+    input  wire                                clk,
+    input  wire                                rst_n,
+    input  wire                                reg_shadow_we,
+    input  wire [        `GBF_AXIL_ADDR_W-1:0] reg_wr_addr,
+    input  wire [        `GBF_AXIL_DATA_W-1:0] reg_w_data,
+    input  wire [        `GBF_AXIL_DATA_W-1:0] reg_wr_mask,
+    input  wire [        `GBF_AXIL_ADDR_W-1:0] reg_rd_addr,
+    output reg  [        `GBF_AXIL_DATA_W-1:0] reg_shadow_value,
+    input  wire                                seq_swap,
+    output wire [             `GBF_MODE_W-1:0] cfg_mode,
+    output wire [               `GBF_OP_W-1:0] cfg_op,
+    output wire [             `GBF_ZONE_W-1:0] cfg_zone,
+    output wire [             `GBF_PASS_W-1:0] cfg_passes,
+    output wire [           `GBF_EVENTS_W-1:0] cfg_events,
+    output wire [            `GBF_LINES_W-1:0] cfg_lines,
+    output wire [           `GBF_NAPPES_W-1:0] cfg_nappes,
+    output wire [              `GBF_IDX_W-1:0] cfg_samples,
+    output wire [             `GBF_STEP_W-1:0] cfg_step,
+    output wire [             `GBF_SPAN_W-1:0] cfg_span,
+    output wire [           `GBF_RADIUS_W-1:0] cfg_r0,
+    output wire [      `GBF_RADIUS_STEP_W-1:0] cfg_dr,
+    output wire [            `GBF_PITCH_W-1:0] cfg_pitch,
+    output wire [             `GBF_FNUM_W-1:0] cfg_fnum,
+    output wire [             `GBF_SKEW_W-1:0] cfg_skew,
+    output wire [        `GBF_ENV_SHIFT_W-1:0] cfg_env_shift,
+    output wire [         `GBF_LOG_GAIN_W-1:0] cfg_log_gain,
+    output wire [       `GBF_LOG_OFFSET_W-1:0] cfg_log_offset,
+    output wire [         `GBF_AXI_ADDR_W-1:0] cfg_vol_base,
+    output wire [         `GBF_AXI_ADDR_W-1:0] cfg_vol_stride,
+    output wire [         `GBF_VOL_RING_W-1:0] cfg_vol_ring,
+    output wire [     `GBF_TRIG_TIMEOUT_W-1:0] cfg_trig_timeout,
+    output wire [      `GBF_EVT_TIMEOUT_W-1:0] cfg_evt_timeout,
+    output wire [             `GBF_GRID_W-1:0] cfg_grid,
+    output wire [           `GBF_PLANES_W-1:0] cfg_planes,
+    output wire [`GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_i,
+    output wire [`GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_q,
+    output wire [               `GBF_N_CH-1:0] cfg_chmask,
+    output wire [         `GBF_HLTH_CFG_W-1:0] cfg_hlth
 );
 
   `include "gbf_params.vh"
@@ -76,11 +76,11 @@ module gbf_reg_cfg (
   integer read_word;
 
   // Merge the written bytes into a register value
-  function [31:0] merge;
-    input [31:0] old;
-    input [31:0] data;
-    input [31:0] mask;
-    input [31:0] field;
+  function [`GBF_AXIL_DATA_W-1:0] merge;
+    input [`GBF_AXIL_DATA_W-1:0] old;
+    input [`GBF_AXIL_DATA_W-1:0] data;
+    input [`GBF_AXIL_DATA_W-1:0] mask;
+    input [`GBF_AXIL_DATA_W-1:0] field;
     begin
       merge = ((old & ~mask) | (data & mask)) & field;
     end

@@ -4,37 +4,38 @@
 module gbf_rxd_ref #(
     parameter QUAD = 256
 ) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       tbl_ld_en,
-    input  wire [ `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
-    input  wire [`GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        tbl_ld_en,
+    input  wire [  `GBF_TBL_SEL_W-1:0] tbl_ld_sel,
+    input  wire [ `GBF_TBL_ADDR_W-1:0] tbl_ld_addr,
     // An entry is the low half of a loaded word.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`GBF_TBL_DATA_W-1:0] tbl_ld_data,
+    input  wire [ `GBF_TBL_DATA_W-1:0] tbl_ld_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                       seq_evt_start,
-    input  wire                       seq_evt_abort,
-    input  wire [  `GBF_NAPPES_W-1:0] cfg_nappes,
-    input  wire [   `GBF_NAPPE_W-1:0] txd_next_nappe,
-    input  wire                       txd_fp_valid,
-    input  wire                       txd_fp_last,
-    input  wire [   `GBF_NAPPE_W-1:0] txd_fp_nappe,
-    input  wire                       ap_valid,
-    output wire                       row_ready,
-    output reg  [                1:0] fp_slot,
-    input  wire [                1:0] use_slot,
-    output reg  [QUAD*`GBF_REF_W-1:0] use_row,
-    output reg  [ `GBF_TBL_ERR_W-1:0] tbl_sbe,
-    output reg  [                7:0] tbl_sbe_count,
-    output reg  [ `GBF_TBL_ERR_W-1:0] tbl_dbe,
-    output reg  [ `GBF_TBL_ERR_W-1:0] tbl_err_addr
+    input  wire                        seq_evt_start,
+    input  wire                        seq_evt_abort,
+    input  wire [   `GBF_NAPPES_W-1:0] cfg_nappes,
+    input  wire [    `GBF_NAPPE_W-1:0] txd_next_nappe,
+    input  wire                        txd_fp_valid,
+    input  wire                        txd_fp_last,
+    input  wire [    `GBF_NAPPE_W-1:0] txd_fp_nappe,
+    input  wire                        ap_valid,
+    output wire                        row_ready,
+    output reg  [ `GBF_ROW_SLOT_W-1:0] fp_slot,
+    input  wire [ `GBF_ROW_SLOT_W-1:0] use_slot,
+    output reg  [ QUAD*`GBF_REF_W-1:0] use_row,
+    output reg  [  `GBF_TBL_ERR_W-1:0] tbl_sbe,
+    output reg  [`GBF_SBE_COUNT_W-1:0] tbl_sbe_count,
+    output reg  [  `GBF_TBL_ERR_W-1:0] tbl_dbe,
+    output reg  [  `GBF_TBL_ERR_W-1:0] tbl_err_addr
 );
 
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
   localparam integer LANES = 16;
+  localparam integer LANE_W = $clog2(LANES);
   localparam integer GROUPS = QUAD / LANES;
   localparam integer GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam integer LANE_DEPTH = GBF_MAX_NAPPES * GROUPS;
@@ -315,14 +316,14 @@ module gbf_rxd_ref #(
 
   // Word address of a lane entry, bits 15:0
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [15:0] word_address;
-    input [8:0] row;
+  function automatic [`GBF_TBL_ERR_W-1:0] word_address;
+    input [GBF_NAPPE_W-1:0] row;
     input [GROUP_W-1:0] group;
-    input [3:0] lane_index;
+    input [LANE_W-1:0] lane_index;
     reg [31:0] full;
     begin
       full = row * QUAD + group * LANES + {28'd0, lane_index};
-      word_address = full[15:0];
+      word_address = full[`GBF_TBL_ERR_W-1:0];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -17,31 +17,31 @@ module gbf_top (
     input  wire                             s_axil_awvalid,
     output wire                             s_axil_awready,
     input  wire [     `GBF_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  wire [                      2:0] s_axil_awprot,
+    input  wire [      `GBF_AXI_PROT_W-1:0] s_axil_awprot,
     input  wire                             s_axil_wvalid,
     output wire                             s_axil_wready,
     input  wire [     `GBF_AXIL_DATA_W-1:0] s_axil_wdata,
     input  wire [   `GBF_AXIL_DATA_W/8-1:0] s_axil_wstrb,
     output wire                             s_axil_bvalid,
     input  wire                             s_axil_bready,
-    output wire [                      1:0] s_axil_bresp,
+    output wire [      `GBF_AXI_RESP_W-1:0] s_axil_bresp,
     input  wire                             s_axil_arvalid,
     output wire                             s_axil_arready,
     input  wire [     `GBF_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  wire [                      2:0] s_axil_arprot,
+    input  wire [      `GBF_AXI_PROT_W-1:0] s_axil_arprot,
     output wire                             s_axil_rvalid,
     input  wire                             s_axil_rready,
     output wire [     `GBF_AXIL_DATA_W-1:0] s_axil_rdata,
-    output wire [                      1:0] s_axil_rresp,
+    output wire [      `GBF_AXI_RESP_W-1:0] s_axil_rresp,
     output wire                             m_axi_awvalid,
     input  wire                             m_axi_awready,
     output wire [        `GBF_AXI_ID_W-1:0] m_axi_awid,
     output wire [      `GBF_AXI_ADDR_W-1:0] m_axi_awaddr,
     output wire [       `GBF_AXI_LEN_W-1:0] m_axi_awlen,
-    output wire [                      2:0] m_axi_awsize,
-    output wire [                      1:0] m_axi_awburst,
-    output wire [                      3:0] m_axi_awcache,
-    output wire [                      2:0] m_axi_awprot,
+    output wire [      `GBF_AXI_SIZE_W-1:0] m_axi_awsize,
+    output wire [     `GBF_AXI_BURST_W-1:0] m_axi_awburst,
+    output wire [     `GBF_AXI_CACHE_W-1:0] m_axi_awcache,
+    output wire [      `GBF_AXI_PROT_W-1:0] m_axi_awprot,
     output wire                             m_axi_wvalid,
     input  wire                             m_axi_wready,
     output wire [      `GBF_AXI_DATA_W-1:0] m_axi_wdata,
@@ -50,21 +50,21 @@ module gbf_top (
     input  wire                             m_axi_bvalid,
     output wire                             m_axi_bready,
     input  wire [        `GBF_AXI_ID_W-1:0] m_axi_bid,
-    input  wire [                      1:0] m_axi_bresp,
+    input  wire [      `GBF_AXI_RESP_W-1:0] m_axi_bresp,
     output wire                             m_axi_arvalid,
     input  wire                             m_axi_arready,
     output wire [        `GBF_AXI_ID_W-1:0] m_axi_arid,
     output wire [      `GBF_AXI_ADDR_W-1:0] m_axi_araddr,
     output wire [       `GBF_AXI_LEN_W-1:0] m_axi_arlen,
-    output wire [                      2:0] m_axi_arsize,
-    output wire [                      1:0] m_axi_arburst,
-    output wire [                      3:0] m_axi_arcache,
-    output wire [                      2:0] m_axi_arprot,
+    output wire [      `GBF_AXI_SIZE_W-1:0] m_axi_arsize,
+    output wire [     `GBF_AXI_BURST_W-1:0] m_axi_arburst,
+    output wire [     `GBF_AXI_CACHE_W-1:0] m_axi_arcache,
+    output wire [      `GBF_AXI_PROT_W-1:0] m_axi_arprot,
     input  wire                             m_axi_rvalid,
     output wire                             m_axi_rready,
     input  wire [        `GBF_AXI_ID_W-1:0] m_axi_rid,
     input  wire [      `GBF_AXI_DATA_W-1:0] m_axi_rdata,
-    input  wire [                      1:0] m_axi_rresp,
+    input  wire [      `GBF_AXI_RESP_W-1:0] m_axi_rresp,
     input  wire                             m_axi_rlast,
     output wire [           `GBF_VOX_W-1:0] m_axis_tdata,
     output wire                             m_axis_tvalid,
@@ -83,235 +83,235 @@ module gbf_top (
   localparam integer IW = GBF_D_W + 1;
 
   // Working configuration
-  wire [               1:0] cfg_mode;
-  wire [               1:0] cfg_op;
-  wire [               1:0] cfg_zone;
-  wire [               4:0] cfg_passes;
-  wire [               8:0] cfg_events;
-  wire [               7:0] cfg_lines;
-  wire [               9:0] cfg_nappes;
-  wire [              13:0] cfg_samples;
-  wire [              12:0] cfg_step;
-  wire [              10:0] cfg_span;
-  wire [              15:0] cfg_r0;
-  wire [              11:0] cfg_dr;
-  wire [              15:0] cfg_pitch;
-  wire [               7:0] cfg_fnum;
-  wire [               7:0] cfg_skew;
-  wire [               3:0] cfg_env_shift;
-  wire [              15:0] cfg_log_gain;
-  wire [              31:0] cfg_log_offset;
-  wire [              31:0] cfg_vol_base;
-  wire [              31:0] cfg_vol_stride;
-  wire [               2:0] cfg_vol_ring;
-  wire [              23:0] cfg_trig_timeout;
-  wire [              31:0] cfg_evt_timeout;
-  wire [              13:0] cfg_grid;
-  wire [              13:0] cfg_planes;
-  wire [             127:0] cfg_fir_i;
-  wire [             127:0] cfg_fir_q;
-  wire [           NCH-1:0] cfg_chmask;
+  wire [             `GBF_MODE_W-1:0] cfg_mode;
+  wire [               `GBF_OP_W-1:0] cfg_op;
+  wire [             `GBF_ZONE_W-1:0] cfg_zone;
+  wire [             `GBF_PASS_W-1:0] cfg_passes;
+  wire [           `GBF_EVENTS_W-1:0] cfg_events;
+  wire [            `GBF_LINES_W-1:0] cfg_lines;
+  wire [           `GBF_NAPPES_W-1:0] cfg_nappes;
+  wire [              `GBF_IDX_W-1:0] cfg_samples;
+  wire [             `GBF_STEP_W-1:0] cfg_step;
+  wire [             `GBF_SPAN_W-1:0] cfg_span;
+  wire [           `GBF_RADIUS_W-1:0] cfg_r0;
+  wire [      `GBF_RADIUS_STEP_W-1:0] cfg_dr;
+  wire [            `GBF_PITCH_W-1:0] cfg_pitch;
+  wire [             `GBF_FNUM_W-1:0] cfg_fnum;
+  wire [             `GBF_SKEW_W-1:0] cfg_skew;
+  wire [        `GBF_ENV_SHIFT_W-1:0] cfg_env_shift;
+  wire [         `GBF_LOG_GAIN_W-1:0] cfg_log_gain;
+  wire [       `GBF_LOG_OFFSET_W-1:0] cfg_log_offset;
+  wire [         `GBF_AXI_ADDR_W-1:0] cfg_vol_base;
+  wire [         `GBF_AXI_ADDR_W-1:0] cfg_vol_stride;
+  wire [         `GBF_VOL_RING_W-1:0] cfg_vol_ring;
+  wire [     `GBF_TRIG_TIMEOUT_W-1:0] cfg_trig_timeout;
+  wire [      `GBF_EVT_TIMEOUT_W-1:0] cfg_evt_timeout;
+  wire [             `GBF_GRID_W-1:0] cfg_grid;
+  wire [           `GBF_PLANES_W-1:0] cfg_planes;
+  wire [`GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_i;
+  wire [`GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_q;
+  wire [                     NCH-1:0] cfg_chmask;
 
   // Live view geometry and status
-  wire                      cfg_lv_enable;
-  wire [              15:0] cfg_lv_nscale;
-  wire [              23:0] cfg_lv_az_x0;
-  wire [              23:0] cfg_lv_az_z0;
-  wire [              15:0] cfg_lv_az_pixel;
-  wire [              18:0] cfg_lv_az_a0;
-  wire [              15:0] cfg_lv_az_lscale;
-  wire [              23:0] cfg_lv_el_x0;
-  wire [              23:0] cfg_lv_el_z0;
-  wire [              15:0] cfg_lv_el_pixel;
-  wire [              18:0] cfg_lv_el_a0;
-  wire [              15:0] cfg_lv_el_lscale;
-  wire [              31:0] scv_status;
-  wire [              15:0] scv_dropped;
+  wire                                cfg_lv_enable;
+  wire [         `GBF_LV_SCALE_W-1:0] cfg_lv_nscale;
+  wire [           `GBF_LV_POS_W-1:0] cfg_lv_az_x0;
+  wire [           `GBF_LV_POS_W-1:0] cfg_lv_az_z0;
+  wire [         `GBF_LV_PIXEL_W-1:0] cfg_lv_az_pixel;
+  wire [         `GBF_LV_ANGLE_W-1:0] cfg_lv_az_a0;
+  wire [         `GBF_LV_SCALE_W-1:0] cfg_lv_az_lscale;
+  wire [           `GBF_LV_POS_W-1:0] cfg_lv_el_x0;
+  wire [           `GBF_LV_POS_W-1:0] cfg_lv_el_z0;
+  wire [         `GBF_LV_PIXEL_W-1:0] cfg_lv_el_pixel;
+  wire [         `GBF_LV_ANGLE_W-1:0] cfg_lv_el_a0;
+  wire [         `GBF_LV_SCALE_W-1:0] cfg_lv_el_lscale;
+  wire [        `GBF_AXIL_DATA_W-1:0] scv_status;
+  wire [                        15:0] scv_dropped;
 
   // Table load port
-  wire                      tbl_ld_en;
-  wire [               3:0] tbl_ld_sel;
-  wire [              17:0] tbl_ld_addr;
-  wire [              31:0] tbl_ld_data;
+  wire                                tbl_ld_en;
+  wire [          `GBF_TBL_SEL_W-1:0] tbl_ld_sel;
+  wire [         `GBF_TBL_ADDR_W-1:0] tbl_ld_addr;
+  wire [         `GBF_TBL_DATA_W-1:0] tbl_ld_data;
 
   // Register and sequencer control
-  wire                      reg_start;
-  wire                      reg_stop;
-  wire                      reg_commit;
-  wire [               7:0] reg_tbl_valid;
-  wire                      reg_tbl_dbe;
-  wire [               3:0] reg_link_sel;
-  wire                      seq_swap;
+  wire                                reg_start;
+  wire                                reg_stop;
+  wire                                reg_commit;
+  wire [             `GBF_TABLES-1:0] reg_tbl_valid;
+  wire                                reg_tbl_dbe;
+  wire [         `GBF_LINK_SEL_W-1:0] reg_link_sel;
+  wire                                seq_swap;
 
   // Event and volume control
-  wire                      seq_evt_start;
-  wire                      seq_evt_active;
-  wire                      seq_evt_abort;
-  wire [               7:0] seq_evt_id;
-  wire [               5:0] seq_evt_origin;
-  wire [               5:0] seq_evt_az0;
-  wire [               5:0] seq_evt_el0;
-  wire [               6:0] seq_evt_width;
-  wire [               6:0] seq_evt_height;
-  wire [               7:0] seq_evt_brick;
-  wire [               4:0] seq_evt_pass;
-  wire [               7:0] seq_evt_index;
-  wire                      seq_vol_start;
-  wire [              15:0] seq_vol_number;
-  wire                      seq_vol_end;
-  wire                      seq_vol_aborted;
-  wire [             255:0] seq_group_valid;
-  wire                      seq_running;
-  wire                      seq_stopping;
-  wire                      seq_cfg_error;
-  wire                      seq_table_fault;
-  wire [              15:0] seq_vol_count;
-  wire                      seq_irq_vol_done;
-  wire                      seq_irq_stopped;
+  wire                                seq_evt_start;
+  wire                                seq_evt_active;
+  wire                                seq_evt_abort;
+  wire [           `GBF_EVT_ID_W-1:0] seq_evt_id;
+  wire [           `GBF_ORIGIN_W-1:0] seq_evt_origin;
+  wire [            `GBF_ANGLE_W-1:0] seq_evt_az0;
+  wire [            `GBF_ANGLE_W-1:0] seq_evt_el0;
+  wire [             `GBF_LINE_W-1:0] seq_evt_width;
+  wire [             `GBF_LINE_W-1:0] seq_evt_height;
+  wire [            `GBF_GROUP_W-1:0] seq_evt_brick;
+  wire [             `GBF_PASS_W-1:0] seq_evt_pass;
+  wire [            `GBF_EVENT_W-1:0] seq_evt_index;
+  wire                                seq_vol_start;
+  wire [              `GBF_VOL_W-1:0] seq_vol_number;
+  wire                                seq_vol_end;
+  wire                                seq_vol_aborted;
+  wire [         `GBF_MAX_GROUPS-1:0] seq_group_valid;
+  wire                                seq_running;
+  wire                                seq_stopping;
+  wire                                seq_cfg_error;
+  wire                                seq_table_fault;
+  wire [              `GBF_VOL_W-1:0] seq_vol_count;
+  wire                                seq_irq_vol_done;
+  wire                                seq_irq_stopped;
 
   // Link to weighting
-  wire [             P-1:0] lnk_wr_valid;
-  wire [             P-1:0] lnk_wr_first;
-  wire [          P*14-1:0] lnk_wr_index;
-  wire [           P*3-1:0] lnk_wr_group;
-  wire [         P*112-1:0] lnk_wr_data;
-  wire [             P-1:0] lnk_slot_valid;
-  wire [             P-1:0] lnk_slot_erase;
-  wire [           P*9-1:0] lnk_slot_index;
-  wire                      lnk_lost;
-  wire [              15:0] lnk_stat_good;
-  wire [              15:0] lnk_stat_erased;
-  wire [              15:0] lnk_stat_dropped;
-  wire [              15:0] lnk_stat_late;
-  wire [              15:0] lnk_stat_hwm;
+  wire [                       P-1:0] lnk_wr_valid;
+  wire [                       P-1:0] lnk_wr_first;
+  wire [                    P*14-1:0] lnk_wr_index;
+  wire [                     P*3-1:0] lnk_wr_group;
+  wire [                   P*112-1:0] lnk_wr_data;
+  wire [                       P-1:0] lnk_slot_valid;
+  wire [                       P-1:0] lnk_slot_erase;
+  wire [                     P*9-1:0] lnk_slot_index;
+  wire                                lnk_lost;
+  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_good;
+  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_erased;
+  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_dropped;
+  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_late;
+  wire [        `GBF_LINK_STAT_W-1:0] lnk_stat_hwm;
 
   // Weighting to window
-  wire [             P-1:0] wgt_wr_valid;
-  wire [             P-1:0] wgt_wr_first;
-  wire [          P*14-1:0] wgt_wr_index;
-  wire [           P*3-1:0] wgt_wr_group;
-  wire [        P*8*18-1:0] wgt_wr_data;
+  wire [                       P-1:0] wgt_wr_valid;
+  wire [                       P-1:0] wgt_wr_first;
+  wire [                    P*14-1:0] wgt_wr_index;
+  wire [                     P*3-1:0] wgt_wr_group;
+  wire [                  P*8*18-1:0] wgt_wr_data;
 
   // Window
-  wire [        NCH*24-1:0] win_rd_data;
-  wire [           NCH-1:0] win_rd_erased;
-  wire [              14:0] win_commit;
-  wire                      win_overrun;
+  wire [                  NCH*24-1:0] win_rd_data;
+  wire [                     NCH-1:0] win_rd_erased;
+  wire [           `GBF_COMMIT_W-1:0] win_commit;
+  wire                                win_overrun;
 
   // Focal point stream from the transmit unit
-  wire                      txd_fp_valid;
-  wire [               8:0] txd_fp_nappe;
-  wire [               6:0] txd_fp_line;
-  wire [               7:0] txd_fp_evt_id;
-  wire                      txd_fp_first;
-  wire                      txd_fp_last;
-  wire [              17:0] txd_fp_tx;
-  wire [              13:0] txd_fp_lo;
-  wire [              15:0] txd_fp_kt;
-  wire [              15:0] txd_fp_kp;
-  wire [              15:0] txd_fp_r;
-  wire [               8:0] txd_next_nappe;
-  wire [              13:0] txd_lo_pending;
-  wire                      txd_reads_done;
-  wire [              31:0] txd_busy_cycles;
-  wire [              31:0] txd_budget_cycles;
+  wire                                txd_fp_valid;
+  wire [            `GBF_NAPPE_W-1:0] txd_fp_nappe;
+  wire [             `GBF_LINE_W-1:0] txd_fp_line;
+  wire [           `GBF_EVT_ID_W-1:0] txd_fp_evt_id;
+  wire                                txd_fp_first;
+  wire                                txd_fp_last;
+  wire [               `GBF_Q4_W-1:0] txd_fp_tx;
+  wire [              `GBF_IDX_W-1:0] txd_fp_lo;
+  wire [            `GBF_STEER_W-1:0] txd_fp_kt;
+  wire [            `GBF_STEER_W-1:0] txd_fp_kp;
+  wire [           `GBF_RADIUS_W-1:0] txd_fp_r;
+  wire [            `GBF_NAPPE_W-1:0] txd_next_nappe;
+  wire [              `GBF_IDX_W-1:0] txd_lo_pending;
+  wire                                txd_reads_done;
+  wire [            `GBF_COUNT_W-1:0] txd_busy_cycles;
+  wire [            `GBF_COUNT_W-1:0] txd_budget_cycles;
 
   // Receive delays
-  wire                      rxd_row_ready;
-  wire                      rxd_rd_valid;
-  wire [        NCH*IW-1:0] rxd_rd_index;
-  wire [           NCH-1:0] rxd_rd_outwin;
-  wire [           NCH-1:0] rxd_rd_outap;
-  wire [               8:0] rxd_fp_nappe;
-  wire [               6:0] rxd_fp_line;
-  wire [               7:0] rxd_fp_evt_id;
-  wire                      rxd_fp_first;
-  wire                      rxd_fp_last;
+  wire                                rxd_row_ready;
+  wire                                rxd_rd_valid;
+  wire [                  NCH*IW-1:0] rxd_rd_index;
+  wire [                     NCH-1:0] rxd_rd_outwin;
+  wire [                     NCH-1:0] rxd_rd_outap;
+  wire [            `GBF_NAPPE_W-1:0] rxd_fp_nappe;
+  wire [             `GBF_LINE_W-1:0] rxd_fp_line;
+  wire [           `GBF_EVT_ID_W-1:0] rxd_fp_evt_id;
+  wire                                rxd_fp_first;
+  wire                                rxd_fp_last;
 
   // Beamformed focal points
-  wire                      das_fp_valid;
-  wire [              27:0] das_fp_value;
-  wire                      das_fp_empty;
-  wire [              10:0] das_fp_ninc;
-  wire [               8:0] das_fp_nappe;
-  wire [               6:0] das_fp_line;
-  wire [               7:0] das_fp_evt_id;
-  wire                      das_fp_first;
-  wire                      das_fp_last;
-  wire [              31:0] das_win_sbe_count;
-  wire [              31:0] das_win_dbe_count;
-  wire [              31:0] das_empty_count;
-  wire [              31:0] das_rec_merged;
-  wire [              31:0] lnk_rec_lost;
-  wire [              31:0] seq_rec_lost;
+  wire                                das_fp_valid;
+  wire [              `GBF_SUM_W-1:0] das_fp_value;
+  wire                                das_fp_empty;
+  wire [             `GBF_NINC_W-1:0] das_fp_ninc;
+  wire [            `GBF_NAPPE_W-1:0] das_fp_nappe;
+  wire [             `GBF_LINE_W-1:0] das_fp_line;
+  wire [           `GBF_EVT_ID_W-1:0] das_fp_evt_id;
+  wire                                das_fp_first;
+  wire                                das_fp_last;
+  wire [            `GBF_COUNT_W-1:0] das_win_sbe_count;
+  wire [            `GBF_COUNT_W-1:0] das_win_dbe_count;
+  wire [            `GBF_COUNT_W-1:0] das_empty_count;
+  wire [            `GBF_COUNT_W-1:0] das_rec_merged;
+  wire [            `GBF_COUNT_W-1:0] lnk_rec_lost;
+  wire [            `GBF_COUNT_W-1:0] seq_rec_lost;
 
   // Voxels
-  wire                      env_vox_valid;
-  wire [               7:0] env_vox_data;
-  wire [               8:0] env_vox_nappe;
-  wire [               6:0] env_vox_line;
-  wire [               7:0] env_vox_evt_id;
-  wire                      env_vox_last;
+  wire                                env_vox_valid;
+  wire [              `GBF_VOX_W-1:0] env_vox_data;
+  wire [            `GBF_NAPPE_W-1:0] env_vox_nappe;
+  wire [             `GBF_LINE_W-1:0] env_vox_line;
+  wire [           `GBF_EVT_ID_W-1:0] env_vox_evt_id;
+  wire                                env_vox_last;
 
   // Memory writer
-  wire [GBF_CMP_ROOM_W-1:0] cmp_room;
-  wire                      cmp_axi_err;
-  wire                      cmp_vol_done;
-  wire                      cmp_fin_valid;
-  wire [   GBF_GROUP_W-1:0] cmp_fin_group;
-  wire [   GBF_NAPPE_W-1:0] cmp_fin_nappe;
-  wire [    GBF_LINE_W-1:0] cmp_fin_line;
-  wire [               7:0] cmp_fin_voxel;
+  wire [          GBF_CMP_ROOM_W-1:0] cmp_room;
+  wire                                cmp_axi_err;
+  wire                                cmp_vol_done;
+  wire                                cmp_fin_valid;
+  wire [             GBF_GROUP_W-1:0] cmp_fin_group;
+  wire [             GBF_NAPPE_W-1:0] cmp_fin_nappe;
+  wire [              GBF_LINE_W-1:0] cmp_fin_line;
+  wire [              `GBF_VOX_W-1:0] cmp_fin_voxel;
 
   // Fault records
-  wire                      lnk_rec_valid;
-  wire                      lnk_rec_ready;
-  wire [     GBF_REC_W-1:0] lnk_rec_data;
-  wire                      win_rec_valid;
-  wire                      win_rec_ready;
-  wire [     GBF_REC_W-1:0] win_rec_data;
-  wire                      das_rec_valid;
-  wire                      das_rec_ready;
-  wire [     GBF_REC_W-1:0] das_rec_data;
-  wire                      seq_rec_valid;
-  wire                      seq_rec_ready;
-  wire [     GBF_REC_W-1:0] seq_rec_data;
-  wire                      cmp_rec_valid;
-  wire                      cmp_rec_ready;
-  wire [     GBF_REC_W-1:0] cmp_rec_data;
+  wire                                lnk_rec_valid;
+  wire                                lnk_rec_ready;
+  wire [               GBF_REC_W-1:0] lnk_rec_data;
+  wire                                win_rec_valid;
+  wire                                win_rec_ready;
+  wire [               GBF_REC_W-1:0] win_rec_data;
+  wire                                das_rec_valid;
+  wire                                das_rec_ready;
+  wire [               GBF_REC_W-1:0] das_rec_data;
+  wire                                seq_rec_valid;
+  wire                                seq_rec_ready;
+  wire [               GBF_REC_W-1:0] seq_rec_data;
+  wire                                cmp_rec_valid;
+  wire                                cmp_rec_ready;
+  wire [               GBF_REC_W-1:0] cmp_rec_data;
 
   // Channel health
-  wire [              96:0] cfg_hlth;
-  wire                      hlth_wr;
-  wire [              11:0] hlth_wr_addr;
-  wire [              31:0] hlth_wr_data;
-  wire [              31:0] hlth_wr_mask;
-  wire [              11:0] hlth_rd_addr;
-  wire [              31:0] hlth_rd_value;
-  wire                      hlth_rec_valid;
-  wire                      hlth_rec_ready;
-  wire [     GBF_REC_W-1:0] hlth_rec_data;
-  wire [   `GBF_DROP_W-1:0] hlth_rec_lost;
-  wire [           NCH-1:0] hlth_mask;
+  wire [         `GBF_HLTH_CFG_W-1:0] cfg_hlth;
+  wire                                hlth_wr;
+  wire [        `GBF_AXIL_ADDR_W-1:0] hlth_wr_addr;
+  wire [        `GBF_AXIL_DATA_W-1:0] hlth_wr_data;
+  wire [        `GBF_AXIL_DATA_W-1:0] hlth_wr_mask;
+  wire [        `GBF_AXIL_ADDR_W-1:0] hlth_rd_addr;
+  wire [        `GBF_AXIL_DATA_W-1:0] hlth_rd_value;
+  wire                                hlth_rec_valid;
+  wire                                hlth_rec_ready;
+  wire [               GBF_REC_W-1:0] hlth_rec_data;
+  wire [        `GBF_HLTH_LOST_W-1:0] hlth_rec_lost;
+  wire [                     NCH-1:0] hlth_mask;
 
   // Table errors, one bit per table
-  wire [              15:0] wgt_tbl_sbe;
-  wire [               7:0] wgt_tbl_sbe_count;
-  wire [               7:0] rxd_tbl_sbe_count;
-  wire [              15:0] wgt_tbl_dbe;
-  wire [              15:0] wgt_tbl_err_addr;
-  wire [              15:0] txd_tbl_sbe;
-  wire [              15:0] txd_tbl_dbe;
-  wire [              15:0] txd_tbl_err_addr;
-  wire [              15:0] rxd_tbl_sbe;
-  wire [              15:0] rxd_tbl_dbe;
-  wire [              15:0] rxd_tbl_err_addr;
-  wire [              15:0] seq_tbl_sbe;
-  wire [              15:0] seq_tbl_dbe;
-  wire [              15:0] seq_tbl_err_addr;
+  wire [          `GBF_TBL_ERR_W-1:0] wgt_tbl_sbe;
+  wire [        `GBF_SBE_COUNT_W-1:0] wgt_tbl_sbe_count;
+  wire [        `GBF_SBE_COUNT_W-1:0] rxd_tbl_sbe_count;
+  wire [          `GBF_TBL_ERR_W-1:0] wgt_tbl_dbe;
+  wire [          `GBF_TBL_ERR_W-1:0] wgt_tbl_err_addr;
+  wire [          `GBF_TBL_ERR_W-1:0] txd_tbl_sbe;
+  wire [          `GBF_TBL_ERR_W-1:0] txd_tbl_dbe;
+  wire [          `GBF_TBL_ERR_W-1:0] txd_tbl_err_addr;
+  wire [          `GBF_TBL_ERR_W-1:0] rxd_tbl_sbe;
+  wire [          `GBF_TBL_ERR_W-1:0] rxd_tbl_dbe;
+  wire [          `GBF_TBL_ERR_W-1:0] rxd_tbl_err_addr;
+  wire [          `GBF_TBL_ERR_W-1:0] seq_tbl_sbe;
+  wire [          `GBF_TBL_ERR_W-1:0] seq_tbl_dbe;
+  wire [          `GBF_TBL_ERR_W-1:0] seq_tbl_err_addr;
 
   // Core reset, released synchronously
-  wire                      core_rst_n;
+  wire                                core_rst_n;
 
   gbf_rst_sync u_core_rst_sync (
       .clk   (clk),
