@@ -48,10 +48,12 @@ Unit tests
        gate, ``lo_pending``, reads done, busy and budget counts
    * - gbf_rxd
      - ``rxd_random_*``, ``rxd_nearfield_*``, ``rxd_l16_*``, ``rxd_deep_*``,
-       ``rxd_tbl_error_8x8``, ``rxd_reset_8x8``
+       ``rxd_tbl_error_8x8``, ``rxd_reset_8x8``, ``rxd_pitch_*``
      - Every index, window flag and aperture flag on 1x64 to 32x32, the near
        field at wide steering, rows fetched back to back at L = 16, indices
-       past the last sample, table errors
+       past the last sample, table errors, and a pitch changed and restored
+       at every offset of the aperture element walk, with an event that reads
+       the aperture as soon as its rows are ready
    * - gbf_das
      - ``das_random_*``, ``das_dbe_1x64``, ``das_hann_32x32``
      - Sum, weight renormalization (the Hann near-field case), empty points,

@@ -71,8 +71,9 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
   captured into double-buffered, parity-banked plane buffers and converted to
   512x512 pixels by a 16-stage CORDIC and bilinear interpolation at one pixel
   per clock on AXI4-Stream (TLAST per row, TUSER per plane, TID per plane).
-  Lines of a failed group are drawn as zero, and a volume that completes while
-  the previous one is being sent is dropped and counted. The 1x64 build sends
+  A line is drawn only while its group is valid in the volume header, so the
+  lines of a group whose last event failed are drawn as zero, and a volume
+  that completes while the previous one is being sent is dropped and counted. The 1x64 build sends
   the azimuth plane only.
 - The sequencer: event lists, line groups, SIRI, zone and compound pass
   loops, the transmit request, trigger and event watchdogs, two retries with
@@ -81,7 +82,8 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
 - The register file: AXI4-Lite with backpressure, shadow registers with a
   commit bit, table loading with a CRC check, SECDED on every table with
   write-back at the next read of a corrected word, a 32-entry fault queue,
-  interrupts, and a count of every record that a unit or the queue drops.
+  interrupts, and a count of every record that a unit, the health unit or the
+  queue drops.
   Every fault record is queued within 64 clocks by design (doc/design.rst
   gives the worst case of each source), and checker assertions bound each
   source's wait.
@@ -114,11 +116,12 @@ It runs `make lint` (Verible formatting of every RTL file, then Verilator
 The 64-channel build is `+define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64`,
 and the window depth is set with `GBF_WIN_DEPTH`. In `make test` the top-level
 tests run the 1x64 and 8x8 builds (one port) for most cases, 8x16 (two ports)
-for the health tests that need them, 16x16 (4 ports) in `siri_16x16` and
-`zone_16x16`, and window depths 256 and 1024 on 8x8. The shipped 32x32 build
-(16 ports) is run by `make test-full` (`siri_32x32`, `compound_32x32`, from
-dv/tests_full.list), because its testbench takes more than half an hour to
-build and would double the length of a CI run.
+for the health tests that need them, 16x16 (4 ports) in `siri_16x16`,
+`zone_16x16` and `compound_16x16`, window depths 256 and 1024 on 8x8, and 16,
+64 and 128 lines per group on 8x8. The shipped 32x32 build (16 ports) is run
+by `make test-full` (`siri_32x32`, `compound_32x32`, `zone_32x32` and
+`lines64_32x32`, from dv/tests_full.list), because its testbench takes more
+than half an hour to build and would double the length of a CI run.
 
 ## Measured results
 
@@ -150,14 +153,13 @@ from synthesis alone, without placement.
 | Item | Reason |
 | --- | --- |
 | The 1024-channel top-level tests are outside CI | `siri_32x32` and `compound_32x32` run with `make test-full`. Both passed bit for bit before this release's last merges of the health unit, the live view and the record changes, and have not been run on the final RTL. |
-| Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. The reciprocal is not the cause (the old rule gave 51.4 dB); the rounding of the 18-bit weighted samples, scaled by the renormalization gain of about 18, is the likely one and is not confirmed. Every other class keeps 78 dB or more. |
+| Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Frames after an event's last window read (`nearfield_wide_1x64` fails) | When the deepest nappe ends before the event's last sample, the frames that arrive after the last window read are counted in `LINK_DROPPED` rather than verified (592 of 672 good frames). The volumes match the model. The specification does not say which count is right; `scv_depth_change_8x8` does not read the link counters for the same reason. |
-| Reference model range check (`lines128_8x8` fails) | The model does not apply the specification's rule `2 min(SPAN, SAMPLES) >= L`, so it expects volumes for a 128-line group with a span of 53 that the design rejects with a configuration error. The model also lacks the new issue limit for one- and two-line groups and the checks of zero timeouts, the alignment of `VOL_BASE` and `VOL_STRIDE` and `PLANES` outside `GRID`. |
-| Issue limit for one- and two-line groups | The configuration check rejects what the datapath cannot sustain with `2 max(L + 4, QUAD/16 + 4, QUAD/16 + 7 - L) <= STEP`. The limit comes from the measured row wait, and the datapath has not been simulated at it. |
-| Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`, which `REC_LOST_TOTAL` does not include. |
+| Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. An event ended by a later event's voxel drops its open chunks with no fault record. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
-| Live view line valid bits | The bits are only set within a volume. If a group appears twice in a SIRI event list, succeeds once and then fails every retry, its lines stay valid in the live view while the header marks the group invalid. The drop rule (`LV_DROPPED`) is exercised by the unit tests only. |
+| Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
+| Configuration check reads the event table | A `START` with `EVENTS` above 256 reads event table entries past the loaded ones. If those words were never written, the engine stops on a table double-bit error instead of reporting the range error. The specification does not say whether the checks read the tables when a field is out of range, and `config_rules_1x64` loads the whole event table before that `START`. |
 | Full-size synthesis incomplete | `make synth` finished six units (gbf_lnk, gbf_txd, gbf_env, gbf_reg, gbf_seq, gbf_cmp) on RTL that predates the health unit, the live view, the new renormalization, the window write mask and the record changes. gbf_rxd and gbf_das were stopped in ABC after 81 minutes at about 5 GB each when the machine ran out of memory, and gbf_win and gbf_wgt were stopped at the run's deadline. |
 | `make pnr` and `make coverage` do not exist yet | Timing is from synthesis without placement or hold checks. |
-| Mutants | The table holds 51 rows: m01 to m30 as before (m29 did not build), and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv, of which m37 and m38 did not build and left the table. Each new row was run once against its tests. Every row of gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv was killed (m50 only after `hlth_reset` gained a read of the statistics before any selection). Of the gbf_rxd rows, m31 to m33 were killed and m34 (the reset value of an aperture valid flag) survives, so gbf_rxd's rows stay out of CI until m34 has a test or an equivalence proof. m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. `make mutants` gives the current table. |
+| Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low; the waiver rests on reading the code, not on a proof. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. The status column of the table is updated only for the rows run since the column was added. `make mutants` gives the current verdicts. |
