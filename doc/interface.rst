@@ -232,14 +232,33 @@ exactly once per event, in increasing order.
 
 Each erasure and each dropped frame is counted per port, and each erasure
 writes a fault record (CRC, malformed, length, gap or deadline) within 64
-clocks of the trailer or deadline that revealed it. When every port misses the
-deadline of frame 0, nothing of the event has arrived, and the event fails
-with a ports-lost record. A port, or every port, that stops later in the event
-has its remaining slots erased by their deadlines, and the event completes.
+clocks of the trailer or deadline that revealed it. An erasure is counted
+when it is decided, and a gap counts every slot that it erases. When every
+port misses the deadline of frame 0, nothing of the event has arrived, and the
+event fails with a ports-lost record. A port, or every port, that stops later
+in the event has its remaining slots erased by their deadlines, and the event
+completes.
 
 The commit pointer is the smallest verified pointer over all ports, where a
 port's verified pointer is 16 times the number of its slots that are verified
 or erased. Indices below the commit pointer never change again in the event.
+
+A port keeps handling the frames of an event after the event's last window
+read, until the next trigger. Slot outcomes and payload words reach the window
+only up to the last window read. After it, frames are verified, erased or
+dropped by the rules above and counted, and deadlines keep erasing late slots,
+but nothing more is written into the window. Every one of the event's
+``SAMPLES / 16`` slots is therefore verified or erased and counted, also when
+the deepest nappe ends before the event's last sample. The next transmit
+request waits for the deadline of the last frame (see Operation), so every
+slot of a completed event is decided before the next trigger. A slot that is
+still undecided at a trigger stays undecided and is not counted.
+
+A frame that is open at the next trigger, or that carries the ID of an earlier
+event, is dropped and counted. When an event fails or is aborted, its frame
+handling ends in the same clock. Its undecided slots are neither erased nor
+counted, no deadline record follows, and its later frames are dropped and
+counted.
 
 Weighting
 ---------
@@ -961,8 +980,8 @@ registers, get SLVERR with no effect.
      - ``LINK_GOOD``, ``LINK_ERASED``, ``LINK_DROPPED``, ``LINK_LATE``,
        ``LINK_FIFO_HWM``
      - RO
-     - verified, erased, dropped and deadline-erased frames since reset, and
-       the port FIFO's high-water mark
+     - verified slots, erased slots, dropped frames and deadline-erased slots
+       since reset, and the port FIFO's high-water mark
    * - 0x068
      - ``BUSY_CYCLES``
      - RO

@@ -11,6 +11,7 @@ module gbf_lnk (
     input  wire                                    rst_n,
     input  wire                                    seq_evt_start,
     input  wire                                    seq_evt_active,
+    input  wire                                    seq_evt_abort,
     input  wire [               `GBF_EVT_ID_W-1:0] seq_evt_id,
     input  wire [                  `GBF_IDX_W-1:0] cfg_samples,
     input  wire [                 `GBF_SKEW_W-1:0] cfg_skew,
@@ -90,11 +91,26 @@ module gbf_lnk (
   wire [3:0] lnk_samples_unused = cfg_samples[3:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The ports follow an event from its trigger to the next one, past the
+  // last window read, so that every slot is decided. A failed or aborted
+  // event closes at once.
+  reg lnk_evt_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lnk_evt_open <= 1'b0;
+    end else if (seq_evt_start) begin
+      lnk_evt_open <= 1'b1;
+    end else if (seq_evt_abort) begin
+      lnk_evt_open <= 1'b0;
+    end
+  end
+
   // Deadline timer, frame j due at clock (j + 1) x 128 + SKEW of the event
-  reg  [9:0] lnk_slots;
-  reg  [8:0] lnk_dl_count;
-  reg        lnk_dl_fire;
-  reg  [9:0] lnk_dl_slot;
+  reg [9:0] lnk_slots;
+  reg [8:0] lnk_dl_count;
+  reg       lnk_dl_fire;
+  reg [9:0] lnk_dl_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,7 +123,7 @@ module gbf_lnk (
       lnk_dl_count <= {1'b0, cfg_skew} + 9'd126;
       lnk_dl_fire <= 1'b0;
       lnk_dl_slot <= 10'd0;
-    end else if (seq_evt_active) begin
+    end else if (lnk_evt_open) begin
       lnk_dl_count <= (lnk_dl_count == 9'd0) ? 9'd127 : lnk_dl_count - 9'd1;
       lnk_dl_fire  <= (lnk_dl_count == 9'd1) && (lnk_dl_slot < lnk_slots);
       if (lnk_dl_fire) lnk_dl_slot <= lnk_dl_slot + 10'd1;
@@ -240,6 +256,7 @@ module gbf_lnk (
           .lnk_in_crc       (lnk_data_out[E_CRC]),
           .seq_evt_start    (seq_evt_start),
           .seq_evt_active   (seq_evt_active),
+          .lnk_evt_open     (lnk_evt_open),
           .seq_evt_id       (seq_evt_id),
           .cfg_slots        (cfg_samples[13:4]),
           .lnk_slots        (lnk_slots),

@@ -22,6 +22,7 @@ module gbf_lnk_port #(
     input  wire                         lnk_in_crc,
     input  wire                         seq_evt_start,
     input  wire                         seq_evt_active,
+    input  wire                         lnk_evt_open,
     input  wire [    `GBF_EVT_ID_W-1:0] seq_evt_id,
     input  wire [     `GBF_SLOTS_W-1:0] cfg_slots,
     input  wire [     `GBF_SLOTS_W-1:0] lnk_slots,
@@ -115,8 +116,10 @@ module gbf_lnk_port #(
     end
   end
 
-  // Event state
-  wire lnk_live = seq_evt_active && !seq_evt_start;
+  // Event state. Frames are handled until the next trigger, and written
+  // into the window only until the event's last window read.
+  wire lnk_live = lnk_evt_open && !seq_evt_start;
+  wire lnk_reading = seq_evt_active && !seq_evt_start;
   wire lnk_slot_live = (lnk_expected < lnk_slots);
 
   // Header decision at the first entry
@@ -156,7 +159,7 @@ module gbf_lnk_port #(
   wire lnk_drop = (lnk_closing && !lnk_decided) || lnk_orphan || lnk_stray;
 
   // Write gate
-  wire lnk_write = lnk_proc && lnk_has_data_s1 && lnk_cur_open && lnk_hit && lnk_live &&
+  wire lnk_write = lnk_proc && lnk_has_data_s1 && lnk_cur_open && lnk_hit && lnk_reading &&
       !lnk_cur_word[7] && (!lnk_kill || lnk_verify);
 
   always @(posedge clk or negedge rst_n) begin
@@ -231,11 +234,12 @@ module gbf_lnk_port #(
 
   wire lnk_vq_empty = (lnk_vq_wr == lnk_vq_rd);
   wire [8:0] lnk_vq_head = lnk_vq[lnk_vq_rd[VQ_AW-1:0]];
-  wire lnk_emit_go = lnk_live && (lnk_emit < lnk_expected);
+  wire lnk_emit_go = lnk_reading && (lnk_emit < lnk_expected);
+  wire lnk_vq_push = lnk_verify && lnk_reading;
   wire lnk_emit_verify = !lnk_vq_empty && (lnk_vq_head == lnk_emit[8:0]);
 
   always @(posedge clk) begin
-    if (lnk_verify) lnk_vq[lnk_vq_wr[VQ_AW-1:0]] <= lnk_expected[8:0];
+    if (lnk_vq_push) lnk_vq[lnk_vq_wr[VQ_AW-1:0]] <= lnk_expected[8:0];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -246,7 +250,7 @@ module gbf_lnk_port #(
       lnk_vq_wr <= {(VQ_AW + 1) {1'b0}};
       lnk_vq_rd <= {(VQ_AW + 1) {1'b0}};
     end else begin
-      if (lnk_verify) lnk_vq_wr <= lnk_vq_wr + 1'b1;
+      if (lnk_vq_push) lnk_vq_wr <= lnk_vq_wr + 1'b1;
       if (lnk_emit_go && lnk_emit_verify) lnk_vq_rd <= lnk_vq_rd + 1'b1;
     end
   end
@@ -296,9 +300,14 @@ module gbf_lnk_port #(
     end
   end
 
+  // Count erasures where they are decided, a whole gap at once
+  wire [9:0] lnk_gap_slots = {1'b0, lnk_cur_slot} - lnk_expected + 10'd1;
+  reg  [9:0] lnk_erase_add;
+
   // Counters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lnk_erase_add <= 10'd0;
       lnk_dl_erase_s2 <= 1'b0;
       lnk_count_good <= 16'd0;
       lnk_count_erased <= 16'd0;
@@ -306,8 +315,9 @@ module gbf_lnk_port #(
       lnk_count_late <= 16'd0;
     end else begin
       lnk_dl_erase_s2 <= lnk_deadline;
+      lnk_erase_add   <= lnk_gap ? lnk_gap_slots : {9'd0, lnk_bad || lnk_deadline};
       if (lnk_verify) lnk_count_good <= lnk_count_good + 16'd1;
-      if (lnk_emit_go && !lnk_emit_verify) lnk_count_erased <= lnk_count_erased + 16'd1;
+      lnk_count_erased <= lnk_count_erased + {6'd0, lnk_erase_add};
       if (lnk_drop) lnk_count_dropped <= lnk_count_dropped + 16'd1;
       if (lnk_deadline) lnk_count_late <= lnk_count_late + 16'd1;
     end

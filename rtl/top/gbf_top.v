@@ -544,6 +544,7 @@ module gbf_top (
       .rst_n           (core_rst_n),
       .seq_evt_start   (seq_evt_start),
       .seq_evt_active  (seq_evt_active),
+      .seq_evt_abort   (seq_evt_abort),
       .seq_evt_id      (seq_evt_id),
       .cfg_samples     (cfg_samples),
       .cfg_skew        (cfg_skew),

@@ -440,9 +440,6 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
         empty = sum(int(result["empty"].sum()) for key, result in values.items() if key[0] < volumes)
         actions.read(regs["EMPTY_COUNT"], empty)
 
-    # Frames that arrive after a shallower event ends are dropped at a time the model does not know
-    if spec.get("live_view", {}).get("depth_change"):
-        deterministic = False
     actions.read(regs["TBL_SBE_COUNT"], 0)
     actions.read(regs["WIN_SBE_COUNT"], 0)
     actions.read(regs["WIN_DBE_COUNT"], win_dbe)

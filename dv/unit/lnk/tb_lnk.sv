@@ -94,6 +94,7 @@ module tb_lnk;
   wire [P*112-1:0] lnk_data;
   reg              seq_evt_start = 1'b0;
   reg              seq_evt_active = 1'b0;
+  reg              seq_evt_abort = 1'b0;
   reg  [      7:0] seq_evt_id = 8'd0;
   reg  [     13:0] cfg_samples = 14'd0;
   reg  [      7:0] cfg_skew = 8'd0;
@@ -128,6 +129,7 @@ module tb_lnk;
       .rst_n           (rst_n),
       .seq_evt_start   (seq_evt_start),
       .seq_evt_active  (seq_evt_active),
+      .seq_evt_abort   (seq_evt_abort),
       .seq_evt_id      (seq_evt_id),
       .cfg_samples     (cfg_samples),
       .cfg_skew        (cfg_skew),
@@ -1305,6 +1307,146 @@ module tb_lnk;
       fail("late port: model outcome differs from the review case");
   endtask
 
+  // Words and slot events of every port end with the last window read
+  task automatic check_quiet_after(input string label, input int t_end);
+    for (int p = 0; p < n_ports; p++) begin
+      foreach (mon_writes[p][i])
+      if (mon_writes[p][i].t > t_end + 2) begin
+        fail($sformatf("%s: port %0d wrote index %0d at clock %0d, after the last read at %0d",
+                       label, p, mon_writes[p][i].index, mon_writes[p][i].t, t_end));
+        break;
+      end
+      foreach (mon_slots[p][i])
+      if (mon_slots[p][i].t > t_end + 2) begin
+        fail($sformatf("%s: port %0d slot event %0d at clock %0d, after the last read at %0d",
+                       label, p, mon_slots[p][i].index, mon_slots[p][i].t, t_end));
+        break;
+      end
+    end
+  endtask
+
+  // Frames of one port whose trailer the link side took before and after a moment
+  function automatic int trailers_before(input int ev, input int p, input int t);
+    int count = 0;
+    foreach (frames[i]) if (frames[i].ev == ev && frames[i].port == p && frames[i].sent_trl &&
+                            frames[i].t_trl < real'(t)) count++;
+    return count;
+  endfunction
+
+  function automatic int trailers_near(input int ev, input int t, input int lead, input int lag);
+    int count = 0;
+    foreach (frames[i]) if (frames[i].ev == ev && frames[i].sent_trl &&
+                            frames[i].t_trl >= real'(t - lead) &&
+                            frames[i].t_trl <= real'(t + lag)) count++;
+    return count;
+  endfunction
+
+  task automatic test_after_reads();
+    int t_read;
+    int t_abort;
+    int old_ev;
+    int old_evt;
+    int unused;
+    int verified;
+
+    // Faults and a stopped port after the last window read
+    clear_plan(64, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(16, 0);
+    fault_kind[0][44] = K_CRC;
+    fault_kind[(P-1)][48] = K_MALFORMED;
+    fault_kind[(2%P)][50] = K_STALE;
+    fault_kind[(1%P)][58] = K_STOP;
+    clear_monitors();
+    start_event();
+    $display("[%0t] after the last read: event %0d ID %0d", $time, plan_ev, plan_evt);
+    queue_plan(MAX_SLOTS);
+    wait_tau(40 * 128 + 64 + 70);
+    @(posedge clk);
+    seq_evt_active <= 1'b0;
+    t_read = tau_now() + 1;
+    $display("[%0t] last window read at clock %0d", $time, t_read);
+    wait_tau(event_end());
+    model_and_check("after the last read", 1'b1, 1'b1);
+    unused = 0;
+    foreach (exp_recs[j]) if (!exp_recs[j].used) unused++;
+    if (unused != 0 || lnk_rec_lost != lost_base)
+      fail($sformatf("after the last read: %0d records missing, %0d lost", unused,
+                     lnk_rec_lost - lost_base));
+    check_quiet_after("after the last read", t_read);
+    for (int p = 0; p < n_ports; p++) begin
+      verified = 0;
+      for (int s = 0; s < plan_slots; s++) begin
+        if (exp_outcome[p][s] == O_NONE)
+          fail($sformatf("after the last read: port %0d slot %0d undecided in the model", p, s));
+        if (exp_outcome[p][s] == O_VERIFY) verified++;
+      end
+      if (verified <= mon_slots[p].size())
+        fail($sformatf("after the last read: port %0d has no verified slot after the read", p));
+    end
+    check_counters("after the last read");
+
+    // A late copy before the next trigger
+    check_inactive_frames();
+
+    // Frames of the old event open at the next trigger and after it
+    old_ev = plan_ev;
+    old_evt = plan_evt;
+    clear_plan(64, 250);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = 200;
+    clear_monitors();
+    for (int p = 0; p < n_ports; p++) begin
+      send_frame(old_ev, p, 63, old_evt, K_GOOD, plan_slots, -1.0e6, 1'b1);
+      exp_dropped[p]++;
+    end
+    repeat (60) @(posedge clk);
+    start_event();
+    $display("[%0t] old frames after the trigger: event %0d ID %0d, old ID %0d", $time, plan_ev,
+             plan_evt, old_evt);
+    for (int p = 0; p < n_ports; p++) begin
+      send_frame(old_ev, p, 20, old_evt, K_GOOD, plan_slots, -1.0e6, 1'b1);
+      exp_dropped[p]++;
+    end
+    queue_plan(MAX_SLOTS);
+    wait_tau(event_end());
+    stop_event();
+    model_and_check("old frames after the trigger", 1'b0, 1'b1);
+    check_all_verified("old frames after the trigger");
+    check_counters("old frames after the trigger");
+
+    // An aborted event ends the frame handling at once
+    clear_plan(64, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(16, 0);
+    clear_monitors();
+    start_event();
+    $display("[%0t] aborted: event %0d ID %0d", $time, plan_ev, plan_evt);
+    queue_plan(MAX_SLOTS);
+    wait_tau(40 * 128 + 80);
+    @(posedge clk);
+    seq_evt_active <= 1'b0;
+    seq_evt_abort <= 1'b1;
+    t_abort = tau_now() + 1;
+    @(posedge clk);
+    seq_evt_abort <= 1'b0;
+    wait_tau(event_end());
+    if (trailers_near(plan_ev, t_abort, 40, 4) != 0)
+      fail("aborted: ambiguous stimulus, a trailer near the abort");
+    model_and_check("aborted", 1'b1, 1'b0);
+    check_quiet_after("aborted", t_abort);
+    if (mon_recs.size() != 0 || mon_lost.size() != 0)
+      fail($sformatf("aborted: %0d records and %0d ports-lost pulses", mon_recs.size(),
+                     mon_lost.size()));
+    for (int p = 0; p < n_ports; p++) begin
+      int kept;
+      kept = trailers_before(plan_ev, p, t_abort);
+      if (mon_slots[p].size() != kept)
+        fail($sformatf("aborted: port %0d gave %0d slot events, %0d frames came before the abort",
+                       p, mon_slots[p].size(), kept));
+      exp_good[p] -= plan_slots - kept;
+      exp_dropped[p] += plan_slots - kept;
+    end
+    check_counters("aborted");
+  endtask
+
   task automatic test_random();
     int events;
     events = 3;
@@ -1363,6 +1505,8 @@ module tb_lnk;
     else if (test_name == "lnk_faults_16x16" || test_name == "lnk_faults_1x64") test_faults();
     else if (test_name == "lnk_late_16x16") test_late();
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
+    else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
+      test_after_reads();
     else fail($sformatf("unknown test %s", test_name));
 
     if (lat_count[GBF_FT_CRC] != 0)
