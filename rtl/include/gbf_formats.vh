@@ -85,3 +85,19 @@ localparam integer GBF_HL_EMAX_LSB = GBF_HL_EMIN_LSB + GBF_HS_ENERGY_W;
 localparam integer GBF_HL_SAT_LSB = GBF_HL_EMAX_LSB + GBF_HS_ENERGY_W;
 localparam integer GBF_HL_STUCK_LSB = GBF_HL_SAT_LSB + GBF_HS_SAT_W;
 localparam integer GBF_HL_W = GBF_HL_STUCK_LSB + GBF_RAW_W;
+
+// Link unit fields
+localparam integer GBF_LNK_SLOTS_W = `GBF_SLOTS_W;
+localparam integer GBF_LNK_STAT_W = `GBF_LINK_STAT_W;
+localparam integer GBF_LNK_SEL_W = `GBF_LINK_SEL_W;
+localparam integer GBF_LNK_COUNT_W = `GBF_COUNT_W;
+localparam integer GBF_LNK_GROUP_W = `GBF_WORD_GROUP_W;
+localparam integer GBF_LNK_SMP_W = 4;
+localparam integer GBF_LNK_WORD_W = 8;
+localparam integer GBF_LNK_TYPE_W = 4;
+localparam integer GBF_LNK_PORT_ID_W = 8;
+localparam integer GBF_LNK_CRC_W = 32;
+localparam integer GBF_LNK_DL_W = `GBF_SKEW_W + 1;
+localparam integer GBF_LNK_REC_TYPE_W = 8;
+localparam integer GBF_LNK_REC_INDEX_W = 12;
+localparam integer GBF_LNK_REC_DETAIL_W = 16;

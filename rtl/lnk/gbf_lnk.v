@@ -44,6 +44,11 @@ module gbf_lnk (
   localparam integer DATA_AW = 5;
   localparam integer HDR_AW = 4;
   localparam integer LEVEL_W = DATA_AW + 1;
+  localparam integer LOST_NOW_W = 6;
+  localparam [GBF_LNK_SLOTS_W-1:0] SLOT_ONE = 1;
+  localparam [GBF_LNK_DL_W-1:0] DL_ONE = 1;
+  localparam [GBF_LNK_DL_W-1:0] DL_START = 126;
+  localparam [GBF_LNK_DL_W-1:0] DL_WRAP = 127;
 
   // Payload FIFO entry fields
   localparam integer E_HAS_DATA = GBF_LNK_W;
@@ -88,7 +93,7 @@ module gbf_lnk (
 
   // SAMPLES is a multiple of 16, so its low bits are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] lnk_samples_unused = cfg_samples[3:0];
+  wire [GBF_LNK_SMP_W-1:0] lnk_samples_unused = cfg_samples[GBF_LNK_SMP_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The ports follow an event from its trigger to the next one, past the
@@ -107,42 +112,42 @@ module gbf_lnk (
   end
 
   // Deadline timer, frame j due at clock (j + 1) x 128 + SKEW of the event
-  reg [9:0] lnk_slots;
-  reg [8:0] lnk_dl_count;
-  reg       lnk_dl_fire;
-  reg [9:0] lnk_dl_slot;
+  reg [GBF_LNK_SLOTS_W-1:0] lnk_slots;
+  reg [   GBF_LNK_DL_W-1:0] lnk_dl_count;
+  reg                       lnk_dl_fire;
+  reg [GBF_LNK_SLOTS_W-1:0] lnk_dl_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lnk_slots <= 10'd0;
-      lnk_dl_count <= 9'd0;
+      lnk_slots <= {GBF_LNK_SLOTS_W{1'b0}};
+      lnk_dl_count <= {GBF_LNK_DL_W{1'b0}};
       lnk_dl_fire <= 1'b0;
-      lnk_dl_slot <= 10'd0;
+      lnk_dl_slot <= {GBF_LNK_SLOTS_W{1'b0}};
     end else if (seq_evt_start) begin
-      lnk_slots <= cfg_samples[13:4];
-      lnk_dl_count <= {1'b0, cfg_skew} + 9'd126;
+      lnk_slots <= cfg_samples[GBF_IDX_W-1:GBF_LNK_SMP_W];
+      lnk_dl_count <= {1'b0, cfg_skew} + DL_START;
       lnk_dl_fire <= 1'b0;
-      lnk_dl_slot <= 10'd0;
+      lnk_dl_slot <= {GBF_LNK_SLOTS_W{1'b0}};
     end else if (lnk_evt_open) begin
-      lnk_dl_count <= (lnk_dl_count == 9'd0) ? 9'd127 : lnk_dl_count - 9'd1;
-      lnk_dl_fire  <= (lnk_dl_count == 9'd1) && (lnk_dl_slot < lnk_slots);
-      if (lnk_dl_fire) lnk_dl_slot <= lnk_dl_slot + 10'd1;
+      lnk_dl_count <= (lnk_dl_count == {GBF_LNK_DL_W{1'b0}}) ? DL_WRAP : lnk_dl_count - DL_ONE;
+      lnk_dl_fire  <= (lnk_dl_count == DL_ONE) && (lnk_dl_slot < lnk_slots);
+      if (lnk_dl_fire) lnk_dl_slot <= lnk_dl_slot + SLOT_ONE;
     end else begin
       lnk_dl_fire <= 1'b0;
     end
   end
 
   // Ports
-  wire [          P-1:0] lnk_dl_erase;
-  wire [          P-1:0] lnk_port_rec_valid;
-  wire [P*GBF_REC_W-1:0] lnk_port_rec_data;
-  wire [            P:0] lnk_rec_take;
-  wire [          P-1:0] lnk_port_rec_lost;
-  wire [       P*16-1:0] lnk_good_flat;
-  wire [       P*16-1:0] lnk_erased_flat;
-  wire [       P*16-1:0] lnk_dropped_flat;
-  wire [       P*16-1:0] lnk_late_flat;
-  wire [  P*LEVEL_W-1:0] lnk_hwm_flat;
+  wire [               P-1:0] lnk_dl_erase;
+  wire [               P-1:0] lnk_port_rec_valid;
+  wire [     P*GBF_REC_W-1:0] lnk_port_rec_data;
+  wire [                 P:0] lnk_rec_take;
+  wire [               P-1:0] lnk_port_rec_lost;
+  wire [P*GBF_LNK_STAT_W-1:0] lnk_good_flat;
+  wire [P*GBF_LNK_STAT_W-1:0] lnk_erased_flat;
+  wire [P*GBF_LNK_STAT_W-1:0] lnk_dropped_flat;
+  wire [P*GBF_LNK_STAT_W-1:0] lnk_late_flat;
+  wire [       P*LEVEL_W-1:0] lnk_hwm_flat;
 
   genvar p;
   generate
@@ -258,14 +263,14 @@ module gbf_lnk (
           .seq_evt_active   (seq_evt_active),
           .lnk_evt_open     (lnk_evt_open),
           .seq_evt_id       (seq_evt_id),
-          .cfg_slots        (cfg_samples[13:4]),
+          .cfg_slots        (cfg_samples[GBF_IDX_W-1:GBF_LNK_SMP_W]),
           .lnk_slots        (lnk_slots),
           .lnk_dl_fire      (lnk_dl_fire),
           .lnk_dl_slot      (lnk_dl_slot),
           .lnk_wr_valid_s2  (lnk_wr_valid[p]),
           .lnk_wr_first_s2  (lnk_wr_first[p]),
           .lnk_wr_index_s2  (lnk_wr_index[p*GBF_IDX_W+:GBF_IDX_W]),
-          .lnk_wr_group_s2  (lnk_wr_group[p*3+:3]),
+          .lnk_wr_group_s2  (lnk_wr_group[p*GBF_LNK_GROUP_W+:GBF_LNK_GROUP_W]),
           .lnk_wr_data_s2   (lnk_wr_data[p*GBF_LNK_W+:GBF_LNK_W]),
           .lnk_slot_valid_s2(lnk_slot_valid[p]),
           .lnk_slot_erase_s2(lnk_slot_erase[p]),
@@ -275,10 +280,10 @@ module gbf_lnk (
           .lnk_rec_data     (lnk_port_rec_data[p*GBF_REC_W+:GBF_REC_W]),
           .lnk_rec_take     (lnk_rec_take[p]),
           .lnk_rec_lost     (lnk_port_rec_lost[p]),
-          .lnk_count_good   (lnk_good_flat[p*16+:16]),
-          .lnk_count_erased (lnk_erased_flat[p*16+:16]),
-          .lnk_count_dropped(lnk_dropped_flat[p*16+:16]),
-          .lnk_count_late   (lnk_late_flat[p*16+:16])
+          .lnk_count_good   (lnk_good_flat[p*GBF_LNK_STAT_W+:GBF_LNK_STAT_W]),
+          .lnk_count_erased (lnk_erased_flat[p*GBF_LNK_STAT_W+:GBF_LNK_STAT_W]),
+          .lnk_count_dropped(lnk_dropped_flat[p*GBF_LNK_STAT_W+:GBF_LNK_STAT_W]),
+          .lnk_count_late   (lnk_late_flat[p*GBF_LNK_STAT_W+:GBF_LNK_STAT_W])
       );
 
       // High-water mark in the link domain, one step at a time so that its
@@ -316,7 +321,7 @@ module gbf_lnk (
   // deadline pulses of frame 0 come once per event, so the loss does too.
   reg                  lnk_lost_rec_valid;
   reg  [GBF_REC_W-1:0] lnk_lost_rec_data;
-  wire                 lnk_all_late = &lnk_dl_erase && (lnk_dl_slot == 10'd1) && !seq_evt_start;
+  wire                 lnk_all_late = &lnk_dl_erase && (lnk_dl_slot == SLOT_ONE) && !seq_evt_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -327,7 +332,9 @@ module gbf_lnk (
       lnk_lost <= lnk_all_late;
       if (lnk_all_late) begin
         lnk_lost_rec_valid <= 1'b1;
-        lnk_lost_rec_data  <= {GBF_FT_PORTS_LOST, 12'd0, seq_evt_id, 16'd0};
+        lnk_lost_rec_data <= {
+          GBF_FT_PORTS_LOST, {GBF_LNK_REC_INDEX_W{1'b0}}, seq_evt_id, {GBF_LNK_REC_DETAIL_W{1'b0}}
+        };
       end else if (lnk_rec_take[P]) begin
         lnk_lost_rec_valid <= 1'b0;
       end
@@ -349,23 +356,24 @@ module gbf_lnk (
   );
 
   // Count the records dropped at the ports
-  localparam [31:0] LOST_MAX = 32'hFFFF_FFFF;
-  reg     [5:0] lnk_lost_now;
-  integer       lost_port;
+  localparam [GBF_LNK_COUNT_W-1:0] LOST_MAX = {GBF_LNK_COUNT_W{1'b1}};
+  reg     [LOST_NOW_W-1:0] lnk_lost_now;
+  integer                  lost_port;
 
   always @(*) begin
-    lnk_lost_now = 6'd0;
+    lnk_lost_now = {LOST_NOW_W{1'b0}};
     for (lost_port = 0; lost_port < P; lost_port = lost_port + 1) begin
-      lnk_lost_now = lnk_lost_now + {5'd0, lnk_port_rec_lost[lost_port]};
+      lnk_lost_now = lnk_lost_now + {{(LOST_NOW_W - 1) {1'b0}}, lnk_port_rec_lost[lost_port]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lnk_rec_lost <= 32'd0;
-    end else if (lnk_lost_now != 6'd0) begin
-      if (lnk_rec_lost > LOST_MAX - {26'd0, lnk_lost_now}) lnk_rec_lost <= LOST_MAX;
-      else lnk_rec_lost <= lnk_rec_lost + {26'd0, lnk_lost_now};
+      lnk_rec_lost <= {GBF_LNK_COUNT_W{1'b0}};
+    end else if (lnk_lost_now != {LOST_NOW_W{1'b0}}) begin
+      if (lnk_rec_lost > LOST_MAX - {{(GBF_LNK_COUNT_W - LOST_NOW_W) {1'b0}}, lnk_lost_now})
+        lnk_rec_lost <= LOST_MAX;
+      else lnk_rec_lost <= lnk_rec_lost + {{(GBF_LNK_COUNT_W - LOST_NOW_W) {1'b0}}, lnk_lost_now};
     end
   end
 
@@ -374,24 +382,26 @@ module gbf_lnk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lnk_stat_good <= 16'd0;
-      lnk_stat_erased <= 16'd0;
-      lnk_stat_dropped <= 16'd0;
-      lnk_stat_late <= 16'd0;
-      lnk_stat_hwm <= 16'd0;
+      lnk_stat_good <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_stat_erased <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_stat_dropped <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_stat_late <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_stat_hwm <= {GBF_LNK_STAT_W{1'b0}};
     end else begin
-      lnk_stat_good <= 16'd0;
-      lnk_stat_erased <= 16'd0;
-      lnk_stat_dropped <= 16'd0;
-      lnk_stat_late <= 16'd0;
-      lnk_stat_hwm <= 16'd0;
+      lnk_stat_good <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_stat_erased <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_stat_dropped <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_stat_late <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_stat_hwm <= {GBF_LNK_STAT_W{1'b0}};
       for (port = 0; port < P; port = port + 1) begin
-        if (reg_link_sel == port[3:0]) begin
-          lnk_stat_good <= lnk_good_flat[port*16+:16];
-          lnk_stat_erased <= lnk_erased_flat[port*16+:16];
-          lnk_stat_dropped <= lnk_dropped_flat[port*16+:16];
-          lnk_stat_late <= lnk_late_flat[port*16+:16];
-          lnk_stat_hwm <= {{(16 - LEVEL_W) {1'b0}}, lnk_hwm_flat[port*LEVEL_W+:LEVEL_W]};
+        if (reg_link_sel == port[GBF_LNK_SEL_W-1:0]) begin
+          lnk_stat_good <= lnk_good_flat[port*GBF_LNK_STAT_W+:GBF_LNK_STAT_W];
+          lnk_stat_erased <= lnk_erased_flat[port*GBF_LNK_STAT_W+:GBF_LNK_STAT_W];
+          lnk_stat_dropped <= lnk_dropped_flat[port*GBF_LNK_STAT_W+:GBF_LNK_STAT_W];
+          lnk_stat_late <= lnk_late_flat[port*GBF_LNK_STAT_W+:GBF_LNK_STAT_W];
+          lnk_stat_hwm <= {
+            {(GBF_LNK_STAT_W - LEVEL_W) {1'b0}}, lnk_hwm_flat[port*LEVEL_W+:LEVEL_W]
+          };
         end
       end
     end

@@ -51,42 +51,43 @@ module gbf_lnk_port #(
   `include "gbf_formats.vh"
   `include "gbf_faults.vh"
 
-  localparam [11:0] PORT_ID = PORT[11:0];
+  localparam [GBF_LNK_REC_INDEX_W-1:0] PORT_ID = PORT[GBF_LNK_REC_INDEX_W-1:0];
   localparam integer VQ_AW = 3;
   localparam integer VQ_DEPTH = 1 << VQ_AW;
+  localparam [GBF_LNK_WORD_W-1:0] WORD_ONE = 1;
 
   // Entry register
-  reg                  lnk_valid_s1;
-  reg  [GBF_LNK_W-1:0] lnk_data_s1;
-  reg                  lnk_has_data_s1;
-  reg                  lnk_first_s1;
-  reg                  lnk_last_s1;
-  reg  [          8:0] lnk_slot_s1;
-  reg  [          7:0] lnk_evt_s1;
-  reg                  lnk_hdr_bad_s1;
-  reg                  lnk_in_range_s1;
-  reg                  lnk_malformed_s1;
-  reg                  lnk_length_s1;
-  reg                  lnk_crc_s1;
+  reg                        lnk_valid_s1;
+  reg  [      GBF_LNK_W-1:0] lnk_data_s1;
+  reg                        lnk_has_data_s1;
+  reg                        lnk_first_s1;
+  reg                        lnk_last_s1;
+  reg  [     GBF_SLOT_W-1:0] lnk_slot_s1;
+  reg  [   GBF_EVT_ID_W-1:0] lnk_evt_s1;
+  reg                        lnk_hdr_bad_s1;
+  reg                        lnk_in_range_s1;
+  reg                        lnk_malformed_s1;
+  reg                        lnk_length_s1;
+  reg                        lnk_crc_s1;
 
   // Open frame
-  reg                  lnk_open;
-  reg  [          8:0] lnk_frame_slot;
-  reg                  lnk_frame_written;
-  reg                  lnk_frame_in_event;
-  reg                  lnk_frame_evt_ok;
-  reg                  lnk_frame_bad;
-  reg  [          7:0] lnk_word;
+  reg                        lnk_open;
+  reg  [     GBF_SLOT_W-1:0] lnk_frame_slot;
+  reg                        lnk_frame_written;
+  reg                        lnk_frame_in_event;
+  reg                        lnk_frame_evt_ok;
+  reg                        lnk_frame_bad;
+  reg  [ GBF_LNK_WORD_W-1:0] lnk_word;
 
   // Slot state
-  reg  [          9:0] lnk_expected;
-  reg  [          9:0] lnk_emit;
+  reg  [GBF_LNK_SLOTS_W-1:0] lnk_expected;
+  reg  [GBF_LNK_SLOTS_W-1:0] lnk_emit;
 
   // A frame that lost its trailer is closed in a clock of its own, before
   // the next frame's first entry is taken, so that one clock never holds two
   // verdicts of one port.
-  wire                 lnk_stall = lnk_valid_s1 && lnk_first_s1 && lnk_open;
-  wire                 lnk_proc = lnk_valid_s1 && !lnk_stall;
+  wire                       lnk_stall = lnk_valid_s1 && lnk_first_s1 && lnk_open;
+  wire                       lnk_proc = lnk_valid_s1 && !lnk_stall;
 
   // A first entry waits for its header, which crosses in a FIFO of its own
   assign lnk_data_pop = !lnk_data_empty && !lnk_stall && (!lnk_in_first || !lnk_hdr_empty);
@@ -116,8 +117,7 @@ module gbf_lnk_port #(
     end
   end
 
-  // Event state. Frames are handled until the next trigger, and written
-  // into the window only until the event's last window read.
+  // Event state. Window writes stop at the last window read.
   wire lnk_live = lnk_evt_open && !seq_evt_start;
   wire lnk_reading = seq_evt_active && !seq_evt_start;
   wire lnk_slot_live = (lnk_expected < lnk_slots);
@@ -129,13 +129,13 @@ module gbf_lnk_port #(
   wire lnk_new_written = lnk_live && lnk_new_evt_ok && !lnk_new_bad && lnk_slot_live &&
       ({1'b0, lnk_slot_s1} == lnk_expected);
 
-  wire [8:0] lnk_cur_slot = lnk_opening ? lnk_slot_s1 : lnk_frame_slot;
+  wire [GBF_SLOT_W-1:0] lnk_cur_slot = lnk_opening ? lnk_slot_s1 : lnk_frame_slot;
   wire lnk_cur_open = lnk_opening || lnk_open;
   wire lnk_cur_written = lnk_opening ? lnk_new_written : lnk_frame_written;
   wire lnk_cur_in_event = lnk_opening ? lnk_live : lnk_frame_in_event;
   wire lnk_cur_evt_ok = lnk_opening ? lnk_new_evt_ok : lnk_frame_evt_ok;
   wire lnk_cur_bad = lnk_opening ? lnk_new_bad : lnk_frame_bad;
-  wire [7:0] lnk_cur_word = lnk_opening ? 8'd0 : lnk_word;
+  wire [GBF_LNK_WORD_W-1:0] lnk_cur_word = lnk_opening ? {GBF_LNK_WORD_W{1'b0}} : lnk_word;
   wire lnk_hit = lnk_cur_written && ({1'b0, lnk_cur_slot} == lnk_expected);
 
   // Verdict
@@ -160,7 +160,7 @@ module gbf_lnk_port #(
 
   // Write gate
   wire lnk_write = lnk_proc && lnk_has_data_s1 && lnk_cur_open && lnk_hit && lnk_reading &&
-      !lnk_cur_word[7] && (!lnk_kill || lnk_verify);
+      !lnk_cur_word[GBF_LNK_WORD_W-1] && (!lnk_kill || lnk_verify);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,13 +168,13 @@ module gbf_lnk_port #(
       lnk_wr_first_s2 <= 1'b0;
     end else begin
       lnk_wr_valid_s2 <= lnk_write;
-      lnk_wr_first_s2 <= lnk_write && (lnk_cur_word == 8'd0);
+      lnk_wr_first_s2 <= lnk_write && (lnk_cur_word == {GBF_LNK_WORD_W{1'b0}});
     end
   end
 
   always @(posedge clk) begin
-    lnk_wr_index_s2 <= {1'b0, lnk_cur_slot, lnk_cur_word[6:3]};
-    lnk_wr_group_s2 <= lnk_cur_word[2:0];
+    lnk_wr_index_s2 <= {1'b0, lnk_cur_slot, lnk_cur_word[GBF_LNK_GROUP_W+:GBF_LNK_SMP_W]};
+    lnk_wr_group_s2 <= lnk_cur_word[GBF_LNK_GROUP_W-1:0];
     lnk_wr_data_s2  <= lnk_data_s1;
   end
 
@@ -182,12 +182,12 @@ module gbf_lnk_port #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lnk_open <= 1'b0;
-      lnk_frame_slot <= 9'd0;
+      lnk_frame_slot <= {GBF_SLOT_W{1'b0}};
       lnk_frame_written <= 1'b0;
       lnk_frame_in_event <= 1'b0;
       lnk_frame_evt_ok <= 1'b0;
       lnk_frame_bad <= 1'b0;
-      lnk_word <= 8'd0;
+      lnk_word <= {GBF_LNK_WORD_W{1'b0}};
     end else begin
       if (lnk_closing) begin
         lnk_open <= 1'b0;
@@ -200,10 +200,10 @@ module gbf_lnk_port #(
         lnk_frame_bad <= lnk_new_bad;
       end
 
-      if (lnk_proc && lnk_has_data_s1 && lnk_cur_open && !lnk_cur_word[7]) begin
-        lnk_word <= lnk_cur_word + 8'd1;
+      if (lnk_proc && lnk_has_data_s1 && lnk_cur_open && !lnk_cur_word[GBF_LNK_WORD_W-1]) begin
+        lnk_word <= lnk_cur_word + WORD_ONE;
       end else if (lnk_opening) begin
-        lnk_word <= 8'd0;
+        lnk_word <= {GBF_LNK_WORD_W{1'b0}};
       end
 
       // A frame open at the event start belongs to no event
@@ -215,31 +215,33 @@ module gbf_lnk_port #(
   end
 
   // Expected slot
+  localparam [GBF_LNK_SLOTS_W-1:0] SLOT_ONE = 1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lnk_expected <= 10'd0;
+      lnk_expected <= {GBF_LNK_SLOTS_W{1'b0}};
     end else if (seq_evt_start) begin
-      lnk_expected <= 10'd0;
+      lnk_expected <= {GBF_LNK_SLOTS_W{1'b0}};
     end else if (lnk_verify || lnk_bad || lnk_deadline) begin
-      lnk_expected <= lnk_expected + 10'd1;
+      lnk_expected <= lnk_expected + SLOT_ONE;
     end else if (lnk_gap) begin
-      lnk_expected <= {1'b0, lnk_cur_slot} + 10'd1;
+      lnk_expected <= {1'b0, lnk_cur_slot} + SLOT_ONE;
     end
   end
 
   // Verified slots waiting for their turn
-  reg [8:0] lnk_vq[0:VQ_DEPTH-1];
+  reg [GBF_SLOT_W-1:0] lnk_vq[0:VQ_DEPTH-1];
   reg [VQ_AW:0] lnk_vq_wr;
   reg [VQ_AW:0] lnk_vq_rd;
 
   wire lnk_vq_empty = (lnk_vq_wr == lnk_vq_rd);
-  wire [8:0] lnk_vq_head = lnk_vq[lnk_vq_rd[VQ_AW-1:0]];
+  wire [GBF_SLOT_W-1:0] lnk_vq_head = lnk_vq[lnk_vq_rd[VQ_AW-1:0]];
   wire lnk_emit_go = lnk_reading && (lnk_emit < lnk_expected);
   wire lnk_vq_push = lnk_verify && lnk_reading;
-  wire lnk_emit_verify = !lnk_vq_empty && (lnk_vq_head == lnk_emit[8:0]);
+  wire lnk_emit_verify = !lnk_vq_empty && (lnk_vq_head == lnk_emit[GBF_SLOT_W-1:0]);
 
   always @(posedge clk) begin
-    if (lnk_vq_push) lnk_vq[lnk_vq_wr[VQ_AW-1:0]] <= lnk_expected[8:0];
+    if (lnk_vq_push) lnk_vq[lnk_vq_wr[VQ_AW-1:0]] <= lnk_expected[GBF_SLOT_W-1:0];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -258,16 +260,16 @@ module gbf_lnk_port #(
   // Slot events, one per clock in slot order
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lnk_emit <= 10'd0;
+      lnk_emit <= {GBF_LNK_SLOTS_W{1'b0}};
       lnk_slot_valid_s2 <= 1'b0;
       lnk_slot_erase_s2 <= 1'b0;
-      lnk_slot_index_s2 <= 9'd0;
+      lnk_slot_index_s2 <= {GBF_SLOT_W{1'b0}};
     end else begin
       lnk_slot_valid_s2 <= lnk_emit_go;
       lnk_slot_erase_s2 <= lnk_emit_go && !lnk_emit_verify;
-      lnk_slot_index_s2 <= lnk_emit[8:0];
-      if (seq_evt_start) lnk_emit <= 10'd0;
-      else if (lnk_emit_go) lnk_emit <= lnk_emit + 10'd1;
+      lnk_slot_index_s2 <= lnk_emit[GBF_SLOT_W-1:0];
+      if (seq_evt_start) lnk_emit <= {GBF_LNK_SLOTS_W{1'b0}};
+      else if (lnk_emit_go) lnk_emit <= lnk_emit + SLOT_ONE;
     end
   end
 
@@ -275,7 +277,7 @@ module gbf_lnk_port #(
   // previous one still waiting is dropped and counted, so that no record
   // waits behind another of its port.
   wire lnk_rec_new = lnk_bad || lnk_gap || lnk_deadline;
-  wire [7:0] lnk_rec_type = lnk_deadline ? GBF_FT_DEADLINE :
+  wire [GBF_LNK_REC_TYPE_W-1:0] lnk_rec_type = lnk_deadline ? GBF_FT_DEADLINE :
       lnk_gap ? GBF_FT_SEQ_GAP :
       lnk_v_malformed ? GBF_FT_MALFORMED :
       lnk_v_length ? GBF_FT_LENGTH : GBF_FT_CRC;
@@ -294,32 +296,39 @@ module gbf_lnk_port #(
       lnk_rec_data  <= {GBF_REC_W{1'b0}};
     end else if (lnk_rec_new && (!lnk_rec_valid || lnk_rec_take)) begin
       lnk_rec_valid <= 1'b1;
-      lnk_rec_data  <= {lnk_rec_type, PORT_ID, seq_evt_id, 6'd0, lnk_expected};
+      lnk_rec_data <= {
+        lnk_rec_type,
+        PORT_ID,
+        seq_evt_id,
+        {(GBF_LNK_REC_DETAIL_W - GBF_LNK_SLOTS_W) {1'b0}},
+        lnk_expected
+      };
     end else if (lnk_rec_take) begin
       lnk_rec_valid <= 1'b0;
     end
   end
 
   // Count erasures where they are decided, a whole gap at once
-  wire [9:0] lnk_gap_slots = {1'b0, lnk_cur_slot} - lnk_expected + 10'd1;
-  reg  [9:0] lnk_erase_add;
+  localparam [GBF_LNK_STAT_W-1:0] STAT_ONE = 1;
+  wire [GBF_LNK_SLOTS_W-1:0] lnk_gap_slots = {1'b0, lnk_cur_slot} - lnk_expected + SLOT_ONE;
+  reg  [GBF_LNK_SLOTS_W-1:0] lnk_erase_add;
 
   // Counters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lnk_erase_add <= 10'd0;
+      lnk_erase_add <= {GBF_LNK_SLOTS_W{1'b0}};
       lnk_dl_erase_s2 <= 1'b0;
-      lnk_count_good <= 16'd0;
-      lnk_count_erased <= 16'd0;
-      lnk_count_dropped <= 16'd0;
-      lnk_count_late <= 16'd0;
+      lnk_count_good <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_count_erased <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_count_dropped <= {GBF_LNK_STAT_W{1'b0}};
+      lnk_count_late <= {GBF_LNK_STAT_W{1'b0}};
     end else begin
       lnk_dl_erase_s2 <= lnk_deadline;
-      lnk_erase_add   <= lnk_gap ? lnk_gap_slots : {9'd0, lnk_bad || lnk_deadline};
-      if (lnk_verify) lnk_count_good <= lnk_count_good + 16'd1;
-      lnk_count_erased <= lnk_count_erased + {6'd0, lnk_erase_add};
-      if (lnk_drop) lnk_count_dropped <= lnk_count_dropped + 16'd1;
-      if (lnk_deadline) lnk_count_late <= lnk_count_late + 16'd1;
+      lnk_erase_add   <= lnk_gap ? lnk_gap_slots : {{(GBF_LNK_SLOTS_W - 1) {1'b0}}, lnk_bad || lnk_deadline};
+      if (lnk_verify) lnk_count_good <= lnk_count_good + STAT_ONE;
+      lnk_count_erased <= lnk_count_erased + {{(GBF_LNK_STAT_W - GBF_LNK_SLOTS_W) {1'b0}}, lnk_erase_add};
+      if (lnk_drop) lnk_count_dropped <= lnk_count_dropped + STAT_ONE;
+      if (lnk_deadline) lnk_count_late <= lnk_count_late + STAT_ONE;
     end
   end
 

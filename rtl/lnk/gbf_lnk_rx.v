@@ -28,10 +28,11 @@ module gbf_lnk_rx #(
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
-  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
-  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
-  localparam [7:0] FRAME_WORDS = GBF_FRAME_WORDS[7:0];
-  localparam [7:0] PORT_ID = PORT[7:0];
+  localparam [GBF_LNK_CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+  localparam [GBF_LNK_CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam [GBF_LNK_WORD_W-1:0] FRAME_WORDS = GBF_FRAME_WORDS[GBF_LNK_WORD_W-1:0];
+  localparam [GBF_LNK_PORT_ID_W-1:0] PORT_ID = PORT[GBF_LNK_PORT_ID_W-1:0];
+  localparam [GBF_LNK_WORD_W-1:0] WORD_ONE = 1;
   localparam integer HALF_W = GBF_LNK_W / 2;
 
   // Shift data bits in, bit 0 first, from a zero state
@@ -113,9 +114,9 @@ module gbf_lnk_rx #(
   end
 
   // Classify the word and check the header fields
-  wire [3:0] lnk_type_s1 = lnk_data_s1[GBF_HDR_TYPE_LSB+:4];
+  wire [GBF_LNK_TYPE_W-1:0] lnk_type_s1 = lnk_data_s1[GBF_HDR_TYPE_LSB+:GBF_LNK_TYPE_W];
   wire [GBF_HDR_SEQ_W-1:0] lnk_seq_s1 = lnk_data_s1[GBF_HDR_SEQ_LSB+:GBF_HDR_SEQ_W];
-  wire [7:0] lnk_port_s1 = lnk_data_s1[GBF_HDR_PORT_LSB+:8];
+  wire [GBF_LNK_PORT_ID_W-1:0] lnk_port_s1 = lnk_data_s1[GBF_HDR_PORT_LSB+:GBF_LNK_PORT_ID_W];
   wire [GBF_HDR_INDEX_W-1:0] lnk_index_s1 = lnk_data_s1[GBF_HDR_INDEX_LSB+:GBF_HDR_INDEX_W];
   wire [GBF_HDR_LEN_W-1:0] lnk_length_s1 = lnk_data_s1[GBF_HDR_LEN_LSB+:GBF_HDR_LEN_W];
 
@@ -124,15 +125,15 @@ module gbf_lnk_rx #(
   wire lnk_other_s1 = lnk_valid_s1 && lnk_ctrl_s1 && !lnk_header_s1 && !lnk_trailer_s1;
   wire lnk_payload_s1 = lnk_valid_s1 && !lnk_ctrl_s1;
 
-  wire lnk_hdr_bad_s1 = (lnk_seq_s1 != {4'h0, lnk_index_s1[15:4]}) ||
-      (lnk_port_s1 != PORT_ID) || (lnk_index_s1[3:0] != 4'h0) ||
-      (lnk_index_s1[15:13] != 3'h0) || (lnk_length_s1 != {4'h0, FRAME_WORDS}) ||
+  wire lnk_hdr_bad_s1 = (lnk_seq_s1 != {{GBF_LNK_SMP_W{1'b0}}, lnk_index_s1[GBF_HDR_INDEX_W-1:GBF_LNK_SMP_W]}) ||
+      (lnk_port_s1 != PORT_ID) || (lnk_index_s1[GBF_LNK_SMP_W-1:0] != {GBF_LNK_SMP_W{1'b0}}) ||
+      (lnk_index_s1[GBF_HDR_INDEX_W-1:GBF_IDX_W-1] != {(GBF_HDR_INDEX_W - GBF_IDX_W + 1){1'b0}}) || (lnk_length_s1 != {{(GBF_HDR_LEN_W - GBF_LNK_WORD_W){1'b0}}, FRAME_WORDS}) ||
       (lnk_data_s1[GBF_HDR_LEN_LSB-1:0] != {GBF_HDR_LEN_LSB{1'b0}});
   wire lnk_trl_bad_s1 = (lnk_data_s1[GBF_HDR_TYPE_LSB-1:32] != {(GBF_HDR_TYPE_LSB - 32) {1'b0}});
 
   // CRC terms of the two word halves
-  wire [31:0] lnk_term_lo_s1;
-  wire [31:0] lnk_term_hi_s1;
+  wire [GBF_LNK_CRC_W-1:0] lnk_term_lo_s1;
+  wire [GBF_LNK_CRC_W-1:0] lnk_term_hi_s1;
 
   genvar crc_bit;
   generate
@@ -151,8 +152,8 @@ module gbf_lnk_rx #(
   reg [GBF_LNK_W-1:0] lnk_data_s2;
   reg lnk_hdr_bad_s2;
   reg lnk_trl_bad_s2;
-  reg [31:0] lnk_term_lo_s2;
-  reg [31:0] lnk_term_hi_s2;
+  reg [GBF_LNK_CRC_W-1:0] lnk_term_lo_s2;
+  reg [GBF_LNK_CRC_W-1:0] lnk_term_hi_s2;
 
   always @(posedge lnk_clk) begin
     lnk_header_s2  <= lnk_header_s1;
@@ -172,31 +173,31 @@ module gbf_lnk_rx #(
   // Frame state
   reg lnk_in_frame;
   reg lnk_stray;
-  reg [7:0] lnk_count;
+  reg [GBF_LNK_WORD_W-1:0] lnk_count;
   reg lnk_long;
   reg lnk_damaged;
   reg lnk_first_pending;
   reg lnk_held_valid;
   reg [GBF_LNK_W-1:0] lnk_held_data;
-  reg [8:0] lnk_frame_slot;
-  reg [7:0] lnk_frame_evt;
+  reg [GBF_SLOT_W-1:0] lnk_frame_slot;
+  reg [GBF_EVT_ID_W-1:0] lnk_frame_evt;
   reg lnk_frame_bad;
-  reg [31:0] lnk_crc;
+  reg [GBF_LNK_CRC_W-1:0] lnk_crc;
 
   wire lnk_room = (lnk_count != FRAME_WORDS);
   wire lnk_take = lnk_payload_s2 && lnk_in_frame && lnk_room;
 
   // Running CRC
-  wire [31:0] lnk_crc_base = lnk_header_s2 ? CRC_INIT : lnk_crc;
-  wire [31:0] lnk_crc_carry;
-  wire [31:0] lnk_crc_next = lnk_crc_carry ^ lnk_term_lo_s2 ^ lnk_term_hi_s2;
+  wire [GBF_LNK_CRC_W-1:0] lnk_crc_base = lnk_header_s2 ? CRC_INIT : lnk_crc;
+  wire [GBF_LNK_CRC_W-1:0] lnk_crc_carry;
+  wire [GBF_LNK_CRC_W-1:0] lnk_crc_next = lnk_crc_carry ^ lnk_term_lo_s2 ^ lnk_term_hi_s2;
 
   generate
     for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin : g_carry
       assign lnk_crc_carry[crc_bit] = ^(lnk_crc_base & CRC_STATE_MASK[crc_bit*32+:32]);
     end
   endgenerate
-  wire lnk_crc_ok = ((lnk_crc ^ CRC_INIT) == lnk_data_s2[31:0]);
+  wire lnk_crc_ok = ((lnk_crc ^ CRC_INIT) == lnk_data_s2[GBF_LNK_CRC_W-1:0]);
 
   // A first entry and its header go into the two FIFOs together or not at
   // all, and a frame entry that finds no room damages the frame.
@@ -256,31 +257,31 @@ module gbf_lnk_rx #(
     if (!lnk_rst_n) begin
       lnk_in_frame <= 1'b0;
       lnk_stray <= 1'b0;
-      lnk_count <= 8'd0;
+      lnk_count <= {GBF_LNK_WORD_W{1'b0}};
       lnk_long <= 1'b0;
       lnk_damaged <= 1'b0;
       lnk_first_pending <= 1'b0;
       lnk_held_valid <= 1'b0;
-      lnk_frame_slot <= 9'd0;
-      lnk_frame_evt <= 8'd0;
+      lnk_frame_slot <= {GBF_SLOT_W{1'b0}};
+      lnk_frame_evt <= {GBF_EVT_ID_W{1'b0}};
       lnk_frame_bad <= 1'b0;
     end else if (lnk_header_s2) begin
       lnk_in_frame <= 1'b1;
       lnk_stray <= 1'b0;
-      lnk_count <= 8'd0;
+      lnk_count <= {GBF_LNK_WORD_W{1'b0}};
       lnk_long <= 1'b0;
       lnk_damaged <= 1'b0;
       lnk_first_pending <= 1'b1;
       lnk_held_valid <= 1'b0;
-      lnk_frame_slot <= lnk_data_s2[GBF_HDR_INDEX_LSB+4+:9];
-      lnk_frame_evt <= lnk_data_s2[GBF_HDR_EVT_LSB+:8];
+      lnk_frame_slot <= lnk_data_s2[GBF_HDR_INDEX_LSB+GBF_LNK_SMP_W+:GBF_SLOT_W];
+      lnk_frame_evt <= lnk_data_s2[GBF_HDR_EVT_LSB+:GBF_EVT_ID_W];
       lnk_frame_bad <= lnk_hdr_bad_s2;
     end else begin
       lnk_damaged <= lnk_damaged_now;
 
       // Hold each payload word until the next word shows whether it is the last
       if (lnk_take) begin
-        lnk_count <= lnk_count + 8'd1;
+        lnk_count <= lnk_count + WORD_ONE;
         lnk_held_valid <= 1'b1;
         if (lnk_held_valid) lnk_first_pending <= 1'b0;
       end else if (lnk_payload_s2 && lnk_in_frame) begin
