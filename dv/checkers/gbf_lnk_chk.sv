@@ -7,6 +7,7 @@ module gbf_lnk_chk (
     input wire                     lnk_clk,
     input wire                     lnk_rst_n,
     input wire                     seq_evt_start,
+    input wire                     seq_evt_active,
     // SAMPLES is a multiple of 16, so its low bits are not used.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [             13:0] cfg_samples,
@@ -117,6 +118,17 @@ module gbf_lnk_chk (
       assert property (@(posedge clk) disable iff (!rst_n)
           lnk_wr_valid[p] |-> wr_slot >= next_slot && wr_slot < slots)
       else $error("gbf_lnk: port %0d wrote slot %0d after its slot event", p, wr_slot);
+
+      // Nothing reaches the window after the last window read
+      a_write_reading :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          running && lnk_wr_valid[p] |-> $past(seq_evt_active))
+      else $error("gbf_lnk: port %0d wrote after the last window read", p);
+
+      a_slot_reading :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          running && lnk_slot_valid[p] |-> $past(seq_evt_active))
+      else $error("gbf_lnk: port %0d slot event after the last window read", p);
 
       // Words of a frame in order
       a_write_first :
@@ -235,6 +247,7 @@ bind gbf_lnk gbf_lnk_chk u_gbf_lnk_chk (
     .lnk_clk       (lnk_clk),
     .lnk_rst_n     (lnk_rst_n),
     .seq_evt_start (seq_evt_start),
+    .seq_evt_active(seq_evt_active),
     .cfg_samples   (cfg_samples),
     .lnk_wr_valid  (lnk_wr_valid),
     .lnk_wr_first  (lnk_wr_first),
