@@ -168,8 +168,11 @@ For each port, gbf_lnk delivers the payload words that are to be written
 (``lnk_wr_valid``) with their sample index, channel group and a flag on the
 first word of a frame, and one slot event per slot (``lnk_slot_valid``,
 ``lnk_slot_erase``, ``lnk_slot_index``), in increasing slot order, each slot
-exactly once per event. A verify event is given in the clock after the
-frame's last word is delivered. gbf_wgt delays the word stream by exactly
+at most once per event. A verify event is given in the clock after the
+frame's last word is delivered. Words and slot events stop when
+``seq_evt_active`` falls. The ports go on deciding, counting and recording the
+event's slots until the next ``seq_evt_start``, or until ``seq_evt_abort``,
+which ends them at once. gbf_wgt delays the word stream by exactly
 ``GBF_WGT_LATENCY`` clocks and passes the flags. gbf_win delays the slot
 events by the same latency so that a slot is verified only after its words are
 in the banks.

@@ -248,3 +248,20 @@ names the test that covers it. A row whose test is not written yet says so.
        <= STEP``, so such settings are rejected.
      - ``seq_config``, ``seq_config_8x8`` (one and two lines at the limit
        and one below)
+   * - C9
+     - When the deepest nappe ends before the event's last sample, the last
+       window read comes before the last frames. The link ports closed the
+       event with the window, so those good frames were counted in
+       ``LINK_DROPPED`` (80 of 672 in ``nearfield_wide_1x64``) and the
+       deadlines after the read neither erased nor counted late slots.
+     - moderate
+     - A port handles an event's frames until the next trigger, or until the
+       event fails or is aborted. After the last window read it still
+       verifies, erases, counts and records, but it no longer writes into the
+       window or gives slot outcomes. Erasures are counted where they are
+       decided. The next transmit request waits ``8 SAMPLES + SKEW`` clocks
+       after the trigger, so the last deadline comes before the next trigger.
+     - ``lnk_after_reads_1x64``, ``lnk_after_reads_16x16`` (faults, a stopped
+       port and deadlines after the read, frames of the old event across the
+       next trigger, an aborted event), ``nearfield_wide_1x64`` and
+       ``scv_depth_change_8x8`` (link counters against the model)

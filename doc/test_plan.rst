@@ -28,10 +28,12 @@ Unit tests
    * - gbf_lnk
      - ``lnk_full_rate_*``, ``lnk_stop_1x64``, ``lnk_resets_*``,
        ``lnk_faults_*``, ``lnk_random_*``, ``lnk_link_reset_16x16``,
-       ``lnk_bad_index_16x16``, ``lnk_late_16x16``
+       ``lnk_bad_index_16x16``, ``lnk_late_16x16``, ``lnk_after_reads_*``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
-       the late frame after a lost one, record latency
+       the late frame after a lost one, record latency, frames and deadlines
+       after the last window read, frames of the previous event across the
+       next trigger, an aborted event
    * - gbf_wgt
      - ``wgt_16x16``, ``wgt_1x64``
      - Weighting arithmetic and saturation, table errors, reset in traffic
