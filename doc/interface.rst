@@ -252,7 +252,10 @@ but nothing more is written into the window. Every one of the event's
 the deepest nappe ends before the event's last sample. The next transmit
 request waits for the deadline of the last frame (see Operation), so every
 slot of a completed event is decided before the next trigger. A slot that is
-still undecided at a trigger stays undecided and is not counted.
+still undecided at a trigger stays undecided and is not counted. After the last
+event of a run, read the link counters no earlier than ``8 SAMPLES + SKEW``
+clocks after its trigger, because its last frames can arrive after the engine
+has stopped.
 
 A frame that is open at the next trigger, or that carries the ID of an earlier
 event, is dropped and counted. When an event fails or is aborted, its frame

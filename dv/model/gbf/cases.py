@@ -444,6 +444,8 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     actions.read(regs["WIN_SBE_COUNT"], 0)
     actions.read(regs["WIN_DBE_COUNT"], win_dbe)
     if deterministic:
+        # Wait out the last event's frames, which the ports count up to their deadlines
+        actions.delay((8 * setup.samples + setup.skew + 128) // 2)
         for port, count in enumerate(counters):
             actions.write(regs["LINK_SEL"], port)
             actions.read(regs["LINK_GOOD"], count.good)
