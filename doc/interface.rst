@@ -253,15 +253,14 @@ the deepest nappe ends before the event's last sample. The next transmit
 request waits for the deadline of the last frame (see Operation), so every
 slot of a completed event is decided before the next trigger. A slot that is
 still undecided at a trigger stays undecided and is not counted. After the last
-event of a run, read the link counters no earlier than ``8 SAMPLES + SKEW``
-clocks after its trigger, because its last frames can arrive after the engine
-has stopped.
+event of a run, read the link counters no earlier than
+``8 SAMPLES + SKEW + 8`` clocks after its trigger, because its last frames can
+arrive after the engine has stopped.
 
 A frame that is open at the next trigger, or that carries the ID of an earlier
 event, is dropped and counted. When an event fails or is aborted, its frame
-handling ends in the same clock. Its undecided slots are neither erased nor
-counted, no deadline record follows, and its later frames are dropped and
-counted.
+handling ends at once. Its undecided slots are neither erased nor counted, no
+deadline record follows, and its later frames are dropped and counted.
 
 Weighting
 ---------
