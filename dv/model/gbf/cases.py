@@ -444,15 +444,17 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     actions.read(regs["WIN_SBE_COUNT"], 0)
     actions.read(regs["WIN_DBE_COUNT"], win_dbe)
     if deterministic:
-        # Wait out the last event's frames, which the ports count up to their deadlines
-        actions.delay((8 * setup.samples + setup.skew + 128) // 2)
+        # Wait out the frames that come after the last event's last window read, which the ports
+        # still count up to their deadlines. A host read takes two clocks at least.
+        shallowest = min(health.hi_last(item) for item in (setups or [setup]))
+        decided = 16 * ((min(shallowest, setup.samples - 1) + 1) // 16)
+        actions.delay((8 * (setup.samples - decided) + setup.skew + 256) // 2)
         for port, count in enumerate(counters):
             actions.write(regs["LINK_SEL"], port)
             actions.read(regs["LINK_GOOD"], count.good)
             actions.read(regs["LINK_DROPPED"], count.dropped)
             actions.read(regs["LINK_LATE"], count.late)
-            if count.late == 0:
-                actions.read(regs["LINK_ERASED"], count.erased)
+            actions.read(regs["LINK_ERASED"], count.erased)
 
     if monitor:
         monitor.final_reads(actions, spec.get("health", {}).get("read_elements", []))
