@@ -37,7 +37,9 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
 - Link ports: header parsing, CRC-32, stripping of header and trailer on the
   link side, one asynchronous FIFO per port, the expected-slot rule, absolute
   frame deadlines, erasure of failed, missing and late slots, deskew by sample
-  index, per-port counters and fault records.
+  index, per-port counters and fault records. A port keeps verifying, erasing
+  and counting an event's frames after its last window read, without writing
+  the window, until the next trigger, so every slot is counted once per event.
 - Weighting by a 16-bit apodization per element and a time-gain table, with
   rounding and saturation to 18 bits.
 - The window: one SECDED-protected bank per channel of depth 256, 512 or 1024,
@@ -154,7 +156,6 @@ from synthesis alone, without placement.
 | --- | --- |
 | The 1024-channel top-level tests are outside CI | `siri_32x32` and `compound_32x32` run with `make test-full`. Both passed bit for bit before this release's last merges of the health unit, the live view and the record changes, and have not been run on the final RTL. |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
-| Frames after an event's last window read (`nearfield_wide_1x64` fails) | When the deepest nappe ends before the event's last sample, the frames that arrive after the last window read are counted in `LINK_DROPPED` rather than verified (592 of 672 good frames). The volumes match the model. The specification does not say which count is right; `scv_depth_change_8x8` does not read the link counters for the same reason. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. An event ended by a later event's voxel drops its open chunks with no fault record. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
