@@ -10,6 +10,7 @@ jobs=${JOBS:-$(nproc)}
 build_jobs=${BUILD_JOBS:-2}
 waivers=dv/lint/waivers.vlt
 default_timeout=900
+build_timeout=${BUILD_TIMEOUT:-3600}
 pydeps=${PYDEPS:-$PWD/build/pydeps}
 export PYTHONPATH="$pydeps${PYTHONPATH:+:$PYTHONPATH}"
 
@@ -26,6 +27,10 @@ build_one() {
   local key=$1 dir="$out/obj/$1" line name filelist top vargs timeout start status
   line=$(awk -F '\t' -v key="$key" '$8 == key { print; exit }' "$out/plan.tsv")
   IFS=$'\t' read -r name _ filelist top vargs _ timeout _ <<<"$line"
+
+  # Give every build at least the build limit, because a loaded machine
+  # builds the top-level testbenches slowly
+  [ "$timeout" -lt "$build_timeout" ] && timeout=$build_timeout
   rm -rf "$dir"
   mkdir -p "$dir"
   start=$SECONDS

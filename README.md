@@ -145,7 +145,7 @@ from synthesis alone, without placement.
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check | `make test` (`hlth_*` unit tests) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB | `make test` (`das_hann_32x32`) |
-| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement | 0 ps or more | see syn/README.rst; gbf_hlth 1515 ps | `make synth-units` |
+| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, slow corner, after driver sizing | 0 ps or more | 990 ps (gbf_env) to 1477 ps (gbf_reg) on six units; gbf_rxd, gbf_das, gbf_win, gbf_wgt not finished | `make synth` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded | `make formal` |
 | Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
