@@ -146,9 +146,27 @@ from synthesis alone, without placement.
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass (syn/README.rst) | `make synth-units` |
-| Worst setup slack of each unit, 1024-channel build, slow corner, after driver sizing | 0 ps or more | 990 ps (gbf_env) to 1477 ps (gbf_reg) on six units; gbf_rxd, gbf_das, gbf_win, gbf_wgt not finished | `make synth` |
+| Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all (table below) | `make synth` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded | `make formal` |
 | Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
+
+Full-size synthesis per unit (`make synth`, 1024-channel build, slow corner,
+cells and area including the macros and the buffers of the repair step):
+
+| Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) |
+| --- | --- | --- | --- | --- |
+| gbf_lnk | 478150 | 65552.8 | 0 | 1467.9 |
+| gbf_wgt | 633733 | 90821.8 | 32 | 881.4 |
+| gbf_win | 558737 | 636434.5 | 2048 | 1772.3 |
+| gbf_txd | 63846 | 9530.9 | 2 | 960.5 |
+| gbf_rxd | 401422 | 267907.8 | 64 | 1228.2 |
+| gbf_das | 467580 | 66773.3 | 0 | 1172.6 |
+| gbf_env | 44724 | 5846.2 | 2 | 872.1 |
+| gbf_reg | 36608 | 5016.5 | 0 | 1291.9 |
+| gbf_seq | 39811 | 5848.1 | 2 | 1285.9 |
+| gbf_cmp | 42874 | 11285.8 | 22 | 1030.3 |
+| gbf_hlth | 525826 | 127810.4 | 688 | 852.0 |
+| gbf_scv | 64881 | 44215.4 | 132 | 1644.4 |
 
 ## Known issues
 
@@ -161,6 +179,6 @@ from synthesis alone, without placement.
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Configuration check reads the event table | A `START` with `EVENTS` above 256 reads event table entries past the loaded ones. If those words were never written, the engine stops on a table double-bit error instead of reporting the range error. The specification does not say whether the checks read the tables when a field is out of range, and `config_rules_1x64` loads the whole event table before that `START`. |
-| Full-size synthesis incomplete | `make synth` finished six units (gbf_lnk, gbf_txd, gbf_env, gbf_reg, gbf_seq, gbf_cmp) on RTL that predates the health unit, the live view, the new renormalization, the window write mask and the record changes. gbf_rxd and gbf_das were stopped in ABC after 81 minutes at about 5 GB each when the machine ran out of memory, and gbf_win and gbf_wgt were stopped at the run's deadline. |
+| Full-size synthesis is per unit | `make synth` synthesizes and times each unit on its own, because the whole design does not fit one machine. The paths between units, the clock and reset networks and hold are not timed, and no unit is placed. The units were synthesized from the commits named in syn/README.rst, and the later commits only rename widths (netlists identical) or add one output port to gbf_hlth. |
 | `make pnr` and `make coverage` do not exist yet | Timing is from synthesis without placement or hold checks. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low; the waiver rests on reading the code, not on a proof. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. The status column of the table is updated only for the rows run since the column was added. `make mutants` gives the current verdicts. |
