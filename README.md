@@ -123,7 +123,9 @@ for the health tests that need them, 16x16 (4 ports) in `siri_16x16`,
 64 and 128 lines per group on 8x8. The shipped 32x32 build (16 ports) is run
 by `make test-full` (`siri_32x32`, `compound_32x32`, `zone_32x32` and
 `lines64_32x32`, from dv/tests_full.list), because its testbench takes more
-than half an hour to build and would double the length of a CI run.
+than half an hour to build and would double the length of a CI run. Every
+testbench build may take up to `BUILD_TIMEOUT` seconds (3600 unless set) or
+the test's own timeout, whichever is longer.
 
 ## Measured results
 
