@@ -134,6 +134,7 @@ from synthesis alone, without placement.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
+| Top-level volumes of the shipped 32x32 build (16 ports) bit for bit against the model: SIRI, three-origin compound, 2x2 zone and one 64-line group | every voxel, header and record | all four match | `make test-full` (`siri_32x32`, `compound_32x32`, `zone_32x32`, `lines64_32x32`) |
 | Steering-based indices within one sample of the exact index beyond 2 cm (32x32, full sector) | at least 95% | 98.28% | `make test` (`model_index_target`) |
 | Beamformed SNR against the double-precision sum with the same indices, overall | at least 60 dB | 81.0 dB (1x64), 79.0 dB (16x16), 83.7 dB (16x16 near field) | `make test` (`model_snr_target`) |
 | Same, worst class of focal point by the share of elements included | at least 63 dB (60 dB and 3 dB margin) | 78.8 dB (1x64), 52.1 dB (16x16, below 5% of elements included) | `make test` (`model_snr_target`) |
@@ -174,7 +175,7 @@ cells and area including the macros and the buffers of the repair step):
 
 | Item | Reason |
 | --- | --- |
-| The 1024-channel top-level tests are outside CI and were not run on this release | `siri_32x32`, `compound_32x32`, `zone_32x32` and `lines64_32x32` run with `make test-full`. `siri_32x32` and `compound_32x32` passed bit for bit on an earlier release, before the health unit, the live view and the record changes. On this release `make test-full` failed on every test, because the 32x32 testbench build ran past its 5400 s limit: one C++ compile unit of 22 MB took over an hour at `-Os` on a machine that was also synthesizing and running CI, so none of the four was simulated. A lower C++ optimization level or a finer output split was not tried. `zone_32x32` and `lines64_32x32` were checked with the reference model only. The 16x16 build (4 ports) runs SIRI, zone and compound volumes in CI. |
+| The 1024-channel top-level tests are outside CI | `siri_32x32`, `compound_32x32`, `zone_32x32` and `lines64_32x32` run with `make test-full`, not in `make test`. All four passed bit for bit on this release's RTL (commit `30b229f`), with the simulator compiled at `-O0`: the testbench built in 271 s and the tests ran for 215 to 591 s. At `-Os` the build ran past its 5400 s limit on a loaded machine. |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. An event ended by a later event's voxel drops its open chunks with no fault record. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
