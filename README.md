@@ -122,8 +122,10 @@ for the health tests that need them, 16x16 (4 ports) in `siri_16x16`,
 `zone_16x16` and `compound_16x16`, window depths 256 and 1024 on 8x8, and 16,
 64 and 128 lines per group on 8x8. The shipped 32x32 build (16 ports) is run
 by `make test-full` (`siri_32x32`, `compound_32x32`, `zone_32x32` and
-`lines64_32x32`, from dv/tests_full.list), because its testbench takes more
-than half an hour to build and would double the length of a CI run. Every
+`lines64_32x32`, from dv/tests_full.list). It is kept out of CI, because at
+the default `-Os` its testbench builds for more than an hour. `make test-full`
+compiles it at `-O0`, which builds in about 5 minutes, and the four tests then
+run for 4 to 10 minutes each. Every
 testbench build may take up to `BUILD_TIMEOUT` seconds (3600 unless set) or
 the test's own timeout, whichever is longer.
 
