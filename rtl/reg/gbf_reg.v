@@ -147,7 +147,8 @@ module gbf_reg (
   localparam [7:0] BUILD_ROWS = GBF_ROWS[7:0];
   localparam [15:0] BUILD_DEPTH = GBF_D[15:0];
   localparam [31:0] BUILD_VALUE = {BUILD_DEPTH, BUILD_ROWS, BUILD_COLS};
-  localparam [31:0] SATURATED = 32'hFFFF_FFFF;
+  localparam [`GBF_COUNT_W-1:0] SATURATED = {`GBF_COUNT_W{1'b1}};
+  localparam [`GBF_COUNT_W-1:0] COUNT_ONE = 1;
 
   // Leave reset
   reg reg_live;
@@ -535,17 +536,17 @@ module gbf_reg (
   reg [`GBF_COUNT_W-1:0] reg_rec_lost_queue;
   reg [`GBF_COUNT_W-1:0] reg_rec_lost_hlth;
   wire [`GBF_COUNT_W:0] reg_rec_lost_hlth_next = {1'b0, reg_rec_lost_hlth} +
-      {{(33 - `GBF_HLTH_LOST_W) {1'b0}}, hlth_rec_lost};
+      {{(`GBF_COUNT_W + 1 - `GBF_HLTH_LOST_W) {1'b0}}, hlth_rec_lost};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_rec_lost_queue <= 32'd0;
-      reg_rec_lost_hlth  <= 32'd0;
+      reg_rec_lost_queue <= {`GBF_COUNT_W{1'b0}};
+      reg_rec_lost_hlth  <= {`GBF_COUNT_W{1'b0}};
     end else begin
       if (reg_fault_dropped && reg_rec_lost_queue != SATURATED) begin
-        reg_rec_lost_queue <= reg_rec_lost_queue + 32'd1;
+        reg_rec_lost_queue <= reg_rec_lost_queue + COUNT_ONE;
       end
-      reg_rec_lost_hlth <= reg_rec_lost_hlth_next[32] ? SATURATED : reg_rec_lost_hlth_next[31:0];
+      reg_rec_lost_hlth <= reg_rec_lost_hlth_next[`GBF_COUNT_W] ? SATURATED : reg_rec_lost_hlth_next[`GBF_COUNT_W-1:0];
     end
   end
 
@@ -554,15 +555,15 @@ module gbf_reg (
   reg [`GBF_COUNT_W:0] reg_rec_lost_local;
   reg [`GBF_COUNT_W-1:0] reg_rec_lost_hlth_d;
   reg [`GBF_COUNT_W+2:0] reg_rec_lost_sum;
-  wire [`GBF_COUNT_W-1:0] reg_rec_lost_total = reg_rec_lost_sum[34:32] != 3'd0 ? SATURATED :
-      reg_rec_lost_sum[31:0];
+  wire [`GBF_COUNT_W-1:0] reg_rec_lost_total = reg_rec_lost_sum[`GBF_COUNT_W+2:`GBF_COUNT_W] != 3'd0 ? SATURATED :
+      reg_rec_lost_sum[`GBF_COUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_rec_lost_units  <= 33'd0;
-      reg_rec_lost_local  <= 33'd0;
-      reg_rec_lost_hlth_d <= 32'd0;
-      reg_rec_lost_sum    <= 35'd0;
+      reg_rec_lost_units  <= {(`GBF_COUNT_W + 1) {1'b0}};
+      reg_rec_lost_local  <= {(`GBF_COUNT_W + 1) {1'b0}};
+      reg_rec_lost_hlth_d <= {`GBF_COUNT_W{1'b0}};
+      reg_rec_lost_sum    <= {(`GBF_COUNT_W + 3) {1'b0}};
     end else begin
       reg_rec_lost_units <= {1'b0, lnk_rec_lost} + {1'b0, seq_rec_lost};
       reg_rec_lost_local <= {1'b0, reg_rec_lost_own} + {1'b0, reg_rec_lost_queue};
