@@ -134,7 +134,8 @@ def link_attempt(setup, port_faults, event_id, volume, counters, timing):
             counters[port].erased += 1
             counters[port].late += 1
             records.append(record(fixed.FT_DEADLINE, fixed.UNIT_LNK, port, event_id, volume, frame))
-            if len(missed[frame]) == setup.ports and port == missed[frame][-1]:
+            # Only a loss of every port at frame 0 fails the event ("Frame handling")
+            if frame == 0 and len(missed[frame]) == setup.ports and port == missed[frame][-1]:
                 records.append(record(fixed.FT_PORTS_LOST, fixed.UNIT_LNK, 0, event_id, volume, frame))
                 failed = True
                 break
