@@ -75,6 +75,8 @@ module tb_axi_mem #(
     int beats;
     int next_beat;
     longint due;
+    int index;
+    bit [1:0] resp;
   } read_t;
 
   // Knobs
@@ -88,6 +90,7 @@ module tb_axi_mem #(
   bit clear_on_reset = 1'b1;
   bit expect_violations = 1'b0;
   bit [1:0] inject[int];
+  bit [1:0] inject_read[int];
 
   // Sparse memory of 16-byte words
   bit [127:0] memory[bit [27:0]];
@@ -102,6 +105,7 @@ module tb_axi_mem #(
   int block_writes[bit [23:0]];
   int writes_open;
   int bursts_written;
+  int bursts_read;
 
   // Completed write bursts for the scoreboard, and statistics
   done_t done[$];
@@ -112,6 +116,7 @@ module tb_axi_mem #(
   int r_reordered;
   int reads_done;
   int max_writes_open;
+  int max_reads_open;
 
   function automatic void violation(string message);
     if (TRACK && design_idle) return;
@@ -165,6 +170,7 @@ module tb_axi_mem #(
     done.delete();
     writes_open = 0;
     bursts_written = 0;
+    bursts_read = 0;
     read_now = -1;
     response_now.id = 0;
     if (clear_on_reset) memory.delete();
@@ -249,7 +255,10 @@ module tb_axi_mem #(
         request.beats = int'(arlen) + 1;
         request.next_beat = 0;
         request.due = core_cycle + as_cycles($urandom_range(r_latency_min, r_latency_max));
+        request.index = bursts_read++;
+        request.resp = inject_read.exists(request.index) ? inject_read[request.index] : OKAY;
         reads.push_back(request);
+        if (reads.size() > max_reads_open) max_reads_open = reads.size();
         if (reads.size() > max_outstanding)
           violation($sformatf("%0d reads outstanding, at most %0d allowed", reads.size(),
                               max_outstanding));
@@ -302,9 +311,15 @@ module tb_axi_mem #(
         end
       end
 
-      // Read data
+      // Read data, with an error response noted at its first beat
       if (r_taken) begin
         r_busy = 1'b0;
+        if (TRACK && reads[read_now].resp != OKAY && reads[read_now].next_beat == 0) begin
+          $display("[%0d] memory: read burst %0d at %08h answered with %s", core_cycle,
+                   reads[read_now].index, reads[read_now].address,
+                   reads[read_now].resp == 2'b11 ? "DECERR" : "SLVERR");
+          on_axi_error(int'(reads[read_now].resp), reads[read_now].address, core_cycle);
+        end
         reads[read_now].next_beat++;
         if (reads[read_now].next_beat == reads[read_now].beats) begin
           reads.delete(read_now);
@@ -378,7 +393,7 @@ module tb_axi_mem #(
           next_rvalid = 1'b1;
           next_rid = reads[read_now].id;
           next_rdata = read_word(word_address);
-          next_rresp = OKAY;
+          next_rresp = reads[read_now].resp;
           next_rlast = reads[read_now].next_beat == reads[read_now].beats - 1;
         end else begin
           next_rvalid = 1'b0;

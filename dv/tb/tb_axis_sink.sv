@@ -25,6 +25,13 @@ module tb_axis_sink #(
   int steady_from = -1;
   bit expect_idle = 1'b1;
 
+  // Stalls: tready held low for some clocks once a plane has taken a number of pixels
+  int stall_plane[$];
+  int stall_pixel[$];
+  int stall_clocks[$];
+  int stall_left;
+  int stalls_done;
+
   // Expected planes in stream order
   int plane_volume[$];
   int plane_id[$];
@@ -62,6 +69,24 @@ module tb_axis_sink #(
 
   function automatic bit steady();
     return steady_from >= 0 && planes_done >= steady_from;
+  endfunction
+
+  function automatic void add_stall(int plane, int pixels, int clocks);
+    stall_plane.push_back(plane);
+    stall_pixel.push_back(pixels);
+    stall_clocks.push_back(clocks);
+  endfunction
+
+  // Start a stall when the plane in progress reaches one
+  function automatic void start_stall();
+    foreach (stall_plane[index]) begin
+      if (stall_plane[index] == planes_done && stall_pixel[index] == pixel) begin
+        stall_left = stall_clocks[index];
+        stalls_done++;
+        $display("[%0d] stream: tready held low for %0d clocks at plane %0d row %0d column %0d",
+                 core_cycle, stall_left, planes_done, pixel / WIDTH, pixel % WIDTH);
+      end
+    end
   endfunction
 
   // Add one expected plane
@@ -166,6 +191,8 @@ module tb_axis_sink #(
     steady_ratio_min = 2.0;
     volume_done_cycle = -1;
     fill_max = -1;
+    stall_left = 0;
+    stalls_done = 0;
     forever begin
       @(posedge clk);
 
@@ -192,12 +219,18 @@ module tb_axis_sink #(
           if (tuser) begin_plane();
           if (pixel < 0) complain("pixel sent before the first pixel of a plane");
           else take_pixel();
+          if (pixel >= 0) start_stall();
         end
       end
 
       // Draw tready for the next clock
       #1;
-      tready = steady() || $urandom_range(0, 99) < ready_percent;
+      if (stall_left > 0) begin
+        stall_left--;
+        tready = 1'b0;
+      end else begin
+        tready = steady() || $urandom_range(0, 99) < ready_percent;
+      end
     end
   end
 

@@ -324,6 +324,7 @@ module tb_top;
   bit [31:0] vol_stride;
   int vol_ring;
   int irq_rises;
+  int link_reset_accesses;
   longint last_activity;
   int activity_seen;
 
@@ -406,6 +407,7 @@ module tb_top;
   // Interrupt activity for the log
   initial begin
     irq_rises = 0;
+    link_reset_accesses = 0;
     forever begin
       @(posedge irq);
       irq_rises++;
@@ -533,6 +535,13 @@ module tb_top;
         axi.resp = (words[2] == "slverr") ? 2 : 3;
         axi_faults.push_back(axi);
         u_mem.inject[axi.burst] = 2'(axi.resp);
+      end else if (words.size() == 3 && words[0] == "AXIRD" &&
+                   (words[2] == "slverr" || words[2] == "decerr")) begin
+        axi_fault_t axi;
+        axi.burst = decimal_word(words[1]);
+        axi.resp = (words[2] == "slverr") ? 2 : 3;
+        axi_faults.push_back(axi);
+        u_mem.inject_read[axi.burst] = 2'(axi.resp);
       end else if (words.size() > 0) begin
         fail_now($sformatf("faults.txt: cannot read %s", line));
       end
@@ -632,6 +641,14 @@ module tb_top;
     $fclose(handle);
     u_sink.ready_percent = config_int("axis_ready", u_sink.ready_percent);
     u_sink.steady_from = config_int("axis_steady_from", -1);
+    if (config_values.exists("axis_stalls")) begin
+      split_words(config_values["axis_stalls"], words);
+      if (words.size() == 0 || words.size() % 3 != 0)
+        fail_now("config.txt: axis_stalls needs plane, pixel and clock triples");
+      for (int index = 0; index + 2 < words.size(); index += 3)
+        u_sink.add_stall(decimal_word(words[index]), decimal_word(words[index+1]),
+                         decimal_word(words[index+2]));
+    end
     $display("case: %0d live view planes expected, tready %0d%% random, held high from plane %0d",
              u_sink.plane_file.size(), u_sink.ready_percent, u_sink.steady_from);
   endfunction
@@ -822,6 +839,16 @@ module tb_top;
     $display("[%0d] host: %s", core_cycle, host_state);
     forever begin
       if (busy_measure && busy_done + 1 < history.size()) read_busy();
+
+      // Read STATUS in the first clock after a link reset ends
+      if (link_reset_serial > 0 && lnk_rst_n === 1'b0 && rst_n === 1'b1) begin
+        @(posedge lnk_rst_n);
+        #1;
+        host_read(12'(R_STATUS), data, 1'b1, 1'b0);
+        link_reset_accesses++;
+        $display("[%0d] host: STATUS %08h read in the first clock after the link reset", core_cycle,
+                 data);
+      end
 
       // Give up when neither a transmit request nor a memory write has come for a long time
       if (history.size() + u_mem.bursts_written != activity_seen) begin
@@ -1046,6 +1073,11 @@ module tb_top;
     int link_reset_attempt;
     int stream_reset_plane;
     int stream_reset_pixel;
+    int latency_min;
+    int latency_max;
+    int outstanding;
+    int unmatched;
+    int records_lost;
 
     // Generate the case with the model when asked
     if (!$value$plusargs("case=%s", case_dir)) fail_now("no +case=<folder> given");
@@ -1070,6 +1102,19 @@ module tb_top;
     void'($value$plusargs("axi_backpressure=%d", backpressure));
     u_mem.backpressure = backpressure;
     u_mem.interleave = $test$plusargs("axi_interleave");
+    latency_min = config_int("axi_latency_min", -1);
+    latency_max = config_int("axi_latency_max", -1);
+    void'($value$plusargs("axi_latency_min=%d", latency_min));
+    void'($value$plusargs("axi_latency_max=%d", latency_max));
+    if (latency_min >= 0) begin
+      u_mem.b_latency_min = latency_min;
+      u_mem.r_latency_min = latency_min;
+    end
+    if (latency_max >= 0) begin
+      u_mem.b_latency_max = latency_max;
+      u_mem.r_latency_max = latency_max;
+    end
+    outstanding = config_int("axi_outstanding", 0);
     max_cycles = 3 * longint'(config_int("cycles_estimate", 200000)) + 50000;
     busy_measure = config_values.exists("busy_target");
     if (busy_measure) void'($sscanf(config_values["busy_target"], "%f", busy_target));
@@ -1089,6 +1134,7 @@ module tb_top;
              rows, cols, depth, volumes, passes, events, samples);
     $display("case: AXI backpressure %0d%%, read interleaving %0d, trigger delay %0d, watchdog %0d clocks",
              backpressure, u_mem.interleave, trig_delay, max_cycles);
+    $display("case: AXI response latency %0d to %0d clocks", u_mem.b_latency_min, u_mem.b_latency_max);
 
     running = 1'b1;
     release_resets();
@@ -1119,13 +1165,34 @@ module tb_top;
       error($sformatf("%0d of %0d expected records seen, next %s %s", records_checked,
                       record_word0.size(), record_word0[records_checked],
                       record_word1[records_checked]));
+    // Records the model expects lost to a full queue leave as many faults without a record
+    records_lost = config_int("records_lost", 0);
+    unmatched = 0;
     foreach (detections[index]) begin
-      if (detections[index].required && !detections[index].matched)
-        error($sformatf("no record for the fault %s (detected at cycle %0d)", detections[index].name,
-                        detections[index].cycle));
+      if (detections[index].required && !detections[index].matched) begin
+        unmatched++;
+        if (unmatched > records_lost)
+          error($sformatf("no record for the fault %s (detected at cycle %0d)",
+                          detections[index].name, detections[index].cycle));
+        else
+          $display("fault %s (detected at cycle %0d) has no record, %0d records lost to the full queue",
+                   detections[index].name, detections[index].cycle, records_lost);
+      end
     end
     if (link_reset_serial > 0 && g_phy[0].u_phy.gap_resets == 0)
       error($sformatf("no link reset made in attempt %0d", link_reset_serial));
+    if (link_reset_serial > 0 && link_reset_accesses == 0)
+      error("no host access in the first clock after the link reset");
+    if (outstanding > 0) begin
+      $display("FIGURE axi_writes_open_max %0d target %0d", u_mem.max_writes_open, outstanding);
+      $display("FIGURE axi_reads_open_max %0d target %0d", u_mem.max_reads_open, outstanding);
+      if (u_mem.max_writes_open < outstanding || u_mem.max_reads_open < outstanding)
+        error($sformatf("at most %0d writes and %0d reads outstanding, the case needs %0d of each",
+                        u_mem.max_writes_open, u_mem.max_reads_open, outstanding));
+    end
+    if (u_sink.stall_plane.size() != u_sink.stalls_done)
+      error($sformatf("%0d of %0d tready stalls made", u_sink.stalls_done,
+                      u_sink.stall_plane.size()));
     if (busy_measure) begin
       if (busy_done < history.size()) read_busy();
       $display("FIGURE busy_ratio %.4f target %.2f", busy_events > 0 ? busy_min : 0.0,
