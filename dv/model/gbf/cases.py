@@ -375,6 +375,8 @@ def generate(case_path, outdir):
             config.append((key, value))
     if monitor:
         config.append(("hlth_check_allowance", health.check_allowance(setup)))
+    if len(records) > 32:
+        config.append(("records_lost", len(records) - 32))
     config.append(("cycles_estimate", cycles))
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
         handle.write("".join(f"{key}={value}\n" for key, value in config))
@@ -415,6 +417,18 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             actions.write(offset, value)
     if monitor:
         health.setup_actions(actions, monitor.settings)
+
+    # Start the rejected configurations first, with only the case's event table entries loaded
+    if spec.get("rejects_first"):
+        if restart:
+            raise ValueError("rejects_first cannot be combined with table_dbe")
+        early = []
+        for change in spec.get("rejects", []):
+            reject_actions(setup, actions, early, change, fill=False)
+            actions.read(regs["FAULT_STATUS"], len(early), 0xFFFF003F)
+            actions.read(regs["TBL_SBE_COUNT"], 0)
+            actions.read(regs["IRQ_STATUS"], 0, 1 << 4)
+        records[:0] = early
 
     # Run the volumes
     if scv.enabled(spec) or (monitor and monitor.settings.clear_after is not None):
@@ -464,14 +478,25 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
         monitor.final_reads(actions, spec.get("health", {}).get("read_elements", []))
 
     # Start configurations that the checks reject
-    for change in spec.get("rejects", []):
-        reject_actions(setup, actions, records, change)
+    if not spec.get("rejects_first"):
+        for change in spec.get("rejects", []):
+            reject_actions(setup, actions, records, change)
 
     # Drain the fault queue
     queued = min(len(records), 32)
-    actions.read(regs["FAULT_STATUS"], queued | (max(len(records) - 32, 0) << 16), 0xFFFF003F)
+    lost = max(len(records) - 32, 0)
+    actions.read(regs["FAULT_STATUS"], queued | (lost << 16), 0xFFFF003F)
+    if lost:
+        actions.read(regs["IRQ_STATUS"], 1 << 3, 1 << 3)
+        actions.read(regs["REC_LOST_TOTAL"], lost)
     actions.check_records()
-    actions.read(regs["FAULT_STATUS"], max(len(records) - 32, 0) << 16, 0xFFFF003F)
+    actions.read(regs["FAULT_STATUS"], lost << 16, 0xFFFF003F)
+
+    # Clear the lost count, which leaves the total
+    if lost and not restart:
+        actions.write(regs["FAULT_POP"], 2)
+        actions.read(regs["FAULT_STATUS"], 0, 0xFFFF003F)
+        actions.read(regs["REC_LOST_TOTAL"], lost)
     if restart:
         table_restart(setup, actions, records, restart)
     return actions
@@ -500,8 +525,12 @@ def check_clocks(setup, fields):
     return clocks
 
 
-def reject_actions(setup, actions, records, change):
-    """Write one configuration, START it, expect the config record of the model and restore the setup."""
+def reject_actions(setup, actions, records, change, fill=True):
+    """Write one configuration, START it, expect the config record of the model and restore the setup.
+
+    Without fill, the event table keeps only the entries that the case loads. The checks must then
+    read no entry past them, which holds only when EVENTS is out of its range.
+    """
     regs = host.REG
     overrides = reject_overrides(setup, change)
     table = change.get("table")
@@ -518,7 +547,7 @@ def reject_actions(setup, actions, records, change):
     # Fill the event table past EVENTS with copies of the last entry. The checks read EVENTS entries, and a
     # word that was never loaded can hold a double-bit error, which would stop the engine on a table fault.
     fields = geometry.working_fields(setup, overrides)
-    if fields["events"] > len(setup.events):
+    if fill and fields["events"] > len(setup.events):
         words = host.table_words(setup)[7]
         actions.load_table(7, words + [words[-1]] * (256 - len(words)))
         actions.read(regs["TBL_VALID"], 0xFF, 0xFF)

@@ -26,6 +26,7 @@ class Faults:
     link: dict = field(default_factory=dict)
     trig: set = field(default_factory=set)
     axi: list = field(default_factory=list)
+    axi_read: list = field(default_factory=list)
     win: dict = field(default_factory=dict)
     win_records: list = field(default_factory=list)
 
@@ -51,6 +52,10 @@ class Faults:
                 if words[2] not in ("slverr", "decerr"):
                     raise ValueError(f"unknown AXI response in '{line}'")
                 faults.axi.append((int(words[1]), words[2]))
+            elif words[0] == "AXIRD":
+                if words[2] not in ("slverr", "decerr"):
+                    raise ValueError(f"unknown AXI response in '{line}'")
+                faults.axi_read.append((int(words[1]), words[2]))
             else:
                 raise ValueError(f"unknown fault '{line}'")
         return faults
@@ -170,6 +175,18 @@ def bursts_per_event(setup, pass_index):
     return brick // 64
 
 
+def read_bursts_per_event(setup, pass_index):
+    """Record bursts read by an event: every pass but the first reads its records."""
+    if setup.passes == 1 or pass_index == 0:
+        return 0
+    return setup.brick() // 64
+
+
+def record_address(setup, volume, group, burst):
+    base = setup.vol_base + (volume % setup.vol_ring) * setup.vol_stride
+    return base + 256 + 256 * setup.brick() + 4 * group * setup.brick() + 256 * burst
+
+
 def burst_address(setup, volume, pass_index, group, burst):
     base = setup.vol_base + (volume % setup.vol_ring) * setup.vol_stride
     brick = setup.brick()
@@ -190,8 +207,10 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
     runs = []
     event_id = 0
     bursts = 0
+    reads = 0
     bursts_known = True
     pending = sorted(faults.axi)
+    pending_reads = sorted(faults.axi_read)
     if setup.passes > 1 and pending and (setup.lines * setup.nappes) % 256:
         raise ValueError("an AXI fault in a compound volume needs L x N to be a multiple of 256")
 
@@ -263,10 +282,34 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                     break
                 if not run.aborted:
                     bursts += count
+
+                # Count the record read bursts and find an AXI error on one. No output burst of
+                # the aborted event is listed, because which of them were issued before the error
+                # response depends on the timing.
+                count = read_bursts_per_event(setup, pass_index)
+                for number, response in list(pending_reads):
+                    if run.aborted or number >= reads + count:
+                        continue
+                    if not bursts_known:
+                        raise ValueError("AXI read fault after a failed attempt or an abort: its burst is not defined")
+                    pending_reads.remove((number, response))
+                    address = record_address(setup, volume, group, number - reads)
+                    kind = fixed.FT_AXI_SLVERR if response == "slverr" else fixed.FT_AXI_DECERR
+                    records.append(record(kind, fixed.UNIT_CMP, 0, None, volume, (address >> 8) & 0xFFFF))
+                    run.aborted = True
+                    run.abort_event = (pass_index, event)
+                    run.abort_burst = 0
+                    ids_known = False
+                    bursts_known = False
+                    break
+                if not run.aborted:
+                    reads += count
         bursts += 1
         runs.append(run)
     if pending:
         raise ValueError(f"AXI faults {pending} do not fall on a voxel burst of the run")
+    if pending_reads:
+        raise ValueError(f"AXI read faults {pending_reads} do not fall on a record burst of the run")
     return runs, attempts, records, counters
 
 
