@@ -34,7 +34,7 @@ names the test that covers it. A row whose test is not written yet says so.
      - Every frame has an absolute deadline after the trigger. A missed
        deadline erases the slot and writes a record. An event watchdog bounds
        the event.
-     - ``lnk_stop_1x64`` (the only port stops at frame 100 and the event completes with its slots erased), ``lnk_link_reset_16x16``, ``reset_link_1x64`` (top level), ``seq_retry`` (event watchdog)
+     - ``lnk_stop_1x64`` (the only port stops at frame 100 and the event completes with its slots erased), ``lnk_link_reset_16x16``, ``reset_link_1x64`` (top level), ``link_edges_1x64`` (the only port of the 1x64 build silent from frame 130, and in its last frame: the slots are erased at their deadlines and the events complete), ``seq_retry`` (event watchdog)
    * - R3
      - With 16 lines per group the reference row for the next nappe is not
        fetched in time at two entries per clock, so back-to-back nappes use
@@ -51,7 +51,7 @@ names the test that covers it. A row whose test is not written yet says so.
      - serious
      - Payload is written only when the header index equals the port's
        expected slot. A failed frame erases the expected slot.
-     - ``lnk_bad_index_16x16`` (first sample index with bit 8 flipped: nothing written, slot erased), ``faults_1x64``
+     - ``lnk_bad_index_16x16`` (first sample index with bit 8 flipped: nothing written, slot erased), ``faults_1x64``, ``link_edges_1x64`` (the flipped index in the first, a middle and the last frame of an event, top level)
    * - R5
      - A double-bit error in a table entry fails every retry of every event
        and floods the fault queue, and the host cannot reload while the
@@ -66,7 +66,7 @@ names the test that covers it. A row whose test is not written yet says so.
      - serious
      - Every record is queued at detection. Window double-bit errors are
        recorded at the first error of each bank in an event.
-     - ``faults_1x64`` (every record within 64 clocks, measured), ``das_dbe_1x64``, ``seq_retry`` (lost-trigger record), ``reg_faults`` (queue grant), ``cmp_slverr``, ``win_dbe_1x64`` (window double-bit records within 64 clocks of the read, at the top level), ``axi_decerr_1x64``, ``cpd_slverr_rmw_1x64``, ``cpd_decerr_rmw_1x64`` (AXI records in mid read-modify-write)
+     - ``faults_1x64`` (every record within 64 clocks, measured), ``das_dbe_1x64``, ``seq_retry`` (lost-trigger record), ``reg_faults`` (queue grant), ``cmp_slverr``, ``win_dbe_1x64`` (window double-bit records within 64 clocks of the read, at the top level), ``axi_decerr_1x64``, ``cpd_slverr_rmw_1x64``, ``cpd_decerr_rmw_1x64``, ``cpd_rd_slverr_1x64``, ``cpd_rd_decerr_1x64`` (AXI records for a write and for a read in mid read-modify-write), ``link_edges_1x64`` (link records for faults in the first and last frames)
    * - R7
      - With 128 lines and a step of 16.5 samples both budget checks pass, but
        commit moves in whole frames and the leading port overruns the window.
@@ -112,8 +112,10 @@ names the test that covers it. A row whose test is not written yet says so.
        their CRC before, after and inside the window), ``hlth_erased_1x64``,
        ``hlth_erased_16x16`` (an erased window slot, a silent port, a window
        past the event's last slot, a burst of 33 and a run of 64 erased slots
-       below the window). The top-level ``hlth_short_fault`` is not written
-       yet.
+       below the window), and at the top level ``hlth_short_fault_8x16`` (a
+       port silent in one event and a lost frame in another, nothing masked)
+       and ``hlth_crc_8x16`` (saturated frames with a bad CRC, no channel
+       masked)
    * - S3
      - The host writes a new log gain, a volume boundary copies the shadow
        set, then the host writes the new offset, so a whole volume uses a
@@ -216,7 +218,10 @@ names the test that covers it. A row whose test is not written yet says so.
        records are never lost.
      - ``seq_retry`` (a trigger in every clock, records counted lost),
        ``reg_faults`` (overflow and total counts), ``lnk_faults_1x64``,
-       ``lnk_random_16x16`` (missing records equal the count)
+       ``lnk_random_16x16`` (missing records equal the count),
+       ``queue_full_1x64`` (top level, 48 link records of which the 16 that
+       reach the full queue are counted in ``FAULT_STATUS`` and
+       ``REC_LOST_TOTAL``)
    * - C6
      - The configuration check accepted a compound operator of 3, an
        ``ENV_SHIFT`` above 10, zero timeouts, volume addresses that are not
@@ -224,7 +229,9 @@ names the test that covers it. A row whose test is not written yet says so.
      - moderate
      - The range check tests every field that has invalid values, and
        doc/interface.rst lists them.
-     - ``seq_config`` (each field at its limit and one past)
+     - ``seq_config`` (each field at its limit and one past),
+       ``config_rules_1x64``, ``config_fields_1x64`` (top level, every field
+       one past its limit)
    * - C7
      - When several table copies or reference lanes corrected a word in the
        same clock, ``TBL_SBE_COUNT`` counted one. A corrected apodization
