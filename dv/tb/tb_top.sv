@@ -1073,9 +1073,8 @@ module tb_top;
     int link_reset_attempt;
     int stream_reset_plane;
     int stream_reset_pixel;
-    int latency_min;
-    int latency_max;
-    int outstanding;
+    int writes_outstanding;
+    int reads_outstanding;
     int unmatched;
     int records_lost;
 
@@ -1102,19 +1101,16 @@ module tb_top;
     void'($value$plusargs("axi_backpressure=%d", backpressure));
     u_mem.backpressure = backpressure;
     u_mem.interleave = $test$plusargs("axi_interleave");
-    latency_min = config_int("axi_latency_min", -1);
-    latency_max = config_int("axi_latency_max", -1);
-    void'($value$plusargs("axi_latency_min=%d", latency_min));
-    void'($value$plusargs("axi_latency_max=%d", latency_max));
-    if (latency_min >= 0) begin
-      u_mem.b_latency_min = latency_min;
-      u_mem.r_latency_min = latency_min;
-    end
-    if (latency_max >= 0) begin
-      u_mem.b_latency_max = latency_max;
-      u_mem.r_latency_max = latency_max;
-    end
-    outstanding = config_int("axi_outstanding", 0);
+    u_mem.b_latency_min = config_int("axi_b_latency_min", u_mem.b_latency_min);
+    u_mem.b_latency_max = config_int("axi_b_latency_max", u_mem.b_latency_max);
+    u_mem.r_latency_min = config_int("axi_r_latency_min", u_mem.r_latency_min);
+    u_mem.r_latency_max = config_int("axi_r_latency_max", u_mem.r_latency_max);
+    void'($value$plusargs("axi_b_latency_min=%d", u_mem.b_latency_min));
+    void'($value$plusargs("axi_b_latency_max=%d", u_mem.b_latency_max));
+    void'($value$plusargs("axi_r_latency_min=%d", u_mem.r_latency_min));
+    void'($value$plusargs("axi_r_latency_max=%d", u_mem.r_latency_max));
+    writes_outstanding = config_int("axi_writes_outstanding", 0);
+    reads_outstanding = config_int("axi_reads_outstanding", 0);
     max_cycles = 3 * longint'(config_int("cycles_estimate", 200000)) + 50000;
     busy_measure = config_values.exists("busy_target");
     if (busy_measure) void'($sscanf(config_values["busy_target"], "%f", busy_target));
@@ -1134,7 +1130,8 @@ module tb_top;
              rows, cols, depth, volumes, passes, events, samples);
     $display("case: AXI backpressure %0d%%, read interleaving %0d, trigger delay %0d, watchdog %0d clocks",
              backpressure, u_mem.interleave, trig_delay, max_cycles);
-    $display("case: AXI response latency %0d to %0d clocks", u_mem.b_latency_min, u_mem.b_latency_max);
+    $display("case: AXI B latency %0d to %0d clocks, R latency %0d to %0d clocks", u_mem.b_latency_min,
+             u_mem.b_latency_max, u_mem.r_latency_min, u_mem.r_latency_max);
 
     running = 1'b1;
     release_resets();
@@ -1183,12 +1180,18 @@ module tb_top;
       error($sformatf("no link reset made in attempt %0d", link_reset_serial));
     if (link_reset_serial > 0 && link_reset_accesses == 0)
       error("no host access in the first clock after the link reset");
-    if (outstanding > 0) begin
-      $display("FIGURE axi_writes_open_max %0d target %0d", u_mem.max_writes_open, outstanding);
-      $display("FIGURE axi_reads_open_max %0d target %0d", u_mem.max_reads_open, outstanding);
-      if (u_mem.max_writes_open < outstanding || u_mem.max_reads_open < outstanding)
-        error($sformatf("at most %0d writes and %0d reads outstanding, the case needs %0d of each",
-                        u_mem.max_writes_open, u_mem.max_reads_open, outstanding));
+    if (writes_outstanding > 0) begin
+      $display("FIGURE axi_writes_open_max %0d target %0d", u_mem.max_writes_open,
+               writes_outstanding);
+      if (u_mem.max_writes_open < writes_outstanding)
+        error($sformatf("at most %0d writes outstanding, the case needs %0d", u_mem.max_writes_open,
+                        writes_outstanding));
+    end
+    if (reads_outstanding > 0) begin
+      $display("FIGURE axi_reads_open_max %0d target %0d", u_mem.max_reads_open, reads_outstanding);
+      if (u_mem.max_reads_open < reads_outstanding)
+        error($sformatf("at most %0d reads outstanding, the case needs %0d", u_mem.max_reads_open,
+                        reads_outstanding));
     end
     if (u_sink.stall_plane.size() != u_sink.stalls_done)
       error($sformatf("%0d of %0d tready stalls made", u_sink.stalls_done,
