@@ -181,7 +181,16 @@ Top-level tests
        for each field of the range check, every one with a single value out
        of its range (``SPAN = D + 1`` also fails the window check). Each
        must write exactly the config record whose detail bits the model
-       predicts
+       predicts. Before ``EVENTS = 257`` the whole event table is loaded
+   * - ``config_events_1x64``
+     - Before the first volume, with only the two event table entries of the
+       case ever written, ``START`` with ``EVENTS`` at 257, 511 and 0 and in
+       zone mode at 300. Each must write exactly one config record with the
+       range bit, and no table record, stop, corrected table word or table
+       interrupt may follow, because no table entry is read. Two volumes
+       then run bit for bit. The design reads the unwritten entries and stops
+       on a table double-bit error, so the test fails and is listed in
+       dv/known_issues.list
    * - ``lines128_reject_8x8``
      - A 128-line group with a span of 53, which breaks
        ``2 min(SPAN, SAMPLES) >= L``. The first ``START`` must write one
@@ -195,9 +204,44 @@ Top-level tests
        ``8 SAMPLES + SKEW + 256``. An issue one clock per nappe slower than
        the limit would end about 512 clocks later and trip the event
        watchdog, but no slowed design has been run against these tests
+   * - ``link_edges_1x64``
+     - A CRC failure, a corrupted index, a lost frame (sequence gap) and a
+       frame with the wrong event ID in the first, a middle and the last
+       frame of an event, a lost frame just before the last one, and the
+       only port silent from frame 130. Each record within 64 clocks, the
+       link counters, every volume bit for bit
+   * - ``queue_full_1x64``
+     - 48 CRC failures over two volumes with no pop until the end. The first
+       32 records are queued, the other 16 are counted in ``FAULT_STATUS``
+       and ``REC_LOST_TOTAL`` and raise ``IRQ_STATUS`` bit 3, and the count
+       clears with ``FAULT_POP`` bit 1 while the total stays
+   * - ``cpd_single_max_1x64``, ``cpd_single_min_1x64``,
+       ``cpd_five_max_1x64``, ``cpd_five_min_1x64``
+     - The maximum and the minimum with one compound origin and with five
+       (0, +-10 and +-20 degrees in azimuth), bit for bit
+   * - ``cpd_rd_slverr_1x64``, ``cpd_rd_decerr_1x64``
+     - Five compound passes with SLVERR on a record read of the third pass,
+       or DECERR on one of the last pass, in mid read-modify-write. The
+       record, the aborted header and the next volume bit for bit
+   * - ``axi_writes_1x64``
+     - SIRI events of 128 lines with B responses up to 8000 clocks late, so
+       that 16 write bursts are outstanding at once, bit for bit
+   * - ``axi_reads_1x64``
+     - Three compound passes of 64-line groups with R responses up to 2000
+       clocks late, so that 16 read bursts are outstanding at once, bit for
+       bit. With R responses up to 3000 clocks late the events overrun the
+       window, which the specification allows and the model does not follow,
+       so the range stays at 2000
+   * - ``lv_stall_1x64``
+     - The live view plane of two SIRI volumes with ``m_axis_tready`` held
+       low for 1200 clocks in mid-row, for 1500 clocks on the last pixel of
+       a row and for 700 clocks on the second pixel of a plane, pixel for
+       pixel
    * - ``reset_core_1x64``, ``reset_link_1x64``
-     - A reset of each clock domain alone in mid-traffic, and an access in
-       the first clock after it ends
+     - A reset of each clock domain alone in mid-traffic, and an AXI4-Lite
+       access in the first core clock after it ends (the first host action
+       after the core reset, a ``STATUS`` read after the link reset). The
+       link reset also ends with a frame header in the first link clock
    * - ``siri_32x32``, ``compound_32x32``
      - The shipped 1024-channel build with 16 ports, a short SIRI scan and a
        two-origin compound volume
