@@ -291,3 +291,122 @@ worst class.
 of the double-precision conversion. ``model_cases`` generates every case.
 ``sw_regs_header`` checks that sw/gbf_regs.h matches the register include
 file.
+
+Mutation testing
+----------------
+
+``make mutants`` plants one fault at a time in a copy of rtl/ and dv/ and runs
+the tests that are expected to catch it. The faults are the rows of
+dv/mutants/mutants.tsv, drawn by dv/mutants/draw.sh with ``shuf`` from a fixed
+seed, half on control lines and half on datapath lines, each with one fault
+from a fixed list of operators (comparison, arithmetic and logic operators, a
+one-bit constant, a negated condition and a shifted index). The table is
+committed before any run. Later draws only add rows, and a row leaves the
+table only if its mutant does not build or its line is gone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Column
+     - Contents
+   * - ``id``
+     - ``m`` and a number, never reused
+   * - ``file``, ``line``
+     - Where the fault is planted
+   * - ``old``, ``new``
+     - The line before and after the fault, without its indentation
+   * - ``test``
+     - The tests run against the mutant, or ``-`` for the unit's tests in
+       dv/mutants/unit_tests.tsv
+   * - ``status``
+     - The verdict of the last full run, whose commit is named in the
+       ``# status:`` line above the column names
+   * - ``above``, ``below``
+     - The nearest lines above and below that appear only once in the unit's
+       folder, or ``-``; ``{skip N}`` in front says that N other copies of the
+       old text stand in between
+
+Every row runs in its own copy. The copy is built once per testbench for all
+of the row's tests, after a baseline run has shown that those tests pass on
+the unchanged RTL.
+
+Finding the line
+~~~~~~~~~~~~~~~~
+
+A row is located by its old text, not by its line number, so that it follows
+its line when code above it changes or moves into another file of the same
+rtl/<unit>/ folder. Runs of blanks are compared as one blank. When the old
+text stands on one line of the folder, that line is used. When it stands on
+several, the ``above`` and ``below`` lines must single one copy out. A row is
+stale when they do not, or when its line now stands in another file than the
+one in the table. A stale row is never run. A row whose old text is in no file
+of the folder is gone.
+
+``bash dv/mutants/run.sh --repoint`` writes the current file, line, spacing
+and context lines into every row that can be located, removes the gone rows
+and lists the stale ones. Check a stale row in the source, then set it by hand, for example
+``bash dv/mutants/run.sh --repoint m09=rtl/cmp/gbf_cmp.v:243``. The tool
+refuses a line that does not hold the row's old text. After code has moved,
+you run ``--repoint``, review the diff of the table and commit it, naming the
+removed rows in the commit message.
+
+Verdicts
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - A test printed a ``FAIL`` line (a failing check or the testbench's
+       cycle watchdog), or a bound assertion failed
+   * - survived
+     - Every test passed
+   * - waived
+     - Survived, and listed in dv/mutants/waivers.tsv with its reason (at
+       most two rows)
+   * - undecided
+     - No test killed the mutant, and a test or a build ran into its
+       wall-clock limit, left no result, or ended without a verdict
+   * - no build
+     - The mutant did not compile, so the row leaves the table
+   * - stale, gone
+     - The row's line cannot be found with certainty, or its old text no
+       longer exists
+   * - no test
+     - A named test is not in dv/tests.list
+   * - not run
+     - The row's unit is off in dv/mutants/unit_tests.tsv
+
+A wall-clock time-out is never a kill, because a slow machine could cause it.
+``make mutants`` passes only when every row is killed or waived, and prints
+each other row with its reason.
+
+Commands
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - ``make mutants``
+     - Runs every row (set ``JOBS`` to limit the parallel rows)
+   * - ``ROWS=m03,m08 bash dv/mutants/run.sh``
+     - Runs the named rows only
+   * - ``bash dv/mutants/run.sh --update``
+     - Writes the verdicts of the last full run into the ``status`` column,
+       with its commit; it refuses a partial run or one made with uncommitted
+       changes in rtl/ or dv/
+   * - ``bash dv/mutants/run.sh --repoint``
+     - Sets every row on its current line, as described above
+   * - ``UNITS="a b" bash dv/mutants/draw.sh N``
+     - Draws N more rows from the named units; the table must have no stale
+       row
+
+The mutants and the baseline are compiled with ``-O1`` instead of Verilator's
+``-Os`` (``CXX_OPT`` changes it) and through ccache when it is installed, with
+the cache in build/ccache. The simulation is the same at either level, and
+the mutant of one line leaves most of the generated C++ unchanged, so ccache
+serves those files from the baseline build.

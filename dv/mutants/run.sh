@@ -5,77 +5,151 @@ set -uo pipefail
 table=dv/mutants/mutants.tsv
 mapping=dv/mutants/unit_tests.tsv
 waivers=dv/mutants/waivers.tsv
+locate=dv/mutants/locate.py
 out=build/mutants
 jobs=${JOBS:-$(nproc)}
+cxx_opt=${CXX_OPT:--O1}
 export PYDEPS=${PYDEPS:-$PWD/build/pydeps}
 
 rows() {
   grep -v -E '^(#|[[:space:]]*$)' "$1"
 }
 
+# Print the CPU seconds used by this shell's finished children
+child_cpu() {
+  times | awk 'NR == 2 {
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%d", total
+  }'
+}
+
+# Judge one test of a mutant from its result and log
+judge() {
+  local name=$1 results=$2 logs=$3 verdict reason line
+  line=$(awk -F '\t' -v name="$name" '$1 == name { print; exit }' "$results" 2>/dev/null)
+  if [ -z "$line" ]; then
+    printf 'undecided\t%s: no result\n' "$name"
+    return
+  fi
+  IFS=$'\t' read -r _ verdict reason <<<"$line"
+  case "$verdict" in
+    PASS) printf 'passed\t%s\n' "$name" ;;
+    NOBUILD)
+      if [[ "$reason" == "build timed out"* ]]; then
+        printf 'undecided\t%s: %s\n' "$name" "$reason"
+      else
+        printf 'no build\t%s: %s\n' "$name" "$reason"
+      fi
+      ;;
+    *)
+      # A FAIL line or a failed assertion is a kill, a wall-clock time-out is not
+      if line=$(grep -m1 -E '^FAIL ' "$logs/$name/run.log" 2>/dev/null); then
+        printf 'killed\t%s: %s\n' "$name" "$(cut -c1-200 <<<"$line")"
+      elif line=$(grep -m1 -E '%Error: .*Assertion failed' "$logs/$name/run.log" 2>/dev/null); then
+        printf 'killed\t%s: %s\n' "$name" "$(cut -c1-200 <<<"$line")"
+      else
+        printf 'undecided\t%s: %s\n' "$name" "${reason:-no reason given}"
+      fi
+      ;;
+  esac
+}
+
 # Run one mutant in its own copy of rtl/ and dv/
 run_one() {
-  local id=$1 file line old new tests dir results verdict detail
+  local id=$1 file line old new tests dir verdict detail test kind rank
   IFS=$'\t' read -r _ file line old new tests _ < <(awk -F '\t' -v id="$id" '$1 == id' "$out/selected.tsv")
   dir="$out/$id"
   rm -rf "$dir"
-  mkdir -p "$dir"
+  mkdir -p "$dir/build"
   cp -r rtl dv "$dir/"
-
-  # Apply the change where the old text still stands, at the drawn line or,
-  # when edits above it have moved it, at the nearest line with the same text
-  if ! OLD=$old NEW=$new awk -v n="$line" '
-      { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); body[NR] = $0; trimmed[NR] = text }
-      END {
-        best = 0
-        for (i = 1; i <= NR; i++)
-          if (trimmed[i] == ENVIRON["OLD"] && (best == 0 || (i > n ? i - n : n - i) < (best > n ? best - n : n - best)))
-            best = i
-        if (best == 0) exit 1
-        for (i = 1; i <= NR; i++) {
-          if (i == best) {
-            at = index(body[i], ENVIRON["OLD"])
-            body[i] = substr(body[i], 1, at - 1) ENVIRON["NEW"] substr(body[i], at + length(ENVIRON["OLD"]))
-          }
-          print body[i]
-        }
-      }
-    ' "$file" >"$dir/$file.mutant"; then
-    printf 'stale\told text not found in the file (drawn at line %s)\n' "$line" >"$dir/status"
-  else
-    mv "$dir/$file.mutant" "$dir/$file"
-    for test in ${tests//,/ }; do
-      if ! awk -v name="$test" '$1 == name { found = 1 } END { exit !found }' dv/tests.list; then
-        printf 'no test\t%s is not in dv/tests.list\n' "$test" >"$dir/status"
-        echo "$id no test: $test is not in dv/tests.list"
-        return 0
-      fi
-    done
-    (cd "$dir" && OUT=build/tests FIGURES=build/figures.txt TESTS=$tests JOBS=1 BUILD_JOBS=1 \
-      bash dv/run_tests.sh >run.log 2>&1)
-    results="$dir/build/tests/results.tsv"
-    if grep -q -P '\tFAIL\t' "$results" 2>/dev/null; then
-      verdict=killed
-      detail=$(grep -m1 -P '\tFAIL\t' "$results" | awk -F '\t' '{ print $1 ": " $3 }')
-    elif grep -q -P '\tNOBUILD\t' "$results" 2>/dev/null; then
-      verdict="no build"
-      detail=$(grep -m1 -P '\tNOBUILD\t' "$results" | cut -f3)
-    elif [ -s "$results" ]; then
-      verdict=survived
-      detail="$tests passed"
-    else
-      verdict=killed
-      detail="no result from the test runner, see $dir/run.log"
-    fi
-    printf '%s\t%s\n' "$verdict" "$detail" >"$dir/status"
+  cp "$out/tests.list" "$dir/build/tests.list"
+  if ! python3 "$locate" apply "$dir/$file" "$line" "$old" "$new" 2>"$dir/apply.log"; then
+    printf 'stale\t%s\n' "$(cat "$dir/apply.log")" >"$dir/status"
+    echo "$id stale: could not apply the change to $file:$line"
+    return 0
   fi
-  echo "$id $(cut -f1 "$dir/status"): $(cut -f2 "$dir/status" | cut -c1-120)"
+  diff "$file" "$dir/$file" >"$dir/change.diff"
+
+  # Build once per testbench and run every test of the row
+  local start=$SECONDS
+  (cd "$dir" && COVERAGE=0 TEST_LIST=build/tests.list OUT=build/tests FIGURES=build/figures.txt \
+    TESTS=$tests JOBS=1 BUILD_JOBS=1 bash dv/run_tests.sh >run.log 2>&1)
+
+  # Keep the strongest verdict over the tests
+  verdict=survived
+  detail="$tests passed"
+  : >"$dir/tests.tsv"
+  for test in ${tests//,/ }; do
+    judge "$test" "$dir/build/tests/results.tsv" "$dir/build/tests" >>"$dir/tests.tsv"
+  done
+  for kind in killed "no build" undecided; do
+    rank=$(awk -F '\t' -v kind="$kind" '$1 == kind { print NR; exit }' "$dir/tests.tsv")
+    if [ -n "$rank" ]; then
+      verdict=$kind
+      detail=$(sed -n "${rank}p" "$dir/tests.tsv" | cut -f2)
+      [ "$kind" = undecided ] && detail="$detail, see $dir/run.log"
+      break
+    fi
+  done
+  printf '%s\t%s\n' "$verdict" "$detail" >"$dir/status"
+
+  # Drop the objects of decided rows
+  case "$verdict" in
+    killed | survived) find "$dir/build/tests/obj" -mindepth 2 ! -name build.log ! -name status -delete 2>/dev/null ;;
+  esac
+  echo "$id $verdict ($((SECONDS - start)) s, $(child_cpu) s CPU): $(cut -c1-120 <<<"$detail")"
+}
+
+# Write the verdicts of the last full run into the status column
+update_status() {
+  local info=$out/run.info commit tree rows date
+  [ -f "$info" ] && [ -f "$out/results.tsv" ] || {
+    echo "FAIL mutants: no full run in $out, run make mutants first"
+    return 1
+  }
+  read -r commit tree rows date <"$info"
+  if [ "$rows" != all ]; then
+    echo "FAIL mutants: the last run in $out ran only rows $rows, --update needs a full run"
+    return 1
+  fi
+  if [ "$tree" != clean ]; then
+    echo "FAIL mutants: rtl/ or dv/ had uncommitted changes during the last run, commit them and run make mutants again"
+    return 1
+  fi
+  if ! diff -q <(rows "$table" | cut -f1 | sort) <(cut -f1 "$out/results.tsv" | sort) >/dev/null; then
+    echo "FAIL mutants: the rows of $table differ from those of the last run, run make mutants again"
+    return 1
+  fi
+  awk -F '\t' -v OFS='\t' -v header="# status: make mutants at commit $commit on $date" '
+    NR == FNR { verdict[$1] = $2; next }
+    /^# status: / { next }
+    /^# id\t/ { print header }
+    !/^#/ && ($1 in verdict) { $7 = verdict[$1] }
+    { print }
+  ' "$out/results.tsv" "$table" >"$out/table.tsv" && cp "$out/table.tsv" "$table" || return 1
+  echo "mutants: status column of $table set from the run at commit $commit"
 }
 
 case "${1:-}" in
-  --one) run_one "$2"; exit 0 ;;
-  --update) update=1 ;;
-  *) update=0 ;;
+  --one)
+    run_one "$2"
+    exit 0
+    ;;
+  --update)
+    update_status
+    exit
+    ;;
+  --repoint)
+    shift
+    python3 "$locate" repoint "$table" "$@"
+    exit
+    ;;
+  "") ;;
+  *)
+    echo "usage: run.sh [--update | --repoint [ID=FILE:LINE ...]]"
+    exit 1
+    ;;
 esac
 
 [ -f "$table" ] || { echo "FAIL mutants: $table not found"; exit 1; }
@@ -91,82 +165,139 @@ if [ ${#waived[@]} -gt 2 ]; then
   exit 1
 fi
 
-# Select rows of enabled units and fill in their tests
+# Find every row's line
+mkdir -p "$out"
+python3 "$locate" check "$table" >"$out/located.tsv" || {
+  echo "FAIL mutants: cannot read $table"
+  exit 1
+}
+
+# Select the rows of enabled units and fill in their tests
 declare -A unit_tests=()
 while read -r unit tests state; do
   [ "$state" = on ] && unit_tests[$unit]=$tests
 done < <(rows "$mapping")
-mkdir -p "$out"
+declare -A wanted=()
+for id in ${ROWS//,/ }; do
+  wanted[$id]=1
+done
 : >"$out/selected.tsv"
-while IFS=$'\t' read -r id file line old new tests status; do
+: >"$out/results.tsv"
+declare -A early=()
+while IFS=$'\t' read -r id file line old new tests _; do
+  [ -n "${ROWS:-}" ] && [ -z "${wanted[$id]+set}" ] && continue
+  IFS=$'\t' read -r _ place found_file found_line detail < <(awk -F '\t' -v id="$id" '$1 == id' "$out/located.tsv")
   unit=$(cut -d/ -f2 <<<"$file")
-  [ -n "${unit_tests[$unit]+set}" ] || continue
-  [ "$tests" = - ] && tests=${unit_tests[$unit]}
-  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$tests" "$status" >>"$out/selected.tsv"
+  [ "$tests" = - ] && [ -n "${unit_tests[$unit]+set}" ] && tests=${unit_tests[$unit]}
+  missing=""
+  for test in ${tests//,/ }; do
+    awk -v name="$test" '$1 == name { found = 1 } END { exit !found }' dv/tests.list || missing="$missing $test"
+  done
+  if [ "$place" = gone ]; then
+    early[$id]="gone	$detail"
+  elif [ "$place" != ok ]; then
+    early[$id]="stale	$detail"
+  elif [ -z "${unit_tests[$unit]+set}" ]; then
+    early[$id]="not run	unit $unit is off in $mapping"
+  elif [ -n "$missing" ]; then
+    early[$id]="no test	not in dv/tests.list:$missing"
+  else
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$found_file" "$found_line" "$old" "$new" "$tests" >>"$out/selected.tsv"
+    continue
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$tests" >>"$out/selected.tsv"
 done < <(rows "$table")
 total=$(rows "$table" | wc -l)
 count=$(wc -l <"$out/selected.tsv")
-enabled=$(printf '%s\n' "${!unit_tests[@]}" | sort | paste -s -d ' ')
-echo "mutants: $count of $total rows belong to enabled units (${enabled:-none})"
-[ "$count" -eq 0 ] && exit 0
+for id in "${!wanted[@]}"; do
+  grep -q -P "^$id\t" "$out/selected.tsv" || { echo "FAIL mutants: row $id is not in $table"; exit 1; }
+done
+echo "mutants: $count of $total rows selected, $((count - ${#early[@]})) to run, on $jobs jobs"
+[ "$count" -eq 0 ] && { echo "FAIL mutants: no rows to run"; exit 1; }
+
+# Build the mutants at a lower C++ optimization, through ccache when it is installed
+objcache=""
+if command -v ccache >/dev/null 2>&1; then
+  objcache=",-MAKEFLAGS,OBJCACHE=ccache"
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  export CCACHE_NOHASHDIR=1
+else
+  echo "mutants: ccache is not installed, every mutant compiles in full"
+fi
+extra="-MAKEFLAGS,OPT_FAST=$cxx_opt,-MAKEFLAGS,OPT_SLOW=$cxx_opt,-MAKEFLAGS,OPT_GLOBAL=$cxx_opt$objcache"
+awk -v extra="$extra" '
+  /^[[:space:]]*#/ || NF < 6 || $2 != "sv" { print; next }
+  { $5 = ($5 == "-") ? extra : $5 "," extra; print }
+' dv/tests.list >"$out/tests.list"
+echo "mutants: C++ at $cxx_opt${objcache:+ through ccache in $CCACHE_DIR}"
 
 # Check that the tests pass on the unchanged RTL
-tests=$(cut -f6 "$out/selected.tsv" | tr ',' '\n' | sort -u | paste -s -d,)
-echo "mutants: baseline run of $tests"
-OUT=$out/baseline FIGURES=$out/baseline/figures.txt TESTS=$tests bash dv/run_tests.sh >"$out/baseline.log" 2>&1
-if grep -q -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null || [ ! -s "$out/baseline/results.tsv" ]; then
-  echo "FAIL mutants: the tests do not pass on the unchanged RTL, see $out/baseline.log"
-  grep -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null | sed 's/^/  /'
-  exit 1
-fi
+tests=$(awk -F '\t' -v skip="${!early[*]}" 'BEGIN { split(skip, list, " "); for (i in list) drop[list[i]] = 1 }
+  !($1 in drop) { print $6 }' "$out/selected.tsv" | tr ',' '\n' | sort -u | paste -s -d,)
+if [ -n "$tests" ]; then
+  echo "mutants: baseline run of $tests"
+  rm -rf "$out/baseline"
+  COVERAGE=0 TEST_LIST=$out/tests.list OUT=$out/baseline FIGURES=$out/baseline/figures.txt TESTS=$tests \
+    bash dv/run_tests.sh >"$out/baseline.log" 2>&1
+  echo "mutants: baseline done ($SECONDS s, $(child_cpu) s CPU)"
+  if grep -q -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null || [ ! -s "$out/baseline/results.tsv" ]; then
+    echo "FAIL mutants: the tests do not pass on the unchanged RTL, see $out/baseline.log"
+    grep -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null | sed 's/^/  /'
+    exit 1
+  fi
 
-# Run the mutants
-cut -f1 "$out/selected.tsv" | xargs -P "$jobs" -n 1 bash "$0" --one
+  # Run the mutants
+  for id in $(cut -f1 "$out/selected.tsv"); do
+    [ -n "${early[$id]+set}" ] || echo "$id"
+  done | xargs -P "$jobs" -n 1 bash "$0" --one
+fi
 
 # Report every row
-killed=0
-survived=0
-nobuild=0
-notest=0
-stale=0
-waived_count=0
-survivors=()
-: >"$out/results.tsv"
+declare -A counts=()
+failures=()
 echo
-printf '%-5s %-9s %-34s %s\n' id status "file:line" "old -> new"
-while IFS=$'\t' read -r id file line old new tests _; do
-  IFS=$'\t' read -r verdict detail <"$out/$id/status" 2>/dev/null || { verdict=killed; detail="no status"; }
+printf '%-5s %-10s %-34s %s\n' id status "file:line" "old -> new"
+while IFS=$'\t' read -r id file line old new tests; do
+  if [ -n "${early[$id]+set}" ]; then
+    IFS=$'\t' read -r verdict detail <<<"${early[$id]}"
+  elif ! IFS=$'\t' read -r verdict detail <"$out/$id/status" 2>/dev/null; then
+    verdict=undecided
+    detail="no status from the mutant run, see $out/$id/run.log"
+  fi
+  if [ "$verdict" = survived ] && [ -n "${waived[$id]+set}" ]; then
+    verdict=waived
+  elif [ "$verdict" = killed ] && [ -n "${waived[$id]+set}" ]; then
+    echo "note: $id is killed, its waiver in $waivers is no longer needed"
+  fi
+  counts[$verdict]=$((${counts[$verdict]:-0} + 1))
   case "$verdict" in
-    killed) killed=$((killed + 1)) ;;
-    "no build") nobuild=$((nobuild + 1)) ;;
-    "no test") notest=$((notest + 1)) ;;
-    stale) stale=$((stale + 1)) ;;
-    survived)
-      if [ -n "${waived[$id]+set}" ]; then
-        verdict=waived
-        waived_count=$((waived_count + 1))
-      else
-        survived=$((survived + 1))
-        survivors+=("$id $file:$line ($tests)")
-      fi
-      ;;
+    killed | waived) ;;
+    *) failures+=("$id $verdict: $file:$line, $detail") ;;
   esac
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail" >>"$out/results.tsv"
-  printf '%-5s %-9s %-34s %s -> %s\n' "$id" "$verdict" "$file:$line" "$old" "$new"
+  printf '%-5s %-10s %-34s %s -> %s\n' "$id" "$verdict" "$file:$line" "$old" "$new"
 done <"$out/selected.tsv"
-echo
-echo "mutants: $killed killed, $survived survived, $waived_count waived, $nobuild no build, $stale stale, $notest without a test (results in $out/results.tsv)"
-if [ ${#survivors[@]} -gt 0 ]; then
-  echo "survivors without a waiver:"
-  printf '  %s\n' "${survivors[@]}"
-fi
-[ $((nobuild + stale)) -gt 0 ] && echo "rows that do not build or whose line is gone leave $table"
 
-# Record the verdicts in the table's status column
-if [ "$update" -eq 1 ]; then
-  awk -F '\t' -v OFS='\t' 'NR == FNR { verdict[$1] = $2; next }
-    !/^#/ && ($1 in verdict) { $7 = verdict[$1] } { print }' "$out/results.tsv" "$table" >"$out/table.tsv" &&
-    cp "$out/table.tsv" "$table" && echo "mutants: status column of $table updated"
+# Record what was run for --update
+tree=clean
+[ -n "$(git status --porcelain -- rtl dv ':!dv/mutants' 2>/dev/null)" ] && tree=changed
+git rev-parse --short HEAD >/dev/null 2>&1 || tree=changed
+printf '%s %s %s %s\n' "$(git rev-parse --short HEAD 2>/dev/null || echo unknown)" "$tree" \
+  "${ROWS:-all}" "$(date -u +%Y-%m-%d)" >"$out/run.info"
+
+echo
+summary=""
+for verdict in killed waived survived undecided "no build" stale gone "no test" "not run"; do
+  summary="$summary, ${counts[$verdict]:-0} $verdict"
+done
+echo "mutants: ${summary#, } (results in $out/results.tsv)"
+if [ ${#failures[@]} -gt 0 ]; then
+  echo "FAIL mutants: ${#failures[@]} rows are neither killed nor waived:"
+  printf '  %s\n' "${failures[@]}"
+  [ $((${counts[stale]:-0} + ${counts[gone]:-0})) -gt 0 ] &&
+    echo "run dv/mutants/run.sh --repoint to set stale rows on their lines, a gone row leaves $table"
+  [ "${counts["no build"]:-0}" -gt 0 ] && echo "a row that does not build leaves $table"
+  exit 1
 fi
-[ "$notest" -gt 0 ] && echo "FAIL mutants: $notest rows name a test that is not in dv/tests.list"
-[ "$survived" -eq 0 ] && [ "$notest" -eq 0 ]
+echo "PASS mutants"

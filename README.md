@@ -114,6 +114,8 @@ It runs `make lint` (Verible formatting of every RTL file, then Verilator
 | `make synth` | Synthesizes and times each unit of the 1024-channel build with its RAM macros as black boxes (outside CI, hours) |
 | `make model` | Model-checks the compounding protocol with Rumur (outside CI) |
 | `UNITS="a b" bash dv/mutants/draw.sh N` | Draws N mutant lines of the named units into dv/mutants/mutants.tsv (rows are only ever added) |
+| `bash dv/mutants/run.sh --repoint` | Sets every mutant row on its current line after code has changed or moved (doc/test_plan.rst) |
+| `bash dv/mutants/run.sh --update` | Writes the verdicts of the last full `make mutants` run into the table's status column |
 
 The 64-channel build is `+define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64`,
 and the window depth is set with `GBF_WIN_DEPTH`. In `make test` the top-level
@@ -186,4 +188,4 @@ cells and area including the macros and the buffers of the repair step):
 | Configuration check reads the event table | A `START` with `EVENTS` above 256 reads event table entries past the loaded ones. If those words were never written, the engine stops on a table double-bit error instead of reporting the range error. The specification does not say whether the checks read the tables when a field is out of range, and `config_rules_1x64` loads the whole event table before that `START`. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit on its own, because the whole design does not fit one machine. The paths between units, the clock and reset networks and hold are not timed, and no unit is placed. The units were synthesized from the commits named in syn/README.rst, and the later commits only rename widths (netlists identical) or add one output port to gbf_hlth. |
 | `make pnr` and `make coverage` do not exist yet | Timing is from synthesis without placement or hold checks. |
-| Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low; the waiver rests on reading the code, not on a proof. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. A row finds its line by its text, nearest to its line number, so a row whose text stands on several lines depends on that number: m52 and m54 had moved onto other copies of their text after the live view change and were set back to their own lines, where both are killed (`dv/mutants/run.sh --one`, after a full run in which m54 survived on the wrong line). The status column of the table is updated only for the rows run since the column was added. `make mutants` gives the current verdicts. |
+| Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step (and, with the register left unmatched, the masked data output fails in its first step). m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. The status column holds the verdicts of the full run named in the table's `# status:` line. |
