@@ -405,8 +405,10 @@ Commands
      - Draws N more rows from the named units; the table must have no stale
        row
 
-The mutants and the baseline are compiled with ``-O1`` instead of Verilator's
-``-Os`` (``CXX_OPT`` changes it) and through ccache when it is installed, with
-the cache in build/ccache. The simulation is the same at either level, and
-the mutant of one line leaves most of the generated C++ unchanged, so ccache
-serves those files from the baseline build.
+The mutants and the baseline are compiled without C++ optimization (``-O0``
+instead of Verilator's ``-Os``, ``CXX_OPT`` changes it) and through ccache
+when it is installed, with the cache in build/ccache. The simulation is the
+same at either level. The compiler takes most of a mutant's time, while the
+unit tests run for seconds, and the mutant of one line leaves most of the
+generated C++ unchanged, so ccache serves those files from the baseline
+build.

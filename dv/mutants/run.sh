@@ -8,20 +8,22 @@ waivers=dv/mutants/waivers.tsv
 locate=dv/mutants/locate.py
 out=build/mutants
 jobs=${JOBS:-$(nproc)}
-cxx_opt=${CXX_OPT:--O1}
+cxx_opt=${CXX_OPT:--O0}
 export PYDEPS=${PYDEPS:-$PWD/build/pydeps}
 
 rows() {
   grep -v -E '^(#|[[:space:]]*$)' "$1"
 }
 
-# Print the CPU seconds used by this shell's finished children
-child_cpu() {
-  times | awk 'NR == 2 {
+# Set cpu to the CPU seconds of this shell's finished children. The times
+# builtin must run in this shell, not in a command substitution.
+count_cpu() {
+  times >"$1"
+  cpu=$(awk 'NR == 2 {
     total = 0
     for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
     printf "%d", total
-  }'
+  }' "$1")
 }
 
 # Judge one test of a mutant from its result and log
@@ -57,7 +59,7 @@ judge() {
 
 # Run one mutant in its own copy of rtl/ and dv/
 run_one() {
-  local id=$1 file line old new tests dir verdict detail test kind rank
+  local id=$1 file line old new tests dir verdict detail test kind rank cpu
   IFS=$'\t' read -r _ file line old new tests _ < <(awk -F '\t' -v id="$id" '$1 == id' "$out/selected.tsv")
   dir="$out/$id"
   rm -rf "$dir"
@@ -98,7 +100,8 @@ run_one() {
   case "$verdict" in
     killed | survived) find "$dir/build/tests/obj" -mindepth 2 ! -name build.log ! -name status -delete 2>/dev/null ;;
   esac
-  echo "$id $verdict ($((SECONDS - start)) s, $(child_cpu) s CPU): $(cut -c1-120 <<<"$detail")"
+  count_cpu "$dir/times"
+  echo "$id $verdict ($((SECONDS - start)) s, $cpu s CPU): $(cut -c1-120 <<<"$detail")"
 }
 
 # Write the verdicts of the last full run into the status column
@@ -240,7 +243,8 @@ if [ -n "$tests" ]; then
   rm -rf "$out/baseline"
   COVERAGE=0 TEST_LIST=$out/tests.list OUT=$out/baseline FIGURES=$out/baseline/figures.txt TESTS=$tests \
     bash dv/run_tests.sh >"$out/baseline.log" 2>&1
-  echo "mutants: baseline done ($SECONDS s, $(child_cpu) s CPU)"
+  count_cpu "$out/times"
+  echo "mutants: baseline done ($SECONDS s, $cpu s CPU)"
   if grep -q -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null || [ ! -s "$out/baseline/results.tsv" ]; then
     echo "FAIL mutants: the tests do not pass on the unchanged RTL, see $out/baseline.log"
     grep -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null | sed 's/^/  /'
