@@ -181,7 +181,8 @@ while read -r unit tests state; do
   [ "$state" = on ] && unit_tests[$unit]=$tests
 done < <(rows "$mapping")
 declare -A wanted=()
-for id in ${ROWS//,/ }; do
+rows_wanted=${ROWS:-}
+for id in ${rows_wanted//,/ }; do
   wanted[$id]=1
 done
 : >"$out/selected.tsv"
