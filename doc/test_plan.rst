@@ -408,7 +408,10 @@ Commands
 The mutants and the baseline are compiled without C++ optimization (``-O0``
 instead of Verilator's ``-Os``, ``CXX_OPT`` changes it) and through ccache
 when it is installed, with the cache in build/ccache. The simulation is the
-same at either level. The compiler takes most of a mutant's time, while the
+same at either level. The compiler takes most of a mutant's time, while most
 unit tests run for seconds, and the mutant of one line leaves most of the
 generated C++ unchanged, so ccache serves those files from the baseline
-build.
+build. The wall-clock limits of the tests are three times those of
+dv/tests.list (``TIMEOUT_SCALE`` changes the factor), so that a mutant that
+hangs its testbench meets the cycle watchdog, which is a kill, before the
+limit, which is not.

@@ -9,6 +9,7 @@ locate=dv/mutants/locate.py
 out=build/mutants
 jobs=${JOBS:-$(nproc)}
 cxx_opt=${CXX_OPT:--O0}
+timeout_scale=${TIMEOUT_SCALE:-3}
 export PYDEPS=${PYDEPS:-$PWD/build/pydeps}
 
 rows() {
@@ -230,11 +231,18 @@ else
   echo "mutants: ccache is not installed, every mutant compiles in full"
 fi
 extra="-MAKEFLAGS,OPT_FAST=$cxx_opt,-MAKEFLAGS,OPT_SLOW=$cxx_opt,-MAKEFLAGS,OPT_GLOBAL=$cxx_opt$objcache"
-awk -v extra="$extra" '
-  /^[[:space:]]*#/ || NF < 6 || $2 != "sv" { print; next }
-  { $5 = ($5 == "-") ? extra : $5 "," extra; print }
+
+# Scale the wall-clock limits, so that a hung mutant meets its testbench's cycle
+# watchdog, which is a kill, before the limit, which is not
+default_timeout=$(sed -n 's/^default_timeout=\([0-9][0-9]*\)$/\1/p' dv/run_tests.sh)
+[ -n "$default_timeout" ] || { echo "FAIL mutants: no default_timeout in dv/run_tests.sh"; exit 1; }
+awk -v extra="$extra" -v scale="$timeout_scale" -v def="$default_timeout" '
+  { sub(/#.*/, "") }
+  NF < 6 { next }
+  $2 == "sv" { $5 = ($5 == "-") ? extra : $5 "," extra }
+  { $7 = (NF >= 7 ? $7 : def) * scale; print }
 ' dv/tests.list >"$out/tests.list"
-echo "mutants: C++ at $cxx_opt${objcache:+ through ccache in $CCACHE_DIR}"
+echo "mutants: C++ at $cxx_opt${objcache:+ through ccache in $CCACHE_DIR}, time limits ${timeout_scale}x those of dv/tests.list"
 
 # Check that the tests pass on the unchanged RTL
 tests=$(awk -F '\t' -v skip="${!early[*]}" 'BEGIN { split(skip, list, " "); for (i in list) drop[list[i]] = 1 }
