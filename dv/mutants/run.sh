@@ -169,6 +169,12 @@ if [ ${#waived[@]} -gt 2 ]; then
   exit 1
 fi
 
+# Note the commit, and whether rtl/ and dv/ differ from it
+commit=$(git rev-parse --short HEAD 2>/dev/null || echo unknown)
+tree=clean
+[ "$commit" = unknown ] && tree=changed
+[ -n "$(git status --porcelain -- rtl dv ':!dv/mutants' 2>/dev/null)" ] && tree=changed
+
 # Find every row's line
 mkdir -p "$out"
 python3 "$locate" check "$table" >"$out/located.tsv" || {
@@ -293,11 +299,10 @@ while IFS=$'\t' read -r id file line old new tests; do
 done <"$out/selected.tsv"
 
 # Record what was run for --update
-tree=clean
-[ -n "$(git status --porcelain -- rtl dv ':!dv/mutants' 2>/dev/null)" ] && tree=changed
-git rev-parse --short HEAD >/dev/null 2>&1 || tree=changed
-printf '%s %s %s %s\n' "$(git rev-parse --short HEAD 2>/dev/null || echo unknown)" "$tree" \
-  "${ROWS:-all}" "$(date -u +%Y-%m-%d)" >"$out/run.info"
+if [ "$tree" = clean ] && ! git diff --quiet "$commit" -- rtl dv ':!dv/mutants' 2>/dev/null; then
+  tree=changed
+fi
+printf '%s %s %s %s\n' "$commit" "$tree" "${ROWS:-all}" "$(date -u +%Y-%m-%d)" >"$out/run.info"
 
 echo
 summary=""
