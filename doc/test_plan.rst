@@ -326,9 +326,10 @@ table only if its mutant does not build or its line is gone.
        folder, or ``-``; ``{skip N}`` in front says that N other copies of the
        old text stand in between
 
-Every row runs in its own copy. The copy is built once per testbench for all
-of the row's tests, after a baseline run has shown that those tests pass on
-the unchanged RTL.
+Every row runs in its own copy, after a baseline run has shown that its tests
+pass on the unchanged RTL. The row's tests run one at a time in the listed
+order, and the row stops at its first kill. A mutant that hangs would
+otherwise run every test into the cycle watchdog.
 
 Finding the line
 ~~~~~~~~~~~~~~~~

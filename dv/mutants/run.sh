@@ -74,18 +74,21 @@ run_one() {
   fi
   diff "$file" "$dir/$file" >"$dir/change.diff"
 
-  # Build once per testbench and run every test of the row
+  # Run the tests one at a time and stop at the first kill. A rebuild of the
+  # same mutant for the next test is served by ccache.
   local start=$SECONDS
-  (cd "$dir" && COVERAGE=0 TEST_LIST=build/tests.list OUT=build/tests FIGURES=build/figures.txt \
-    TESTS=$tests JOBS=1 BUILD_JOBS=1 bash dv/run_tests.sh >run.log 2>&1)
+  : >"$dir/tests.tsv"
+  : >"$dir/run.log"
+  for test in ${tests//,/ }; do
+    (cd "$dir" && COVERAGE=0 TEST_LIST=build/tests.list OUT=build/tests FIGURES=build/figures.txt \
+      TESTS=$test JOBS=1 BUILD_JOBS=1 bash dv/run_tests.sh >>run.log 2>&1)
+    judge "$test" "$dir/build/tests/results.tsv" "$dir/build/tests" >>"$dir/tests.tsv"
+    [ "$(tail -n 1 "$dir/tests.tsv" | cut -f1)" = killed ] && break
+  done
 
   # Keep the strongest verdict over the tests
   verdict=survived
   detail="$tests passed"
-  : >"$dir/tests.tsv"
-  for test in ${tests//,/ }; do
-    judge "$test" "$dir/build/tests/results.tsv" "$dir/build/tests" >>"$dir/tests.tsv"
-  done
   for kind in killed "no build" undecided; do
     rank=$(awk -F '\t' -v kind="$kind" '$1 == kind { print NR; exit }' "$dir/tests.tsv")
     if [ -n "$rank" ]; then
