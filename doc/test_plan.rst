@@ -323,8 +323,8 @@ table only if its mutant does not build or its line is gone.
        ``# status:`` line above the column names
    * - ``above``, ``below``
      - The nearest lines above and below that appear only once in the unit's
-       folder, or ``-``; ``{skip N}`` in front says that N other copies of the
-       old text stand in between
+       folder, or ``-``. A ``{skip N}`` prefix says that N other copies of
+       the old text stand in between
 
 Every row runs in its own copy, after a baseline run has shown that its tests
 pass on the unchanged RTL. The row's tests run one at a time in the listed
@@ -345,7 +345,8 @@ of the folder is gone.
 
 ``bash dv/mutants/run.sh --repoint`` writes the current file, line, spacing
 and context lines into every row that can be located, removes the gone rows
-and lists the stale ones. Check a stale row in the source, then set it by hand, for example
+and lists the stale ones. Check a stale row in the source, then set it by
+hand, for example with
 ``bash dv/mutants/run.sh --repoint m09=rtl/cmp/gbf_cmp.v:243``. The tool
 refuses a line that does not hold the row's old text. After code has moved,
 you run ``--repoint``, review the diff of the table and commit it, naming the
@@ -398,13 +399,13 @@ Commands
      - Runs the named rows only
    * - ``bash dv/mutants/run.sh --update``
      - Writes the verdicts of the last full run into the ``status`` column,
-       with its commit; it refuses a partial run or one made with uncommitted
-       changes in rtl/ or dv/
+       with its commit. It refuses a partial run and a run made with
+       uncommitted changes in rtl/ or dv/
    * - ``bash dv/mutants/run.sh --repoint``
      - Sets every row on its current line, as described above
    * - ``UNITS="a b" bash dv/mutants/draw.sh N``
-     - Draws N more rows from the named units; the table must have no stale
-       row
+     - Draws N more rows from the named units. Every row of the table must
+       be located first
 
 The mutants and the baseline are compiled without C++ optimization (``-O0``
 instead of Verilator's ``-Os``, ``CXX_OPT`` changes it) and through ccache
