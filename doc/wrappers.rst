@@ -1,8 +1,8 @@
 Shared wrappers
 ===============
 
-Every RAM, synchronizer and clock crossing in Gabardine-BF goes through the
-wrappers in ``rtl/common``. You instantiate a wrapper with the parameters and
+Every RAM, synchronizer, clock crossing, FIFO and saturating counter in
+Gabardine-BF goes through the wrappers in ``rtl/common``. You instantiate a wrapper with the parameters and
 ports below and never a macro or a synchronizer flop of your own. Each RAM
 wrapper has a behavioural body, used by default, and a mapping onto the ASAP7
 fakeram7 and fakeregfile macros, used when ``GBF_ASAP7_MACROS`` is defined.
@@ -40,6 +40,12 @@ widths are ``$clog2`` of the depth.
    * - ``gbf_afifo``
      - asynchronous FIFO, show-ahead
      - see below
+   * - ``gbf_fifo``
+     - synchronous FIFO, show-ahead
+     - combinational from the head
+   * - ``gbf_sat_count``
+     - counter that adds a step and holds at its maximum
+     - 1 clock
 
 SECDED code
 -----------
@@ -372,6 +378,56 @@ ignore the write pointer. The first write is then taken at most two
 ``rd_clk`` and three ``wr_clk`` periods after the reset ends. A word written
 before a reset is never read after it.
 
+FIFOs and counters
+------------------
+
+gbf_fifo
+~~~~~~~~
+
+Parameters ``WIDTH`` (8) and ``ADDR_W`` (4), for a depth of ``2^ADDR_W``
+words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and reset
+   * - ``wr_en``, ``wr_data[WIDTH-1:0]``
+     - in
+     - write, taken on the clock edge
+   * - ``rd_en``
+     - in
+     - pop, taken on the clock edge
+   * - ``rd_data[WIDTH-1:0]``
+     - out
+     - oldest word, valid while ``level`` is not zero
+   * - ``level[ADDR_W:0]``
+     - out
+     - number of words held
+
+The FIFO is show-ahead, and a word written on one edge can be read from the
+next. A write and a pop in the same clock leave ``level`` unchanged. The
+wrapper does not refuse a write when full or a pop when empty, so the writer
+must keep its own count of the room, as the live view does with its reserved
+entries, and the reader must pop only while ``level`` is not zero. The storage
+is a flop array without reset, and a reset empties the FIFO.
+
+gbf_sat_count
+~~~~~~~~~~~~~
+
+Parameters ``WIDTH`` (32) and ``STEP_W`` (1), with ``STEP_W`` below
+``WIDTH``. The ports are ``clk``, ``rst_n``, ``clear``, ``step[STEP_W-1:0]``
+and ``count[WIDTH-1:0]``. Every clock adds ``step`` to ``count``, and a sum
+above ``2^WIDTH - 1`` leaves ``count`` at ``2^WIDTH - 1``. A clock with
+``clear`` high loads ``step`` instead, so an event in the clock of a clear is
+still counted. Tie ``clear`` low for a counter that only a reset clears. The
+loss counters of the link, health and register units and the dropped-volume
+count of the live view use it.
+
 Macro mapping
 -------------
 
@@ -435,6 +491,9 @@ your file list.
        at most one bit per clock of its own domain, levels at most the depth,
        ``wr_full`` and ``rd_empty`` high from the clock after either reset goes
        low
+   * - ``gbf_fifo_checker.sv``
+     - no write while full, no read while empty, ``level`` at most the depth
+       and changed by the writes minus the reads of the clock before
 
 The Gray pointer property is checked on the pointer that leaves each side,
 in its own clock. A synchronized pointer can move by several steps in one

@@ -1,11 +1,13 @@
 +incdir+rtl/include
 rtl/common/gbf_afifo.v
+rtl/common/gbf_fifo.v
 rtl/common/gbf_ram_1p.v
 rtl/common/gbf_ram_1p_macro.v
 rtl/common/gbf_ram_1r1w.v
 rtl/common/gbf_ram_1r1w_macro.v
 rtl/common/gbf_ram_win.v
 rtl/common/gbf_rst_sync.v
+rtl/common/gbf_sat_count.v
 rtl/common/gbf_secded_dec.v
 rtl/common/gbf_secded_enc.v
 rtl/common/gbf_sync2.v

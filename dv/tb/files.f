@@ -1,6 +1,7 @@
 -f rtl/gbf_sim.f
 +incdir+dv/tb
 dv/checkers/gbf_afifo_checker.sv
+dv/checkers/gbf_fifo_checker.sv
 dv/checkers/gbf_cmp_chk.sv
 dv/checkers/gbf_das_chk.sv
 dv/checkers/gbf_das_bind.sv
