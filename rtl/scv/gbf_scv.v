@@ -50,21 +50,29 @@ module gbf_scv (
 
   localparam integer TWO_PLANES = (GBF_ROWS > 1) ? 1 : 0;
   localparam integer PIX_W = 9;
-  localparam [PIX_W-1:0] PIX_LAST = 9'd511;
+  localparam [PIX_W-1:0] PIX_LAST = {PIX_W{1'b1}};
+  localparam [PIX_W-1:0] PIX_ONE = 1;
+  localparam integer POS_W = `GBF_LV_POS_W;
+  localparam integer PITCH_W = `GBF_LV_PIXEL_W;
   localparam integer COORD_W = GBF_LV_COORD_W;
   localparam integer TAG_W = GBF_LV_TAG_W;
   localparam integer TAG_EL = 0;
   localparam integer TAG_LAST = 1;
   localparam integer TAG_USER = 2;
   localparam integer TAG_FINAL = 3;
-  localparam integer FIFO_DEPTH = 64;
   localparam integer FIFO_AW = 6;
-  localparam integer ENTRY_W = TAG_W + GBF_VOX_W;
-  localparam [FIFO_AW:0] FIFO_FULL = 7'd64;
+  localparam integer FIFO_DEPTH = 1 << FIFO_AW;
+  localparam integer ENTRY_W = GBF_LV_ENTRY_W;
+  localparam [FIFO_AW:0] FIFO_FULL = FIFO_DEPTH[FIFO_AW:0];
   localparam integer GEOM_W = GBF_LV_GEOM_W;
   localparam integer CHUNK = 16;
   localparam integer CHUNK_W = 4;
   localparam integer CHUNKS = GBF_MAX_GROUPS / CHUNK;
+  localparam integer LINES = GBF_LV_MAX_LINES;
+  localparam [LINES-1:0] ALL_LINES = {LINES{1'b1}};
+  localparam [LINES-1:0] NO_LINES = {LINES{1'b0}};
+  localparam integer END_W = GBF_LINE_W + 1;
+  localparam [GBF_LV_COUNT_W-1:0] COUNT_ONE = 1;
 
   integer                        chunk;
   integer                        position;
@@ -109,7 +117,7 @@ module gbf_scv (
   reg                            scv_conv_buf;
   reg                            scv_busy;
   reg     [  GBF_LV_COUNT_W-1:0] scv_vol_count;
-  reg     [  GBF_LV_COUNT_W-1:0] scv_drop_count;
+  wire    [  GBF_LV_COUNT_W-1:0] scv_drop_count;
 
   // Line valid bits
   reg     [  GBF_MAX_GROUPS-1:0] scv_grp_seen;
@@ -129,8 +137,14 @@ module gbf_scv (
   wire    [          GEOM_W-1:0] scv_geom_wr_data;
   wire    [          GEOM_W-1:0] scv_geom_rd_data;
   wire    [          GEOM_W-1:0] scv_geom;
-  wire    [        GBF_LINE_W:0] scv_grp_az_end;
-  wire    [        GBF_LINE_W:0] scv_grp_el_end;
+  wire    [     GBF_ANGLE_W-1:0] scv_tile_az0;
+  wire    [     GBF_ANGLE_W-1:0] scv_tile_el0;
+  wire    [      GBF_LINE_W-1:0] scv_tile_width;
+  wire    [      GBF_LINE_W-1:0] scv_tile_height;
+  wire    [   GBF_LV_LINE_W-1:0] scv_az_plane;
+  wire    [   GBF_LV_LINE_W-1:0] scv_el_plane;
+  wire    [           END_W-1:0] scv_grp_az_end;
+  wire    [           END_W-1:0] scv_grp_el_end;
   wire                           scv_grp_in_az;
   wire                           scv_grp_in_el;
   reg                            scv_span_valid;
@@ -184,11 +198,9 @@ module gbf_scv (
   wire    [       GBF_VOX_W-1:0] pix_data;
 
   // Output FIFO
-  reg     [         ENTRY_W-1:0] scv_fifo             [0:FIFO_DEPTH-1];
-  reg     [         FIFO_AW-1:0] scv_fifo_wr;
-  reg     [         FIFO_AW-1:0] scv_fifo_rd;
-  reg     [           FIFO_AW:0] scv_fifo_count;
+  wire    [           FIFO_AW:0] scv_fifo_count;
   wire    [         ENTRY_W-1:0] scv_head;
+  wire    [           TAG_W-1:0] scv_head_tag;
   wire                           scv_pop;
   wire                           scv_last_xfer;
   wire                           scv_done_ok;
@@ -199,21 +211,21 @@ module gbf_scv (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scv_f_enable <= 1'b0;
-      scv_f_grid <= 14'd0;
-      scv_f_planes <= 14'd0;
-      scv_f_nappes <= 10'd0;
-      scv_f_r0 <= 16'd0;
-      scv_f_nscale <= 16'd0;
-      scv_f_az_x0 <= 24'd0;
-      scv_f_az_z0 <= 24'd0;
-      scv_f_az_pixel <= 16'd0;
-      scv_f_az_a0 <= 19'd0;
-      scv_f_az_lscale <= 16'd0;
-      scv_f_el_x0 <= 24'd0;
-      scv_f_el_z0 <= 24'd0;
-      scv_f_el_pixel <= 16'd0;
-      scv_f_el_a0 <= 19'd0;
-      scv_f_el_lscale <= 16'd0;
+      scv_f_grid <= {`GBF_GRID_W{1'b0}};
+      scv_f_planes <= {`GBF_PLANES_W{1'b0}};
+      scv_f_nappes <= {`GBF_NAPPES_W{1'b0}};
+      scv_f_r0 <= {`GBF_RADIUS_W{1'b0}};
+      scv_f_nscale <= {`GBF_LV_SCALE_W{1'b0}};
+      scv_f_az_x0 <= {POS_W{1'b0}};
+      scv_f_az_z0 <= {POS_W{1'b0}};
+      scv_f_az_pixel <= {PITCH_W{1'b0}};
+      scv_f_az_a0 <= {`GBF_LV_ANGLE_W{1'b0}};
+      scv_f_az_lscale <= {`GBF_LV_SCALE_W{1'b0}};
+      scv_f_el_x0 <= {POS_W{1'b0}};
+      scv_f_el_z0 <= {POS_W{1'b0}};
+      scv_f_el_pixel <= {PITCH_W{1'b0}};
+      scv_f_el_a0 <= {`GBF_LV_ANGLE_W{1'b0}};
+      scv_f_el_lscale <= {`GBF_LV_SCALE_W{1'b0}};
     end else if (seq_vol_start) begin
       scv_f_enable <= cfg_lv_enable;
       scv_f_grid <= cfg_grid;
@@ -324,38 +336,46 @@ module gbf_scv (
 
   assign scv_geom = scv_look_fwd ? scv_look_fwd_geom : scv_geom_rd_data;
 
+  // Unpack the tile and the plane indices
+  assign scv_tile_az0 = scv_geom[GBF_LV_GEOM_AZ0_LSB+:GBF_ANGLE_W];
+  assign scv_tile_el0 = scv_geom[GBF_LV_GEOM_EL0_LSB+:GBF_ANGLE_W];
+  assign scv_tile_width = scv_geom[GBF_LV_GEOM_WIDTH_LSB+:GBF_LINE_W];
+  assign scv_tile_height = scv_geom[GBF_LV_GEOM_HEIGHT_LSB+:GBF_LINE_W];
+  assign scv_az_plane = scv_f_planes[GBF_PLANES_AZ_LSB+:GBF_LV_LINE_W];
+  assign scv_el_plane = scv_f_planes[GBF_PLANES_EL_LSB+:GBF_LV_LINE_W];
+
   // Mask the tile's lines in each plane
-  assign scv_grp_az_end = {2'b00, scv_geom[5:0]} + {1'b0, scv_geom[18:12]};
-  assign scv_grp_el_end = {2'b00, scv_geom[11:6]} + {1'b0, scv_geom[25:19]};
-  assign scv_grp_in_az = scv_f_planes[5:0] >= scv_geom[11:6] &&
-      {2'b00, scv_f_planes[5:0]} < scv_grp_el_end;
-  assign scv_grp_in_el = scv_f_planes[13:8] >= scv_geom[5:0] &&
-      {2'b00, scv_f_planes[13:8]} < scv_grp_az_end;
+  assign scv_grp_az_end = {{(END_W - GBF_ANGLE_W) {1'b0}}, scv_tile_az0} + {1'b0, scv_tile_width};
+  assign scv_grp_el_end = {{(END_W - GBF_ANGLE_W) {1'b0}}, scv_tile_el0} + {1'b0, scv_tile_height};
+  assign scv_grp_in_az = scv_az_plane >= scv_tile_el0 &&
+      {{(END_W - GBF_LV_LINE_W) {1'b0}}, scv_az_plane} < scv_grp_el_end;
+  assign scv_grp_in_el = scv_el_plane >= scv_tile_az0 &&
+      {{(END_W - GBF_LV_LINE_W) {1'b0}}, scv_el_plane} < scv_grp_az_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scv_span_valid <= 1'b0;
       scv_span_set <= 1'b0;
-      scv_az_span <= 64'd0;
-      scv_el_span <= 64'd0;
+      scv_az_span <= NO_LINES;
+      scv_el_span <= NO_LINES;
     end else begin
       scv_span_valid <= scv_look_valid && !seq_vol_start;
       scv_span_set <= scv_look_set;
       scv_az_span <= scv_grp_in_az ?
-          ~({64{1'b1}} << scv_grp_az_end) & ({64{1'b1}} << scv_geom[5:0]) : 64'd0;
+          ~(ALL_LINES << scv_grp_az_end) & (ALL_LINES << scv_tile_az0) : NO_LINES;
       scv_el_span <= scv_grp_in_el ?
-          ~({64{1'b1}} << scv_grp_el_end) & ({64{1'b1}} << scv_geom[11:6]) : 64'd0;
+          ~(ALL_LINES << scv_grp_el_end) & (ALL_LINES << scv_tile_el0) : NO_LINES;
     end
   end
 
   // Set or clear the lines as the header bit went
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scv_f_az_valid <= 64'd0;
-      scv_f_el_valid <= 64'd0;
+      scv_f_az_valid <= NO_LINES;
+      scv_f_el_valid <= NO_LINES;
     end else if (seq_vol_start) begin
-      scv_f_az_valid <= 64'd0;
-      scv_f_el_valid <= 64'd0;
+      scv_f_az_valid <= NO_LINES;
+      scv_f_el_valid <= NO_LINES;
     end else if (scv_span_valid) begin
       if (scv_span_set) begin
         scv_f_az_valid <= scv_f_az_valid | scv_az_span;
@@ -377,29 +397,28 @@ module gbf_scv (
       scv_fill_buf <= 1'b0;
       scv_conv_buf <= 1'b1;
       scv_busy <= 1'b0;
-      scv_vol_count <= 16'd0;
-      scv_drop_count <= 16'd0;
-      scv_c_grid <= 14'd0;
-      scv_c_nappes <= 10'd0;
-      scv_c_r0 <= 16'd0;
-      scv_c_nscale <= 16'd0;
-      scv_c_az_x0 <= 24'd0;
-      scv_c_az_pixel <= 16'd0;
-      scv_c_az_a0 <= 19'd0;
-      scv_c_az_lscale <= 16'd0;
-      scv_c_el_x0 <= 24'd0;
-      scv_c_el_z0 <= 24'd0;
-      scv_c_el_pixel <= 16'd0;
-      scv_c_el_a0 <= 19'd0;
-      scv_c_el_lscale <= 16'd0;
-      scv_c_az_valid <= 64'd0;
-      scv_c_el_valid <= 64'd0;
+      scv_vol_count <= {GBF_LV_COUNT_W{1'b0}};
+      scv_c_grid <= {`GBF_GRID_W{1'b0}};
+      scv_c_nappes <= {`GBF_NAPPES_W{1'b0}};
+      scv_c_r0 <= {`GBF_RADIUS_W{1'b0}};
+      scv_c_nscale <= {`GBF_LV_SCALE_W{1'b0}};
+      scv_c_az_x0 <= {POS_W{1'b0}};
+      scv_c_az_pixel <= {PITCH_W{1'b0}};
+      scv_c_az_a0 <= {`GBF_LV_ANGLE_W{1'b0}};
+      scv_c_az_lscale <= {`GBF_LV_SCALE_W{1'b0}};
+      scv_c_el_x0 <= {POS_W{1'b0}};
+      scv_c_el_z0 <= {POS_W{1'b0}};
+      scv_c_el_pixel <= {PITCH_W{1'b0}};
+      scv_c_el_a0 <= {`GBF_LV_ANGLE_W{1'b0}};
+      scv_c_el_lscale <= {`GBF_LV_SCALE_W{1'b0}};
+      scv_c_az_valid <= NO_LINES;
+      scv_c_el_valid <= NO_LINES;
     end else begin
       if (scv_take) begin
         scv_fill_buf <= !scv_fill_buf;
         scv_conv_buf <= scv_fill_buf;
         scv_busy <= 1'b1;
-        scv_vol_count <= scv_vol_count + 16'd1;
+        scv_vol_count <= scv_vol_count + COUNT_ONE;
         scv_c_grid <= scv_f_grid;
         scv_c_nappes <= scv_f_nappes;
         scv_c_r0 <= scv_f_r0;
@@ -418,9 +437,20 @@ module gbf_scv (
       end else if (scv_last_xfer) begin
         scv_busy <= 1'b0;
       end
-      if (scv_drop && scv_drop_count != 16'hFFFF) scv_drop_count <= scv_drop_count + 16'd1;
     end
   end
+
+  // Count dropped volumes
+  gbf_sat_count #(
+      .WIDTH (GBF_LV_COUNT_W),
+      .STEP_W(1)
+  ) u_drop_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (scv_drop),
+      .count(scv_drop_count)
+  );
 
   // Walk the pixels of both planes
   assign scv_issue = scv_issuing && scv_reserved != FIFO_FULL;
@@ -445,23 +475,23 @@ module gbf_scv (
       scv_plane <= 1'b0;
       scv_px <= {PIX_W{1'b0}};
       scv_py <= {PIX_W{1'b0}};
-      scv_px_x <= {{(COORD_W - 24) {scv_f_az_x0[23]}}, scv_f_az_x0};
-      scv_px_z <= {{(COORD_W - 24) {scv_f_az_z0[23]}}, scv_f_az_z0};
+      scv_px_x <= {{(COORD_W - POS_W) {scv_f_az_x0[POS_W-1]}}, scv_f_az_x0};
+      scv_px_z <= {{(COORD_W - POS_W) {scv_f_az_z0[POS_W-1]}}, scv_f_az_z0};
     end else if (scv_issue) begin
       if (scv_px != PIX_LAST) begin
-        scv_px   <= scv_px + 9'd1;
-        scv_px_x <= scv_px_x + {{(COORD_W - 16) {1'b0}}, scv_pitch};
+        scv_px   <= scv_px + PIX_ONE;
+        scv_px_x <= scv_px_x + {{(COORD_W - PITCH_W) {1'b0}}, scv_pitch};
       end else if (scv_py != PIX_LAST) begin
         scv_px   <= {PIX_W{1'b0}};
-        scv_py   <= scv_py + 9'd1;
-        scv_px_x <= {{(COORD_W - 24) {scv_next_x0[23]}}, scv_next_x0};
-        scv_px_z <= scv_px_z + {{(COORD_W - 16) {1'b0}}, scv_pitch};
+        scv_py   <= scv_py + PIX_ONE;
+        scv_px_x <= {{(COORD_W - POS_W) {scv_next_x0[POS_W-1]}}, scv_next_x0};
+        scv_px_z <= scv_px_z + {{(COORD_W - PITCH_W) {1'b0}}, scv_pitch};
       end else if (!scv_plane && TWO_PLANES != 0) begin
         scv_px <= {PIX_W{1'b0}};
         scv_py <= {PIX_W{1'b0}};
         scv_plane <= 1'b1;
-        scv_px_x <= {{(COORD_W - 24) {scv_c_el_x0[23]}}, scv_c_el_x0};
-        scv_px_z <= {{(COORD_W - 24) {scv_c_el_z0[23]}}, scv_c_el_z0};
+        scv_px_x <= {{(COORD_W - POS_W) {scv_c_el_x0[POS_W-1]}}, scv_c_el_x0};
+        scv_px_z <= {{(COORD_W - POS_W) {scv_c_el_z0[POS_W-1]}}, scv_c_el_z0};
       end else begin
         scv_issuing <= 1'b0;
       end
@@ -485,8 +515,8 @@ module gbf_scv (
       .cfg_r0        (scv_c_r0),
       .cfg_nscale    (scv_c_nscale),
       .cfg_nappes    (scv_c_nappes),
-      .cfg_az_lines  (scv_c_grid[6:0]),
-      .cfg_el_lines  (scv_c_grid[13:7]),
+      .cfg_az_lines  (scv_c_grid[GBF_GRID_AZ_LSB+:GBF_LINE_W]),
+      .cfg_el_lines  (scv_c_grid[GBF_GRID_EL_LSB+:GBF_LINE_W]),
       .pix_valid     (scv_issue),
       .pix_x         (scv_px_x),
       .pix_z         (scv_px_z),
@@ -504,8 +534,8 @@ module gbf_scv (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_nappes    (scv_c_nappes),
-      .cfg_az_lines  (scv_c_grid[6:0]),
-      .cfg_el_lines  (scv_c_grid[13:7]),
+      .cfg_az_lines  (scv_c_grid[GBF_GRID_AZ_LSB+:GBF_LINE_W]),
+      .cfg_el_lines  (scv_c_grid[GBF_GRID_EL_LSB+:GBF_LINE_W]),
       .cfg_az_valid  (scv_c_az_valid),
       .cfg_el_valid  (scv_c_el_valid),
       .map_valid     (map_valid),
@@ -596,43 +626,39 @@ module gbf_scv (
       );
     end else begin : g_no_el
       wire unused_el = &{1'b0, cap_el_we, cap_el_line};
-      assign scv_el_v00 = 8'd0;
-      assign scv_el_v01 = 8'd0;
-      assign scv_el_v10 = 8'd0;
-      assign scv_el_v11 = 8'd0;
+      assign scv_el_v00 = {GBF_VOX_W{1'b0}};
+      assign scv_el_v01 = {GBF_VOX_W{1'b0}};
+      assign scv_el_v10 = {GBF_VOX_W{1'b0}};
+      assign scv_el_v11 = {GBF_VOX_W{1'b0}};
     end
   endgenerate
 
   // Output FIFO
-  assign scv_head = scv_fifo[scv_fifo_rd];
   assign scv_pop = m_axis_tvalid && m_axis_tready;
-  assign scv_last_xfer = scv_pop && scv_head[8+TAG_FINAL];
+  assign scv_head_tag = scv_head[GBF_VOX_W+:TAG_W];
+  assign scv_last_xfer = scv_pop && scv_head_tag[TAG_FINAL];
 
-  always @(posedge clk) begin
-    if (pix_valid) scv_fifo[scv_fifo_wr] <= {pix_tag, pix_data};
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scv_fifo_wr <= {FIFO_AW{1'b0}};
-      scv_fifo_rd <= {FIFO_AW{1'b0}};
-      scv_fifo_count <= {(FIFO_AW + 1) {1'b0}};
-    end else begin
-      if (pix_valid) scv_fifo_wr <= scv_fifo_wr + 1'b1;
-      if (scv_pop) scv_fifo_rd <= scv_fifo_rd + 1'b1;
-      if (pix_valid && !scv_pop) scv_fifo_count <= scv_fifo_count + 1'b1;
-      else if (!pix_valid && scv_pop) scv_fifo_count <= scv_fifo_count - 1'b1;
-    end
-  end
+  gbf_fifo #(
+      .WIDTH (ENTRY_W),
+      .ADDR_W(FIFO_AW)
+  ) u_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (pix_valid),
+      .wr_data({pix_tag, pix_data}),
+      .rd_en  (scv_pop),
+      .rd_data(scv_head),
+      .level  (scv_fifo_count)
+  );
 
   // Gate the valid with the reset itself, so that nothing is offered before
   // the first clock edge of a reset that was asserted without a clock.
   assign m_axis_tvalid = rst_n && scv_fifo_count != {(FIFO_AW + 1) {1'b0}};
-  assign m_axis_tdata  = scv_head[7:0];
-  assign m_axis_tlast  = scv_head[8+TAG_LAST];
-  assign m_axis_tuser  = scv_head[8+TAG_USER];
-  assign m_axis_tid    = scv_head[8+TAG_EL];
-  assign scv_status    = {scv_vol_count, 15'd0, scv_busy};
-  assign scv_dropped   = scv_drop_count;
+  assign m_axis_tdata = scv_head[0+:GBF_VOX_W];
+  assign m_axis_tlast = scv_head_tag[TAG_LAST];
+  assign m_axis_tuser = scv_head_tag[TAG_USER];
+  assign m_axis_tid = scv_head_tag[TAG_EL];
+  assign scv_status = {scv_vol_count, {(`GBF_AXIL_DATA_W - GBF_LV_COUNT_W - 1) {1'b0}}, scv_busy};
+  assign scv_dropped = scv_drop_count;
 
 endmodule
