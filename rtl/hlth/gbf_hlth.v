@@ -41,15 +41,34 @@ module gbf_hlth (
   localparam integer X_W = GBF_RAW_W;
   localparam integer PAIRS = (P + 1) / 2;
   localparam integer PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
-  localparam integer SCAN_W = PAIR_W + 3;
+  localparam integer GROUP_W = `GBF_WORD_GROUP_W;
+  localparam integer LANE_W = `GBF_LANE_W;
+  localparam integer SCAN_W = PAIR_W + GROUP_W;
   localparam integer SCAN_STEPS = PAIRS * GBF_GROUPS;
   localparam [SCAN_W-1:0] SCAN_LAST = SCAN_STEPS[SCAN_W-1:0] - 1'b1;
   localparam integer WORDS = NCH / LANES;
-  localparam integer MASK_WORDS = NCH / 32;
-  localparam [5:0] MASK_LIMIT = MASK_WORDS[5:0];
-  localparam [4:0] DRAIN = 5'd16;
-  localparam [15:0] LOST_MAX = 16'hFFFF;
-  localparam [10:0] CHANNELS = NCH[10:0];
+  localparam integer DATA_W = `GBF_AXIL_DATA_W;
+  localparam integer ADDR_W = `GBF_AXIL_ADDR_W;
+  localparam integer MASK_WORDS = NCH / DATA_W;
+  localparam integer MASK_WORD_LSB = 2;
+  localparam integer MASK_WORD_W = 5;
+  localparam integer MASK_PAGE_LSB = MASK_WORD_LSB + MASK_WORD_W;
+  localparam [MASK_WORD_W:0] MASK_LIMIT = MASK_WORDS[MASK_WORD_W:0];
+  localparam integer SEL_PORT_W = `GBF_LINK_SEL_W;
+  localparam integer SEL_W = SEL_PORT_W + GROUP_W + LANE_W;
+  localparam [SEL_W:0] CHANNELS = NCH[SEL_W:0];
+  localparam integer DRAIN_W = 5;
+  localparam [DRAIN_W-1:0] DRAIN = 16;
+  localparam [DRAIN_W-1:0] DRAIN_ONE = 1;
+  localparam integer LOST_W = 16;
+  localparam integer WORD_W = GBF_REC_INDEX_W;
+  localparam [WORD_W-1:0] PAIR_STEP = GBF_GROUPS[WORD_W-1:0];
+  localparam integer FAIL_BITS_W = $clog2(2 * LANES + 1);
+  localparam integer FAILURES_W = 11;
+  localparam integer CLEAN_W = 16;
+  localparam [GBF_HC_K_W-1:0] K_MIN = 4;
+  localparam [GBF_HC_K_W-1:0] K_MAX = 13;
+  localparam [`GBF_SLOTS_W-1:0] SLOTS_ONE = 1;
 
   integer port;
   integer word;
@@ -57,20 +76,20 @@ module gbf_hlth (
 
   // Window and limits of the working set
   wire [GBF_HC_K_W-1:0] cfg_k = cfg_hlth[GBF_HC_K_LSB+:GBF_HC_K_W];
-  wire [3:0] win_k = (cfg_k < 4'd4) ? 4'd4 : (cfg_k > 4'd13) ? 4'd13 : cfg_k;
-  wire [3:0] win_shift = win_k - 4'd4;
+  wire [GBF_HC_K_W-1:0] win_k = (cfg_k < K_MIN) ? K_MIN : (cfg_k > K_MAX) ? K_MAX : cfg_k;
+  wire [GBF_HC_K_W-1:0] win_shift = win_k - K_MIN;
   reg [GBF_SLOT_W-1:0] win_first;
   reg [`GBF_SLOTS_W-1:0] win_slots;
   reg [GBF_HL_W-1:0] limits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_first <= 9'd0;
-      win_slots <= 10'd1;
+      win_first <= {GBF_SLOT_W{1'b0}};
+      win_slots <= SLOTS_ONE;
       limits <= {GBF_HL_W{1'b0}};
     end else begin
       win_first <= cfg_hlth[GBF_HC_START_LSB+:GBF_SLOT_W];
-      win_slots <= 10'd1 << win_shift;
+      win_slots <= SLOTS_ONE << win_shift;
       limits[GBF_HL_MEAN_LSB+:GBF_HS_SUM_W] <= {
         {(GBF_HS_SUM_W - GBF_HC_MEAN_W) {1'b0}}, cfg_hlth[GBF_HC_MEAN_LSB+:GBF_HC_MEAN_W]
       } << win_shift;
@@ -89,22 +108,24 @@ module gbf_hlth (
   wire wr_ctrl = hlth_wr && hlth_wr_addr == GBF_R_HLTH_CTRL;
   wire wr_clear = hlth_wr && hlth_wr_addr == GBF_R_HLTH_CLEAR;
   wire wr_sel = hlth_wr && hlth_wr_addr == GBF_R_HLTH_SEL;
-  wire wr_hmask = hlth_wr && hlth_wr_addr[11:7] == GBF_R_HMASK[11:7] &&
-      {1'b0, hlth_wr_addr[6:2]} < MASK_LIMIT;
+  wire [MASK_WORD_W-1:0] wr_mask_word = hlth_wr_addr[MASK_WORD_LSB+:MASK_WORD_W];
+  wire [MASK_WORD_W-1:0] rd_mask_word = hlth_rd_addr[MASK_WORD_LSB+:MASK_WORD_W];
+  wire wr_hmask = hlth_wr && hlth_wr_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_HMASK[ADDR_W-1:MASK_PAGE_LSB] &&
+      {1'b0, wr_mask_word} < MASK_LIMIT;
   wire clear_all = wr_clear && hlth_wr_data[GBF_HLTH_CLEAR_MASK];
   wire clear_lost = wr_clear && hlth_wr_data[GBF_HLTH_CLEAR_LOST];
   reg check_enable;
-  reg [9:0] stat_sel;
+  reg [SEL_W-1:0] stat_sel;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_enable <= 1'b0;
-      stat_sel <= 10'd0;
+      stat_sel <= {SEL_W{1'b0}};
     end else begin
       if (wr_ctrl && hlth_wr_mask[GBF_HLTH_CTRL_ENABLE]) begin
         check_enable <= hlth_wr_data[GBF_HLTH_CTRL_ENABLE];
       end
-      if (wr_sel) stat_sel <= (stat_sel & ~hlth_wr_mask[9:0]) | (hlth_wr_data[9:0]);
+      if (wr_sel) stat_sel <= (stat_sel & ~hlth_wr_mask[SEL_W-1:0]) | (hlth_wr_data[SEL_W-1:0]);
     end
   end
 
@@ -117,7 +138,7 @@ module gbf_hlth (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_active_d <= 1'b0;
-      evt_id <= 8'd0;
+      evt_id <= {GBF_EVT_ID_W{1'b0}};
       acc_bank <= 1'b0;
     end else begin
       evt_active_d <= seq_evt_active;
@@ -165,7 +186,7 @@ module gbf_hlth (
           .port_idle      (port_idle[port_index]),
           .scan_en        (scan_port[port_index]),
           .scan_bank      (check_bank),
-          .scan_group     (scan_count[2:0]),
+          .scan_group     (scan_count[GROUP_W-1:0]),
           .scan_fail      (port_fail[LANES*port_index+:LANES]),
           .scan_reason    (port_reason[LANES*RW*port_index+:LANES*RW]),
           .host_req       (host_req[port_index]),
@@ -181,7 +202,7 @@ module gbf_hlth (
   // Run the check a fixed time after the event completes, when every fold
   // of the event has landed, two ports at a time. The clean flags are taken
   // a clock late, so that a verdict in the last clock of the event counts.
-  reg [4:0] drain;
+  reg [DRAIN_W-1:0] drain;
   reg check_on;
   reg [GBF_EVT_ID_W-1:0] check_evt;
   reg [P-1:0] check_clean;
@@ -199,9 +220,9 @@ module gbf_hlth (
       check_busy <= 1'b0;
       check_bank <= 1'b0;
       check_on <= 1'b0;
-      check_evt <= 8'd0;
+      check_evt <= {GBF_EVT_ID_W{1'b0}};
       check_clean <= {P{1'b0}};
-      drain <= 5'd0;
+      drain <= {DRAIN_W{1'b0}};
       scan_on <= 1'b0;
       scan_count <= {SCAN_W{1'b0}};
       scan_valid_a <= 1'b0;
@@ -215,10 +236,10 @@ module gbf_hlth (
         check_on <= check_enable;
         check_evt <= evt_id;
         drain <= DRAIN;
-      end else if (drain != 5'd0) begin
+      end else if (drain != {DRAIN_W{1'b0}}) begin
         if (drain == DRAIN) check_clean <= port_clean;
-        drain   <= drain - 5'd1;
-        scan_on <= drain == 5'd1;
+        drain   <= drain - DRAIN_ONE;
+        scan_on <= drain == DRAIN_ONE;
       end else if (scan_last) begin
         scan_on <= 1'b0;
       end
@@ -240,7 +261,7 @@ module gbf_hlth (
     for (port_index = 0; port_index < P; port_index = port_index + 1) begin : g_scan
       localparam integer PAIR_INDEX = port_index / 2;
       localparam [PAIR_W-1:0] PAIR = PAIR_INDEX[PAIR_W-1:0];
-      assign scan_port[port_index] = scan_on && scan_count[SCAN_W-1:3] == PAIR;
+      assign scan_port[port_index] = scan_on && scan_count[SCAN_W-1:GROUP_W] == PAIR;
     end
   endgenerate
 
@@ -262,35 +283,35 @@ module gbf_hlth (
   end
 
   // Locate the two checked words
-  wire [11:0] word_low = {
-    {(12 - SCAN_W - 1) {1'b0}}, scan_count_b[SCAN_W-1:3], 1'b0, scan_count_b[2:0]
+  wire [WORD_W-1:0] word_low = {
+    {(WORD_W - SCAN_W - 1) {1'b0}}, scan_count_b[SCAN_W-1:GROUP_W], 1'b0, scan_count_b[GROUP_W-1:0]
   };
-  wire [11:0] word_high = word_low + 12'd8;
+  wire [WORD_W-1:0] word_high = word_low + PAIR_STEP;
   reg [NCH-1:0] fail_set;
 
   always @(*) begin
     fail_set = {NCH{1'b0}};
     for (word = 0; word < WORDS; word = word + 1) begin
-      if (word_low == word[11:0]) fail_set[LANES*word+:LANES] = fail_pair[0+:LANES];
-      if (word_high == word[11:0]) fail_set[LANES*word+:LANES] = fail_pair[LANES+:LANES];
+      if (word_low == word[WORD_W-1:0]) fail_set[LANES*word+:LANES] = fail_pair[0+:LANES];
+      if (word_high == word[WORD_W-1:0]) fail_set[LANES*word+:LANES] = fail_pair[LANES+:LANES];
     end
   end
 
   // Count the failures of the check
-  reg [ 4:0] fail_bits;
-  reg [10:0] check_failures;
+  reg [FAIL_BITS_W-1:0] fail_bits;
+  reg [ FAILURES_W-1:0] check_failures;
 
   always @(*) begin
-    fail_bits = 5'd0;
+    fail_bits = {FAIL_BITS_W{1'b0}};
     for (word = 0; word < 2 * LANES; word = word + 1) begin
-      fail_bits = fail_bits + {4'd0, fail_pair[word]};
+      fail_bits = fail_bits + {{(FAIL_BITS_W - 1) {1'b0}}, fail_pair[word]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) check_failures <= 11'd0;
-    else if (evt_done) check_failures <= 11'd0;
-    else check_failures <= check_failures + {6'd0, fail_bits};
+    if (!rst_n) check_failures <= {FAILURES_W{1'b0}};
+    else if (evt_done) check_failures <= {FAILURES_W{1'b0}};
+    else check_failures <= check_failures + {{(FAILURES_W - FAIL_BITS_W) {1'b0}}, fail_bits};
   end
 
   // Health mask. Failures found before the next event wait for its start.
@@ -304,7 +325,9 @@ module gbf_hlth (
   always @(*) begin
     clear_bits = {NCH{clear_all}};
     for (word = 0; word < MASK_WORDS; word = word + 1) begin
-      if (wr_hmask && hlth_wr_addr[6:2] == word[4:0]) clear_bits[32*word+:32] = hlth_wr_data;
+      if (wr_hmask && wr_mask_word == word[MASK_WORD_W-1:0]) begin
+        clear_bits[DATA_W*word+:DATA_W] = hlth_wr_data;
+      end
     end
   end
 
@@ -332,15 +355,15 @@ module gbf_hlth (
 
   // Records
   wire [`GBF_HLTH_LOST_W-1:0] rec_lost;
-  reg [15:0] lost;
+  wire [LOST_W-1:0] lost;
 
   gbf_hlth_rec u_rec (
       .clk           (clk),
       .rst_n         (rst_n),
       .rec_fail      (fail_pair),
       .rec_reason    (reason_pair),
-      .rec_base_low  ({word_low[8:0], 3'd0}),
-      .rec_base_high ({word_high[8:0], 3'd0}),
+      .rec_base_low  ({word_low[WORD_W-LANE_W-1:0], {LANE_W{1'b0}}}),
+      .rec_base_high ({word_high[WORD_W-LANE_W-1:0], {LANE_W{1'b0}}}),
       .rec_evt_id    (check_evt),
       .hlth_rec_valid(hlth_rec_valid),
       .hlth_rec_ready(hlth_rec_ready),
@@ -350,35 +373,35 @@ module gbf_hlth (
 
   assign hlth_rec_lost = rec_lost;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost <= 16'd0;
-    end else if (clear_lost) begin
-      lost <= {11'd0, rec_lost};
-    end else if (lost > LOST_MAX - {11'd0, rec_lost}) begin
-      lost <= LOST_MAX;
-    end else begin
-      lost <= lost + {11'd0, rec_lost};
-    end
-  end
+  // Count the records lost
+  gbf_sat_count #(
+      .WIDTH (LOST_W),
+      .STEP_W(`GBF_HLTH_LOST_W)
+  ) u_lost (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear_lost),
+      .step (rec_lost),
+      .count(lost)
+  );
 
   // Status of the last check
-  reg [            15:0] status_clean;
-  reg [            10:0] status_failures;
+  reg [     CLEAN_W-1:0] status_clean;
+  reg [  FAILURES_W-1:0] status_failures;
   reg [GBF_EVT_ID_W-1:0] status_evt;
   reg                    last_bank;
   reg                    checked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_clean <= 16'd0;
-      status_failures <= 11'd0;
-      status_evt <= 8'd0;
+      status_clean <= {CLEAN_W{1'b0}};
+      status_failures <= {FAILURES_W{1'b0}};
+      status_evt <= {GBF_EVT_ID_W{1'b0}};
       last_bank <= 1'b0;
       checked <= 1'b0;
     end else if (check_end) begin
-      status_clean <= {{(16 - P) {1'b0}}, check_clean};
-      status_failures <= check_failures + {6'd0, fail_bits};
+      status_clean <= {{(CLEAN_W - P) {1'b0}}, check_clean};
+      status_failures <= check_failures + {{(FAILURES_W - FAIL_BITS_W) {1'b0}}, fail_bits};
       status_evt <= check_evt;
       last_bank <= check_bank;
       checked <= 1'b1;
@@ -398,14 +421,14 @@ module gbf_hlth (
 
   generate
     for (port_index = 0; port_index < P; port_index = port_index + 1) begin : g_host
-      localparam [3:0] PORT_ID = port_index;
-      assign host_req[port_index] = snap_read && stat_sel[9:6] == PORT_ID;
+      localparam [SEL_PORT_W-1:0] PORT_ID = port_index;
+      assign host_req[port_index] = snap_read && stat_sel[SEL_W-1:GROUP_W+LANE_W] == PORT_ID;
     end
   endgenerate
 
   always @(*) begin
-    snap_addr = {last_bank, stat_sel[5:3]};
-    snap_lane = stat_sel[2:0];
+    snap_addr = {last_bank, stat_sel[LANE_W+:GROUP_W]};
+    snap_lane = stat_sel[0+:LANE_W];
     snap_data = {MW{1'b0}};
     for (port = 0; port < P; port = port + 1) begin
       if (host_valid[port]) snap_data = snap_data | host_data[MW*port+:MW];
@@ -431,24 +454,32 @@ module gbf_hlth (
   wire [GBF_HS_SUM_W-1:0] snap_sum = snap[GBF_HS_SUM_LSB+:GBF_HS_SUM_W];
 
   always @(*) begin
-    hlth_rd_value = 32'd0;
+    hlth_rd_value = {DATA_W{1'b0}};
     read_word = 0;
     case (hlth_rd_addr)
-      GBF_R_HLTH_CTRL: hlth_rd_value = {31'd0, check_enable};
-      GBF_R_HLTH_STATUS:
-      hlth_rd_value = {snap_request || snap_wait, 4'd0, status_failures, status_clean};
-      GBF_R_HLTH_LOST: hlth_rd_value = {16'd0, lost};
-      GBF_R_HLTH_SEL: hlth_rd_value = {22'd0, stat_sel};
-      GBF_R_HLTH_SUM: hlth_rd_value = {{(32 - GBF_HS_SUM_W) {snap_sum[GBF_HS_SUM_W-1]}}, snap_sum};
-      GBF_R_HLTH_ENERGY: hlth_rd_value = {4'd0, snap[GBF_HS_ENERGY_LSB+:GBF_HS_ENERGY_W]};
-      GBF_R_HLTH_SAT: hlth_rd_value = {18'd0, snap[GBF_HS_SAT_LSB+:GBF_HS_SAT_W]};
-      GBF_R_HLTH_STUCK:
-      hlth_rd_value = {2'd0, snap[GBF_HS_ONE_LSB+:X_W], 2'd0, snap[GBF_HS_ZERO_LSB+:X_W]};
-      GBF_R_HLTH_EVENT: hlth_rd_value = {24'd0, status_evt};
+      GBF_R_HLTH_CTRL: hlth_rd_value[GBF_HLTH_CTRL_ENABLE] = check_enable;
+      GBF_R_HLTH_STATUS: begin
+        hlth_rd_value[GBF_HLTH_ST_LOADING] = snap_request || snap_wait;
+        hlth_rd_value[CLEAN_W+:FAILURES_W] = status_failures;
+        hlth_rd_value[0+:CLEAN_W] = status_clean;
+      end
+      GBF_R_HLTH_LOST: hlth_rd_value[0+:LOST_W] = lost;
+      GBF_R_HLTH_SEL: hlth_rd_value[0+:SEL_W] = stat_sel;
+      GBF_R_HLTH_SUM:
+      hlth_rd_value = {{(DATA_W - GBF_HS_SUM_W) {snap_sum[GBF_HS_SUM_W-1]}}, snap_sum};
+      GBF_R_HLTH_ENERGY:
+      hlth_rd_value[0+:GBF_HS_ENERGY_W] = snap[GBF_HS_ENERGY_LSB+:GBF_HS_ENERGY_W];
+      GBF_R_HLTH_SAT: hlth_rd_value[0+:GBF_HS_SAT_W] = snap[GBF_HS_SAT_LSB+:GBF_HS_SAT_W];
+      GBF_R_HLTH_STUCK: begin
+        hlth_rd_value[DATA_W/2+:X_W] = snap[GBF_HS_ONE_LSB+:X_W];
+        hlth_rd_value[0+:X_W] = snap[GBF_HS_ZERO_LSB+:X_W];
+      end
+      GBF_R_HLTH_EVENT: hlth_rd_value[0+:GBF_EVT_ID_W] = status_evt;
       default: begin
         for (read_word = 0; read_word < MASK_WORDS; read_word = read_word + 1) begin
-          if (hlth_rd_addr[11:7] == GBF_R_HMASK[11:7] && hlth_rd_addr[6:2] == read_word[4:0]) begin
-            hlth_rd_value = mask[32*read_word+:32];
+          if (hlth_rd_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_HMASK[ADDR_W-1:MASK_PAGE_LSB] &&
+              rd_mask_word == read_word[MASK_WORD_W-1:0]) begin
+            hlth_rd_value = mask[DATA_W*read_word+:DATA_W];
           end
         end
       end

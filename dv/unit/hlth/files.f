@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/gbf_ram_1r1w_macro.v
 rtl/common/gbf_ram_1r1w.v
+rtl/common/gbf_sat_count.v
 rtl/hlth/gbf_hlth_rec.v
 rtl/hlth/gbf_hlth_port.v
 rtl/hlth/gbf_hlth.v
