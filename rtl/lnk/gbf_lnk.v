@@ -27,7 +27,7 @@ module gbf_lnk (
     output wire                                    lnk_rec_valid,
     input  wire                                    lnk_rec_ready,
     output wire [                  `GBF_REC_W-1:0] lnk_rec_data,
-    output reg  [                `GBF_COUNT_W-1:0] lnk_rec_lost,
+    output wire [                `GBF_COUNT_W-1:0] lnk_rec_lost,
     input  wire [             `GBF_LINK_SEL_W-1:0] reg_link_sel,
     output reg  [            `GBF_LINK_STAT_W-1:0] lnk_stat_good,
     output reg  [            `GBF_LINK_STAT_W-1:0] lnk_stat_erased,
@@ -356,7 +356,6 @@ module gbf_lnk (
   );
 
   // Count the records dropped at the ports
-  localparam [GBF_LNK_COUNT_W-1:0] LOST_MAX = {GBF_LNK_COUNT_W{1'b1}};
   reg     [LOST_NOW_W-1:0] lnk_lost_now;
   integer                  lost_port;
 
@@ -367,15 +366,16 @@ module gbf_lnk (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lnk_rec_lost <= {GBF_LNK_COUNT_W{1'b0}};
-    end else if (lnk_lost_now != {LOST_NOW_W{1'b0}}) begin
-      if (lnk_rec_lost > LOST_MAX - {{(GBF_LNK_COUNT_W - LOST_NOW_W) {1'b0}}, lnk_lost_now})
-        lnk_rec_lost <= LOST_MAX;
-      else lnk_rec_lost <= lnk_rec_lost + {{(GBF_LNK_COUNT_W - LOST_NOW_W) {1'b0}}, lnk_lost_now};
-    end
-  end
+  gbf_sat_count #(
+      .WIDTH (GBF_LNK_COUNT_W),
+      .STEP_W(LOST_NOW_W)
+  ) u_rec_lost (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (lnk_lost_now),
+      .count(lnk_rec_lost)
+  );
 
   // Counters of the selected port
   integer port;

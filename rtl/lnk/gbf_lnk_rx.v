@@ -96,8 +96,8 @@ module gbf_lnk_rx #(
     end
   endfunction
 
-  localparam [32*GBF_LNK_W-1:0] CRC_DATA_MASK = crc_data_masks(GBF_LNK_W);
-  localparam [32*32-1:0] CRC_STATE_MASK = crc_state_masks(32);
+  localparam [GBF_LNK_CRC_W*GBF_LNK_W-1:0] CRC_DATA_MASK = crc_data_masks(GBF_LNK_W);
+  localparam [GBF_LNK_CRC_W*GBF_LNK_CRC_W-1:0] CRC_STATE_MASK = crc_state_masks(GBF_LNK_CRC_W);
 
   // Input register. The two input stages have no reset, so that a word taken
   // in the first clock after lnk_rst_n rises reaches the frame logic just as
@@ -129,7 +129,7 @@ module gbf_lnk_rx #(
       (lnk_port_s1 != PORT_ID) || (lnk_index_s1[GBF_LNK_SMP_W-1:0] != {GBF_LNK_SMP_W{1'b0}}) ||
       (lnk_index_s1[GBF_HDR_INDEX_W-1:GBF_IDX_W-1] != {(GBF_HDR_INDEX_W - GBF_IDX_W + 1){1'b0}}) || (lnk_length_s1 != {{(GBF_HDR_LEN_W - GBF_LNK_WORD_W){1'b0}}, FRAME_WORDS}) ||
       (lnk_data_s1[GBF_HDR_LEN_LSB-1:0] != {GBF_HDR_LEN_LSB{1'b0}});
-  wire lnk_trl_bad_s1 = (lnk_data_s1[GBF_HDR_TYPE_LSB-1:32] != {(GBF_HDR_TYPE_LSB - 32) {1'b0}});
+  wire lnk_trl_bad_s1 = (lnk_data_s1[GBF_HDR_TYPE_LSB-1:GBF_LNK_CRC_W] != {(GBF_HDR_TYPE_LSB - GBF_LNK_CRC_W) {1'b0}});
 
   // CRC terms of the two word halves
   wire [GBF_LNK_CRC_W-1:0] lnk_term_lo_s1;
@@ -137,7 +137,7 @@ module gbf_lnk_rx #(
 
   genvar crc_bit;
   generate
-    for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin : g_term
+    for (crc_bit = 0; crc_bit < GBF_LNK_CRC_W; crc_bit = crc_bit + 1) begin : g_term
       assign lnk_term_lo_s1[crc_bit] = ^(lnk_data_s1[HALF_W-1:0] &
           CRC_DATA_MASK[crc_bit*GBF_LNK_W+:HALF_W]);
       assign lnk_term_hi_s1[crc_bit] = ^(lnk_data_s1[GBF_LNK_W-1:HALF_W] &
@@ -193,8 +193,8 @@ module gbf_lnk_rx #(
   wire [GBF_LNK_CRC_W-1:0] lnk_crc_next = lnk_crc_carry ^ lnk_term_lo_s2 ^ lnk_term_hi_s2;
 
   generate
-    for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin : g_carry
-      assign lnk_crc_carry[crc_bit] = ^(lnk_crc_base & CRC_STATE_MASK[crc_bit*32+:32]);
+    for (crc_bit = 0; crc_bit < GBF_LNK_CRC_W; crc_bit = crc_bit + 1) begin : g_carry
+      assign lnk_crc_carry[crc_bit] = ^(lnk_crc_base & CRC_STATE_MASK[crc_bit*GBF_LNK_CRC_W+:GBF_LNK_CRC_W]);
     end
   endgenerate
   wire lnk_crc_ok = ((lnk_crc ^ CRC_INIT) == lnk_data_s2[GBF_LNK_CRC_W-1:0]);

@@ -2,6 +2,7 @@
 rtl/common/gbf_rst_sync.v
 rtl/common/gbf_sync2.v
 rtl/common/gbf_afifo.v
+rtl/common/gbf_sat_count.v
 rtl/lnk/gbf_lnk_rx.v
 rtl/lnk/gbf_lnk_port.v
 rtl/lnk/gbf_lnk_rec.v
