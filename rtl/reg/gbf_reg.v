@@ -139,16 +139,40 @@ module gbf_reg (
   `include "gbf_formats.vh"
   `include "gbf_regs.vh"
 
-  localparam integer CHMASK_WORDS = GBF_N_CH / 32;
-  localparam [5:0] CHMASK_LIMIT = CHMASK_WORDS[5:0];
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
-  localparam [7:0] BUILD_COLS = GBF_COLS[7:0];
-  localparam [7:0] BUILD_ROWS = GBF_ROWS[7:0];
-  localparam [15:0] BUILD_DEPTH = GBF_D[15:0];
-  localparam [31:0] BUILD_VALUE = {BUILD_DEPTH, BUILD_ROWS, BUILD_COLS};
-  localparam [`GBF_COUNT_W-1:0] SATURATED = {`GBF_COUNT_W{1'b1}};
-  localparam [`GBF_COUNT_W-1:0] COUNT_ONE = 1;
+  localparam integer DATA_W = `GBF_AXIL_DATA_W;
+  localparam integer ADDR_W = `GBF_AXIL_ADDR_W;
+  localparam integer STRB_W = DATA_W / 8;
+  localparam integer BYTE_OFFSET_W = 2;
+  localparam integer FIR_PAGE_LSB = 4;
+  localparam integer MASK_WORD_LSB = BYTE_OFFSET_W;
+  localparam integer MASK_WORD_W = 5;
+  localparam integer MASK_PAGE_LSB = MASK_WORD_LSB + MASK_WORD_W;
+  localparam integer CHMASK_WORDS = GBF_N_CH / DATA_W;
+  localparam [MASK_WORD_W:0] CHMASK_LIMIT = CHMASK_WORDS[MASK_WORD_W:0];
+  localparam [`GBF_AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
+  localparam [`GBF_AXI_RESP_W-1:0] RESP_SLVERR = 2'b10;
+  localparam integer BUILD_SIZE_W = 8;
+  localparam integer BUILD_DEPTH_W = 16;
+  localparam [BUILD_SIZE_W-1:0] BUILD_COLS = GBF_COLS[BUILD_SIZE_W-1:0];
+  localparam [BUILD_SIZE_W-1:0] BUILD_ROWS = GBF_ROWS[BUILD_SIZE_W-1:0];
+  localparam [BUILD_DEPTH_W-1:0] BUILD_DEPTH = GBF_D[BUILD_DEPTH_W-1:0];
+  localparam [DATA_W-1:0] BUILD_VALUE = {BUILD_DEPTH, BUILD_ROWS, BUILD_COLS};
+  localparam integer COUNT_W = `GBF_COUNT_W;
+  localparam [COUNT_W-1:0] SATURATED = {COUNT_W{1'b1}};
+  localparam integer TABLE_ID_W = $clog2(`GBF_TABLES);
+  localparam integer TBL_SEL_W = `GBF_TBL_SEL_W;
+  localparam integer TBL_ADDR_W = `GBF_TBL_ADDR_W;
+  localparam integer LINK_SEL_W = `GBF_LINK_SEL_W;
+  localparam integer SBE_SUM_W = `GBF_SBE_COUNT_W + 2;
+  localparam integer LOST_SUM_W = COUNT_W + 3;
+  localparam integer EVT_STATUS_W = `GBF_PASS_W + `GBF_EVENT_W + `GBF_EVT_ID_W;
+  localparam integer COMMIT_BIT = 0;
+  localparam integer FAULT_POP_BIT = 0;
+  localparam integer FAULT_CLEAR_BIT = 1;
+  localparam [DATA_W-1:0] TBL_SEL_FIELD = {{(DATA_W - TBL_SEL_W) {1'b0}}, {TBL_SEL_W{1'b1}}};
+  localparam [DATA_W-1:0] TBL_ADDR_FIELD = {{(DATA_W - TBL_ADDR_W) {1'b0}}, {TBL_ADDR_W{1'b1}}};
+  localparam [DATA_W-1:0] IRQ_FIELD = {{(DATA_W - GBF_IRQ_W) {1'b0}}, {GBF_IRQ_W{1'b1}}};
+  localparam [DATA_W-1:0] LINK_SEL_FIELD = {{(DATA_W - LINK_SEL_W) {1'b0}}, {LINK_SEL_W{1'b1}}};
 
   // Leave reset
   reg reg_live;
@@ -159,17 +183,17 @@ module gbf_reg (
   end
 
   // Capture the write address and data in any order
-  reg                           reg_aw_full;
-  reg  [    GBF_REG_WORD_W-1:0] reg_aw_word;
-  reg                           reg_w_full;
-  reg  [  `GBF_AXIL_DATA_W-1:0] reg_w_data;
-  reg  [`GBF_AXIL_DATA_W/8-1:0] reg_w_strb;
-  reg                           reg_bvalid;
-  reg  [   `GBF_AXI_RESP_W-1:0] reg_bresp;
-  wire                          reg_aw_take = s_axil_awvalid && s_axil_awready;
-  wire                          reg_w_take = s_axil_wvalid && s_axil_wready;
-  wire                          reg_wr_go = reg_aw_full && reg_w_full;
-  wire                          reg_wr_error;
+  reg                         reg_aw_full;
+  reg  [  GBF_REG_WORD_W-1:0] reg_aw_word;
+  reg                         reg_w_full;
+  reg  [`GBF_AXIL_DATA_W-1:0] reg_w_data;
+  reg  [          STRB_W-1:0] reg_w_strb;
+  reg                         reg_bvalid;
+  reg  [ `GBF_AXI_RESP_W-1:0] reg_bresp;
+  wire                        reg_aw_take = s_axil_awvalid && s_axil_awready;
+  wire                        reg_w_take = s_axil_wvalid && s_axil_wready;
+  wire                        reg_wr_go = reg_aw_full && reg_w_full;
+  wire                        reg_wr_error;
 
   assign s_axil_awready = reg_live && !reg_aw_full && !reg_bvalid;
   assign s_axil_wready  = reg_live && !reg_w_full && !reg_bvalid;
@@ -179,16 +203,16 @@ module gbf_reg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_aw_full <= 1'b0;
-      reg_aw_word <= 10'd0;
+      reg_aw_word <= {GBF_REG_WORD_W{1'b0}};
       reg_w_full  <= 1'b0;
-      reg_w_data  <= 32'd0;
-      reg_w_strb  <= 4'd0;
+      reg_w_data  <= {DATA_W{1'b0}};
+      reg_w_strb  <= {STRB_W{1'b0}};
       reg_bvalid  <= 1'b0;
       reg_bresp   <= RESP_OKAY;
     end else begin
       if (reg_aw_take) begin
         reg_aw_full <= 1'b1;
-        reg_aw_word <= s_axil_awaddr[11:2];
+        reg_aw_word <= s_axil_awaddr[ADDR_W-1:BYTE_OFFSET_W];
       end else if (reg_wr_go) begin
         reg_aw_full <= 1'b0;
       end
@@ -224,10 +248,16 @@ module gbf_reg (
   assign s_axil_rresp   = reg_rresp;
 
   // Decode the write
-  wire [`GBF_AXIL_ADDR_W-1:0] reg_wr_addr = {reg_aw_word, 2'b00};
-  wire [`GBF_AXIL_DATA_W-1:0] reg_wr_mask = {
-    {8{reg_w_strb[3]}}, {8{reg_w_strb[2]}}, {8{reg_w_strb[1]}}, {8{reg_w_strb[0]}}
-  };
+  wire    [`GBF_AXIL_ADDR_W-1:0] reg_wr_addr = {reg_aw_word, {BYTE_OFFSET_W{1'b0}}};
+  reg     [`GBF_AXIL_DATA_W-1:0] reg_wr_mask;
+  integer                        strb_index;
+
+  always @(*) begin
+    for (strb_index = 0; strb_index < STRB_W; strb_index = strb_index + 1) begin
+      reg_wr_mask[8*strb_index+:8] = {8{reg_w_strb[strb_index]}};
+    end
+  end
+
   wire [`GBF_AXIL_DATA_W-1:0] reg_wr_bits = reg_w_data & reg_wr_mask;
   wire reg_busy;
   reg reg_start_pulse;
@@ -243,10 +273,13 @@ module gbf_reg (
   wire [`GBF_AXIL_DATA_W-1:0] reg_lv_value;
 
   // Find the filter and channel mask words
-  wire reg_wr_fir_i = reg_wr_addr[11:4] == GBF_R_FIR_I[11:4];
-  wire reg_wr_fir_q = reg_wr_addr[11:4] == GBF_R_FIR_Q[11:4];
-  wire        reg_wr_chmask = reg_wr_addr[11:7] == GBF_R_CHMASK[11:7] && {1'b0, reg_wr_addr[6:2]} < CHMASK_LIMIT;
-  wire        reg_wr_hmask = reg_wr_addr[11:7] == GBF_R_HMASK[11:7] && {1'b0, reg_wr_addr[6:2]} < CHMASK_LIMIT;
+  wire reg_wr_fir_i = reg_wr_addr[ADDR_W-1:FIR_PAGE_LSB] == GBF_R_FIR_I[ADDR_W-1:FIR_PAGE_LSB];
+  wire reg_wr_fir_q = reg_wr_addr[ADDR_W-1:FIR_PAGE_LSB] == GBF_R_FIR_Q[ADDR_W-1:FIR_PAGE_LSB];
+  wire reg_wr_in_mask = {1'b0, reg_wr_addr[MASK_WORD_LSB+:MASK_WORD_W]} < CHMASK_LIMIT;
+  wire reg_wr_chmask = reg_wr_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_CHMASK[ADDR_W-1:MASK_PAGE_LSB] &&
+      reg_wr_in_mask;
+  wire reg_wr_hmask = reg_wr_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_HMASK[ADDR_W-1:MASK_PAGE_LSB] &&
+      reg_wr_in_mask;
 
   // Merge the written bytes into a register value
   function [`GBF_AXIL_DATA_W-1:0] merge;
@@ -261,10 +294,10 @@ module gbf_reg (
 
   // Table selection and address after the written bytes
   wire [`GBF_AXIL_DATA_W-1:0] reg_sel_next = merge(
-      {28'd0, reg_tbl_sel}, reg_w_data, reg_wr_mask, 32'hF
+      {{(DATA_W - TBL_SEL_W) {1'b0}}, reg_tbl_sel}, reg_w_data, reg_wr_mask, TBL_SEL_FIELD
   );
   wire [`GBF_AXIL_DATA_W-1:0] reg_addr_next = merge(
-      {14'd0, reg_tbl_addr}, reg_w_data, reg_wr_mask, 32'h3FFFF
+      {{(DATA_W - TBL_ADDR_W) {1'b0}}, reg_tbl_addr}, reg_w_data, reg_wr_mask, TBL_ADDR_FIELD
   );
 
   always @(*) begin
@@ -275,7 +308,7 @@ module gbf_reg (
       GBF_R_CTRL, GBF_R_COMMIT, GBF_R_IRQ_STATUS, GBF_R_IRQ_ENABLE, GBF_R_FAULT_POP, GBF_R_LINK_SEL:
       ;
       GBF_R_TBL_SEL: begin
-        reg_wr_refused = reg_busy || reg_sel_next[3];
+        reg_wr_refused = reg_busy || reg_sel_next[TBL_SEL_W-1:TABLE_ID_W] != {(TBL_SEL_W - TABLE_ID_W) {1'b0}};
       end
       GBF_R_TBL_ADDR, GBF_R_TBL_CRC: reg_wr_refused = reg_busy;
       GBF_R_TBL_DATA: reg_wr_refused = reg_busy || !reg_tbl_in_range;
@@ -318,17 +351,19 @@ module gbf_reg (
   reg reg_dbe_pulse;
   wire reg_fault_pushed;
   wire reg_fault_dropped;
+  wire reg_tbl_dbe_any = tbl_dbe[`GBF_TABLES-1:0] != {`GBF_TABLES{1'b0}};
   wire [GBF_IRQ_W-1:0] reg_irq_set = {
-    tbl_dbe[7:0] != 8'd0, reg_fault_dropped, seq_irq_stopped, reg_fault_pushed, seq_irq_vol_done
+    reg_tbl_dbe_any, reg_fault_dropped, seq_irq_stopped, reg_fault_pushed, seq_irq_vol_done
   };
-  wire [GBF_IRQ_W-1:0] reg_irq_clear = (reg_wr_ok && reg_wr_addr == GBF_R_IRQ_STATUS) ? reg_wr_bits[4:0] : 5'd0;
-  wire reg_commit_set = reg_wr_ok && reg_wr_addr == GBF_R_COMMIT && reg_wr_bits[0];
+  wire [GBF_IRQ_W-1:0] reg_irq_clear = (reg_wr_ok && reg_wr_addr == GBF_R_IRQ_STATUS) ?
+      reg_wr_bits[GBF_IRQ_W-1:0] : {GBF_IRQ_W{1'b0}};
+  wire reg_commit_set = reg_wr_ok && reg_wr_addr == GBF_R_COMMIT && reg_wr_bits[COMMIT_BIT];
 
   wire [`GBF_AXIL_DATA_W-1:0] reg_irq_enable_next = merge(
-      {27'd0, reg_irq_enable}, reg_w_data, reg_wr_mask, 32'h1F
+      {{(DATA_W - GBF_IRQ_W) {1'b0}}, reg_irq_enable}, reg_w_data, reg_wr_mask, IRQ_FIELD
   );
   wire [`GBF_AXIL_DATA_W-1:0] reg_link_select_next = merge(
-      {28'd0, reg_link_select}, reg_w_data, reg_wr_mask, 32'hF
+      {{(DATA_W - LINK_SEL_W) {1'b0}}, reg_link_select}, reg_w_data, reg_wr_mask, LINK_SEL_FIELD
   );
 
   assign reg_busy = seq_running || reg_start_pulse;
@@ -338,10 +373,10 @@ module gbf_reg (
       reg_start_pulse <= 1'b0;
       reg_stop_pulse <= 1'b0;
       reg_commit_pending <= 1'b0;
-      reg_irq_status <= 5'd0;
-      reg_irq_enable <= 5'd0;
+      reg_irq_status <= {GBF_IRQ_W{1'b0}};
+      reg_irq_enable <= {GBF_IRQ_W{1'b0}};
       reg_irq <= 1'b0;
-      reg_link_select <= 4'd0;
+      reg_link_select <= {LINK_SEL_W{1'b0}};
       reg_dbe_pulse <= 1'b0;
     end else begin
       reg_start_pulse <= reg_wr_ok && reg_wr_addr == GBF_R_CTRL && reg_wr_bits[GBF_CTRL_START];
@@ -354,13 +389,13 @@ module gbf_reg (
       // A new event wins over a clear in the same clock
       reg_irq_status <= (reg_irq_status & ~reg_irq_clear) | reg_irq_set;
       if (reg_wr_ok && reg_wr_addr == GBF_R_IRQ_ENABLE) begin
-        reg_irq_enable <= reg_irq_enable_next[4:0];
+        reg_irq_enable <= reg_irq_enable_next[GBF_IRQ_W-1:0];
       end
-      reg_irq <= (reg_irq_status & reg_irq_enable) != 5'd0;
+      reg_irq <= (reg_irq_status & reg_irq_enable) != {GBF_IRQ_W{1'b0}};
       if (reg_wr_ok && reg_wr_addr == GBF_R_LINK_SEL) begin
-        reg_link_select <= reg_link_select_next[3:0];
+        reg_link_select <= reg_link_select_next[LINK_SEL_W-1:0];
       end
-      reg_dbe_pulse <= tbl_dbe[7:0] != 8'd0;
+      reg_dbe_pulse <= reg_tbl_dbe_any;
     end
   end
 
@@ -373,7 +408,7 @@ module gbf_reg (
 
   // Shadow and working sets
   wire [`GBF_AXIL_DATA_W-1:0] reg_shadow_value;
-  wire [`GBF_AXIL_ADDR_W-1:0] reg_rd_addr = {reg_ar_word, 2'b00};
+  wire [`GBF_AXIL_ADDR_W-1:0] reg_rd_addr = {reg_ar_word, {BYTE_OFFSET_W{1'b0}}};
 
   gbf_reg_cfg u_cfg (
       .clk             (clk),
@@ -450,9 +485,9 @@ module gbf_reg (
       .clk                (clk),
       .rst_n              (rst_n),
       .reg_sel_wr         (reg_wr_ok && reg_wr_addr == GBF_R_TBL_SEL),
-      .reg_sel_value      (reg_sel_next[3:0]),
+      .reg_sel_value      (reg_sel_next[TBL_SEL_W-1:0]),
       .reg_addr_wr        (reg_wr_ok && reg_wr_addr == GBF_R_TBL_ADDR),
-      .reg_addr_value     (reg_addr_next[17:0]),
+      .reg_addr_value     (reg_addr_next[TBL_ADDR_W-1:0]),
       .reg_data_wr        (reg_wr_ok && reg_wr_addr == GBF_R_TBL_DATA),
       .reg_data_value     (reg_wr_bits),
       .reg_crc_wr         (reg_wr_ok && reg_wr_addr == GBF_R_TBL_CRC),
@@ -474,7 +509,8 @@ module gbf_reg (
   wire reg_sel_write = reg_wr_ok && reg_wr_addr == GBF_R_TBL_SEL;
   wire       reg_start_stopped = reg_wr_ok && reg_wr_addr == GBF_R_CTRL && reg_wr_bits[GBF_CTRL_START] && !reg_busy;
 
-  assign reg_dbe_rearm = {8{reg_start_stopped}} | ({7'd0, reg_sel_write} << reg_sel_next[2:0]);
+  assign reg_dbe_rearm = {`GBF_TABLES{reg_start_stopped}} |
+      ({{(`GBF_TABLES - 1) {1'b0}}, reg_sel_write} << reg_sel_next[TABLE_ID_W-1:0]);
 
   // Fault records
   wire [GBF_FAULT_W-1:0] reg_fault_head;
@@ -482,8 +518,8 @@ module gbf_reg (
   wire [GBF_FAULT_LOST_W-1:0] reg_fault_lost;
   wire reg_head_rd;
   wire [`GBF_COUNT_W-1:0] reg_rec_lost_own;
-  wire reg_fault_pop = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[0];
-  wire reg_fault_clear = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[1];
+  wire reg_fault_pop = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[FAULT_POP_BIT];
+  wire reg_fault_clear = reg_wr_ok && reg_wr_addr == GBF_R_FAULT_POP && reg_wr_bits[FAULT_CLEAR_BIT];
   assign reg_head_rd = reg_rd_go && (reg_rd_addr == GBF_R_FAULT_WORD0 || reg_rd_addr == GBF_R_FAULT_WORD1);
 
   gbf_reg_fault u_fault (
@@ -509,7 +545,7 @@ module gbf_reg (
       .hlth_rec_data (hlth_rec_data),
       .reg_crc_fail  (reg_crc_fail),
       .reg_crc_table (reg_crc_table),
-      .reg_dbe       (tbl_dbe[7:0]),
+      .reg_dbe       (tbl_dbe[`GBF_TABLES-1:0]),
       .reg_dbe_addr  (tbl_err_addr),
       .reg_dbe_rearm (reg_dbe_rearm),
       .reg_evt_id    (seq_evt_id),
@@ -533,70 +569,84 @@ module gbf_reg (
   assign hlth_rd_addr = reg_rd_addr;
 
   // Count records lost to the queue and in the health unit
-  reg [`GBF_COUNT_W-1:0] reg_rec_lost_queue;
-  reg [`GBF_COUNT_W-1:0] reg_rec_lost_hlth;
-  wire [`GBF_COUNT_W:0] reg_rec_lost_hlth_next = {1'b0, reg_rec_lost_hlth} +
-      {{(`GBF_COUNT_W + 1 - `GBF_HLTH_LOST_W) {1'b0}}, hlth_rec_lost};
+  wire [COUNT_W-1:0] reg_rec_lost_queue;
+  wire [COUNT_W-1:0] reg_rec_lost_hlth;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_rec_lost_queue <= {`GBF_COUNT_W{1'b0}};
-      reg_rec_lost_hlth  <= {`GBF_COUNT_W{1'b0}};
-    end else begin
-      if (reg_fault_dropped && reg_rec_lost_queue != SATURATED) begin
-        reg_rec_lost_queue <= reg_rec_lost_queue + COUNT_ONE;
-      end
-      reg_rec_lost_hlth <= reg_rec_lost_hlth_next[`GBF_COUNT_W] ? SATURATED : reg_rec_lost_hlth_next[`GBF_COUNT_W-1:0];
-    end
-  end
+  gbf_sat_count #(
+      .WIDTH (COUNT_W),
+      .STEP_W(1)
+  ) u_lost_queue (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (reg_fault_dropped),
+      .count(reg_rec_lost_queue)
+  );
+
+  gbf_sat_count #(
+      .WIDTH (COUNT_W),
+      .STEP_W(`GBF_HLTH_LOST_W)
+  ) u_lost_hlth (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (hlth_rec_lost),
+      .count(reg_rec_lost_hlth)
+  );
 
   // Sum every loss count in two steps, two additions each
-  reg [`GBF_COUNT_W:0] reg_rec_lost_units;
-  reg [`GBF_COUNT_W:0] reg_rec_lost_local;
-  reg [`GBF_COUNT_W-1:0] reg_rec_lost_hlth_d;
-  reg [`GBF_COUNT_W+2:0] reg_rec_lost_sum;
-  wire [`GBF_COUNT_W-1:0] reg_rec_lost_total = reg_rec_lost_sum[`GBF_COUNT_W+2:`GBF_COUNT_W] != 3'd0 ? SATURATED :
-      reg_rec_lost_sum[`GBF_COUNT_W-1:0];
+  reg [COUNT_W:0] reg_rec_lost_units;
+  reg [COUNT_W:0] reg_rec_lost_local;
+  reg [COUNT_W-1:0] reg_rec_lost_hlth_d;
+  reg [LOST_SUM_W-1:0] reg_rec_lost_sum;
+  wire [COUNT_W-1:0] reg_rec_lost_total =
+      reg_rec_lost_sum[LOST_SUM_W-1:COUNT_W] != {(LOST_SUM_W - COUNT_W) {1'b0}} ? SATURATED :
+      reg_rec_lost_sum[COUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_rec_lost_units  <= {(`GBF_COUNT_W + 1) {1'b0}};
-      reg_rec_lost_local  <= {(`GBF_COUNT_W + 1) {1'b0}};
-      reg_rec_lost_hlth_d <= {`GBF_COUNT_W{1'b0}};
-      reg_rec_lost_sum    <= {(`GBF_COUNT_W + 3) {1'b0}};
+      reg_rec_lost_units  <= {(COUNT_W + 1) {1'b0}};
+      reg_rec_lost_local  <= {(COUNT_W + 1) {1'b0}};
+      reg_rec_lost_hlth_d <= {COUNT_W{1'b0}};
+      reg_rec_lost_sum    <= {LOST_SUM_W{1'b0}};
     end else begin
       reg_rec_lost_units <= {1'b0, lnk_rec_lost} + {1'b0, seq_rec_lost};
       reg_rec_lost_local <= {1'b0, reg_rec_lost_own} + {1'b0, reg_rec_lost_queue};
       reg_rec_lost_hlth_d <= reg_rec_lost_hlth;
-      reg_rec_lost_sum <= {2'd0, reg_rec_lost_units} + {2'd0, reg_rec_lost_local} +
-          {3'd0, reg_rec_lost_hlth_d};
+      reg_rec_lost_sum <= {{(LOST_SUM_W - COUNT_W - 1) {1'b0}}, reg_rec_lost_units} +
+          {{(LOST_SUM_W - COUNT_W - 1) {1'b0}}, reg_rec_lost_local} +
+          {{(LOST_SUM_W - COUNT_W) {1'b0}}, reg_rec_lost_hlth_d};
     end
   end
 
   // Count corrected table words. The tables held in several copies or read
   // in lanes come as counts, the others as one flag per table.
-  localparam [15:0] COUNTED_TABLES = (16'd1 << GBF_TBL_APOD) | (16'd1 << GBF_TBL_TGC) |
-      (16'd1 << GBF_TBL_REF);
-  reg     [  `GBF_COUNT_W-1:0] reg_tbl_sbe_count;
-  reg     [               9:0] reg_sbe_bits;
+  localparam [`GBF_TBL_ERR_W-1:0] TABLE_ONE = 1;
+  localparam [`GBF_TBL_ERR_W-1:0] COUNTED_TABLES = (TABLE_ONE << GBF_TBL_APOD) |
+      (TABLE_ONE << GBF_TBL_TGC) | (TABLE_ONE << GBF_TBL_REF);
+  wire    [       COUNT_W-1:0] reg_tbl_sbe_count;
+  reg     [     SBE_SUM_W-1:0] reg_sbe_bits;
   wire    [`GBF_TBL_ERR_W-1:0] reg_sbe_flags = tbl_sbe & ~COUNTED_TABLES;
   integer                      sbe_index;
 
   always @(*) begin
-    reg_sbe_bits = {2'd0, wgt_sbe_count} + {2'd0, rxd_sbe_count};
-    for (sbe_index = 0; sbe_index < 16; sbe_index = sbe_index + 1) begin
-      reg_sbe_bits = reg_sbe_bits + {9'd0, reg_sbe_flags[sbe_index]};
+    reg_sbe_bits = {{(SBE_SUM_W - `GBF_SBE_COUNT_W) {1'b0}}, wgt_sbe_count} +
+        {{(SBE_SUM_W - `GBF_SBE_COUNT_W) {1'b0}}, rxd_sbe_count};
+    for (sbe_index = 0; sbe_index < `GBF_TBL_ERR_W; sbe_index = sbe_index + 1) begin
+      reg_sbe_bits = reg_sbe_bits + {{(SBE_SUM_W - 1) {1'b0}}, reg_sbe_flags[sbe_index]};
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_tbl_sbe_count <= 32'd0;
-    end else if (reg_sbe_bits != 10'd0) begin
-      if (reg_tbl_sbe_count > SATURATED - {22'd0, reg_sbe_bits}) reg_tbl_sbe_count <= SATURATED;
-      else reg_tbl_sbe_count <= reg_tbl_sbe_count + {22'd0, reg_sbe_bits};
-    end
-  end
+  gbf_sat_count #(
+      .WIDTH (COUNT_W),
+      .STEP_W(SBE_SUM_W)
+  ) u_tbl_sbe (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (reg_sbe_bits),
+      .count(reg_tbl_sbe_count)
+  );
 
   // Latch the status of the last volume
   reg [`GBF_VOL_W-1:0] reg_last_volume;
@@ -604,7 +654,7 @@ module gbf_reg (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_last_volume   <= 16'd0;
+      reg_last_volume   <= {`GBF_VOL_W{1'b0}};
       reg_last_complete <= 1'b0;
     end else if (seq_irq_vol_done) begin
       reg_last_volume   <= seq_vol_number;
@@ -615,13 +665,16 @@ module gbf_reg (
   // Select the read value
   reg [`GBF_AXIL_DATA_W-1:0] reg_rd_value;
   reg reg_rd_mapped;
-  wire reg_rd_fir_i = reg_rd_addr[11:4] == GBF_R_FIR_I[11:4];
-  wire reg_rd_fir_q = reg_rd_addr[11:4] == GBF_R_FIR_Q[11:4];
-  wire       reg_rd_chmask = reg_rd_addr[11:7] == GBF_R_CHMASK[11:7] && {1'b0, reg_rd_addr[6:2]} < CHMASK_LIMIT;
-  wire       reg_rd_hmask = reg_rd_addr[11:7] == GBF_R_HMASK[11:7] && {1'b0, reg_rd_addr[6:2]} < CHMASK_LIMIT;
+  wire reg_rd_fir_i = reg_rd_addr[ADDR_W-1:FIR_PAGE_LSB] == GBF_R_FIR_I[ADDR_W-1:FIR_PAGE_LSB];
+  wire reg_rd_fir_q = reg_rd_addr[ADDR_W-1:FIR_PAGE_LSB] == GBF_R_FIR_Q[ADDR_W-1:FIR_PAGE_LSB];
+  wire reg_rd_in_mask = {1'b0, reg_rd_addr[MASK_WORD_LSB+:MASK_WORD_W]} < CHMASK_LIMIT;
+  wire reg_rd_chmask = reg_rd_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_CHMASK[ADDR_W-1:MASK_PAGE_LSB] &&
+      reg_rd_in_mask;
+  wire reg_rd_hmask = reg_rd_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_HMASK[ADDR_W-1:MASK_PAGE_LSB] &&
+      reg_rd_in_mask;
 
   always @(*) begin
-    reg_rd_value  = 32'd0;
+    reg_rd_value  = {DATA_W{1'b0}};
     reg_rd_mapped = 1'b1;
     case (reg_rd_addr)
       GBF_R_ID: reg_rd_value = GBF_ID_VALUE;
@@ -629,36 +682,36 @@ module gbf_reg (
       GBF_R_CTRL, GBF_R_FAULT_WORD0, GBF_R_FAULT_WORD1, GBF_R_FAULT_POP, GBF_R_TBL_DATA, GBF_R_TBL_CRC:
       ;
       GBF_R_STATUS: begin
-        reg_rd_value = {
-          seq_vol_count,
-          11'd0,
-          reg_commit_pending,
-          seq_table_fault,
-          seq_cfg_error,
-          seq_stopping,
-          seq_running
-        };
+        reg_rd_value[DATA_W-`GBF_VOL_W+:`GBF_VOL_W] = seq_vol_count;
+        reg_rd_value[GBF_ST_COMMIT_PENDING] = reg_commit_pending;
+        reg_rd_value[GBF_ST_TABLE_FAULT] = seq_table_fault;
+        reg_rd_value[GBF_ST_CONFIG_ERROR] = seq_cfg_error;
+        reg_rd_value[GBF_ST_STOPPING] = seq_stopping;
+        reg_rd_value[GBF_ST_RUNNING] = seq_running;
       end
-      GBF_R_COMMIT: reg_rd_value = {31'd0, reg_commit_pending};
-      GBF_R_IRQ_STATUS: reg_rd_value = {27'd0, reg_irq_status};
-      GBF_R_IRQ_ENABLE: reg_rd_value = {27'd0, reg_irq_enable};
-      GBF_R_FAULT_STATUS: reg_rd_value = {reg_fault_lost, 10'd0, reg_fault_count};
-      GBF_R_TBL_SEL: reg_rd_value = {28'd0, reg_tbl_sel};
-      GBF_R_TBL_ADDR: reg_rd_value = {14'd0, reg_tbl_addr};
-      GBF_R_TBL_VALID: reg_rd_value = {24'd0, reg_tbl_valid};
+      GBF_R_COMMIT: reg_rd_value[COMMIT_BIT] = reg_commit_pending;
+      GBF_R_IRQ_STATUS: reg_rd_value[0+:GBF_IRQ_W] = reg_irq_status;
+      GBF_R_IRQ_ENABLE: reg_rd_value[0+:GBF_IRQ_W] = reg_irq_enable;
+      GBF_R_FAULT_STATUS: begin
+        reg_rd_value[DATA_W-GBF_FAULT_LOST_W+:GBF_FAULT_LOST_W] = reg_fault_lost;
+        reg_rd_value[0+:GBF_FAULT_COUNT_W] = reg_fault_count;
+      end
+      GBF_R_TBL_SEL: reg_rd_value[0+:TBL_SEL_W] = reg_tbl_sel;
+      GBF_R_TBL_ADDR: reg_rd_value[0+:TBL_ADDR_W] = reg_tbl_addr;
+      GBF_R_TBL_VALID: reg_rd_value[0+:`GBF_TABLES] = reg_tbl_valid;
       GBF_R_TBL_SBE_COUNT: reg_rd_value = reg_tbl_sbe_count;
       GBF_R_WIN_SBE_COUNT: reg_rd_value = win_sbe_count;
       GBF_R_WIN_DBE_COUNT: reg_rd_value = win_dbe_count;
-      GBF_R_LINK_SEL: reg_rd_value = {28'd0, reg_link_select};
-      GBF_R_LINK_GOOD: reg_rd_value = {16'd0, lnk_stat_good};
-      GBF_R_LINK_ERASED: reg_rd_value = {16'd0, lnk_stat_erased};
-      GBF_R_LINK_DROPPED: reg_rd_value = {16'd0, lnk_stat_dropped};
-      GBF_R_LINK_LATE: reg_rd_value = {16'd0, lnk_stat_late};
-      GBF_R_LINK_FIFO_HWM: reg_rd_value = {16'd0, lnk_stat_hwm};
+      GBF_R_LINK_SEL: reg_rd_value[0+:LINK_SEL_W] = reg_link_select;
+      GBF_R_LINK_GOOD: reg_rd_value[0+:`GBF_LINK_STAT_W] = lnk_stat_good;
+      GBF_R_LINK_ERASED: reg_rd_value[0+:`GBF_LINK_STAT_W] = lnk_stat_erased;
+      GBF_R_LINK_DROPPED: reg_rd_value[0+:`GBF_LINK_STAT_W] = lnk_stat_dropped;
+      GBF_R_LINK_LATE: reg_rd_value[0+:`GBF_LINK_STAT_W] = lnk_stat_late;
+      GBF_R_LINK_FIFO_HWM: reg_rd_value[0+:`GBF_LINK_STAT_W] = lnk_stat_hwm;
       GBF_R_BUSY_CYCLES: reg_rd_value = busy_cycles;
       GBF_R_BUDGET_CYCLES: reg_rd_value = budget_cycles;
-      GBF_R_EVT_STATUS: reg_rd_value = {11'd0, seq_evt_pass, seq_evt_index, seq_evt_id};
-      GBF_R_VOL_STATUS: reg_rd_value = {15'd0, reg_last_complete, reg_last_volume};
+      GBF_R_EVT_STATUS: reg_rd_value[0+:EVT_STATUS_W] = {seq_evt_pass, seq_evt_index, seq_evt_id};
+      GBF_R_VOL_STATUS: reg_rd_value[0+:`GBF_VOL_W+1] = {reg_last_complete, reg_last_volume};
       GBF_R_EMPTY_COUNT: reg_rd_value = empty_count;
       GBF_R_REC_LOST_LNK: reg_rd_value = lnk_rec_lost;
       GBF_R_REC_MERGED_DAS: reg_rd_value = das_rec_merged;
@@ -678,7 +731,7 @@ module gbf_reg (
       reg_rd_value = reg_shadow_value;
       default: begin
         reg_rd_mapped = reg_rd_fir_i || reg_rd_fir_q || reg_rd_chmask || reg_rd_hmask;
-        reg_rd_value  = reg_rd_hmask ? hlth_rd_value : reg_rd_mapped ? reg_shadow_value : 32'd0;
+        reg_rd_value  = reg_rd_hmask ? hlth_rd_value : reg_rd_mapped ? reg_shadow_value : {DATA_W{1'b0}};
       end
     endcase
 
@@ -691,7 +744,7 @@ module gbf_reg (
       reg_rd_value  = scv_status;
     end else if (reg_rd_addr == GBF_R_LV_DROPPED) begin
       reg_rd_mapped = 1'b1;
-      reg_rd_value  = {16'd0, scv_dropped};
+      reg_rd_value  = {{(DATA_W - `GBF_LV_COUNT_W) {1'b0}}, scv_dropped};
     end
   end
 
@@ -705,20 +758,20 @@ module gbf_reg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_ar_full <= 1'b0;
-      reg_ar_word <= 10'd0;
+      reg_ar_word <= {GBF_REG_WORD_W{1'b0}};
       reg_rd_s1 <= 1'b0;
       reg_rd_head_s1 <= 1'b0;
       reg_rd_word1_s1 <= 1'b0;
       reg_rd_empty_s1 <= 1'b0;
-      reg_rd_value_s1 <= 32'd0;
+      reg_rd_value_s1 <= {DATA_W{1'b0}};
       reg_rd_resp_s1 <= RESP_OKAY;
       reg_rvalid <= 1'b0;
-      reg_rdata <= 32'd0;
+      reg_rdata <= {DATA_W{1'b0}};
       reg_rresp <= RESP_OKAY;
     end else begin
       if (reg_ar_take) begin
         reg_ar_full <= 1'b1;
-        reg_ar_word <= s_axil_araddr[11:2];
+        reg_ar_word <= s_axil_araddr[ADDR_W-1:BYTE_OFFSET_W];
       end else if (reg_rd_go) begin
         reg_ar_full <= 1'b0;
       end
@@ -726,15 +779,15 @@ module gbf_reg (
       if (reg_rd_go) begin
         reg_rd_head_s1  <= reg_head_rd;
         reg_rd_word1_s1 <= reg_rd_addr == GBF_R_FAULT_WORD1;
-        reg_rd_empty_s1 <= reg_fault_count == 6'd0;
-        reg_rd_value_s1 <= reg_rd_mapped ? reg_rd_value : 32'd0;
+        reg_rd_empty_s1 <= reg_fault_count == {GBF_FAULT_COUNT_W{1'b0}};
+        reg_rd_value_s1 <= reg_rd_mapped ? reg_rd_value : {DATA_W{1'b0}};
         reg_rd_resp_s1  <= reg_rd_mapped ? RESP_OKAY : RESP_SLVERR;
       end
       if (reg_rd_s1) begin
         reg_rvalid <= 1'b1;
         reg_rresp  <= reg_rd_resp_s1;
         if (reg_rd_head_s1 && !reg_rd_empty_s1) begin
-          reg_rdata <= reg_rd_word1_s1 ? reg_fault_head[31:0] : reg_fault_head[63:32];
+          reg_rdata <= reg_rd_word1_s1 ? reg_fault_head[0+:DATA_W] : reg_fault_head[DATA_W+:DATA_W];
         end else begin
           reg_rdata <= reg_rd_value_s1;
         end
@@ -750,13 +803,13 @@ module gbf_reg (
     1'b0,
     s_axil_awprot,
     s_axil_arprot,
-    s_axil_awaddr[1:0],
-    s_axil_araddr[1:0],
-    tbl_dbe[15:8],
-    reg_sel_next[31:4],
-    reg_addr_next[31:18],
-    reg_irq_enable_next[31:5],
-    reg_link_select_next[31:4]
+    s_axil_awaddr[BYTE_OFFSET_W-1:0],
+    s_axil_araddr[BYTE_OFFSET_W-1:0],
+    tbl_dbe[`GBF_TBL_ERR_W-1:`GBF_TABLES],
+    reg_sel_next[DATA_W-1:TBL_SEL_W],
+    reg_addr_next[DATA_W-1:TBL_ADDR_W],
+    reg_irq_enable_next[DATA_W-1:GBF_IRQ_W],
+    reg_link_select_next[DATA_W-1:LINK_SEL_W]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/gbf_ram_1r1w_macro.v
 rtl/common/gbf_ram_1r1w.v
+rtl/common/gbf_sat_count.v
 rtl/reg/gbf_reg_tbl.v
 rtl/reg/gbf_reg_fault.v
 rtl/reg/gbf_reg_cfg.v
