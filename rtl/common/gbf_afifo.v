@@ -4,18 +4,18 @@ module gbf_afifo #(
     parameter WIDTH  = 8,
     parameter ADDR_W = 4
 ) (
-    input wr_clk,
-    input wr_rst_n,
-    input wr_en,
-    input [WIDTH-1:0] wr_data,
-    output wr_full,
-    output [ADDR_W:0] wr_level,
-    input rd_clk,
-    input rd_rst_n,
-    input rd_en,
-    output [WIDTH-1:0] rd_data,
-    output rd_empty,
-    output [ADDR_W:0] rd_level
+    input wire wr_clk,
+    input wire wr_rst_n,
+    input wire wr_en,
+    input wire [WIDTH-1:0] wr_data,
+    output wire wr_full,
+    output wire [ADDR_W:0] wr_level,
+    input wire rd_clk,
+    input wire rd_rst_n,
+    input wire rd_en,
+    output wire [WIDTH-1:0] rd_data,
+    output wire rd_empty,
+    output wire [ADDR_W:0] rd_level
 );
 
   localparam DEPTH = 1 << ADDR_W;

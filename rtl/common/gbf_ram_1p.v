@@ -4,12 +4,12 @@ module gbf_ram_1p #(
     parameter WIDTH = 32,
     parameter DEPTH = 256
 ) (
-    input clk,
-    input en,
-    input we,
-    input [$clog2(DEPTH)-1:0] addr,
-    input [WIDTH-1:0] wr_data,
-    output [WIDTH-1:0] rd_data
+    input wire clk,
+    input wire en,
+    input wire we,
+    input wire [$clog2(DEPTH)-1:0] addr,
+    input wire [WIDTH-1:0] wr_data,
+    output wire [WIDTH-1:0] rd_data
 );
 
   localparam AW = $clog2(DEPTH);

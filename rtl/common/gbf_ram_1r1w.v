@@ -4,13 +4,13 @@ module gbf_ram_1r1w #(
     parameter WIDTH = 24,
     parameter DEPTH = 512
 ) (
-    input clk,
-    input wr_en,
-    input [$clog2(DEPTH)-1:0] wr_addr,
-    input [WIDTH-1:0] wr_data,
-    input rd_en,
-    input [$clog2(DEPTH)-1:0] rd_addr,
-    output [WIDTH-1:0] rd_data
+    input wire clk,
+    input wire wr_en,
+    input wire [$clog2(DEPTH)-1:0] wr_addr,
+    input wire [WIDTH-1:0] wr_data,
+    input wire rd_en,
+    input wire [$clog2(DEPTH)-1:0] rd_addr,
+    output wire [WIDTH-1:0] rd_data
 );
 
   localparam AW = $clog2(DEPTH);

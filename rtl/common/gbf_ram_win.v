@@ -4,14 +4,14 @@
 module gbf_ram_win #(
     parameter DEPTH = 512
 ) (
-    input clk,
-    input rst_n,
-    input wr_en,
-    input [$clog2(DEPTH)-1:0] wr_addr,
-    input [`GBF_WCODE_W-1:0] wr_data,
-    input rd_en,
-    input [$clog2(DEPTH)-1:0] rd_addr,
-    output [`GBF_WCODE_W-1:0] rd_data
+    input wire clk,
+    input wire rst_n,
+    input wire wr_en,
+    input wire [$clog2(DEPTH)-1:0] wr_addr,
+    input wire [`GBF_WCODE_W-1:0] wr_data,
+    input wire rd_en,
+    input wire [$clog2(DEPTH)-1:0] rd_addr,
+    output wire [`GBF_WCODE_W-1:0] rd_data
 );
 
   localparam AW = $clog2(DEPTH);

@@ -1,9 +1,9 @@
 // Reset synchronizer
 
 module gbf_rst_sync (
-    input  clk,
-    input  arst_n,
-    output rst_n
+    input  wire clk,
+    input  wire arst_n,
+    output wire rst_n
 );
 
   reg meta;

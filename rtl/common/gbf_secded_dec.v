@@ -3,10 +3,10 @@
 module gbf_secded_dec #(
     parameter DATA_W = 18
 ) (
-    input [DATA_W+gbf_secded_chk_w(DATA_W)-1:0] code,
-    output [DATA_W-1:0] data,
-    output sbe,
-    output dbe
+    input wire [DATA_W+gbf_secded_chk_w(DATA_W)-1:0] code,
+    output wire [DATA_W-1:0] data,
+    output wire sbe,
+    output wire dbe
 );
 
   `include "gbf_secded.vh"

@@ -3,8 +3,8 @@
 module gbf_secded_enc #(
     parameter DATA_W = 18
 ) (
-    input [DATA_W-1:0] data,
-    output [DATA_W+gbf_secded_chk_w(DATA_W)-1:0] code
+    input wire [DATA_W-1:0] data,
+    output wire [DATA_W+gbf_secded_chk_w(DATA_W)-1:0] code
 );
 
   `include "gbf_secded.vh"

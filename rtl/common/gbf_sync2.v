@@ -4,10 +4,10 @@ module gbf_sync2 #(
     parameter WIDTH = 1,
     parameter [WIDTH-1:0] RESET_VALUE = 0
 ) (
-    input clk,
-    input rst_n,
-    input [WIDTH-1:0] d,
-    output [WIDTH-1:0] q
+    input wire clk,
+    input wire rst_n,
+    input wire [WIDTH-1:0] d,
+    output wire [WIDTH-1:0] q
 );
 
   reg [WIDTH-1:0] meta;

@@ -2,12 +2,12 @@
 `include "gbf_build.vh"
 
 module gbf_das_norm (
-    input                    clk,
-    input  [ `GBF_SUM_W-1:0] norm_sum,
-    input  [`GBF_WSUM_W-1:0] norm_w_inc,
-    input  [`GBF_WSUM_W-1:0] norm_w_tot,
-    output [ `GBF_SUM_W-1:0] norm_value,
-    output                   norm_empty
+    input wire clk,
+    input wire [`GBF_SUM_W-1:0] norm_sum,
+    input wire [`GBF_WSUM_W-1:0] norm_w_inc,
+    input wire [`GBF_WSUM_W-1:0] norm_w_tot,
+    output wire [`GBF_SUM_W-1:0] norm_value,
+    output wire norm_empty
 );
 
   localparam integer STAGES = 13;

@@ -2,16 +2,16 @@
 `include "gbf_build.vh"
 
 module gbf_das_rec (
-    input                      clk,
-    input                      rst_n,
-    input                      seq_evt_start,
-    input  [    `GBF_N_CH-1:0] rec_hit,
-    input  [ `GBF_NAPPE_W-1:0] rec_nappe,
-    input  [`GBF_EVT_ID_W-1:0] rec_evt_id,
-    output                     das_rec_valid,
-    input                      das_rec_ready,
-    output [   `GBF_REC_W-1:0] das_rec_data,
-    output [ `GBF_COUNT_W-1:0] das_merged
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     seq_evt_start,
+    input  wire [    `GBF_N_CH-1:0] rec_hit,
+    input  wire [ `GBF_NAPPE_W-1:0] rec_nappe,
+    input  wire [`GBF_EVT_ID_W-1:0] rec_evt_id,
+    output wire                     das_rec_valid,
+    input  wire                     das_rec_ready,
+    output wire [   `GBF_REC_W-1:0] das_rec_data,
+    output wire [ `GBF_COUNT_W-1:0] das_merged
 );
 
   `include "gbf_params.vh"

@@ -2,8 +2,8 @@
 `include "gbf_build.vh"
 
 module gbf_das_recip (
-    input      [`GBF_RECIP_INDEX_W-1:0] recip_index,
-    output reg [      `GBF_RECIP_W-1:0] recip_value
+    input  wire [`GBF_RECIP_INDEX_W-1:0] recip_index,
+    output reg  [      `GBF_RECIP_W-1:0] recip_value
 );
 
   // Entry i holds (2^20 + m) div (2 m) for the mantissa m = 512 + i

@@ -5,9 +5,9 @@ module gbf_das_tree #(
     parameter IN_W   = 18,
     parameter SIGNED = 1
 ) (
-    input                            clk,
-    input  [        LEAVES*IN_W-1:0] tree_in,
-    output [IN_W+$clog2(LEAVES)-1:0] tree_sum
+    input  wire                           clk,
+    input  wire [        LEAVES*IN_W-1:0] tree_in,
+    output wire [IN_W+$clog2(LEAVES)-1:0] tree_sum
 );
 
   localparam integer LEVELS = $clog2(LEAVES);

@@ -2,12 +2,12 @@
 `include "gbf_build.vh"
 
 module gbf_env_fir (
-    input                                    clk,
-    input  [`GBF_FIR_TAPS*`GBF_ENV_IN_W-1:0] fir_taps,
-    input  [   `GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_i,
-    input  [   `GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_q,
-    output [                  `GBF_IQ_W-1:0] fir_i,
-    output [                  `GBF_IQ_W-1:0] fir_q
+    input  wire                                   clk,
+    input  wire [`GBF_FIR_TAPS*`GBF_ENV_IN_W-1:0] fir_taps,
+    input  wire [   `GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_i,
+    input  wire [   `GBF_FIR_TAPS*`GBF_TAP_W-1:0] cfg_fir_q,
+    output wire [                  `GBF_IQ_W-1:0] fir_i,
+    output wire [                  `GBF_IQ_W-1:0] fir_q
 );
 
   localparam integer TAPS = 8;

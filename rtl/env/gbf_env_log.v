@@ -2,12 +2,12 @@
 `include "gbf_build.vh"
 
 module gbf_env_log (
-    input                          clk,
-    input  [        `GBF_IQ_W-1:0] log_i,
-    input  [        `GBF_IQ_W-1:0] log_q,
-    input  [  `GBF_LOG_GAIN_W-1:0] cfg_log_gain,
-    input  [`GBF_LOG_OFFSET_W-1:0] cfg_log_offset,
-    output [       `GBF_VOX_W-1:0] log_voxel
+    input  wire                         clk,
+    input  wire [        `GBF_IQ_W-1:0] log_i,
+    input  wire [        `GBF_IQ_W-1:0] log_q,
+    input  wire [  `GBF_LOG_GAIN_W-1:0] cfg_log_gain,
+    input  wire [`GBF_LOG_OFFSET_W-1:0] cfg_log_offset,
+    output wire [       `GBF_VOX_W-1:0] log_voxel
 );
 
   localparam integer IQ_W = 20;

@@ -2,8 +2,8 @@
 `include "gbf_build.vh"
 
 module gbf_env_log2 (
-    input      [`GBF_LOG2_INDEX_W-1:0] log2_index,
-    output reg [      `GBF_LOG2_W-1:0] log2_value
+    input  wire [`GBF_LOG2_INDEX_W-1:0] log2_index,
+    output reg  [      `GBF_LOG2_W-1:0] log2_value
 );
 
   // Entry f holds floor(64 log2(1 + (2f + 1) / 128) + 0.5)
