@@ -396,6 +396,9 @@ words.
    * - ``clk``, ``rst_n``
      - in
      - clock and reset
+   * - ``clear``
+     - in
+     - empties the FIFO on the clock edge
    * - ``wr_en``, ``wr_data[WIDTH-1:0]``
      - in
      - write, taken on the clock edge
@@ -414,7 +417,9 @@ next. A write and a pop in the same clock leave ``level`` unchanged. The
 wrapper does not refuse a write when full or a pop when empty, so the writer
 must keep its own count of the room, as the live view does with its reserved
 entries, and the reader must pop only while ``level`` is not zero. The storage
-is a flop array without reset, and a reset empties the FIFO.
+is a flop array without reset. A reset or a clock with ``clear`` high empties
+the FIFO, and a write or a pop in that clock is dropped. The live view output
+FIFO and the verified-slot queue of each link port use it.
 
 gbf_sat_count
 ~~~~~~~~~~~~~
@@ -492,8 +497,9 @@ your file list.
        ``wr_full`` and ``rd_empty`` high from the clock after either reset goes
        low
    * - ``gbf_fifo_checker.sv``
-     - no write while full, no read while empty, ``level`` at most the depth
-       and changed by the writes minus the reads of the clock before
+     - no write while full, no read while empty, ``level`` at most the depth,
+       changed by the writes minus the reads of the clock before, and zero
+       after a clear
 
 The Gray pointer property is checked on the pointer that leaves each side,
 in its own clock. A synchronized pointer can move by several steps in one

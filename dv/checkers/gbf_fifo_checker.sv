@@ -5,6 +5,7 @@ module gbf_fifo_checker #(
 ) (
     input clk,
     input rst_n,
+    input clear,
     input wr_en,
     input rd_en,
     input [ADDR_W:0] level
@@ -32,10 +33,14 @@ module gbf_fifo_checker #(
 
   // Level follows the transfers
   a_level_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |->
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !$past(clear) |->
       level == $past(level) + $past(wr_en) - $past(rd_en))
   else $error("gbf_fifo: level %0d after %0d with write %0b and read %0b", level, $past(level),
                $past(wr_en), $past(rd_en));
+
+  a_level_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && $past(clear) |-> level == 0)
+  else $error("gbf_fifo: level %0d after a clear", level);
 
   /* verilator lint_on SYNCASYNCNET */
 
@@ -46,6 +51,7 @@ bind gbf_fifo gbf_fifo_checker #(
 ) u_gbf_fifo_checker (
     .clk  (clk),
     .rst_n(rst_n),
+    .clear(clear),
     .wr_en(wr_en),
     .rd_en(rd_en),
     .level(level)

@@ -69,7 +69,7 @@ module gbf_lnk_chk (
       wire [  9:0] wr_slot = {1'b0, index[12:4]};
       wire [  8:0] slot_index = lnk_slot_index[p*9+:9];
       wire [  9:0] expected = g_port[p].u_port.lnk_expected;
-      wire [  3:0] vq_used = g_port[p].u_port.lnk_vq_wr - g_port[p].u_port.lnk_vq_rd;
+      wire [  3:0] vq_used = g_port[p].u_port.lnk_vq_level;
 
       // Slot events seen, and the words of the frame being written
       reg  [  9:0] next_slot;

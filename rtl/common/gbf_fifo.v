@@ -6,6 +6,7 @@ module gbf_fifo #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    input  wire             clear,
     input  wire             wr_en,
     input  wire [WIDTH-1:0] wr_data,
     input  wire             rd_en,
@@ -28,6 +29,10 @@ module gbf_fifo #(
   // the level, because a write when full or a read when empty is not refused.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_ptr <= {ADDR_W{1'b0}};
+      rd_ptr <= {ADDR_W{1'b0}};
+      level  <= {(ADDR_W + 1) {1'b0}};
+    end else if (clear) begin
       wr_ptr <= {ADDR_W{1'b0}};
       rd_ptr <= {ADDR_W{1'b0}};
       level  <= {(ADDR_W + 1) {1'b0}};

@@ -53,7 +53,6 @@ module gbf_lnk_port #(
 
   localparam [GBF_LNK_REC_INDEX_W-1:0] PORT_ID = PORT[GBF_LNK_REC_INDEX_W-1:0];
   localparam integer VQ_AW = 3;
-  localparam integer VQ_DEPTH = 1 << VQ_AW;
   localparam [GBF_LNK_WORD_W-1:0] WORD_ONE = 1;
 
   // Entry register
@@ -230,32 +229,26 @@ module gbf_lnk_port #(
   end
 
   // Verified slots waiting for their turn
-  reg [GBF_SLOT_W-1:0] lnk_vq[0:VQ_DEPTH-1];
-  reg [VQ_AW:0] lnk_vq_wr;
-  reg [VQ_AW:0] lnk_vq_rd;
-
-  wire lnk_vq_empty = (lnk_vq_wr == lnk_vq_rd);
-  wire [GBF_SLOT_W-1:0] lnk_vq_head = lnk_vq[lnk_vq_rd[VQ_AW-1:0]];
+  wire [VQ_AW:0] lnk_vq_level;
+  wire [GBF_SLOT_W-1:0] lnk_vq_head;
+  wire lnk_vq_empty = lnk_vq_level == {(VQ_AW + 1) {1'b0}};
   wire lnk_emit_go = lnk_reading && (lnk_emit < lnk_expected);
   wire lnk_vq_push = lnk_verify && lnk_reading;
   wire lnk_emit_verify = !lnk_vq_empty && (lnk_vq_head == lnk_emit[GBF_SLOT_W-1:0]);
 
-  always @(posedge clk) begin
-    if (lnk_vq_push) lnk_vq[lnk_vq_wr[VQ_AW-1:0]] <= lnk_expected[GBF_SLOT_W-1:0];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lnk_vq_wr <= {(VQ_AW + 1) {1'b0}};
-      lnk_vq_rd <= {(VQ_AW + 1) {1'b0}};
-    end else if (seq_evt_start) begin
-      lnk_vq_wr <= {(VQ_AW + 1) {1'b0}};
-      lnk_vq_rd <= {(VQ_AW + 1) {1'b0}};
-    end else begin
-      if (lnk_vq_push) lnk_vq_wr <= lnk_vq_wr + 1'b1;
-      if (lnk_emit_go && lnk_emit_verify) lnk_vq_rd <= lnk_vq_rd + 1'b1;
-    end
-  end
+  gbf_fifo #(
+      .WIDTH (GBF_SLOT_W),
+      .ADDR_W(VQ_AW)
+  ) u_vq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (seq_evt_start),
+      .wr_en  (lnk_vq_push),
+      .wr_data(lnk_expected[GBF_SLOT_W-1:0]),
+      .rd_en  (lnk_emit_go && lnk_emit_verify),
+      .rd_data(lnk_vq_head),
+      .level  (lnk_vq_level)
+  );
 
   // Slot events, one per clock in slot order
   always @(posedge clk or negedge rst_n) begin

@@ -644,6 +644,7 @@ module gbf_scv (
   ) u_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
+      .clear  (1'b0),
       .wr_en  (pix_valid),
       .wr_data({pix_tag, pix_data}),
       .rd_en  (scv_pop),

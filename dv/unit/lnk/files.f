@@ -2,11 +2,13 @@
 rtl/common/gbf_rst_sync.v
 rtl/common/gbf_sync2.v
 rtl/common/gbf_afifo.v
+rtl/common/gbf_fifo.v
 rtl/common/gbf_sat_count.v
 rtl/lnk/gbf_lnk_rx.v
 rtl/lnk/gbf_lnk_port.v
 rtl/lnk/gbf_lnk_rec.v
 rtl/lnk/gbf_lnk.v
 dv/checkers/gbf_afifo_checker.sv
+dv/checkers/gbf_fifo_checker.sv
 dv/checkers/gbf_lnk_chk.sv
 dv/unit/lnk/tb_lnk.sv
