@@ -43,9 +43,17 @@ module gbf_hlth_port (
   localparam integer RW = GBF_HLTH_REASONS;
   localparam integer MAIN_DEPTH = 2 * GBF_GROUPS;
   localparam integer FRAME_W = $clog2(GBF_FRAME_SMP);
-  localparam [6:0] ERASED_LIMIT = 7'd64;
-  localparam [X_W-1:0] FULL_SCALE_HIGH = 14'h1FFF;
-  localparam [X_W-1:0] FULL_SCALE_LOW = 14'h2000;
+  localparam integer BUFFERS = 2;
+  localparam integer GROUP_W = `GBF_WORD_GROUP_W;
+  localparam [GROUP_W-1:0] GROUP_FIRST = {GROUP_W{1'b0}};
+  localparam [GROUP_W-1:0] GROUP_LAST = {GROUP_W{1'b1}};
+  localparam [GROUP_W-1:0] GROUP_ONE = 1;
+  localparam [`GBF_SLOTS_W-1:0] SLOTS_ONE = 1;
+  localparam integer ERASED_W = 7;
+  localparam [ERASED_W-1:0] ERASED_LIMIT = 64;
+  localparam [ERASED_W-1:0] ERASED_ONE = 1;
+  localparam [X_W-1:0] FULL_SCALE_HIGH = {1'b0, {(X_W - 1) {1'b1}}};
+  localparam [X_W-1:0] FULL_SCALE_LOW = {1'b1, {(X_W - 1) {1'b0}}};
 
   // Empty statistics: zero counts, and both stuck masks full
   localparam [PW-1:0] PART_EMPTY = {{(2 * X_W) {1'b1}}, {(PW - 2 * X_W) {1'b0}}};
@@ -199,9 +207,9 @@ module gbf_hlth_port (
 
   // Partial RAMs, one per slot parity, so that a frame's statistics wait
   // for their verdict while the next frame accumulates.
-  wire [LANES*PW-1:0] part_rd_data[0:1];
-  reg [1:0] part_rd_en;
-  reg [2:0] part_rd_addr[0:1];
+  wire [LANES*PW-1:0] part_rd_data[0:BUFFERS-1];
+  reg [BUFFERS-1:0] part_rd_en;
+  reg [GROUP_W-1:0] part_rd_addr[0:BUFFERS-1];
   reg part_valid_c;
   reg part_buf_c;
   reg [`GBF_WORD_GROUP_W-1:0] part_group_c;
@@ -223,7 +231,7 @@ module gbf_hlth_port (
 
   always @(*) begin
     part_clash = 1'b0;
-    for (buffer = 0; buffer < 2; buffer = buffer + 1) begin
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
       part_rd_en[buffer]   = 1'b0;
       part_rd_addr[buffer] = fold_group;
       if (part_rmw_read && part_buf_a == buffer[0]) begin
@@ -238,7 +246,7 @@ module gbf_hlth_port (
 
   genvar part_index;
   generate
-    for (part_index = 0; part_index < 2; part_index = part_index + 1) begin : g_part
+    for (part_index = 0; part_index < BUFFERS; part_index = part_index + 1) begin : g_part
       gbf_ram_1r1w #(
           .WIDTH(LANES * PW),
           .DEPTH(GBF_GROUPS)
@@ -313,10 +321,10 @@ module gbf_hlth_port (
   wire slot_erased_below = slot_valid_e && slot_erase_e && slot_index_e < hlth_first_slot;
 
   // Track the frame held in each partial buffer
-  reg [1:0] held;
-  reg [GBF_SLOT_W-1:0] held_slot[0:1];
-  wire frame_start = part_valid_a && part_init_a && part_group_a == 3'd0;
-  wire fold_done = fold_busy && fold_group == 3'd7;
+  reg [BUFFERS-1:0] held;
+  reg [GBF_SLOT_W-1:0] held_slot[0:BUFFERS-1];
+  wire frame_start = part_valid_a && part_init_a && part_group_a == GROUP_FIRST;
+  wire fold_done = fold_busy && fold_group == GROUP_LAST;
   reg held_overwrite;
 
   always @(*) begin
@@ -325,11 +333,11 @@ module gbf_hlth_port (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held <= 2'b00;
+      held <= {BUFFERS{1'b0}};
     end else if (seq_evt_start) begin
-      held <= 2'b00;
+      held <= {BUFFERS{1'b0}};
     end else begin
-      for (buffer = 0; buffer < 2; buffer = buffer + 1) begin
+      for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
         if (frame_start && part_buf_a == buffer[0]) begin
           held[buffer] <= 1'b1;
         end else if (fold_done && fold_buf == buffer[0]) begin
@@ -348,7 +356,7 @@ module gbf_hlth_port (
 
   // Window state of the event
   reg [`GBF_SLOTS_W-1:0] verified_count;
-  reg [6:0] erased_below;
+  reg [ERASED_W-1:0] erased_below;
   reg window_bad;
   reg folded_any;
   reg fold_next_valid;
@@ -359,18 +367,19 @@ module gbf_hlth_port (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      verified_count <= 10'd0;
-      erased_below <= 7'd0;
+      verified_count <= {`GBF_SLOTS_W{1'b0}};
+      erased_below <= {ERASED_W{1'b0}};
       window_bad <= 1'b0;
       folded_any <= 1'b0;
     end else if (seq_evt_start) begin
-      verified_count <= 10'd0;
-      erased_below <= 7'd0;
+      verified_count <= {`GBF_SLOTS_W{1'b0}};
+      erased_below <= {ERASED_W{1'b0}};
       window_bad <= 1'b0;
       folded_any <= 1'b0;
     end else begin
-      if (slot_verified) verified_count <= verified_count + 10'd1;
-      if (slot_erased_below && erased_below != ERASED_LIMIT) erased_below <= erased_below + 7'd1;
+      if (slot_verified) verified_count <= verified_count + SLOTS_ONE;
+      if (slot_erased_below && erased_below != ERASED_LIMIT)
+        erased_below <= erased_below + ERASED_ONE;
       if (slot_erased || held_overwrite || part_clash || fold_overflow) window_bad <= 1'b1;
       if (slot_verified) folded_any <= 1'b1;
     end
@@ -382,10 +391,10 @@ module gbf_hlth_port (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fold_busy <= 1'b0;
-      fold_group <= 3'd0;
+      fold_group <= GROUP_FIRST;
       fold_next_valid <= 1'b0;
     end else begin
-      if (fold_busy) fold_group <= fold_group + 3'd1;
+      if (fold_busy) fold_group <= fold_group + GROUP_ONE;
       if (!fold_busy || fold_done) begin
         fold_busy <= fold_next_valid || slot_verified;
         fold_next_valid <= fold_next_valid && slot_verified;
@@ -517,7 +526,7 @@ module gbf_hlth_port (
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire port_unused = &{1'b0, lnk_wr_index[13]};
+  wire port_unused = &{1'b0, lnk_wr_index[GBF_IDX_W-1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign port_idle = !fold_busy && !fold_next_valid && !main_valid_f && !main_valid_g;

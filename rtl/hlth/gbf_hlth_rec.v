@@ -23,29 +23,33 @@ module gbf_hlth_rec (
   localparam integer BITS = `GBF_HLTH_PAIR_LANES;
   localparam integer LANE_W = `GBF_LANE_W;
   localparam integer RW = GBF_HLTH_REASONS;
-  localparam integer DEPTH = 4;
-  localparam [2:0] OWED_MAX = 3'd4;
+  localparam integer DEPTH_W = 2;
+  localparam integer DEPTH = 1 << DEPTH_W;
+  localparam integer LEVEL_W = DEPTH_W + 1;
+  localparam [LEVEL_W-1:0] OWED_MAX = DEPTH[LEVEL_W-1:0];
+  localparam integer LOST_W = `GBF_HLTH_LOST_W;
+  localparam [LOST_W-1:0] LOST_ONE = 1;
 
   integer bit_index;
 
   // Accept failures in channel order while fewer than four records are owed
-  reg [2:0] owed;
+  reg [LEVEL_W-1:0] owed;
   reg [BITS-1:0] accept;
   reg [`GBF_HLTH_LOST_W-1:0] seen;
   reg [`GBF_HLTH_LOST_W-1:0] taken;
-  wire [2:0] room = OWED_MAX - owed;
+  wire [LEVEL_W-1:0] room = OWED_MAX - owed;
 
   always @(*) begin
     accept = {BITS{1'b0}};
-    seen   = 5'd0;
-    taken  = 5'd0;
+    seen   = {LOST_W{1'b0}};
+    taken  = {LOST_W{1'b0}};
     for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
       if (rec_fail[bit_index]) begin
-        if (seen < {2'd0, room}) begin
+        if (seen < {{(LOST_W - LEVEL_W) {1'b0}}, room}) begin
           accept[bit_index] = 1'b1;
-          taken = taken + 5'd1;
+          taken = taken + LOST_ONE;
         end
-        seen = seen + 5'd1;
+        seen = seen + LOST_ONE;
       end
     end
   end
@@ -56,9 +60,9 @@ module gbf_hlth_rec (
   reg [GBF_REC_INDEX_W-1:0] entry_base_low[0:DEPTH-1];
   reg [GBF_REC_INDEX_W-1:0] entry_base_high[0:DEPTH-1];
   reg [GBF_EVT_ID_W-1:0] entry_evt[0:DEPTH-1];
-  reg [1:0] wr_ptr;
-  reg [1:0] rd_ptr;
-  reg [2:0] count;
+  reg [DEPTH_W-1:0] wr_ptr;
+  reg [DEPTH_W-1:0] rd_ptr;
+  reg [LEVEL_W-1:0] count;
   wire push = accept != {BITS{1'b0}};
 
   // Pick the lowest failure of the head entry
@@ -66,15 +70,15 @@ module gbf_hlth_rec (
   wire [BITS-1:0] head_pick = head_bits & (~head_bits + 1'b1);
   wire [BITS-1:0] head_rest = head_bits & ~head_pick;
   reg [LANE_W:0] head_lane;
-  wire head_ready = count != 3'd0;
+  wire head_ready = count != {LEVEL_W{1'b0}};
   wire load = head_ready && (!hlth_rec_valid || hlth_rec_ready);
   wire pop = load && head_rest == {BITS{1'b0}};
   wire sent = hlth_rec_valid && hlth_rec_ready;
 
   always @(*) begin
-    head_lane = 4'd0;
+    head_lane = {(LANE_W + 1) {1'b0}};
     for (bit_index = BITS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-      if (head_pick[bit_index]) head_lane = bit_index[3:0];
+      if (head_pick[bit_index]) head_lane = bit_index[LANE_W:0];
     end
   end
 
@@ -85,18 +89,18 @@ module gbf_hlth_rec (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr <= 2'd0;
-      rd_ptr <= 2'd0;
-      count <= 3'd0;
-      owed <= 3'd0;
-      rec_lost <= 5'd0;
+      wr_ptr <= {DEPTH_W{1'b0}};
+      rd_ptr <= {DEPTH_W{1'b0}};
+      count <= {LEVEL_W{1'b0}};
+      owed <= {LEVEL_W{1'b0}};
+      rec_lost <= {LOST_W{1'b0}};
       hlth_rec_valid <= 1'b0;
       hlth_rec_data <= {GBF_REC_W{1'b0}};
     end else begin
-      if (push) wr_ptr <= wr_ptr + 2'd1;
-      if (pop) rd_ptr <= rd_ptr + 2'd1;
-      count <= count + {2'd0, push} - {2'd0, pop};
-      owed <= owed + taken[2:0] - {2'd0, sent};
+      if (push) wr_ptr <= wr_ptr + 1'b1;
+      if (pop) rd_ptr <= rd_ptr + 1'b1;
+      count <= count + {{(LEVEL_W - 1) {1'b0}}, push} - {{(LEVEL_W - 1) {1'b0}}, pop};
+      owed <= owed + taken[LEVEL_W-1:0] - {{(LEVEL_W - 1) {1'b0}}, sent};
       rec_lost <= seen - taken;
       if (load) begin
         hlth_rec_valid <= 1'b1;
