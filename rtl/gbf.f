@@ -43,6 +43,7 @@ rtl/reg/gbf_reg_cfg.v
 rtl/reg/gbf_reg_fault.v
 rtl/reg/gbf_reg_tbl.v
 rtl/reg/gbf_reg_lv.v
+rtl/reg/gbf_reg_count.v
 rtl/cmp/gbf_cmp.v
 rtl/cmp/gbf_cmp_axi.v
 rtl/cmp/gbf_cmp_cpd.v

@@ -158,13 +158,10 @@ module gbf_reg (
   localparam [BUILD_DEPTH_W-1:0] BUILD_DEPTH = GBF_D[BUILD_DEPTH_W-1:0];
   localparam [DATA_W-1:0] BUILD_VALUE = {BUILD_DEPTH, BUILD_ROWS, BUILD_COLS};
   localparam integer COUNT_W = `GBF_COUNT_W;
-  localparam [COUNT_W-1:0] SATURATED = {COUNT_W{1'b1}};
   localparam integer TABLE_ID_W = $clog2(`GBF_TABLES);
   localparam integer TBL_SEL_W = `GBF_TBL_SEL_W;
   localparam integer TBL_ADDR_W = `GBF_TBL_ADDR_W;
   localparam integer LINK_SEL_W = `GBF_LINK_SEL_W;
-  localparam integer SBE_SUM_W = `GBF_SBE_COUNT_W + 2;
-  localparam integer LOST_SUM_W = COUNT_W + 3;
   localparam integer EVT_STATUS_W = `GBF_PASS_W + `GBF_EVENT_W + `GBF_EVT_ID_W;
   localparam integer COMMIT_BIT = 0;
   localparam integer FAULT_POP_BIT = 0;
@@ -568,84 +565,23 @@ module gbf_reg (
   assign hlth_wr_mask = reg_wr_mask;
   assign hlth_rd_addr = reg_rd_addr;
 
-  // Count records lost to the queue and in the health unit
-  wire [COUNT_W-1:0] reg_rec_lost_queue;
-  wire [COUNT_W-1:0] reg_rec_lost_hlth;
+  // Loss and correction counters
+  wire [COUNT_W-1:0] reg_rec_lost_total;
+  wire [COUNT_W-1:0] reg_tbl_sbe_count;
 
-  gbf_sat_count #(
-      .WIDTH (COUNT_W),
-      .STEP_W(1)
-  ) u_lost_queue (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .step (reg_fault_dropped),
-      .count(reg_rec_lost_queue)
-  );
-
-  gbf_sat_count #(
-      .WIDTH (COUNT_W),
-      .STEP_W(`GBF_HLTH_LOST_W)
-  ) u_lost_hlth (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .step (hlth_rec_lost),
-      .count(reg_rec_lost_hlth)
-  );
-
-  // Sum every loss count in two steps, two additions each
-  reg [COUNT_W:0] reg_rec_lost_units;
-  reg [COUNT_W:0] reg_rec_lost_local;
-  reg [COUNT_W-1:0] reg_rec_lost_hlth_d;
-  reg [LOST_SUM_W-1:0] reg_rec_lost_sum;
-  wire [COUNT_W-1:0] reg_rec_lost_total =
-      reg_rec_lost_sum[LOST_SUM_W-1:COUNT_W] != {(LOST_SUM_W - COUNT_W) {1'b0}} ? SATURATED :
-      reg_rec_lost_sum[COUNT_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_rec_lost_units  <= {(COUNT_W + 1) {1'b0}};
-      reg_rec_lost_local  <= {(COUNT_W + 1) {1'b0}};
-      reg_rec_lost_hlth_d <= {COUNT_W{1'b0}};
-      reg_rec_lost_sum    <= {LOST_SUM_W{1'b0}};
-    end else begin
-      reg_rec_lost_units <= {1'b0, lnk_rec_lost} + {1'b0, seq_rec_lost};
-      reg_rec_lost_local <= {1'b0, reg_rec_lost_own} + {1'b0, reg_rec_lost_queue};
-      reg_rec_lost_hlth_d <= reg_rec_lost_hlth;
-      reg_rec_lost_sum <= {{(LOST_SUM_W - COUNT_W - 1) {1'b0}}, reg_rec_lost_units} +
-          {{(LOST_SUM_W - COUNT_W - 1) {1'b0}}, reg_rec_lost_local} +
-          {{(LOST_SUM_W - COUNT_W) {1'b0}}, reg_rec_lost_hlth_d};
-    end
-  end
-
-  // Count corrected table words. The tables held in several copies or read
-  // in lanes come as counts, the others as one flag per table.
-  localparam [`GBF_TBL_ERR_W-1:0] TABLE_ONE = 1;
-  localparam [`GBF_TBL_ERR_W-1:0] COUNTED_TABLES = (TABLE_ONE << GBF_TBL_APOD) |
-      (TABLE_ONE << GBF_TBL_TGC) | (TABLE_ONE << GBF_TBL_REF);
-  wire    [       COUNT_W-1:0] reg_tbl_sbe_count;
-  reg     [     SBE_SUM_W-1:0] reg_sbe_bits;
-  wire    [`GBF_TBL_ERR_W-1:0] reg_sbe_flags = tbl_sbe & ~COUNTED_TABLES;
-  integer                      sbe_index;
-
-  always @(*) begin
-    reg_sbe_bits = {{(SBE_SUM_W - `GBF_SBE_COUNT_W) {1'b0}}, wgt_sbe_count} +
-        {{(SBE_SUM_W - `GBF_SBE_COUNT_W) {1'b0}}, rxd_sbe_count};
-    for (sbe_index = 0; sbe_index < `GBF_TBL_ERR_W; sbe_index = sbe_index + 1) begin
-      reg_sbe_bits = reg_sbe_bits + {{(SBE_SUM_W - 1) {1'b0}}, reg_sbe_flags[sbe_index]};
-    end
-  end
-
-  gbf_sat_count #(
-      .WIDTH (COUNT_W),
-      .STEP_W(SBE_SUM_W)
-  ) u_tbl_sbe (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .step (reg_sbe_bits),
-      .count(reg_tbl_sbe_count)
+  gbf_reg_count u_count (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_fault_dropped (reg_fault_dropped),
+      .reg_rec_lost_own  (reg_rec_lost_own),
+      .hlth_rec_lost     (hlth_rec_lost),
+      .lnk_rec_lost      (lnk_rec_lost),
+      .seq_rec_lost      (seq_rec_lost),
+      .tbl_sbe           (tbl_sbe),
+      .wgt_sbe_count     (wgt_sbe_count),
+      .rxd_sbe_count     (rxd_sbe_count),
+      .reg_rec_lost_total(reg_rec_lost_total),
+      .reg_tbl_sbe_count (reg_tbl_sbe_count)
   );
 
   // Latch the status of the last volume

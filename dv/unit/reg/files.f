@@ -6,6 +6,7 @@ rtl/reg/gbf_reg_tbl.v
 rtl/reg/gbf_reg_fault.v
 rtl/reg/gbf_reg_cfg.v
 rtl/reg/gbf_reg_lv.v
+rtl/reg/gbf_reg_count.v
 rtl/reg/gbf_reg.v
 dv/checkers/gbf_reg_chk.sv
 dv/checkers/gbf_reg_bind.sv
