@@ -46,31 +46,53 @@ module gbf_reg_cfg (
   `include "gbf_formats.vh"
   `include "gbf_regs.vh"
 
-  localparam integer CHMASK_WORDS = GBF_N_CH / 32;
-  localparam integer FIR_WORDS = 4;
+  localparam integer DATA_W = `GBF_AXIL_DATA_W;
+  localparam integer ADDR_W = `GBF_AXIL_ADDR_W;
+  localparam integer FIR_W = `GBF_FIR_TAPS * `GBF_TAP_W;
+  localparam integer FIR_WORDS = FIR_W / DATA_W;
+  localparam integer FIR_PAGE_LSB = 4;
+  localparam integer FIR_WORD_W = 2;
+  localparam integer WORD_LSB = 2;
+  localparam integer MASK_WORD_W = 5;
+  localparam integer MASK_PAGE_LSB = WORD_LSB + MASK_WORD_W;
+  localparam integer CHMASK_WORDS = GBF_N_CH / DATA_W;
+  localparam integer MODE_OP_LSB = `GBF_MODE_W;
+  localparam integer MODE_ZONE_LSB = MODE_OP_LSB + `GBF_OP_W;
+  localparam integer MODE_LOW_W = MODE_ZONE_LSB + `GBF_ZONE_W;
+  localparam integer MODE_PASS_LSB = 8;
+  localparam integer GRID_EL_LSB = 8;
+  localparam integer HLTH_START_LSB = 4;
+  localparam [DATA_W-1:0] ONES = {DATA_W{1'b1}};
 
   // Field masks of the shadow registers
-  localparam [31:0] MASK_MODE = 32'h0000_1F3F;
-  localparam [31:0] MASK_EVENTS = 32'h0000_01FF;
-  localparam [31:0] MASK_LINES = 32'h0000_00FF;
-  localparam [31:0] MASK_NAPPES = 32'h0000_03FF;
-  localparam [31:0] MASK_SAMPLES = 32'h0000_3FFF;
-  localparam [31:0] MASK_STEP = 32'h0000_1FFF;
-  localparam [31:0] MASK_SPAN = 32'h0000_07FF;
-  localparam [31:0] MASK_16 = 32'h0000_FFFF;
-  localparam [31:0] MASK_DR = 32'h0000_0FFF;
-  localparam [31:0] MASK_8 = 32'h0000_00FF;
-  localparam [31:0] MASK_ENV_SHIFT = 32'h0000_000F;
-  localparam [31:0] MASK_ALL = 32'hFFFF_FFFF;
-  localparam [31:0] MASK_RING = 32'h0000_0007;
-  localparam [31:0] MASK_TRIG = 32'h00FF_FFFF;
-  localparam [31:0] MASK_GRID = 32'h0000_7F7F;
-  localparam [31:0] MASK_PLANES = 32'h0000_3F3F;
-  localparam [31:0] MASK_HLTH_WINDOW = 32'h0000_000F;
-  localparam [31:0] MASK_HLTH_START = 32'h0000_1FF0;
-  localparam [31:0] MASK_HLTH_MEAN = 32'h0003_FFFF;
-  localparam [31:0] MASK_HLTH_ENERGY = 32'h0007_FFFF;
-  localparam [31:0] MASK_HLTH_14 = 32'h0000_3FFF;
+  localparam [DATA_W-1:0] MASK_MODE = (~(ONES << `GBF_PASS_W) << MODE_PASS_LSB) |
+      ~(ONES << MODE_LOW_W);
+  localparam [DATA_W-1:0] MASK_EVENTS = ~(ONES << `GBF_EVENTS_W);
+  localparam [DATA_W-1:0] MASK_LINES = ~(ONES << `GBF_LINES_W);
+  localparam [DATA_W-1:0] MASK_NAPPES = ~(ONES << `GBF_NAPPES_W);
+  localparam [DATA_W-1:0] MASK_SAMPLES = ~(ONES << `GBF_IDX_W);
+  localparam [DATA_W-1:0] MASK_STEP = ~(ONES << `GBF_STEP_W);
+  localparam [DATA_W-1:0] MASK_SPAN = ~(ONES << `GBF_SPAN_W);
+  localparam [DATA_W-1:0] MASK_R0 = ~(ONES << `GBF_RADIUS_W);
+  localparam [DATA_W-1:0] MASK_DR = ~(ONES << `GBF_RADIUS_STEP_W);
+  localparam [DATA_W-1:0] MASK_PITCH = ~(ONES << `GBF_PITCH_W);
+  localparam [DATA_W-1:0] MASK_FNUM = ~(ONES << `GBF_FNUM_W);
+  localparam [DATA_W-1:0] MASK_SKEW = ~(ONES << `GBF_SKEW_W);
+  localparam [DATA_W-1:0] MASK_ENV_SHIFT = ~(ONES << `GBF_ENV_SHIFT_W);
+  localparam [DATA_W-1:0] MASK_LOG_GAIN = ~(ONES << `GBF_LOG_GAIN_W);
+  localparam [DATA_W-1:0] MASK_ALL = ONES;
+  localparam [DATA_W-1:0] MASK_RING = ~(ONES << `GBF_VOL_RING_W);
+  localparam [DATA_W-1:0] MASK_TRIG = ~(ONES << `GBF_TRIG_TIMEOUT_W);
+  localparam [DATA_W-1:0] MASK_GRID = (~(ONES << `GBF_LINE_W) << GRID_EL_LSB) |
+      ~(ONES << `GBF_LINE_W);
+  localparam [DATA_W-1:0] MASK_PLANES = (~(ONES << `GBF_LV_LINE_W) << GBF_PLANES_EL_LSB) |
+      (~(ONES << `GBF_LV_LINE_W) << GBF_PLANES_AZ_LSB);
+  localparam [DATA_W-1:0] MASK_HLTH_WINDOW = ~(ONES << GBF_HC_K_W);
+  localparam [DATA_W-1:0] MASK_HLTH_START = ~(ONES << GBF_SLOT_W) << HLTH_START_LSB;
+  localparam [DATA_W-1:0] MASK_HLTH_MEAN = ~(ONES << GBF_HC_MEAN_W);
+  localparam [DATA_W-1:0] MASK_HLTH_ENERGY = ~(ONES << GBF_HC_ENERGY_W);
+  localparam [DATA_W-1:0] MASK_HLTH_SAT = ~(ONES << GBF_HS_SAT_W);
+  localparam [DATA_W-1:0] MASK_HLTH_STUCK = ~(ONES << GBF_RAW_W);
 
   integer word;
   integer read_word;
@@ -87,66 +109,66 @@ module gbf_reg_cfg (
   endfunction
 
   // Find the filter and channel mask words
-  wire reg_wr_fir_i = reg_wr_addr[11:4] == GBF_R_FIR_I[11:4];
-  wire reg_wr_fir_q = reg_wr_addr[11:4] == GBF_R_FIR_Q[11:4];
-  wire reg_wr_chmask = reg_wr_addr[11:7] == GBF_R_CHMASK[11:7];
-  wire reg_rd_fir_i = reg_rd_addr[11:4] == GBF_R_FIR_I[11:4];
-  wire reg_rd_fir_q = reg_rd_addr[11:4] == GBF_R_FIR_Q[11:4];
-  wire reg_rd_chmask = reg_rd_addr[11:7] == GBF_R_CHMASK[11:7];
+  wire reg_wr_fir_i = reg_wr_addr[ADDR_W-1:FIR_PAGE_LSB] == GBF_R_FIR_I[ADDR_W-1:FIR_PAGE_LSB];
+  wire reg_wr_fir_q = reg_wr_addr[ADDR_W-1:FIR_PAGE_LSB] == GBF_R_FIR_Q[ADDR_W-1:FIR_PAGE_LSB];
+  wire reg_wr_chmask = reg_wr_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_CHMASK[ADDR_W-1:MASK_PAGE_LSB];
+  wire reg_rd_fir_i = reg_rd_addr[ADDR_W-1:FIR_PAGE_LSB] == GBF_R_FIR_I[ADDR_W-1:FIR_PAGE_LSB];
+  wire reg_rd_fir_q = reg_rd_addr[ADDR_W-1:FIR_PAGE_LSB] == GBF_R_FIR_Q[ADDR_W-1:FIR_PAGE_LSB];
+  wire reg_rd_chmask = reg_rd_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_CHMASK[ADDR_W-1:MASK_PAGE_LSB];
 
   // Shadow set
-  reg [31:0] shd_mode;
-  reg [31:0] shd_events;
-  reg [31:0] shd_lines;
-  reg [31:0] shd_nappes;
-  reg [31:0] shd_samples;
-  reg [31:0] shd_step;
-  reg [31:0] shd_span;
-  reg [31:0] shd_r0;
-  reg [31:0] shd_dr;
-  reg [31:0] shd_pitch;
-  reg [31:0] shd_fnum;
-  reg [31:0] shd_skew;
-  reg [31:0] shd_env_shift;
-  reg [31:0] shd_log_gain;
-  reg [31:0] shd_log_offset;
-  reg [31:0] shd_vol_base;
-  reg [31:0] shd_vol_stride;
-  reg [31:0] shd_vol_ring;
-  reg [31:0] shd_trig_timeout;
-  reg [31:0] shd_evt_timeout;
-  reg [31:0] shd_grid;
-  reg [31:0] shd_planes;
-  reg [127:0] shd_fir_i;
-  reg [127:0] shd_fir_q;
+  reg [DATA_W-1:0] shd_mode;
+  reg [DATA_W-1:0] shd_events;
+  reg [DATA_W-1:0] shd_lines;
+  reg [DATA_W-1:0] shd_nappes;
+  reg [DATA_W-1:0] shd_samples;
+  reg [DATA_W-1:0] shd_step;
+  reg [DATA_W-1:0] shd_span;
+  reg [DATA_W-1:0] shd_r0;
+  reg [DATA_W-1:0] shd_dr;
+  reg [DATA_W-1:0] shd_pitch;
+  reg [DATA_W-1:0] shd_fnum;
+  reg [DATA_W-1:0] shd_skew;
+  reg [DATA_W-1:0] shd_env_shift;
+  reg [DATA_W-1:0] shd_log_gain;
+  reg [DATA_W-1:0] shd_log_offset;
+  reg [DATA_W-1:0] shd_vol_base;
+  reg [DATA_W-1:0] shd_vol_stride;
+  reg [DATA_W-1:0] shd_vol_ring;
+  reg [DATA_W-1:0] shd_trig_timeout;
+  reg [DATA_W-1:0] shd_evt_timeout;
+  reg [DATA_W-1:0] shd_grid;
+  reg [DATA_W-1:0] shd_planes;
+  reg [FIR_W-1:0] shd_fir_i;
+  reg [FIR_W-1:0] shd_fir_q;
   reg [GBF_N_CH-1:0] shd_chmask;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shd_mode <= 32'd0;
-      shd_events <= 32'd0;
-      shd_lines <= 32'd0;
-      shd_nappes <= 32'd0;
-      shd_samples <= 32'd0;
-      shd_step <= 32'd0;
-      shd_span <= 32'd0;
-      shd_r0 <= 32'd0;
-      shd_dr <= 32'd0;
-      shd_pitch <= 32'd0;
-      shd_fnum <= 32'd0;
-      shd_skew <= 32'd0;
-      shd_env_shift <= 32'd0;
-      shd_log_gain <= 32'd0;
-      shd_log_offset <= 32'd0;
-      shd_vol_base <= 32'd0;
-      shd_vol_stride <= 32'd0;
-      shd_vol_ring <= 32'd0;
-      shd_trig_timeout <= 32'd0;
-      shd_evt_timeout <= 32'd0;
-      shd_grid <= 32'd0;
-      shd_planes <= 32'd0;
-      shd_fir_i <= 128'd0;
-      shd_fir_q <= 128'd0;
+      shd_mode <= {DATA_W{1'b0}};
+      shd_events <= {DATA_W{1'b0}};
+      shd_lines <= {DATA_W{1'b0}};
+      shd_nappes <= {DATA_W{1'b0}};
+      shd_samples <= {DATA_W{1'b0}};
+      shd_step <= {DATA_W{1'b0}};
+      shd_span <= {DATA_W{1'b0}};
+      shd_r0 <= {DATA_W{1'b0}};
+      shd_dr <= {DATA_W{1'b0}};
+      shd_pitch <= {DATA_W{1'b0}};
+      shd_fnum <= {DATA_W{1'b0}};
+      shd_skew <= {DATA_W{1'b0}};
+      shd_env_shift <= {DATA_W{1'b0}};
+      shd_log_gain <= {DATA_W{1'b0}};
+      shd_log_offset <= {DATA_W{1'b0}};
+      shd_vol_base <= {DATA_W{1'b0}};
+      shd_vol_stride <= {DATA_W{1'b0}};
+      shd_vol_ring <= {DATA_W{1'b0}};
+      shd_trig_timeout <= {DATA_W{1'b0}};
+      shd_evt_timeout <= {DATA_W{1'b0}};
+      shd_grid <= {DATA_W{1'b0}};
+      shd_planes <= {DATA_W{1'b0}};
+      shd_fir_i <= {FIR_W{1'b0}};
+      shd_fir_q <= {FIR_W{1'b0}};
       shd_chmask <= {GBF_N_CH{1'b0}};
     end else if (reg_shadow_we) begin
       case (reg_wr_addr)
@@ -157,14 +179,14 @@ module gbf_reg_cfg (
         GBF_R_SAMPLES: shd_samples <= merge(shd_samples, reg_w_data, reg_wr_mask, MASK_SAMPLES);
         GBF_R_STEP: shd_step <= merge(shd_step, reg_w_data, reg_wr_mask, MASK_STEP);
         GBF_R_SPAN: shd_span <= merge(shd_span, reg_w_data, reg_wr_mask, MASK_SPAN);
-        GBF_R_NAPPE_R0: shd_r0 <= merge(shd_r0, reg_w_data, reg_wr_mask, MASK_16);
+        GBF_R_NAPPE_R0: shd_r0 <= merge(shd_r0, reg_w_data, reg_wr_mask, MASK_R0);
         GBF_R_NAPPE_DR: shd_dr <= merge(shd_dr, reg_w_data, reg_wr_mask, MASK_DR);
-        GBF_R_PITCH: shd_pitch <= merge(shd_pitch, reg_w_data, reg_wr_mask, MASK_16);
-        GBF_R_FNUM: shd_fnum <= merge(shd_fnum, reg_w_data, reg_wr_mask, MASK_8);
-        GBF_R_SKEW: shd_skew <= merge(shd_skew, reg_w_data, reg_wr_mask, MASK_8);
+        GBF_R_PITCH: shd_pitch <= merge(shd_pitch, reg_w_data, reg_wr_mask, MASK_PITCH);
+        GBF_R_FNUM: shd_fnum <= merge(shd_fnum, reg_w_data, reg_wr_mask, MASK_FNUM);
+        GBF_R_SKEW: shd_skew <= merge(shd_skew, reg_w_data, reg_wr_mask, MASK_SKEW);
         GBF_R_ENV_SHIFT:
         shd_env_shift <= merge(shd_env_shift, reg_w_data, reg_wr_mask, MASK_ENV_SHIFT);
-        GBF_R_LOG_GAIN: shd_log_gain <= merge(shd_log_gain, reg_w_data, reg_wr_mask, MASK_16);
+        GBF_R_LOG_GAIN: shd_log_gain <= merge(shd_log_gain, reg_w_data, reg_wr_mask, MASK_LOG_GAIN);
         GBF_R_LOG_OFFSET:
         shd_log_offset <= merge(shd_log_offset, reg_w_data, reg_wr_mask, MASK_ALL);
         GBF_R_VOL_BASE: shd_vol_base <= merge(shd_vol_base, reg_w_data, reg_wr_mask, MASK_ALL);
@@ -179,19 +201,19 @@ module gbf_reg_cfg (
         GBF_R_PLANES: shd_planes <= merge(shd_planes, reg_w_data, reg_wr_mask, MASK_PLANES);
         default: begin
           for (word = 0; word < FIR_WORDS; word = word + 1) begin
-            if (reg_wr_fir_i && reg_wr_addr[3:2] == word[1:0]) begin
-              shd_fir_i[32*word+:32] <=
-                  merge(shd_fir_i[32*word+:32], reg_w_data, reg_wr_mask, MASK_ALL);
+            if (reg_wr_fir_i && reg_wr_addr[WORD_LSB+:FIR_WORD_W] == word[FIR_WORD_W-1:0]) begin
+              shd_fir_i[DATA_W*word+:DATA_W] <=
+                  merge(shd_fir_i[DATA_W*word+:DATA_W], reg_w_data, reg_wr_mask, MASK_ALL);
             end
-            if (reg_wr_fir_q && reg_wr_addr[3:2] == word[1:0]) begin
-              shd_fir_q[32*word+:32] <=
-                  merge(shd_fir_q[32*word+:32], reg_w_data, reg_wr_mask, MASK_ALL);
+            if (reg_wr_fir_q && reg_wr_addr[WORD_LSB+:FIR_WORD_W] == word[FIR_WORD_W-1:0]) begin
+              shd_fir_q[DATA_W*word+:DATA_W] <=
+                  merge(shd_fir_q[DATA_W*word+:DATA_W], reg_w_data, reg_wr_mask, MASK_ALL);
             end
           end
           for (word = 0; word < CHMASK_WORDS; word = word + 1) begin
-            if (reg_wr_chmask && reg_wr_addr[6:2] == word[4:0]) begin
-              shd_chmask[32*word+:32] <=
-                  merge(shd_chmask[32*word+:32], reg_w_data, reg_wr_mask, MASK_ALL);
+            if (reg_wr_chmask && reg_wr_addr[WORD_LSB+:MASK_WORD_W] == word[MASK_WORD_W-1:0]) begin
+              shd_chmask[DATA_W*word+:DATA_W] <=
+                  merge(shd_chmask[DATA_W*word+:DATA_W], reg_w_data, reg_wr_mask, MASK_ALL);
             end
           end
         end
@@ -200,25 +222,25 @@ module gbf_reg_cfg (
   end
 
   // Channel health thresholds, shadow and working copies
-  reg [31:0] shd_hlth_window;
-  reg [31:0] shd_hlth_start;
-  reg [31:0] shd_hlth_mean_max;
-  reg [31:0] shd_hlth_energy_min;
-  reg [31:0] shd_hlth_energy_max;
-  reg [31:0] shd_hlth_sat_max;
-  reg [31:0] shd_hlth_stuck_check;
+  reg [  DATA_W-1:0] shd_hlth_window;
+  reg [  DATA_W-1:0] shd_hlth_start;
+  reg [  DATA_W-1:0] shd_hlth_mean_max;
+  reg [  DATA_W-1:0] shd_hlth_energy_min;
+  reg [  DATA_W-1:0] shd_hlth_energy_max;
+  reg [  DATA_W-1:0] shd_hlth_sat_max;
+  reg [  DATA_W-1:0] shd_hlth_stuck_check;
   reg [GBF_HC_W-1:0] wrk_hlth;
-  reg [31:0] hlth_shadow_value;
+  reg [  DATA_W-1:0] hlth_shadow_value;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shd_hlth_window <= 32'd0;
-      shd_hlth_start <= 32'd0;
-      shd_hlth_mean_max <= 32'd0;
-      shd_hlth_energy_min <= 32'd0;
-      shd_hlth_energy_max <= 32'd0;
-      shd_hlth_sat_max <= 32'd0;
-      shd_hlth_stuck_check <= 32'd0;
+      shd_hlth_window <= {DATA_W{1'b0}};
+      shd_hlth_start <= {DATA_W{1'b0}};
+      shd_hlth_mean_max <= {DATA_W{1'b0}};
+      shd_hlth_energy_min <= {DATA_W{1'b0}};
+      shd_hlth_energy_max <= {DATA_W{1'b0}};
+      shd_hlth_sat_max <= {DATA_W{1'b0}};
+      shd_hlth_stuck_check <= {DATA_W{1'b0}};
     end else if (reg_shadow_we) begin
       case (reg_wr_addr)
         GBF_R_HLTH_WINDOW:
@@ -236,9 +258,11 @@ module gbf_reg_cfg (
             shd_hlth_energy_max, reg_w_data, reg_wr_mask, MASK_HLTH_ENERGY
         );
         GBF_R_HLTH_SAT_MAX:
-        shd_hlth_sat_max <= merge(shd_hlth_sat_max, reg_w_data, reg_wr_mask, MASK_HLTH_14);
+        shd_hlth_sat_max <= merge(shd_hlth_sat_max, reg_w_data, reg_wr_mask, MASK_HLTH_SAT);
         GBF_R_HLTH_STUCK_CHECK:
-        shd_hlth_stuck_check <= merge(shd_hlth_stuck_check, reg_w_data, reg_wr_mask, MASK_HLTH_14);
+        shd_hlth_stuck_check <= merge(
+            shd_hlth_stuck_check, reg_w_data, reg_wr_mask, MASK_HLTH_STUCK
+        );
         default: ;
       endcase
     end
@@ -249,13 +273,13 @@ module gbf_reg_cfg (
       wrk_hlth <= {GBF_HC_W{1'b0}};
     end else if (seq_swap) begin
       wrk_hlth <= {
-        shd_hlth_stuck_check[13:0],
-        shd_hlth_sat_max[13:0],
-        shd_hlth_energy_max[18:0],
-        shd_hlth_energy_min[18:0],
-        shd_hlth_mean_max[17:0],
-        shd_hlth_start[12:4],
-        shd_hlth_window[3:0]
+        shd_hlth_stuck_check[GBF_RAW_W-1:0],
+        shd_hlth_sat_max[GBF_HS_SAT_W-1:0],
+        shd_hlth_energy_max[GBF_HC_ENERGY_W-1:0],
+        shd_hlth_energy_min[GBF_HC_ENERGY_W-1:0],
+        shd_hlth_mean_max[GBF_HC_MEAN_W-1:0],
+        shd_hlth_start[HLTH_START_LSB+:GBF_SLOT_W],
+        shd_hlth_window[GBF_HC_K_W-1:0]
       };
     end
   end
@@ -269,98 +293,98 @@ module gbf_reg_cfg (
       GBF_R_HLTH_ENERGY_MAX: hlth_shadow_value = shd_hlth_energy_max;
       GBF_R_HLTH_SAT_MAX: hlth_shadow_value = shd_hlth_sat_max;
       GBF_R_HLTH_STUCK_CHECK: hlth_shadow_value = shd_hlth_stuck_check;
-      default: hlth_shadow_value = 32'd0;
+      default: hlth_shadow_value = {DATA_W{1'b0}};
     endcase
   end
 
   assign cfg_hlth = wrk_hlth;
 
   // Working set, copied in the clock after the swap
-  reg [1:0] wrk_mode;
-  reg [1:0] wrk_op;
-  reg [1:0] wrk_zone;
-  reg [4:0] wrk_passes;
-  reg [8:0] wrk_events;
-  reg [7:0] wrk_lines;
-  reg [9:0] wrk_nappes;
-  reg [13:0] wrk_samples;
-  reg [12:0] wrk_step;
-  reg [10:0] wrk_span;
-  reg [15:0] wrk_r0;
-  reg [11:0] wrk_dr;
-  reg [15:0] wrk_pitch;
-  reg [7:0] wrk_fnum;
-  reg [7:0] wrk_skew;
-  reg [3:0] wrk_env_shift;
-  reg [15:0] wrk_log_gain;
-  reg [31:0] wrk_log_offset;
-  reg [31:0] wrk_vol_base;
-  reg [31:0] wrk_vol_stride;
-  reg [2:0] wrk_vol_ring;
-  reg [23:0] wrk_trig_timeout;
-  reg [31:0] wrk_evt_timeout;
-  reg [13:0] wrk_grid;
-  reg [13:0] wrk_planes;
-  reg [127:0] wrk_fir_i;
-  reg [127:0] wrk_fir_q;
+  reg [`GBF_MODE_W-1:0] wrk_mode;
+  reg [`GBF_OP_W-1:0] wrk_op;
+  reg [`GBF_ZONE_W-1:0] wrk_zone;
+  reg [`GBF_PASS_W-1:0] wrk_passes;
+  reg [`GBF_EVENTS_W-1:0] wrk_events;
+  reg [`GBF_LINES_W-1:0] wrk_lines;
+  reg [`GBF_NAPPES_W-1:0] wrk_nappes;
+  reg [`GBF_IDX_W-1:0] wrk_samples;
+  reg [`GBF_STEP_W-1:0] wrk_step;
+  reg [`GBF_SPAN_W-1:0] wrk_span;
+  reg [`GBF_RADIUS_W-1:0] wrk_r0;
+  reg [`GBF_RADIUS_STEP_W-1:0] wrk_dr;
+  reg [`GBF_PITCH_W-1:0] wrk_pitch;
+  reg [`GBF_FNUM_W-1:0] wrk_fnum;
+  reg [`GBF_SKEW_W-1:0] wrk_skew;
+  reg [`GBF_ENV_SHIFT_W-1:0] wrk_env_shift;
+  reg [`GBF_LOG_GAIN_W-1:0] wrk_log_gain;
+  reg [`GBF_LOG_OFFSET_W-1:0] wrk_log_offset;
+  reg [`GBF_AXI_ADDR_W-1:0] wrk_vol_base;
+  reg [`GBF_AXI_ADDR_W-1:0] wrk_vol_stride;
+  reg [`GBF_VOL_RING_W-1:0] wrk_vol_ring;
+  reg [`GBF_TRIG_TIMEOUT_W-1:0] wrk_trig_timeout;
+  reg [`GBF_EVT_TIMEOUT_W-1:0] wrk_evt_timeout;
+  reg [`GBF_GRID_W-1:0] wrk_grid;
+  reg [`GBF_PLANES_W-1:0] wrk_planes;
+  reg [FIR_W-1:0] wrk_fir_i;
+  reg [FIR_W-1:0] wrk_fir_q;
   reg [GBF_N_CH-1:0] wrk_chmask;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wrk_mode <= 2'd0;
-      wrk_op <= 2'd0;
-      wrk_zone <= 2'd0;
-      wrk_passes <= 5'd0;
-      wrk_events <= 9'd0;
-      wrk_lines <= 8'd0;
-      wrk_nappes <= 10'd0;
-      wrk_samples <= 14'd0;
-      wrk_step <= 13'd0;
-      wrk_span <= 11'd0;
-      wrk_r0 <= 16'd0;
-      wrk_dr <= 12'd0;
-      wrk_pitch <= 16'd0;
-      wrk_fnum <= 8'd0;
-      wrk_skew <= 8'd0;
-      wrk_env_shift <= 4'd0;
-      wrk_log_gain <= 16'd0;
-      wrk_log_offset <= 32'd0;
-      wrk_vol_base <= 32'd0;
-      wrk_vol_stride <= 32'd0;
-      wrk_vol_ring <= 3'd0;
-      wrk_trig_timeout <= 24'd0;
-      wrk_evt_timeout <= 32'd0;
-      wrk_grid <= 14'd0;
-      wrk_planes <= 14'd0;
-      wrk_fir_i <= 128'd0;
-      wrk_fir_q <= 128'd0;
+      wrk_mode <= {`GBF_MODE_W{1'b0}};
+      wrk_op <= {`GBF_OP_W{1'b0}};
+      wrk_zone <= {`GBF_ZONE_W{1'b0}};
+      wrk_passes <= {`GBF_PASS_W{1'b0}};
+      wrk_events <= {`GBF_EVENTS_W{1'b0}};
+      wrk_lines <= {`GBF_LINES_W{1'b0}};
+      wrk_nappes <= {`GBF_NAPPES_W{1'b0}};
+      wrk_samples <= {`GBF_IDX_W{1'b0}};
+      wrk_step <= {`GBF_STEP_W{1'b0}};
+      wrk_span <= {`GBF_SPAN_W{1'b0}};
+      wrk_r0 <= {`GBF_RADIUS_W{1'b0}};
+      wrk_dr <= {`GBF_RADIUS_STEP_W{1'b0}};
+      wrk_pitch <= {`GBF_PITCH_W{1'b0}};
+      wrk_fnum <= {`GBF_FNUM_W{1'b0}};
+      wrk_skew <= {`GBF_SKEW_W{1'b0}};
+      wrk_env_shift <= {`GBF_ENV_SHIFT_W{1'b0}};
+      wrk_log_gain <= {`GBF_LOG_GAIN_W{1'b0}};
+      wrk_log_offset <= {`GBF_LOG_OFFSET_W{1'b0}};
+      wrk_vol_base <= {`GBF_AXI_ADDR_W{1'b0}};
+      wrk_vol_stride <= {`GBF_AXI_ADDR_W{1'b0}};
+      wrk_vol_ring <= {`GBF_VOL_RING_W{1'b0}};
+      wrk_trig_timeout <= {`GBF_TRIG_TIMEOUT_W{1'b0}};
+      wrk_evt_timeout <= {`GBF_EVT_TIMEOUT_W{1'b0}};
+      wrk_grid <= {`GBF_GRID_W{1'b0}};
+      wrk_planes <= {`GBF_PLANES_W{1'b0}};
+      wrk_fir_i <= {FIR_W{1'b0}};
+      wrk_fir_q <= {FIR_W{1'b0}};
       wrk_chmask <= {GBF_N_CH{1'b0}};
     end else if (seq_swap) begin
-      wrk_mode <= shd_mode[1:0];
-      wrk_op <= shd_mode[3:2];
-      wrk_zone <= shd_mode[5:4];
-      wrk_passes <= shd_mode[12:8];
-      wrk_events <= shd_events[8:0];
-      wrk_lines <= shd_lines[7:0];
-      wrk_nappes <= shd_nappes[9:0];
-      wrk_samples <= shd_samples[13:0];
-      wrk_step <= shd_step[12:0];
-      wrk_span <= shd_span[10:0];
-      wrk_r0 <= shd_r0[15:0];
-      wrk_dr <= shd_dr[11:0];
-      wrk_pitch <= shd_pitch[15:0];
-      wrk_fnum <= shd_fnum[7:0];
-      wrk_skew <= shd_skew[7:0];
-      wrk_env_shift <= shd_env_shift[3:0];
-      wrk_log_gain <= shd_log_gain[15:0];
+      wrk_mode <= shd_mode[0+:`GBF_MODE_W];
+      wrk_op <= shd_mode[MODE_OP_LSB+:`GBF_OP_W];
+      wrk_zone <= shd_mode[MODE_ZONE_LSB+:`GBF_ZONE_W];
+      wrk_passes <= shd_mode[MODE_PASS_LSB+:`GBF_PASS_W];
+      wrk_events <= shd_events[`GBF_EVENTS_W-1:0];
+      wrk_lines <= shd_lines[`GBF_LINES_W-1:0];
+      wrk_nappes <= shd_nappes[`GBF_NAPPES_W-1:0];
+      wrk_samples <= shd_samples[`GBF_IDX_W-1:0];
+      wrk_step <= shd_step[`GBF_STEP_W-1:0];
+      wrk_span <= shd_span[`GBF_SPAN_W-1:0];
+      wrk_r0 <= shd_r0[`GBF_RADIUS_W-1:0];
+      wrk_dr <= shd_dr[`GBF_RADIUS_STEP_W-1:0];
+      wrk_pitch <= shd_pitch[`GBF_PITCH_W-1:0];
+      wrk_fnum <= shd_fnum[`GBF_FNUM_W-1:0];
+      wrk_skew <= shd_skew[`GBF_SKEW_W-1:0];
+      wrk_env_shift <= shd_env_shift[`GBF_ENV_SHIFT_W-1:0];
+      wrk_log_gain <= shd_log_gain[`GBF_LOG_GAIN_W-1:0];
       wrk_log_offset <= shd_log_offset;
       wrk_vol_base <= shd_vol_base;
       wrk_vol_stride <= shd_vol_stride;
-      wrk_vol_ring <= shd_vol_ring[2:0];
-      wrk_trig_timeout <= shd_trig_timeout[23:0];
+      wrk_vol_ring <= shd_vol_ring[`GBF_VOL_RING_W-1:0];
+      wrk_trig_timeout <= shd_trig_timeout[`GBF_TRIG_TIMEOUT_W-1:0];
       wrk_evt_timeout <= shd_evt_timeout;
-      wrk_grid <= {shd_grid[14:8], shd_grid[6:0]};
-      wrk_planes <= shd_planes[13:0];
+      wrk_grid <= {shd_grid[GRID_EL_LSB+:`GBF_LINE_W], shd_grid[0+:`GBF_LINE_W]};
+      wrk_planes <= shd_planes[`GBF_PLANES_W-1:0];
       wrk_fir_i <= shd_fir_i;
       wrk_fir_q <= shd_fir_q;
       wrk_chmask <= shd_chmask;
@@ -399,7 +423,7 @@ module gbf_reg_cfg (
 
   // Read back the shadow set
   always @(*) begin
-    reg_shadow_value = 32'd0;
+    reg_shadow_value = {DATA_W{1'b0}};
     read_word = 0;
     case (reg_rd_addr)
       GBF_R_MODE: reg_shadow_value = shd_mode;
@@ -429,14 +453,14 @@ module gbf_reg_cfg (
       reg_shadow_value = hlth_shadow_value;
       default: begin
         for (read_word = 0; read_word < FIR_WORDS; read_word = read_word + 1) begin
-          if (reg_rd_fir_i && reg_rd_addr[3:2] == read_word[1:0])
-            reg_shadow_value = shd_fir_i[32*read_word+:32];
-          if (reg_rd_fir_q && reg_rd_addr[3:2] == read_word[1:0])
-            reg_shadow_value = shd_fir_q[32*read_word+:32];
+          if (reg_rd_fir_i && reg_rd_addr[WORD_LSB+:FIR_WORD_W] == read_word[FIR_WORD_W-1:0])
+            reg_shadow_value = shd_fir_i[DATA_W*read_word+:DATA_W];
+          if (reg_rd_fir_q && reg_rd_addr[WORD_LSB+:FIR_WORD_W] == read_word[FIR_WORD_W-1:0])
+            reg_shadow_value = shd_fir_q[DATA_W*read_word+:DATA_W];
         end
         for (read_word = 0; read_word < CHMASK_WORDS; read_word = read_word + 1) begin
-          if (reg_rd_chmask && reg_rd_addr[6:2] == read_word[4:0])
-            reg_shadow_value = shd_chmask[32*read_word+:32];
+          if (reg_rd_chmask && reg_rd_addr[WORD_LSB+:MASK_WORD_W] == read_word[MASK_WORD_W-1:0])
+            reg_shadow_value = shd_chmask[DATA_W*read_word+:DATA_W];
         end
       end
     endcase

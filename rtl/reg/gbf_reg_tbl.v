@@ -27,30 +27,36 @@ module gbf_reg_tbl (
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
-  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
-  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
-  localparam [18:0] SIZE_APOD = GBF_N_CH[18:0];
-  localparam [18:0] SIZE_TGC = 19'd512;
+  localparam integer CRC_W = `GBF_CRC_W;
+  localparam integer ADDR_W = `GBF_TBL_ADDR_W;
+  localparam integer SIZE_W = ADDR_W + 1;
+  localparam integer TABLE_ID_W = $clog2(`GBF_TABLES);
+  localparam [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
+  localparam [ADDR_W-1:0] ADDR_ONE = 1;
+  localparam [SIZE_W-1:0] SIZE_ONE = 1;
+  localparam [SIZE_W-1:0] SIZE_APOD = GBF_N_CH[SIZE_W-1:0];
+  localparam [SIZE_W-1:0] SIZE_TGC = SIZE_ONE << `GBF_TGC_ADDR_W;
   localparam integer REF_WORDS = 512 * GBF_QUAD;
-  localparam [18:0] SIZE_REF = REF_WORDS[18:0];
-  localparam [18:0] SIZE_ORIGIN = 19'd256;
-  localparam [18:0] SIZE_AZ = 19'd64;
-  localparam [18:0] SIZE_EL = 19'd64;
-  localparam [18:0] SIZE_GROUP = 19'd256;
-  localparam [18:0] SIZE_EVENT = 19'd256;
+  localparam [SIZE_W-1:0] SIZE_REF = REF_WORDS[SIZE_W-1:0];
+  localparam [SIZE_W-1:0] SIZE_ORIGIN = SIZE_ONE << `GBF_ORIGIN_ADDR_W;
+  localparam [SIZE_W-1:0] SIZE_AZ = SIZE_ONE << `GBF_ANGLE_W;
+  localparam [SIZE_W-1:0] SIZE_EL = SIZE_ONE << `GBF_ANGLE_W;
+  localparam [SIZE_W-1:0] SIZE_GROUP = `GBF_MAX_GROUPS;
+  localparam [SIZE_W-1:0] SIZE_EVENT = `GBF_MAX_EVENTS;
 
-  reg [31:0] reg_crc;
-  reg [18:0] reg_tbl_size;
+  reg [ CRC_W-1:0] reg_crc;
+  reg [SIZE_W-1:0] reg_tbl_size;
 
   // Advance the reflected CRC-32 by one word, least significant byte first
   function [`GBF_CRC_W-1:0] crc_word;
     input [`GBF_CRC_W-1:0] crc;
     input [`GBF_TBL_DATA_W-1:0] data;
     integer bit_index;
-    reg [31:0] state;
+    reg [CRC_W-1:0] state;
     begin
       state = crc ^ data;
-      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
+      for (bit_index = 0; bit_index < CRC_W; bit_index = bit_index + 1) begin
         state = state[0] ? ((state >> 1) ^ CRC_POLY) : (state >> 1);
       end
       crc_word = state;
@@ -68,7 +74,7 @@ module gbf_reg_tbl (
       GBF_TBL_EL:     reg_tbl_size = SIZE_EL;
       GBF_TBL_GROUP:  reg_tbl_size = SIZE_GROUP;
       GBF_TBL_EVENT:  reg_tbl_size = SIZE_EVENT;
-      default:        reg_tbl_size = 19'd0;
+      default:        reg_tbl_size = {SIZE_W{1'b0}};
     endcase
   end
 
@@ -77,28 +83,28 @@ module gbf_reg_tbl (
   // Select, address and CRC
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_tbl_sel <= 4'd0;
-      reg_tbl_addr <= 18'd0;
+      reg_tbl_sel <= {`GBF_TBL_SEL_W{1'b0}};
+      reg_tbl_addr <= {ADDR_W{1'b0}};
       reg_crc <= CRC_INIT;
-      reg_tbl_valid_flags <= 8'd0;
+      reg_tbl_valid_flags <= {`GBF_TABLES{1'b0}};
       reg_crc_fail <= 1'b0;
-      reg_crc_table <= 4'd0;
+      reg_crc_table <= {`GBF_TBL_SEL_W{1'b0}};
     end else begin
       reg_crc_fail <= 1'b0;
       if (reg_sel_wr) begin
         reg_tbl_sel <= reg_sel_value;
-        reg_tbl_addr <= 18'd0;
+        reg_tbl_addr <= {ADDR_W{1'b0}};
         reg_crc <= CRC_INIT;
-        reg_tbl_valid_flags[reg_sel_value[2:0]] <= 1'b0;
+        reg_tbl_valid_flags[reg_sel_value[TABLE_ID_W-1:0]] <= 1'b0;
       end else if (reg_addr_wr) begin
         reg_tbl_addr <= reg_addr_value;
       end else if (reg_data_wr) begin
-        reg_tbl_addr <= reg_tbl_addr + 18'd1;
+        reg_tbl_addr <= reg_tbl_addr + ADDR_ONE;
         reg_crc <= crc_word(reg_crc, reg_data_value);
-        reg_tbl_valid_flags[reg_tbl_sel[2:0]] <= 1'b0;
+        reg_tbl_valid_flags[reg_tbl_sel[TABLE_ID_W-1:0]] <= 1'b0;
       end else if (reg_crc_wr) begin
         if ((reg_crc ^ CRC_INIT) == reg_crc_value) begin
-          reg_tbl_valid_flags[reg_tbl_sel[2:0]] <= 1'b1;
+          reg_tbl_valid_flags[reg_tbl_sel[TABLE_ID_W-1:0]] <= 1'b1;
         end else begin
           reg_crc_fail  <= 1'b1;
           reg_crc_table <= reg_tbl_sel;
@@ -111,9 +117,9 @@ module gbf_reg_tbl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_ld_en   <= 1'b0;
-      tbl_ld_sel  <= 4'd0;
-      tbl_ld_addr <= 18'd0;
-      tbl_ld_data <= 32'd0;
+      tbl_ld_sel  <= {`GBF_TBL_SEL_W{1'b0}};
+      tbl_ld_addr <= {ADDR_W{1'b0}};
+      tbl_ld_data <= {`GBF_TBL_DATA_W{1'b0}};
     end else begin
       tbl_ld_en <= reg_data_wr;
       if (reg_data_wr) begin
