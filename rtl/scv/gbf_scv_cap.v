@@ -29,7 +29,8 @@ module gbf_scv_cap (
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
-  localparam integer GEOM_W = 19;
+  localparam integer GEOM_W = GBF_LV_GEOM_HEIGHT_LSB;
+  localparam integer POS_W = GBF_LINE_W + 1;
   localparam integer RECIP_W = 15;
   localparam integer RECIP_SHIFT = 14;
   localparam integer WIDTHS = 128;
@@ -71,8 +72,8 @@ module gbf_scv_cap (
   reg                      scv_buf_s3;
   reg  [  GBF_NAPPE_W-1:0] scv_nappe_s3;
   reg  [    GBF_VOX_W-1:0] scv_voxel_s3;
-  reg  [     GBF_LINE_W:0] scv_az_s3;
-  reg  [     GBF_LINE_W:0] scv_el_s3;
+  reg  [        POS_W-1:0] scv_az_s3;
+  reg  [        POS_W-1:0] scv_el_s3;
 
   // Stage 4
   reg                      scv_az_we_s4;
@@ -131,7 +132,7 @@ module gbf_scv_cap (
   end
 
   assign scv_geom_s2 = scv_bypass_s1 ? scv_bypass_geom_s1 : scv_geom_rd_data;
-  assign scv_prod_s1 = scv_line_s1 * scv_recip_rom[scv_geom_s2[18:12]];
+  assign scv_prod_s1 = scv_line_s1 * scv_recip_rom[scv_geom_s2[GBF_LV_GEOM_WIDTH_LSB+:GBF_LINE_W]];
 
   // Multiply the line by the reciprocal width
   always @(posedge clk or negedge rst_n) begin
@@ -144,9 +145,9 @@ module gbf_scv_cap (
     scv_nappe_s2 <= scv_nappe_s1;
     scv_line_s2  <= scv_line_s1;
     scv_voxel_s2 <= scv_voxel_s1;
-    scv_az0_s2   <= scv_geom_s2[5:0];
-    scv_el0_s2   <= scv_geom_s2[11:6];
-    scv_width_s2 <= scv_geom_s2[18:12];
+    scv_az0_s2   <= scv_geom_s2[GBF_LV_GEOM_AZ0_LSB+:GBF_ANGLE_W];
+    scv_el0_s2   <= scv_geom_s2[GBF_LV_GEOM_EL0_LSB+:GBF_ANGLE_W];
+    scv_width_s2 <= scv_geom_s2[GBF_LV_GEOM_WIDTH_LSB+:GBF_LINE_W];
     scv_row_s2   <= scv_prod_s1[RECIP_SHIFT+:GBF_LINE_W];
   end
 
@@ -163,32 +164,35 @@ module gbf_scv_cap (
     scv_buf_s3 <= scv_buf_s2;
     scv_nappe_s3 <= scv_nappe_s2;
     scv_voxel_s3 <= scv_voxel_s2;
-    scv_az_s3 <= {2'b00, scv_az0_s2} + {1'b0, scv_col_s2};
-    scv_el_s3 <= {2'b00, scv_el0_s2} + {1'b0, scv_row_s2};
+    scv_az_s3 <= {{(POS_W - GBF_ANGLE_W) {1'b0}}, scv_az0_s2} + {1'b0, scv_col_s2};
+    scv_el_s3 <= {{(POS_W - GBF_ANGLE_W) {1'b0}}, scv_el0_s2} + {1'b0, scv_row_s2};
   end
 
   // Keep the lines of the two planes
+  wire [GBF_LV_LINE_W-1:0] scv_az_plane = cap_planes[GBF_PLANES_AZ_LSB+:GBF_LV_LINE_W];
+  wire [GBF_LV_LINE_W-1:0] scv_el_plane = cap_planes[GBF_PLANES_EL_LSB+:GBF_LV_LINE_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scv_az_we_s4 <= 1'b0;
       scv_el_we_s4 <= 1'b0;
     end else begin
-      scv_az_we_s4 <= scv_valid_s3 && scv_el_s3 == {2'b00, cap_planes[5:0]} && !scv_az_s3[7] &&
-          !scv_az_s3[6];
-      scv_el_we_s4 <= scv_valid_s3 && scv_az_s3 == {2'b00, cap_planes[13:8]} && !scv_el_s3[7] &&
-          !scv_el_s3[6];
+      scv_az_we_s4 <= scv_valid_s3 && scv_el_s3 == {{(POS_W - GBF_LV_LINE_W) {1'b0}}, scv_az_plane} &&
+          scv_az_s3[POS_W-1:GBF_LV_LINE_W] == {(POS_W - GBF_LV_LINE_W) {1'b0}};
+      scv_el_we_s4 <= scv_valid_s3 && scv_az_s3 == {{(POS_W - GBF_LV_LINE_W) {1'b0}}, scv_el_plane} &&
+          scv_el_s3[POS_W-1:GBF_LV_LINE_W] == {(POS_W - GBF_LV_LINE_W) {1'b0}};
     end
   end
 
   always @(posedge clk) begin
     scv_buf_s4   <= scv_buf_s3;
     scv_nappe_s4 <= scv_nappe_s3;
-    scv_az_s4    <= scv_az_s3[5:0];
-    scv_el_s4    <= scv_el_s3[5:0];
+    scv_az_s4    <= scv_az_s3[GBF_LV_LINE_W-1:0];
+    scv_el_s4    <= scv_el_s3[GBF_LV_LINE_W-1:0];
     scv_voxel_s4 <= scv_voxel_s3;
   end
 
-  wire scv_unused = &{1'b0, cap_planes[7:6], scv_prod_s1[PROD_W-1:RECIP_SHIFT+GBF_LINE_W], scv_prod_s1[RECIP_SHIFT-1:0], scv_row_start_s2[13:7]};
+  wire scv_unused = &{1'b0, cap_planes[GBF_PLANES_EL_LSB-1:GBF_LV_LINE_W], scv_prod_s1[PROD_W-1:RECIP_SHIFT+GBF_LINE_W], scv_prod_s1[RECIP_SHIFT-1:0], scv_row_start_s2[2*GBF_LINE_W-1:GBF_LINE_W]};
 
   assign cap_az_we    = scv_az_we_s4;
   assign cap_el_we    = scv_el_we_s4;
