@@ -33,23 +33,33 @@ module gbf_win (
 
   localparam integer P = GBF_PORTS;
   localparam integer IW = GBF_D_W + 1;
+  localparam integer XW = GBF_IDX_W;
+  localparam integer CW = `GBF_COMMIT_W;
+  localparam integer GW = `GBF_WORD_GROUP_W;
+  localparam integer DW = GBF_SMP_PER_WORD * GBF_WSMP_W;
+  localparam integer CH = GBF_CH_PER_PORT;
+  localparam integer SLOTS_W = `GBF_SLOTS_W;
   localparam integer MIN_IN = 16;
-  localparam [14:0] DEPTH = GBF_D[14:0];
-  localparam [3:0] GUARD_CLOCKS = GBF_WGT_LATENCY[3:0];
-  localparam [13:0] NONE = 14'h3FFF;
+  localparam integer MIN_GROUPS = MIN_IN / 4;
+  localparam [CW-1:0] DEPTH = GBF_D[CW-1:0];
+  localparam integer GUARD_W = 4;
+  localparam [GUARD_W-1:0] GUARD_CLOCKS = GBF_WGT_LATENCY[GUARD_W-1:0];
+  localparam [GUARD_W-1:0] GUARD_ONE = 1;
+  localparam [XW-1:0] NONE = {XW{1'b1}};
+  localparam integer PORT_INDEX_W = GBF_REC_INDEX_W;
 
   // Drop words already inside gbf_wgt when an event starts, because they belong to the
   // previous event and would be checked against the new window.
-  reg  [3:0] win_guard_count;
-  wire       win_guard = seq_evt_start || (win_guard_count != 4'd0);
+  reg  [GUARD_W-1:0] win_guard_count;
+  wire               win_guard = seq_evt_start || (win_guard_count != {GUARD_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_guard_count <= 4'd0;
+      win_guard_count <= {GUARD_W{1'b0}};
     end else if (seq_evt_start) begin
       win_guard_count <= GUARD_CLOCKS;
-    end else if (win_guard_count != 4'd0) begin
-      win_guard_count <= win_guard_count - 4'd1;
+    end else if (win_guard_count != {GUARD_W{1'b0}}) begin
+      win_guard_count <= win_guard_count - GUARD_ONE;
     end
   end
 
@@ -58,16 +68,16 @@ module gbf_win (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_limit_s1 <= 15'd0;
+      win_limit_s1 <= {CW{1'b0}};
     end else begin
       win_limit_s1 <= {1'b0, txd_lo_pending} + DEPTH;
     end
   end
 
   // Port slices
-  wire [P*14-1:0] win_pointer;
-  wire [P-1:0]    win_over_s2;
-  wire [P*10-1:0] win_over_slot_s2;
+  wire [P*XW-1:0] win_pointer;
+  wire [P-1:0] win_over_s2;
+  wire [P*SLOTS_W-1:0] win_over_slot_s2;
 
   genvar p;
   generate
@@ -81,19 +91,19 @@ module gbf_win (
           .limit     (win_limit_s1),
           .wr_valid  (wgt_wr_valid[p]),
           .wr_first  (wgt_wr_first[p]),
-          .wr_index  (wgt_wr_index[p*14+:14]),
-          .wr_group  (wgt_wr_group[p*3+:3]),
-          .wr_data   (wgt_wr_data[p*144+:144]),
+          .wr_index  (wgt_wr_index[p*XW+:XW]),
+          .wr_group  (wgt_wr_group[p*GW+:GW]),
+          .wr_data   (wgt_wr_data[p*DW+:DW]),
           .slot_valid(lnk_slot_valid[p]),
           .slot_erase(lnk_slot_erase[p]),
-          .slot_index(lnk_slot_index[p*9+:9]),
+          .slot_index(lnk_slot_index[p*GBF_SLOT_W+:GBF_SLOT_W]),
           .rd_valid  (rxd_rd_valid),
-          .rd_index  (rxd_rd_index[p*64*IW+:64*IW]),
-          .rd_data   (win_rd_data[p*64*24+:64*24]),
-          .rd_erased (win_rd_erased[p*64+:64]),
-          .pointer   (win_pointer[p*14+:14]),
+          .rd_index  (rxd_rd_index[p*CH*IW+:CH*IW]),
+          .rd_data   (win_rd_data[p*CH*GBF_WCODE_W+:CH*GBF_WCODE_W]),
+          .rd_erased (win_rd_erased[p*CH+:CH]),
+          .pointer   (win_pointer[p*XW+:XW]),
           .over      (win_over_s2[p]),
-          .over_slot (win_over_slot_s2[p*10+:10])
+          .over_slot (win_over_slot_s2[p*SLOTS_W+:SLOTS_W])
       );
     end
   endgenerate
@@ -108,36 +118,40 @@ module gbf_win (
   endfunction
 
   // Minimum over the ports, four at a time, restarted with the event
-  reg     [MIN_IN*14-1:0] win_min_in;
-  reg     [     4*14-1:0] win_min_s1;
-  reg     [GBF_IDX_W-1:0] win_commit_s2;
-  integer                 i;
+  reg     [    MIN_IN*XW-1:0] win_min_in;
+  reg     [MIN_GROUPS*XW-1:0] win_min_s1;
+  reg     [    GBF_IDX_W-1:0] win_commit_s2;
+  integer                     i;
 
   always @(*) begin
     for (i = 0; i < MIN_IN; i = i + 1) begin
-      win_min_in[i*14+:14] = (i < P) ? win_pointer[(i%P)*14+:14] : NONE;
+      win_min_in[i*XW+:XW] = (i < P) ? win_pointer[(i%P)*XW+:XW] : NONE;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_min_s1 <= {4 * 14{1'b0}};
-      win_commit_s2 <= 14'd0;
+      win_min_s1 <= {MIN_GROUPS * XW{1'b0}};
+      win_commit_s2 <= {XW{1'b0}};
     end else if (seq_evt_start) begin
-      win_min_s1 <= {4 * 14{1'b0}};
-      win_commit_s2 <= 14'd0;
+      win_min_s1 <= {MIN_GROUPS * XW{1'b0}};
+      win_commit_s2 <= {XW{1'b0}};
     end else begin
-      for (i = 0; i < 4; i = i + 1) begin
-        win_min_s1[i*14+:14] <= min2(
+      for (i = 0; i < MIN_GROUPS; i = i + 1) begin
+        win_min_s1[i*XW+:XW] <= min2(
             min2(
-                win_min_in[(4*i)*14+:14], win_min_in[(4*i+1)*14+:14]
+                win_min_in[(4*i)*XW+:XW], win_min_in[(4*i+1)*XW+:XW]
             ),
             min2(
-                win_min_in[(4*i+2)*14+:14], win_min_in[(4*i+3)*14+:14])
+                win_min_in[(4*i+2)*XW+:XW], win_min_in[(4*i+3)*XW+:XW])
         );
       end
       win_commit_s2 <= min2(
-          min2(win_min_s1[0+:14], win_min_s1[14+:14]), min2(win_min_s1[28+:14], win_min_s1[42+:14])
+          min2(
+              win_min_s1[0*XW+:XW], win_min_s1[1*XW+:XW]
+          ),
+          min2(
+              win_min_s1[2*XW+:XW], win_min_s1[3*XW+:XW])
       );
     end
   end
@@ -145,17 +159,17 @@ module gbf_win (
   assign win_commit = {1'b0, win_commit_s2};
 
   // Lowest port with an overrun
-  reg [11:0] win_over_port;
-  reg [9:0]  win_over_slot;
-  integer    q;
+  reg     [PORT_INDEX_W-1:0] win_over_port;
+  reg     [     SLOTS_W-1:0] win_over_slot;
+  integer                    q;
 
   always @(*) begin
-    win_over_port = 12'd0;
-    win_over_slot = 10'd0;
+    win_over_port = {PORT_INDEX_W{1'b0}};
+    win_over_slot = {SLOTS_W{1'b0}};
     for (q = P - 1; q >= 0; q = q - 1) begin
       if (win_over_s2[q]) begin
-        win_over_port = q[11:0];
-        win_over_slot = win_over_slot_s2[q*10+:10];
+        win_over_port = q[PORT_INDEX_W-1:0];
+        win_over_slot = win_over_slot_s2[q*SLOTS_W+:SLOTS_W];
       end
     end
   end
@@ -183,7 +197,13 @@ module gbf_win (
       end
       if (win_over_new && (!win_rec_valid_r || win_rec_ready)) begin
         win_rec_valid_r <= 1'b1;
-        win_rec_data_r  <= {GBF_FT_OVERRUN, win_over_port, seq_evt_id, 6'd0, win_over_slot};
+        win_rec_data_r <= {
+          GBF_FT_OVERRUN,
+          win_over_port,
+          seq_evt_id,
+          {(GBF_REC_DETAIL_W - SLOTS_W) {1'b0}},
+          win_over_slot
+        };
       end else if (win_rec_ready) begin
         win_rec_valid_r <= 1'b0;
       end

@@ -37,6 +37,7 @@ module gbf_win_port (
   localparam integer SW = GBF_SLOT_W;
   localparam integer XW = GBF_IDX_W;
   localparam [XW-1:0] FRAME = GBF_FRAME_SMP[XW-1:0];
+  localparam integer FRAME_W = $clog2(GBF_FRAME_SMP);
 
   // Slot events, delayed to line up with the weighted words
   reg [DELAY-1:0] win_slot_valid_d;
@@ -105,22 +106,22 @@ module gbf_win_port (
   end
 
   // Check against the oldest pending nappe
-  wire       win_wr_ok_s1 = {1'b0, win_wr_index_s1} < limit;
-  wire       win_slot_ok_s1 = {2'b00, win_slot_index_s1, 4'hF} < limit;
-  wire       win_wr_over_s1 = win_wr_valid_s1 && !win_wr_ok_s1;
-  wire       win_slot_over_s1 = win_slot_valid_s1 && win_slot_erase_s1 && !win_slot_ok_s1;
+  wire win_wr_ok_s1 = {1'b0, win_wr_index_s1} < limit;
+  wire       win_slot_ok_s1 = {{(`GBF_COMMIT_W - SW - FRAME_W) {1'b0}}, win_slot_index_s1, {FRAME_W{1'b1}}} < limit;
+  wire win_wr_over_s1 = win_wr_valid_s1 && !win_wr_ok_s1;
+  wire win_slot_over_s1 = win_slot_valid_s1 && win_slot_erase_s1 && !win_slot_ok_s1;
 
   // Flag an overrun with its slot
-  reg        win_over_s2;
-  reg  [9:0] win_over_slot_s2;
+  reg win_over_s2;
+  reg [`GBF_SLOTS_W-1:0] win_over_slot_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_over_s2 <= 1'b0;
-      win_over_slot_s2 <= 10'd0;
+      win_over_slot_s2 <= {`GBF_SLOTS_W{1'b0}};
     end else begin
       win_over_s2 <= (win_wr_over_s1 || win_slot_over_s1) && !evt_start;
-      win_over_slot_s2 <= win_slot_over_s1 ? {1'b0, win_slot_index_s1} : win_wr_index_s1[XW-1:4];
+      win_over_slot_s2 <= win_slot_over_s1 ? {1'b0, win_slot_index_s1} : win_wr_index_s1[XW-1:FRAME_W];
     end
   end
 
@@ -174,7 +175,7 @@ module gbf_win_port (
     for (ch = 0; ch < CH; ch = ch + 1) begin : g_bank
       localparam integer GROUP = ch / LANES;
       localparam integer LANE = ch % LANES;
-      localparam [2:0] GROUP_ID = GROUP[2:0];
+      localparam [`GBF_WORD_GROUP_W-1:0] GROUP_ID = GROUP[`GBF_WORD_GROUP_W-1:0];
 
       reg  [MAP_W-1:0] slot_r1;
       reg              erased_r2;
