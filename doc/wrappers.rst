@@ -559,6 +559,16 @@ takes ``+seed`` and ``+test``, and ends with ``PASS <test>`` or
        backpressure, a reset of each side alone in mid-traffic, an access in
        the first clock after each reset, and the level bounds, for 8 x 16 and
        16 x 4 words
+   * - ``fifo``
+     - ``tb_fifo``
+     - order, level and head against a queue model for 12 x 8 words, with
+       fill, drain and mixed traffic, clears, resets between clock edges and
+       clocks at full depth
+   * - ``sat_count``
+     - ``tb_sat_count``
+     - counts against a model for 8 bits with steps up to 7 and a clear, and
+       12 bits with a step of one, held at the top, with a reset between
+       clock edges
 
 Errors are injected in ``tbl_ram`` by writing the behavioural array through
 its hierarchical path, so that test runs without the macro mapping only.
