@@ -20,6 +20,8 @@ export SYNTH_RUN_START=$run_start
 commit=$(git -C "$root" rev-parse HEAD)
 lines=$work/lines
 mkdir -p "$work" "$lines"
+# shellcheck source=syn/lib.sh
+. "$root/syn/lib.sh"
 
 flow=(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$config" WORK_HOME="$work"
   FLOW_VARIANT="$channels" GBF_CHANNELS="$channels" NUM_CORES=1)
@@ -53,7 +55,7 @@ run_unit() {
   local log=$work/$top.synth.log
   local report=$work/$top.timing.rpt
   local netlist=$work/results/asap7/$top/$channels/1_2_yosys.v
-  local start status signal libs lefs cells area macros wns tns unconstrained verdict path
+  local start status signal verdict
 
   if [ ! -f "$source" ]; then
     echo "synth: $top has no source"
@@ -98,39 +100,29 @@ run_unit() {
   # Time the netlist at the slow corner
   shorten_limit || return 1
   start=$(date +%s)
-  libs=$("${flow[@]}" DESIGN_NAME="$top" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
-  lefs=$("${flow[@]}" DESIGN_NAME="$top" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS |
-    sed -n 's/^[A-Z_]*LEFS*: //p' | tr '\n' ' ')
-  GBF_LIBS=$libs GBF_LEFS=$lefs GBF_NETLIST=$netlist GBF_TOP=$top GBF_SDC=$root/syn/constraint.sdc \
-    timeout -k 60 "$limit" openroad -no_init -no_splash -exit "$root/syn/unit_timing.tcl" >"$report" 2>&1
+  time_netlist "$top" "$netlist" "$report" "$limit"
   status=$?
-  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+  if [ $status -eq 2 ]; then
     echo "synth: $top, timing did not finish within $limit s"
     record "$top" - - - - - "FAIL timing not finished in $limit s"
     return 1
   fi
   echo "synth: $top, timing took $(($(date +%s) - start)) s"
-  read -r cells macros < <(sed -n 's/^== cells \([0-9]*\) macros \([0-9]*\)$/\1 \2/p' "$report")
-  area=$(sed -n 's/^== area \([0-9.]*\)$/\1/p' "$report")
-  unconstrained=$(sed -n 's/^== ports without delay \([0-9]*\)$/\1/p' "$report")
-  path=$(sed -n 's/^== worst path //p' "$report")
-  wns=$(awk '/^== report_worst_slack/ { getline; print $NF }' "$report")
-  tns=$(awk '/^== report_tns/ { getline; print $NF }' "$report")
-  if [ $status -ne 0 ] || [ -z "${cells:-}" ] || [ -z "$area" ] || [ -z "$unconstrained" ] ||
-    [ -z "$path" ] || ! [[ $wns =~ ^-?[0-9.]+$ ]] || ! [[ $tns =~ ^-?[0-9.]+$ ]] ||
-    grep -q -E '^(Error|Warning: .*(unclocked|unconstrained|no clock))' "$report"; then
+  if [ $status -ne 0 ] || timing_incomplete "$report"; then
     echo "synth: $top, timing report is incomplete or has a setup problem (${report#"$root"/})"
-    record "$top" "${cells:--}" "${area:--}" "${macros:--}" "${wns:--}" "${tns:--}" "FAIL timing report"
+    record "$top" "${timing_cells:--}" "${timing_area:--}" "${timing_macros:--}" "${timing_wns:--}" \
+      "${timing_tns:--}" "FAIL timing report"
     return 1
   fi
   verdict=PASS
-  if [ "$unconstrained" -ne 0 ]; then
-    verdict="FAIL $unconstrained ports without delay"
-  elif awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }'; then
-    verdict="FAIL setup, $path"
+  if [ "$timing_unconstrained" -ne 0 ]; then
+    verdict="FAIL $timing_unconstrained ports without delay"
+  elif slack_negative "$timing_wns"; then
+    verdict="FAIL setup, $timing_path"
   fi
-  echo "synth: $top, $cells cells, $area um2, $macros macros, worst setup slack $wns ps, TNS $tns ps ($verdict)"
-  record "$top" "$cells" "$area" "$macros" "$wns" "$tns" "$verdict"
+  echo "synth: $top, $timing_cells cells, $timing_area um2, $timing_macros macros," \
+    "worst setup slack $timing_wns ps, TNS $timing_tns ps ($verdict)"
+  record "$top" "$timing_cells" "$timing_area" "$timing_macros" "$timing_wns" "$timing_tns" "$verdict"
   [ "$verdict" = PASS ]
 }
 

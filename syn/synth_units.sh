@@ -14,6 +14,8 @@ variant=64
 step=${SYNTH_STEP:-all}
 summary=$work/summary.txt
 mkdir -p "$work"
+# shellcheck source=syn/lib.sh
+. "$root/syn/lib.sh"
 
 flow=(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$config" WORK_HOME="$work"
   FLOW_VARIANT=$variant GBF_CHANNELS=64 NUM_CORES="$cores")
@@ -30,7 +32,7 @@ run_unit() {
   local log=$work/$top.synth.log
   local report=$work/$top.timing.rpt
   local netlist=$work/results/asap7/$top/$variant/1_2_yosys.v
-  local start libs lefs cells macros wns tns verdict
+  local start verdict
 
   if [ ! -f "$source" ]; then
     echo "synth-units: $top has no source, skipped"
@@ -72,23 +74,15 @@ run_unit() {
   fi
 
   # Buffer, size and time the netlist at the slow corner
-  libs=$("${flow[@]}" DESIGN_NAME="$top" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
-  lefs=$("${flow[@]}" DESIGN_NAME="$top" print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS |
-    sed -n 's/^[A-Z_]*LEFS*: //p' | tr '\n' ' ')
-  GBF_LIBS=$libs GBF_LEFS=$lefs GBF_NETLIST=$netlist GBF_TOP=$top GBF_SDC=$root/syn/constraint.sdc \
-    openroad -no_init -no_splash -exit "$root/syn/unit_timing.tcl" >"$report" 2>&1
-  read -r cells macros < <(sed -n 's/^== cells \([0-9]*\) macros \([0-9]*\)$/\1 \2/p' "$report")
-  wns=$(awk '/^== report_worst_slack/ { getline; print $NF }' "$report")
-  tns=$(awk '/^== report_tns/ { getline; print $NF }' "$report")
-  if [ -z "${cells:-}" ] || ! [[ $wns =~ ^-?[0-9.]+$ ]] || ! [[ $tns =~ ^-?[0-9.]+$ ]]; then
+  if ! time_netlist "$top" "$netlist" "$report" 0; then
     echo "synth-units: $top, timing report is incomplete (${report#"$root"/})"
     record "$top" - - - - "FAIL timing report"
     return 1
   fi
   verdict=PASS
-  awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }' && verdict=FAIL
-  echo "synth-units: $top, $cells cells, $macros macros, worst setup slack $wns ps, TNS $tns ps ($verdict)"
-  record "$top" "$cells" "$macros" "$wns" "$tns" "$verdict"
+  slack_negative "$timing_wns" && verdict=FAIL
+  echo "synth-units: $top, $timing_cells cells, $timing_macros macros, worst setup slack $timing_wns ps, TNS $timing_tns ps ($verdict)"
+  record "$top" "$timing_cells" "$timing_macros" "$timing_wns" "$timing_tns" "$verdict"
   [ "$verdict" = PASS ]
 }
 
