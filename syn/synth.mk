@@ -20,10 +20,26 @@ SYNTH_FULL_UNITS ?= lnk txd env reg seq cmp scv hlth wgt win das rxd
 SYNTH_BIG ?= wgt win das rxd
 SYNTH_DEADLINE ?=
 
-.PHONY: synth
+.PHONY: synth synth-top
 
-# Synthesize each unit of the 1024-channel build with its macros as black boxes
+# Synthesize each unit of the 1024-channel build with its macros as black
+# boxes, then the whole 64-channel top, and fail if either fails
 synth:
+	status=0; \
 	UNITS="$(SYNTH_FULL_UNITS)" SYNTH_LIMIT=$(SYNTH_FULL_LIMIT) SYNTH_JOBS=$(SYNTH_JOBS) \
 	  SYNTH_BIG="$(SYNTH_BIG)" SYNTH_DEADLINE="$(SYNTH_DEADLINE)" SYNTH_STEP=$(SYNTH_STEP) \
-	  GBF_CHANNELS=1024 bash syn/synth.sh
+	  GBF_CHANNELS=1024 bash syn/synth.sh || status=1; \
+	$(MAKE) --no-print-directory synth-top || status=1; \
+	exit $$status
+
+# Whole-top synthesis and timing
+
+SYNTH_TOP_LIMIT ?= 7200
+SYNTH_TOP_CORES ?= 4
+SYNTH_TOP_NETLIST ?=
+
+# Synthesize the whole 64-channel top as one netlist and time it, with the
+# paths between units
+synth-top:
+	SYNTH_LIMIT=$(SYNTH_TOP_LIMIT) NUM_CORES=$(SYNTH_TOP_CORES) SYNTH_STEP=$(SYNTH_STEP) \
+	  SYNTH_TOP_NETLIST="$(SYNTH_TOP_NETLIST)" bash syn/synth_top.sh
