@@ -16,7 +16,7 @@ SHIPPED := GBF_ASAP7_MACROS
 DEFINES.1024 := $(addprefix +define+,$(SHIPPED))
 DEFINES.64 := $(DEFINES.1024) +define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64
 
-.PHONY: ci lint lint.1024 lint.64 lint.format test test-full elab mutants model clean
+.PHONY: ci lint lint.1024 lint.64 lint.format test test-full elab mutants model gate clean
 
 ci:
 	$(MAKE) lint
@@ -66,6 +66,11 @@ mutants:
 model:
 	@test -f dv/protocol/run_models.sh || { echo "model: dv/protocol/run_models.sh not found"; exit 1; }
 	bash dv/protocol/run_models.sh
+
+# Run the synthesized 64-channel top through one top-level test and the
+# reset test from unknown state, outside CI
+gate:
+	bash dv/gate/run.sh
 
 clean:
 	rm -rf build

@@ -1,0 +1,31 @@
++incdir+rtl/include
++incdir+dv/tb
+build/gate/gbf_top.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_AO_RVT_TT_201020.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_OA_RVT_TT_201020.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/empty.v
+rtl/common/macros/fakeram7_128x64.v
+rtl/common/macros/fakeram7_2048x39.v
+rtl/common/macros/fakeram7_256x256.v
+rtl/common/macros/fakeram7_256x32.v
+rtl/common/macros/fakeram7_256x34.v
+rtl/common/macros/fakeram7_64x21.v
+rtl/common/macros/fakeram7_64x25.v
+rtl/common/macros/fakeram7_64x256.v
+rtl/common/macros/fakeram7_64x28.v
+rtl/common/macros/fakeregfile_128x64.v
+rtl/common/macros/fakeregfile_32x46.v
+rtl/common/macros/fakeregfile_64x64.v
+dv/tb/tb_pkg.sv
+dv/tb/tb_link_phy.sv
+dv/tb/tb_trigger.sv
+dv/tb/tb_axil_host.sv
+dv/tb/tb_axi_mem.sv
+dv/tb/tb_axis_sink.sv
+dv/tb/tb_axil_regs.sv
+dv/tb/tb_selftest.sv
+dv/tb/tb_ram_inject.sv
+dv/tb/tb_top.sv
