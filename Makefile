@@ -69,8 +69,10 @@ model:
 
 # Run the synthesized 64-channel top through one top-level test and the
 # reset test from unknown state, outside CI
+GATE_NETLIST ?=
+GATE_CHECKS ?= siri reset
 gate:
-	bash dv/gate/run.sh
+	GATE_NETLIST="$(GATE_NETLIST)" GATE_CHECKS="$(GATE_CHECKS)" bash dv/gate/run.sh
 
 clean:
 	rm -rf build
