@@ -656,7 +656,7 @@ module gbf_scv (
   // the first clock edge of a reset that was asserted without a clock.
   assign m_axis_tvalid = rst_n && scv_fifo_count != {(FIFO_AW + 1) {1'b0}};
   assign m_axis_tdata = scv_head[0+:GBF_VOX_W];
-  assign m_axis_tlast = scv_head_tag[TAG_LAST];
+  assign m_axis_tlast = m_axis_tvalid && scv_head_tag[TAG_LAST];
   assign m_axis_tuser = scv_head_tag[TAG_USER];
   assign m_axis_tid = scv_head_tag[TAG_EL];
   assign scv_status = {scv_vol_count, {(`GBF_AXIL_DATA_W - GBF_LV_COUNT_W - 1) {1'b0}}, scv_busy};
