@@ -1,8 +1,10 @@
 Formal proofs
 =============
 
-Three units carry SymbiYosys proofs: the window (gbf_win), the focal point
-issue (gbf_txd) and the sequencer (gbf_seq). Each proof is a small harness
+Five units carry SymbiYosys proofs: the window (gbf_win), the focal point
+issue (gbf_txd), the sequencer (gbf_seq), the memory writer's in-flight write
+table (gbf_cmp_axi) and the register file's fault queue (gbf_reg_fault). Each
+proof is a small harness
 under ``dv/formal/<unit>/`` that instantiates the unit, constrains its inputs
 with assumptions and checks immediate assertions, with one ``.sby`` file that
 holds its tasks. The same properties are written as concurrent SVA in the
@@ -203,3 +205,105 @@ after a third failure. The checker ``gbf_seq_chk`` carries the attempt bounds
 for any timeout values (``a_trigger_wait_ends``, ``a_event_ends``,
 ``a_attempts_per_event`` and ``a_no_fourth_request``). The bound of 72 clocks
 is proved only formally, because it needs a transmitter that never stalls.
+
+In-flight write table
+---------------------
+
+The harness instantiates gbf_cmp_axi alone. Its slot RAM is never written and
+the RAM's read data is cut and left free, so the W data is arbitrary while the
+W timing is real. Chunks close only into a free slot, which is the rule that
+gbf_cmp_wr keeps, with any header flag and beat mask. The volume base is below
+4 and the chunk offset below 4, so every chunk falls in one of eight blocks and
+chunks of one block meet often. The error flag of the compounding pass, the
+volume clear and the record handshake are free in every clock.
+
+In the table and chunk tasks the memory is any slave: ``m_axi_awready``,
+``m_axi_wready`` and ``m_axi_bvalid`` are free in every clock, with any
+response code, and a B response is assumed only for a burst whose AW was
+accepted and that has not been answered yet. The table task asserts that:
+
+* at most 16 bursts are outstanding (AW accepted, B not yet received), and
+  their number equals the count of accepted IDs;
+* every outstanding burst holds its own valid table entry, and a presented AW
+  holds a valid entry of its ID with no burst outstanding and with the AW's
+  block;
+* no two valid entries hold one block, so no two writes, and no two
+  read-modify-writes, of one chunk are outstanding at once. The assertion
+  names an arbitrary pair of entries that is fixed for the whole run, which
+  stands for every pair.
+
+The chunk task follows one arbitrary accepted chunk from the clock it closes.
+It asserts that its slot is not refilled while the chunk waits, that the
+chunk passes the AW stage exactly once, and that it then has either:
+
+* one AW with its own block, presented before its first W beat, followed by
+  exactly 16 W beats of its slot with ``m_axi_wlast`` on the sixteenth; or
+* a kill, only while the volume's error flag is set and only for a chunk that
+  is not a header, with no W beat at all.
+
+So every accepted chunk is written exactly once or the volume is aborted. The
+induction needs invariants on the ring pointers (``fill = w + used``,
+``fill = aw + wait_aw``), on where the followed chunk sits in the ring and on
+the W beat counter, which are checked as assertions in the same task.
+
+The drain task replaces the slave by an in-order memory that holds AWREADY and
+WREADY high and answers each burst in order after its WLAST, with at most one
+stall clock before each response and a free response code. The table hit is
+cut and left free, so any chunk may wait for any block, and the volume clear
+comes only while the unit is idle, as gbf_cmp sends the header only then. From
+the clock in which the error flag rises after an SLVERR or DECERR, every burst
+that was outstanding in that clock is answered within 70 clocks. New chunks
+may still close after the error. The induction uses a bound of the time left
+that falls by at least one in every clock: 17 clocks for each of those bursts
+still in the W stage less the beats already sent, plus 2, or 2 clocks for each
+of them still to be answered, whichever is larger. It holds because the bursts
+are at most four slots deep in the W stage and no chunk is killed ahead of
+them. A limit of 68 clocks leaves the induction undecided, so 70 is the bound
+that is proved, not a measured worst case.
+The cover task reaches a burst in flight from every
+slot, a chunk held back by a write of its block in flight and the kill of a
+chunk after an error.
+
+The checker ``gbf_cmp_axi_chk`` (dv/checkers/gbf_cmp_chk.sv) is bound to
+gbf_cmp_axi and carries the same properties for every slave the testbenches
+use: ``a_axi_outstanding``, ``a_axi_aw_entry``, ``a_axi_block_once``,
+``a_axi_close_free``, ``a_axi_aw_once``, ``a_axi_kill_aborted``,
+``a_axi_w_issued``, ``a_axi_kill_free`` and ``a_axi_drain``. It keeps the state
+of all four slots instead of one followed chunk. ``a_axi_drain`` counts only
+the clocks in which the memory holds no handshake and either owes no response
+or answers one of the bursts outstanding at the error, so a memory that stalls
+longer than the drain task's memory does not fail it.
+
+Fault queue
+-----------
+
+The harness instantiates gbf_reg_fault with every record source free. The
+link, window, delay-and-sum, sequencer, memory writer and health sources hold
+an offer until it is taken, as their checkers assert. The table CRC mismatch
+and double-bit error inputs, their rearm, the pop, the head read and the loss
+clear are free in every clock. The queue RAM's read data is cut, so the proof
+covers the arbiter, the pointers and the counts, and the RAM wrapper is
+covered by its own tests. The prove task asserts that:
+
+* at most one source is granted per clock, and only a source that requests;
+* every grant reaches the queue stage in the next clock, where the record is
+  either queued or dropped, never both and never neither;
+* a dropped record adds exactly one to the loss count, which saturates at
+  65535 and restarts from the drop of the clock in which it is cleared, and
+  raises the dropped flag once;
+* a table CRC mismatch that meets a pending one adds exactly one to the
+  unit's own loss count;
+* the queue holds at most 32 records and the pointers differ by exactly the
+  count;
+* a queued record, followed from its push, is never overwritten and leaves by
+  the pop that finds it at the head, after exactly the records that were
+  ahead of it, so records leave in the order they were queued.
+
+The cover task reaches a full queue that drops a record, every source
+requesting in one clock, a link record that waits while every other source
+waits, and the pop of the followed record from a full queue. The checker
+``gbf_reg_fault_chk`` (dv/checkers/gbf_reg_chk.sv, bound in
+dv/checkers/gbf_reg_bind.sv) carries the same properties
+(``a_fault_one_grant``, ``a_fault_grant_stage``, ``a_fault_push_or_drop``,
+``a_fault_lost_count``, ``a_fault_dropped_flag``, ``a_fault_own_lost``,
+``a_fault_pointers``, ``a_fault_pop_held`` and ``a_fault_push_free``).

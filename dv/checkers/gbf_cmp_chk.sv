@@ -59,7 +59,12 @@ module gbf_cmp_chk (
     input wire [ 15:0] cpd_head_block,
     input wire [  1:0] cpd_head_quarter,
     input wire         cpd_push_rec,
-    input wire         cpd_push_out
+    input wire         cpd_push_out,
+    input wire [  1:0] m_axi_bresp,
+    input wire [  1:0] m_axi_rresp,
+    input wire [  1:0] cfg_mode,
+    input wire [  1:0] cfg_op,
+    input wire [  4:0] cfg_passes
 );
 
   `include "gbf_params.vh"
@@ -285,6 +290,43 @@ module gbf_cmp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(cpd_push_rec && cpd_push_out))
   else $error("gbf_cmp: record and output chunks completed in one clock");
 
+  // Error responses on a read, and on a write while other chunks of a
+  // compound pass are between their read and their write
+  wire rmw_open = cpd_select && cpd_valid != 16'd0;
+
+  cp_cmp_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_rresp == 2'b10);
+  cp_cmp_read_decerr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready && m_axi_rresp == 2'b11);
+  cp_cmp_write_slverr_rmw :
+  cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp == 2'b10 && rmw_open);
+  cp_cmp_write_decerr_rmw :
+  cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp == 2'b11 && rmw_open);
+
+  // Each compound operator over one origin and over five
+  wire compound_done = cmp_vol_done && cfg_mode == 2'd2;
+
+  cp_cpd_avg_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      compound_done && cfg_op == 2'd0 && cfg_passes == 5'd1);
+  cp_cpd_avg_five :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      compound_done && cfg_op == 2'd0 && cfg_passes == 5'd5);
+  cp_cpd_max_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      compound_done && cfg_op == 2'd1 && cfg_passes == 5'd1);
+  cp_cpd_max_five :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      compound_done && cfg_op == 2'd1 && cfg_passes == 5'd5);
+  cp_cpd_min_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      compound_done && cfg_op == 2'd2 && cfg_passes == 5'd1);
+  cp_cpd_min_five :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      compound_done && cfg_op == 2'd2 && cfg_passes == 5'd5);
+
   /* verilator lint_on SYNCASYNCNET */
 
 
@@ -369,5 +411,222 @@ bind gbf_cmp gbf_cmp_chk u_cmp_chk (
     .cpd_head_block  (cmp_in_head_block),
     .cpd_head_quarter(cmp_in_head_byte[7:6]),
     .cpd_push_rec    (u_cpd.cpd_mrg_rec_done),
-    .cpd_push_out    (u_cpd.cpd_mrg_out_done)
+    .cpd_push_out    (u_cpd.cpd_mrg_out_done),
+    .m_axi_bresp     (m_axi_bresp),
+    .m_axi_rresp     (m_axi_rresp),
+    .cfg_mode        (cfg_mode),
+    .cfg_op          (cfg_op),
+    .cfg_passes      (cfg_passes)
+);
+
+// In-flight write table checker
+// Kept in the unit's checker file, so that the file lists stay the same
+/* verilator lint_off DECLFILENAME */
+module gbf_cmp_axi_chk (
+    input wire         clk,
+    input wire         rst_n,
+    input wire         slot_close,
+    input wire         slot_free,
+    input wire         slot_header,
+    input wire [  1:0] slot_fill,
+    input wire [  1:0] aw_ptr,
+    input wire [  1:0] w_ptr,
+    input wire [  1:0] w_slot,
+    input wire         aw_issue,
+    input wire         aw_skip,
+    input wire         w_kill_free,
+    input wire         err,
+    input wire [ 15:0] tbl_valid,
+    input wire [383:0] tbl_addr,
+    input wire         tbl_hit,
+    input wire [  2:0] wait_aw,
+    input wire         m_axi_awvalid,
+    input wire         m_axi_awready,
+    input wire [  3:0] m_axi_awid,
+    input wire [ 23:0] aw_block,
+    input wire         m_axi_wvalid,
+    input wire         m_axi_wready,
+    input wire         m_axi_wlast,
+    input wire         m_axi_bvalid,
+    input wire [  3:0] m_axi_bid
+);
+
+  localparam [4:0] MAX_BURSTS = 5'd16;
+  localparam [7:0] DRAIN_LIMIT = 8'd70;
+  localparam [1:0] SLOT_EMPTY = 2'd0;
+  localparam [1:0] SLOT_AW = 2'd1;
+  localparam [1:0] SLOT_W = 2'd2;
+  localparam [1:0] SLOT_KILLED = 2'd3;
+
+  // The checker samples the asynchronous reset only to disable its
+  // properties, which is not a second flop on the reset net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  wire aw_fire = m_axi_awvalid && m_axi_awready;
+  wire w_fire = m_axi_wvalid && m_axi_wready;
+  wire b_taken = m_axi_bvalid && tbl_valid[m_axi_bid];
+
+  // Two valid entries holding one block
+  function automatic duplicate_block(input [15:0] valid, input [383:0] addr);
+    integer i;
+    integer j;
+    begin
+      duplicate_block = 1'b0;
+      for (i = 0; i < 16; i = i + 1) begin
+        for (j = i + 1; j < 16; j = j + 1) begin
+          if (valid[i] && valid[j] && addr[24*i+:24] == addr[24*j+:24]) duplicate_block = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // Count bursts accepted and not answered, and keep each slot's chunk state
+  reg [4:0] outstanding;
+  reg [1:0] slot_state [0:3];
+  reg [3:0] slot_header_q;
+  reg [4:0] slot_beats [0:3];
+  integer   slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 5'd0;
+      slot_header_q <= 4'd0;
+      for (slot = 0; slot < 4; slot = slot + 1) begin
+        slot_state[slot] <= SLOT_EMPTY;
+        slot_beats[slot] <= 5'd0;
+      end
+    end else begin
+      outstanding <= outstanding + {4'd0, aw_fire} - {4'd0, b_taken};
+      if (slot_close) begin
+        slot_state[slot_fill] <= SLOT_AW;
+        slot_header_q[slot_fill] <= slot_header;
+        slot_beats[slot_fill] <= 5'd0;
+      end
+      if (aw_issue) slot_state[aw_ptr] <= SLOT_W;
+      if (aw_skip) slot_state[aw_ptr] <= SLOT_KILLED;
+      if (w_fire) slot_beats[w_slot] <= slot_beats[w_slot] + 5'd1;
+      if (w_fire && m_axi_wlast) slot_state[w_slot] <= SLOT_EMPTY;
+      if (w_kill_free) slot_state[w_ptr] <= SLOT_EMPTY;
+    end
+  end
+
+  // At most 16 bursts outstanding, each presented with its own entry
+  a_axi_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding + {4'd0, m_axi_awvalid} <= MAX_BURSTS)
+  else $error("gbf_cmp_axi: %0d write bursts outstanding", outstanding);
+
+  a_axi_aw_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> tbl_valid[m_axi_awid] && tbl_addr[24*m_axi_awid+:24] == aw_block)
+  else $error("gbf_cmp_axi: AW with ID %0d outside its table entry", m_axi_awid);
+
+  // No two writes of one chunk in flight
+  a_axi_block_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate_block(tbl_valid, tbl_addr))
+  else $error("gbf_cmp_axi: two writes of one block in flight");
+
+  // Every accepted chunk gets one AW and 16 W beats, or is killed after an error
+  a_axi_close_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_close |-> slot_free && slot_state[slot_fill] == SLOT_EMPTY)
+  else $error("gbf_cmp_axi: chunk closed into busy slot %0d", slot_fill);
+
+  a_axi_aw_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_issue || aw_skip |-> slot_state[aw_ptr] == SLOT_AW)
+  else $error("gbf_cmp_axi: slot %0d passed the AW stage twice", aw_ptr);
+
+  a_axi_kill_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_skip |-> err && !slot_header_q[aw_ptr])
+  else $error("gbf_cmp_axi: chunk of slot %0d killed without an error", aw_ptr);
+
+  a_axi_w_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> slot_state[w_slot] == SLOT_W && m_axi_wlast == (slot_beats[w_slot] == 5'd15))
+  else $error("gbf_cmp_axi: W beat %0d of slot %0d", slot_beats[w_slot] + 5'd1, w_slot);
+
+  a_axi_kill_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_kill_free |-> slot_state[w_ptr] == SLOT_KILLED)
+  else $error("gbf_cmp_axi: slot %0d freed without its W beats", w_ptr);
+
+  // Bursts outstanding at the error are answered within DRAIN_LIMIT clocks in
+  // which the memory holds no handshake and owes no response, or answers one
+  // of those bursts
+  reg        past_err;
+  reg [15:0] drain_left;
+  reg [ 7:0] drain_clocks;
+  reg [ 4:0] answers_owed;
+  wire       slave_stall = (m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready) ||
+      (answers_owed != 5'd0 && !(m_axi_bvalid && drain_left[m_axi_bid]));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_err <= 1'b0;
+      drain_left <= 16'd0;
+      drain_clocks <= 8'd0;
+      answers_owed <= 5'd0;
+    end else begin
+      past_err <= err;
+      answers_owed <= answers_owed + {4'd0, w_fire && m_axi_wlast} - {4'd0, b_taken};
+      if (err && !past_err) begin
+        drain_left <= tbl_valid & ~(m_axi_bvalid ? 16'd1 << m_axi_bid : 16'd0);
+        drain_clocks <= 8'd1;
+      end else begin
+        if (m_axi_bvalid) drain_left[m_axi_bid] <= 1'b0;
+        if (drain_left != 16'd0 && !slave_stall && drain_clocks != 8'hFF) begin
+          drain_clocks <= drain_clocks + 8'd1;
+        end
+      end
+    end
+  end
+
+  a_axi_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_clocks >= DRAIN_LIMIT |-> drain_left == 16'd0)
+  else $error("gbf_cmp_axi: bursts %h not answered %0d clocks after the error", drain_left,
+               DRAIN_LIMIT);
+
+  // Full table, and a chunk held back by a write of its block in flight
+  cp_cmp_bursts_16 : cover property (@(posedge clk) disable iff (!rst_n) outstanding == MAX_BURSTS);
+
+  cp_cmp_rmw_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tbl_hit && wait_aw != 3'd0 && !err && !m_axi_awvalid);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind gbf_cmp_axi gbf_cmp_axi_chk u_cmp_axi_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .slot_close   (cmp_slot_close),
+    .slot_free    (cmp_slot_free),
+    .slot_header  (cmp_slot_header),
+    .slot_fill    (cmp_fill_ptr),
+    .aw_ptr       (cmp_aw_ptr),
+    .w_ptr        (cmp_w_ptr),
+    .w_slot       (cmp_w_slot),
+    .aw_issue     (cmp_aw_issue),
+    .aw_skip      (cmp_aw_skip),
+    .w_kill_free  (cmp_w_kill_free),
+    .err          (cmp_err_r),
+    .tbl_valid    (cmp_tbl_valid),
+    .tbl_addr     ({cmp_tbl_addr[15], cmp_tbl_addr[14], cmp_tbl_addr[13], cmp_tbl_addr[12],
+                    cmp_tbl_addr[11], cmp_tbl_addr[10], cmp_tbl_addr[9], cmp_tbl_addr[8],
+                    cmp_tbl_addr[7], cmp_tbl_addr[6], cmp_tbl_addr[5], cmp_tbl_addr[4],
+                    cmp_tbl_addr[3], cmp_tbl_addr[2], cmp_tbl_addr[1], cmp_tbl_addr[0]}),
+    .tbl_hit      (cmp_tbl_hit),
+    .wait_aw      (cmp_wait_aw),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .aw_block     (m_axi_awaddr[31:8]),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bid    (m_axi_bid)
 );

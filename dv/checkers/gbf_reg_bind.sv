@@ -51,3 +51,24 @@ bind gbf_reg gbf_reg_chk u_reg_chk (
     .record_push   (u_fault.reg_push_s1),
     .fault_count   (reg_fault_count)
 );
+
+bind gbf_reg_fault gbf_reg_fault_chk u_reg_fault_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .grant     (reg_grant),
+    .request   ({reg_dbe_req, reg_other_req, reg_lnk_req}),
+    .push_s1   (reg_push_s1),
+    .push_go   (reg_push_go),
+    .drop_go   (reg_drop_go),
+    .pop_go    (reg_pop_go),
+    .wr_ptr    (reg_wr_ptr),
+    .rd_ptr    (reg_rd_ptr),
+    .count     (reg_count),
+    .clear_lost(reg_clear_lost),
+    .lost      (reg_lost),
+    .dropped   (reg_dropped),
+    .crc_lost  (reg_crc_lost),
+    .own_lost  (reg_own_lost),
+    .dbe_seen  (reg_dbe_seen),
+    .dbe_rearm (reg_dbe_rearm)
+);

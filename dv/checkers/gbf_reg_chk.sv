@@ -246,6 +246,122 @@ module gbf_reg_chk (
                    (offer_valid & offer_take) != '0 || dbe_rec_take |=> record_push)
   else $error("gbf_reg: a granted record did not reach the queue");
 
+  // A host request in the first clock after a core reset
+  cp_core_access_after_reset :
+  cover property (@(posedge clk) !rst_n ##1 rst_n && (s_axil_awvalid || s_axil_arvalid));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+// Fault queue checker
+// Kept in the unit's checker file, so that the file lists stay the same
+/* verilator lint_off DECLFILENAME */
+module gbf_reg_fault_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] grant,
+    input logic [ 7:0] request,
+    input logic        push_s1,
+    input logic        push_go,
+    input logic        drop_go,
+    input logic        pop_go,
+    input logic [ 4:0] wr_ptr,
+    input logic [ 4:0] rd_ptr,
+    input logic [ 5:0] count,
+    input logic        clear_lost,
+    input logic [15:0] lost,
+    input logic        dropped,
+    input logic        crc_lost,
+    input logic [31:0] own_lost,
+    input logic [ 7:0] dbe_seen,
+    input logic [ 7:0] dbe_rearm
+);
+
+  localparam logic [5:0] DEPTH = 6'd32;
+  localparam logic [15:0] LOST_MAX = 16'hFFFF;
+  localparam logic [31:0] OWN_LOST_MAX = 32'hFFFF_FFFF;
+
+  // The checker samples the asynchronous reset only to disable its
+  // properties, which is not a second flop on the reset net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Every grant reaches the queue stage, where it is queued or dropped
+  a_fault_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (grant & (grant - 8'd1)) == 8'd0 && (grant & ~request) == 8'd0)
+  else $error("gbf_reg_fault: grants %b for requests %b", grant, request);
+
+  a_fault_grant_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 push_s1 == $past(grant != 8'd0))
+  else $error("gbf_reg_fault: granted record lost before the queue");
+
+  a_fault_push_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   push_s1 == (push_go || drop_go) && !(push_go && drop_go))
+  else $error("gbf_reg_fault: record both queued and dropped, or neither");
+
+  // A dropped record adds one to the loss count, saturating, after a clear
+  a_fault_lost_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ##1 lost == ($past(clear_lost) ? {15'd0, $past(drop_go)} :
+                   ($past(drop_go) && $past(lost) != LOST_MAX) ? $past(lost) + 16'd1 : $past(lost)))
+  else $error("gbf_reg_fault: loss count %0d after %0d", lost, $past(lost));
+
+  a_fault_dropped_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 dropped == $past(drop_go));
+
+  a_fault_own_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ##1 own_lost == (($past(crc_lost) && $past(own_lost) != OWN_LOST_MAX) ?
+                   $past(own_lost) + 32'd1 : $past(own_lost)))
+  else $error("gbf_reg_fault: own loss count %0d after %0d", own_lost, $past(own_lost));
+
+  // Queued records leave in order: the pointers bound exactly the records
+  // held, a pop only of a record held and a push only into a free entry
+  a_fault_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ptr - rd_ptr == count[4:0] && count <= DEPTH)
+  else $error("gbf_reg_fault: pointers %0d and %0d for %0d records", wr_ptr, rd_ptr, count);
+
+  a_fault_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_go |-> count != 6'd0);
+
+  a_fault_push_free :
+  assert property (@(posedge clk) disable iff (!rst_n) push_go |-> count != DEPTH || pop_go)
+  else $error("gbf_reg_fault: record written over one not yet read");
+
+  // Each source waits while every other source waits. A table double-bit
+  // record is always granted first, so it waits for none.
+  cp_fault_wait_lnk :
+  cover property (@(posedge clk) disable iff (!rst_n) request[6:0] == 7'h7F && !grant[0]);
+
+  cp_fault_wait_win :
+  cover property (@(posedge clk) disable iff (!rst_n) request[6:0] == 7'h7F && !grant[1]);
+
+  cp_fault_wait_das :
+  cover property (@(posedge clk) disable iff (!rst_n) request[6:0] == 7'h7F && !grant[2]);
+
+  cp_fault_wait_seq :
+  cover property (@(posedge clk) disable iff (!rst_n) request[6:0] == 7'h7F && !grant[3]);
+
+  cp_fault_wait_cmp :
+  cover property (@(posedge clk) disable iff (!rst_n) request[6:0] == 7'h7F && !grant[4]);
+
+  cp_fault_wait_crc :
+  cover property (@(posedge clk) disable iff (!rst_n) request[6:0] == 7'h7F && !grant[5]);
+
+  cp_fault_wait_hlth :
+  cover property (@(posedge clk) disable iff (!rst_n) request[6:0] == 7'h7F && !grant[6]);
+
+  cp_fault_all_requests : cover property (@(posedge clk) disable iff (!rst_n) request == 8'hFF);
+
+  // Full queue, and a table reload after a double-bit error
+  cp_fault_full_drop : cover property (@(posedge clk) disable iff (!rst_n) count == DEPTH && drop_go);
+
+  cp_reg_reload_after_dbe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (dbe_seen & dbe_rearm) != 8'd0 && dbe_rearm != 8'hFF);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
