@@ -26,5 +26,11 @@ bind gbf_das gbf_das_chk u_das_chk (
     .rec_waiting      (u_rec.das_acc_valid),
     .das_win_sbe_count(das_win_sbe_count),
     .das_win_dbe_count(das_win_dbe_count),
-    .das_empty_count  (das_empty_count)
+    .das_empty_count  (das_empty_count),
+    .outwin_any       (|rxd_rd_outwin),
+    .outap_any        (|rxd_rd_outap),
+    .chmask_any       (|cfg_chmask),
+    .hlth_any         (|hlth_mask),
+    .erased_any       (|win_rd_erased),
+    .dbe_any          (|das_dec_dbe)
 );

@@ -30,7 +30,13 @@ module gbf_das_chk (
     input logic        rec_waiting,
     input logic [31:0] das_win_sbe_count,
     input logic [31:0] das_win_dbe_count,
-    input logic [31:0] das_empty_count
+    input logic [31:0] das_empty_count,
+    input logic        outwin_any,
+    input logic        outap_any,
+    input logic        chmask_any,
+    input logic        hlth_any,
+    input logic        erased_any,
+    input logic        dbe_any
 );
 
   localparam int N_CH = `GBF_N_CH;
@@ -147,5 +153,12 @@ module gbf_das_chk (
       das_empty_count
   ))
   else $error("das: a statistics counter went down");
+
+  // One focal point with elements excluded for every reason: out of window,
+  // outside the aperture, masked by CHMASK and by health, erased, and a
+  // double-bit error. The last two arrive two clocks after the point.
+  cp_das_all_reasons :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rxd_rd_valid && outwin_any && outap_any && chmask_any && hlth_any ##2 erased_any && dbe_any);
 
 endmodule

@@ -89,6 +89,11 @@ module gbf_hlth_chk (
   else $error("gbf_hlth: record of channel %0d %0d clocks after its check", rec_channel,
               cycle - check_cycle[rec_channel]);
 
+  // The mask grows at an event boundary, so the next event uses it
+  cp_hlth_mask_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  (hlth_mask & ~$past(hlth_mask)) != '0 && since_start <= CHECK_BOUND);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -6,6 +6,7 @@ module gbf_lnk_chk (
     input wire                     rst_n,
     input wire                     lnk_clk,
     input wire                     lnk_rst_n,
+    input wire [   `GBF_PORTS-1:0] lnk_valid,
     input wire                     seq_evt_start,
     input wire                     seq_evt_active,
     // SAMPLES is a multiple of 16, so its low bits are not used.
@@ -237,6 +238,81 @@ module gbf_lnk_chk (
   assert property (@(posedge clk) disable iff (!rst_n) lost_count <= 2'd1)
   else $error("gbf_lnk: ports lost more than once in an event");
 
+  // Link faults in the first, a middle and the last frame of the event
+  wire [7:0] rec_type = lnk_rec_data[43:36];
+  wire [9:0] rec_slot = lnk_rec_data[9:0];
+  wire       rec_taken = lnk_rec_valid && lnk_rec_ready;
+  wire       rec_first = rec_slot == 10'd0;
+  wire       rec_last = rec_slot == slots - 10'd1;
+  wire       rec_middle = !rec_first && !rec_last;
+
+  cp_lnk_crc_first :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_type == GBF_FT_CRC && rec_first);
+  cp_lnk_crc_middle :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_type == GBF_FT_CRC && rec_middle);
+  cp_lnk_crc_last :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_type == GBF_FT_CRC && rec_last);
+  cp_lnk_malformed_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_MALFORMED && rec_first);
+  cp_lnk_malformed_middle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_MALFORMED && rec_middle);
+  cp_lnk_malformed_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_MALFORMED && rec_last);
+  cp_lnk_length_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_LENGTH && rec_first);
+  cp_lnk_length_middle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_LENGTH && rec_middle);
+  cp_lnk_length_last :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_type == GBF_FT_LENGTH && rec_last);
+  cp_lnk_gap_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_SEQ_GAP && rec_first);
+  cp_lnk_gap_middle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_SEQ_GAP && rec_middle);
+  cp_lnk_gap_last :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_type == GBF_FT_SEQ_GAP && rec_last);
+  cp_lnk_deadline_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_DEADLINE && rec_first);
+  cp_lnk_deadline_middle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_DEADLINE && rec_middle);
+  cp_lnk_deadline_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_type == GBF_FT_DEADLINE && rec_last);
+
+  // Port FIFO full, and the deadline erasing the last slot of a port
+  wire [P-1:0] fifo_full;
+  wire [P-1:0] deadline_last;
+
+  generate
+    for (p = 0; p < P; p = p + 1) begin : g_port_cover
+      assign fifo_full[p] = g_port[p].lnk_data_full;
+      assign deadline_last[p] = g_port[p].u_port.lnk_deadline &&
+          g_port[p].u_port.lnk_expected == slots - 10'd1;
+    end
+  endgenerate
+
+  cp_lnk_fifo_full : cover property (@(posedge lnk_clk) disable iff (!lnk_rst_n) fifo_full != '0);
+
+  cp_lnk_deadline_erase_last :
+  cover property (@(posedge clk) disable iff (!rst_n) deadline_last != '0);
+
+  // Each reset in traffic, and traffic in the first clock after it
+  cp_core_reset_in_event : cover property (@(posedge clk) rst_n && seq_evt_active ##1 !rst_n);
+
+  cp_link_reset_in_traffic :
+  cover property (@(posedge lnk_clk) lnk_rst_n && lnk_valid != '0 ##1 !lnk_rst_n);
+
+  cp_link_word_after_reset :
+  cover property (@(posedge lnk_clk) !lnk_rst_n ##1 lnk_rst_n && lnk_valid != '0);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -246,6 +322,7 @@ bind gbf_lnk gbf_lnk_chk u_gbf_lnk_chk (
     .rst_n         (rst_n),
     .lnk_clk       (lnk_clk),
     .lnk_rst_n     (lnk_rst_n),
+    .lnk_valid     (lnk_valid),
     .seq_evt_start (seq_evt_start),
     .seq_evt_active(seq_evt_active),
     .cfg_samples   (cfg_samples),

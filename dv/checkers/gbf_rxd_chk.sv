@@ -24,7 +24,11 @@ module gbf_rxd_chk (
     input wire [11:0] slot_early,
     input wire        ret_valid,
     input wire [ 1:0] ret_slot,
-    input wire [15:0] lane_valid
+    input wire [15:0] lane_valid,
+    input wire [15:0] txd_fp_kt,
+    input wire [15:0] txd_fp_r,
+    input wire [15:0] cfg_pitch,
+    input wire        rxd_outwin_any
 );
 
   `include "gbf_params.vh"
@@ -114,6 +118,34 @@ module gbf_rxd_chk (
       (!ret_valid || lane_valid == 16'hffff))
   else $error("gbf_rxd: reference lanes out of step with the fetch");
 
+  // Mark the lines steered past 30 degrees and the nappes closer than the
+  // array is wide, as the points enter
+  localparam [31:0] COLS = `GBF_ARRAY_COLS;
+
+  reg  [127:0] line_wide;
+  reg  [511:0] nappe_near;
+  wire [ 15:0] kt_size = txd_fp_kt[15] ? -txd_fp_kt : txd_fp_kt;
+  wire         wide = {kt_size, 2'b00} >= {2'b00, cfg_pitch};
+  wire         near = {txd_fp_r, 8'd0} < COLS[7:0] * {8'd0, cfg_pitch};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_wide  <= '0;
+      nappe_near <= '0;
+    end else if (seq_evt_start) begin
+      line_wide  <= '0;
+      nappe_near <= '0;
+    end else if (txd_fp_valid) begin
+      line_wide[txd_fp_line]   <= wide;
+      nappe_near[txd_fp_nappe] <= near;
+    end
+  end
+
+  // An index out of window at wide steering in the near field
+  cp_rxd_outwin_near_wide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rxd_rd_valid && rxd_outwin_any && line_wide[rxd_fp_line] && nappe_near[rxd_fp_nappe]);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -141,5 +173,9 @@ bind gbf_rxd gbf_rxd_chk u_gbf_rxd_chk (
     .slot_early    ({rxd_slot_s6, rxd_slot_s5, rxd_slot_s4, rxd_slot_s3, rxd_slot_s2, rxd_slot_s1}),
     .ret_valid     (u_ref.rxd_ret_valid_s2),
     .ret_slot      (u_ref.rxd_ret_slot_s2),
-    .lane_valid    (u_ref.rxd_lane_valid)
+    .lane_valid    (u_ref.rxd_lane_valid),
+    .txd_fp_kt     (txd_fp_kt),
+    .txd_fp_r      (txd_fp_r),
+    .cfg_pitch     (cfg_pitch),
+    .rxd_outwin_any(|rxd_rd_outwin)
 );

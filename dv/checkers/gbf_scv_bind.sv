@@ -28,5 +28,6 @@ bind gbf_scv gbf_scv_chk #(
     .scv_chunk_hit  (scv_chunk_hit),
     .scv_chg_valid  (scv_chg_valid),
     .scv_look_valid (scv_look_valid),
-    .scv_span_valid (scv_span_valid)
+    .scv_span_valid (scv_span_valid),
+    .scv_dropped    (scv_dropped)
 );

@@ -31,7 +31,8 @@ module gbf_scv_chk #(
     input logic [ 15:0] scv_chunk_hit,
     input logic         scv_chg_valid,
     input logic         scv_look_valid,
-    input logic         scv_span_valid
+    input logic         scv_span_valid,
+    input logic [ 15:0] scv_dropped
 );
 
   localparam int LAST = 511;
@@ -128,5 +129,24 @@ module gbf_scv_chk #(
       cmp_vol_done |-> seq_group_valid == scv_grp_seen && scv_chunk_hit == 16'd0 &&
       !scv_chg_valid && !scv_look_valid && !scv_span_valid)
   else $error("scv: header written before a group valid change reached the line bits");
+
+  // A volume dropped because the converter was still busy
+  cp_scv_drop_volume :
+  cover property (@(posedge clk) disable iff (!rst_n) scv_dropped != $past(scv_dropped));
+
+  // TREADY held low for as many clocks as a row has pixels, with a pixel waiting
+  localparam int ROW_PIXELS = 512;
+
+  int ready_low;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_low <= 0;
+    else if (m_axis_tready) ready_low <= 0;
+    else if (ready_low < ROW_PIXELS) ready_low <= ready_low + 1;
+  end
+
+  cp_scv_tready_low_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready && ready_low >= ROW_PIXELS);
 
 endmodule

@@ -32,5 +32,7 @@ bind gbf_seq gbf_seq_chk u_seq_chk (
     .fsm_rec         (seq_fsm_rec),
     .fsm_rec_count   (seq_rec_count),
     .trig_rec        (seq_trig_rec),
-    .trig_pending    (seq_trig_pending)
+    .trig_pending    (seq_trig_pending),
+    .cfg_mode        (cfg_mode),
+    .cfg_zone        (cfg_zone)
 );

@@ -32,7 +32,9 @@ module gbf_seq_chk (
     input logic       fsm_rec,
     input logic [1:0] fsm_rec_count,
     input logic       trig_rec,
-    input logic       trig_pending
+    input logic       trig_pending,
+    input logic [1:0] cfg_mode,
+    input logic [1:0] cfg_zone
 );
 
   localparam logic [3:0] ST_FETCH = 4'd4;
@@ -189,6 +191,26 @@ module gbf_seq_chk (
   a_trig_offer :
   assert property (@(posedge clk) disable iff (!rst_n) trig_rec |=> seq_rec_valid)
   else $error("seq: unexpected trigger neither offered nor waiting");
+
+  // A retried event that completes, and a line group that runs out of retries
+  cp_seq_retry_success :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  $fell(seq_evt_active) && !seq_evt_abort && $past(seq_attempt) != 2'd0);
+
+  cp_seq_retry_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  seq_rec_valid && seq_rec_ready && seq_rec_data[43:36] == 8'h33);
+
+  // A zone volume on each grid
+  cp_seq_zone_2x2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  seq_vol_end && cfg_mode == 2'd1 && cfg_zone == 2'd0);
+  cp_seq_zone_4x4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  seq_vol_end && cfg_mode == 2'd1 && cfg_zone == 2'd1);
+  cp_seq_zone_8x8 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  seq_vol_end && cfg_mode == 2'd1 && cfg_zone == 2'd2);
 
   /* verilator lint_on SYNCASYNCNET */
 

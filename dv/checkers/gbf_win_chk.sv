@@ -109,6 +109,9 @@ module gbf_win_chk (
       win_rec_valid |-> win_rec_data[43:36] == GBF_FT_OVERRUN)
   else $error("gbf_win: record of type %0h", win_rec_data[43:36]);
 
+  // A forced overrun
+  cp_win_overrun : cover property (@(posedge clk) disable iff (!rst_n) win_overrun);
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -123,4 +126,35 @@ bind gbf_win gbf_win_chk u_gbf_win_chk (
     .win_rec_valid (win_rec_valid),
     .win_rec_ready (win_rec_ready),
     .win_rec_data  (win_rec_data)
+);
+
+// Window port checker
+// Kept in the unit's checker file, so that the file lists stay the same
+/* verilator lint_off DECLFILENAME */
+module gbf_win_port_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        wr_do,
+    input wire [13:0] wr_index,
+    input wire [14:0] limit
+);
+
+  // The checker samples the asynchronous reset only to disable its
+  // properties, which is not a second flop on the reset net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // A bank write at the last index of the window budget
+  cp_win_budget_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_do && {1'b0, wr_index} == limit - 15'd1);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind gbf_win_port gbf_win_port_chk u_gbf_win_port_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .wr_do   (win_wr_do_s1),
+    .wr_index(win_wr_index_s1),
+    .limit   (limit)
 );
