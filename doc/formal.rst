@@ -33,7 +33,9 @@ Results
 -------
 
 The run times were measured with two tasks in parallel on the shared
-machine. PDR run times vary by a factor of ten or more from run to run.
+machine. PDR run times vary by a factor of ten or more from run to run. The
+cmp and reg run times were measured with ``make formal -j4`` on a machine
+loaded well past its core count, so they are upper figures.
 
 .. list-table::
    :header-rows: 1
@@ -75,11 +77,39 @@ machine. PDR run times vary by a factor of ten or more from run to run.
      - abc pdr
      - unbounded
      - 100 to 125 s
+   * - cmp.table
+     - At most 16 bursts outstanding, each with its own table entry, and no
+       two writes of one block in flight
+     - smtbmc k-induction (bitwuzla)
+     - unbounded (k = 1)
+     - 84 s
+   * - cmp.chunk
+     - Every accepted chunk gets one AW and 16 W beats, or is killed after an
+       error
+     - smtbmc k-induction
+     - unbounded (k = 4)
+     - 12 s
+   * - cmp.drain
+     - Every burst outstanding at an AXI error is answered within 70 clocks
+     - smtbmc k-induction (bitwuzla)
+     - unbounded (k = 2)
+     - 29 s
+   * - reg.prove
+     - Every granted record is queued or counted as lost exactly once, and
+       queued records leave in order
+     - smtbmc k-induction (bitwuzla)
+     - unbounded (k = 2)
+     - 8 s
    * - win.cover, txd.cover, seq.cover
      - Reachability of the cases below
      - smtbmc
      - 12, 80 and 40 steps
      - under 10 s each
+   * - cmp.cover, reg.cover
+     - Reachability of the cases below
+     - smtbmc
+     - 40 steps each
+     - 22 s and 9 s
 
 Window safety
 -------------

@@ -4,11 +4,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
