@@ -305,6 +305,36 @@ module gbf_cmp_chk (
   cp_cmp_write_decerr_rmw :
   cover property (@(posedge clk) disable iff (!rst_n) b_fire && m_axi_bresp == 2'b11 && rmw_open);
 
+  // A record chunk opened within two clocks of the end of the write of its
+  // block, which it waited for
+  reg  [23:0] freed_block;
+  reg  [ 1:0] freed_age;
+  reg  [15:0] past_cpd_valid;
+  reg  [383:0] past_cpd_addr;
+  integer entry;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_age <= 2'd3;
+      past_cpd_valid <= 16'd0;
+    end else begin
+      past_cpd_valid <= cpd_valid;
+      if (freed_age != 2'd3) freed_age <= freed_age + 2'd1;
+      for (entry = 0; entry < 16; entry = entry + 1) begin
+        if (past_cpd_valid[entry] && !cpd_valid[entry]) begin
+          freed_block <= past_cpd_addr[24*entry+:24];
+          freed_age <= 2'd0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) past_cpd_addr <= cpd_addr;
+
+  cp_cmp_rmw_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpd_open && freed_age != 2'd3 && cpd_open_block == freed_block);
+
   // Each compound operator over one origin and over five
   wire compound_done = cmp_vol_done && cfg_mode == 2'd2;
 
@@ -591,7 +621,7 @@ module gbf_cmp_axi_chk (
   // Full table, and a chunk held back by a write of its block in flight
   cp_cmp_bursts_16 : cover property (@(posedge clk) disable iff (!rst_n) outstanding == MAX_BURSTS);
 
-  cp_cmp_rmw_hit :
+  cp_cmp_write_hit :
   cover property (@(posedge clk) disable iff (!rst_n)
       tbl_hit && wait_aw != 3'd0 && !err && !m_axi_awvalid);
 

@@ -293,13 +293,15 @@ module gbf_lnk_chk (
 
   generate
     for (p = 0; p < P; p = p + 1) begin : g_port_cover
-      assign fifo_full[p] = g_port[p].lnk_data_full;
+      assign fifo_full[p] = g_port[p].lnk_wr_level == FIFO_DEPTH;
       assign deadline_last[p] = g_port[p].u_port.lnk_deadline &&
           g_port[p].u_port.lnk_expected == slots - 10'd1;
     end
   endgenerate
 
-  cp_lnk_fifo_full : cover property (@(posedge lnk_clk) disable iff (!lnk_rst_n) fifo_full != '0);
+  // The level, not the full flag, which is also high while the FIFO leaves reset
+  cp_lnk_fifo_full :
+  cover property (@(posedge lnk_clk) disable iff (!lnk_rst_n || !rst_n) fifo_full != '0);
 
   cp_lnk_deadline_erase_last :
   cover property (@(posedge clk) disable iff (!rst_n) deadline_last != '0);

@@ -42,6 +42,7 @@ module gbf_ram_win_checker #(
   reg [1:0] rd_valid_q;
   reg [$clog2(DEPTH)-1:0] dbe_addr;
   reg dbe_held;
+  reg [DEPTH-1:0] written;
   reg [HAMMING_W-1:0] syndrome;
   integer check;
   integer data_bit;
@@ -57,13 +58,17 @@ module gbf_ram_win_checker #(
     end
   end
 
-  wire rd_dbe = rd_valid_q[1] && !(^rd_data) && syndrome != '0;
+  // Only a word written since reset counts, because the banks start with
+  // random contents
+  wire rd_dbe = rd_valid_q[1] && written[rd_addr_s2] && !(^rd_data) && syndrome != '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_valid_q <= 2'b00;
       dbe_held   <= 1'b0;
+      written    <= '0;
     end else begin
+      if (wr_en) written[wr_addr] <= 1'b1;
       rd_valid_q <= {rd_valid_q[0], rd_en};
       if (rd_dbe) dbe_held <= 1'b1;
       else if (wr_en && wr_addr == dbe_addr) dbe_held <= 1'b0;
