@@ -291,3 +291,221 @@ worst class.
 of the double-precision conversion. ``model_cases`` generates every case.
 ``sw_regs_header`` checks that sw/gbf_regs.h matches the register include
 file.
+
+Cover points
+------------
+
+Each cover point is a labelled cover property (``cp_<name>``) in a checker of
+dv/checkers/ that is bound into every build, and dv/cover_points.list lists
+them all. Verilator records them with ``--coverage-user``. A point is hit when
+the merged coverage of the regression records it at least once, in any
+instance of its checker. The cover properties change no test's verdict.
+
+The column "Hit by" names the tests whose coverage data recorded the point.
+The data comes from a run of the tests named in the note below the table,
+each built with ``--coverage-user`` added to its Verilator arguments. A point
+that none of them hit is listed in dv/known_issues.list as ``cover:<label>``
+with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Checker
+     - Hit by
+   * - ``cp_lnk_crc_first``: CRC failure record for the first frame of an event
+     - gbf_lnk_chk
+     - not hit
+   * - ``cp_lnk_crc_middle``: CRC failure record for a middle frame of an event
+     - gbf_lnk_chk
+     - ``faults_1x64``, ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64`` and 4 more
+   * - ``cp_lnk_crc_last``: CRC failure record for the last frame of an event
+     - gbf_lnk_chk
+     - ``faults_1x64``, ``lnk_faults_16x16``, ``lnk_faults_1x64``
+   * - ``cp_lnk_malformed_first``: malformed frame record for the first frame of an event
+     - gbf_lnk_chk
+     - not hit
+   * - ``cp_lnk_malformed_middle``: malformed frame record for a middle frame of an event
+     - gbf_lnk_chk
+     - ``faults_1x64``, ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64`` and 5 more
+   * - ``cp_lnk_malformed_last``: malformed frame record for the last frame of an event
+     - gbf_lnk_chk
+     - not hit
+   * - ``cp_lnk_length_first``: wrong length record for the first frame of an event
+     - gbf_lnk_chk
+     - ``lnk_random_16x16``
+   * - ``cp_lnk_length_middle``: wrong length record for a middle frame of an event
+     - gbf_lnk_chk
+     - ``lnk_faults_16x16``, ``lnk_faults_1x64``, ``lnk_random_16x16`` and 3 more
+   * - ``cp_lnk_length_last``: wrong length record for the last frame of an event
+     - gbf_lnk_chk
+     - not hit
+   * - ``cp_lnk_gap_first``: sequence gap record for the first frame of an event
+     - gbf_lnk_chk
+     - not hit
+   * - ``cp_lnk_gap_middle``: sequence gap record for a middle frame of an event
+     - gbf_lnk_chk
+     - ``faults_1x64``, ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64`` and 6 more
+   * - ``cp_lnk_gap_last``: sequence gap record for the last frame of an event
+     - gbf_lnk_chk
+     - not hit
+   * - ``cp_lnk_deadline_first``: missed deadline record for the first frame of an event
+     - gbf_lnk_chk
+     - ``cpd_retry_exhaust_1x64``, ``faults_1x64``, ``lnk_link_reset_16x16`` and 2 more
+   * - ``cp_lnk_deadline_middle``: missed deadline record for a middle frame of an event
+     - gbf_lnk_chk
+     - ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64``, ``lnk_faults_16x16`` and 7 more
+   * - ``cp_lnk_deadline_last``: missed deadline record for the last frame of an event
+     - gbf_lnk_chk
+     - ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64``, ``lnk_link_reset_16x16`` and 1 more
+   * - ``cp_lnk_fifo_full``: port FIFO at its full depth of 32 entries
+     - gbf_lnk_chk
+     - not hit
+   * - ``cp_lnk_deadline_erase_last``: deadline erasing the last slot of a port
+     - gbf_lnk_chk
+     - ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64``, ``lnk_link_reset_16x16`` and 1 more
+   * - ``cp_core_reset_in_event``: core reset asserted while an event runs
+     - gbf_lnk_chk
+     - ``lnk_resets_16x16``, ``lnk_resets_1x64``, ``reset_core_1x64``
+   * - ``cp_link_reset_in_traffic``: link reset asserted while a port sends words
+     - gbf_lnk_chk
+     - ``lnk_link_reset_16x16``, ``lnk_resets_16x16``, ``lnk_resets_1x64``
+   * - ``cp_link_word_after_reset``: link word in the first link clock after the link reset
+     - gbf_lnk_chk
+     - ``lnk_link_reset_16x16``, ``lnk_resets_16x16``, ``lnk_resets_1x64`` and 1 more
+   * - ``cp_win_budget_edge``: bank write at the last index of the window budget
+     - gbf_win_port_chk
+     - ``win_budget``, ``win_commit_lag``, ``win_dbe_overwrite`` and 1 more
+   * - ``cp_win_overrun``: window overrun
+     - gbf_win_chk
+     - ``win_budget``
+   * - ``cp_win_dbe_overwrite``: bank word read with a double-bit error, then overwritten
+     - gbf_ram_win_checker
+     - ``win_budget``, ``win_commit_lag``, ``win_dbe_overwrite`` and 2 more
+   * - ``cp_rxd_outwin_near_wide``: index out of window on a line steered past 30 degrees in the near field
+     - gbf_rxd_chk
+     - ``axi_decerr_1x64``, ``axi_slverr_1x64``, ``compound_1x64`` and 9 more
+   * - ``cp_das_all_reasons``: one focal point with elements excluded for every reason
+     - gbf_das_chk
+     - ``das_dbe_1x64``, ``das_random_1x64``, ``das_random_8x8``
+   * - ``cp_fault_wait_lnk``: link record waiting while every other source waits
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_fault_wait_win``: window record waiting while every other source waits
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_fault_wait_das``: delay-and-sum record waiting while every other source waits
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_fault_wait_seq``: sequencer record waiting while every other source waits
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_fault_wait_cmp``: memory writer record waiting while every other source waits
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_fault_wait_crc``: table CRC record waiting while every other source waits
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_fault_wait_hlth``: health record waiting while every other source waits
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_fault_all_requests``: every record source requesting in one clock
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_fault_full_drop``: fault queue full and dropping a record
+     - gbf_reg_fault_chk
+     - ``reg_faults``
+   * - ``cp_reg_reload_after_dbe``: table written after a double-bit error in it
+     - gbf_reg_fault_chk
+     - not hit
+   * - ``cp_core_access_after_reset``: host request in the first clock after a core reset
+     - gbf_reg_chk
+     - ``axi_decerr_1x64``, ``axi_slverr_1x64``, ``compound_1x64`` and 9 more
+   * - ``cp_cmp_bursts_16``: 16 AXI4 write bursts outstanding
+     - gbf_cmp_axi_chk
+     - not hit
+   * - ``cp_cmp_write_hit``: chunk write held back by a write of its block still in flight
+     - gbf_cmp_axi_chk
+     - ``cmp_abort_retry``, ``cmp_backpressure``
+   * - ``cp_cmp_rmw_hit``: compound record chunk opened right after the write of its block ended
+     - gbf_cmp_chk
+     - ``cmp_abort_at_rlast``, ``cmp_last_group_fails``, ``cmp_retries``
+   * - ``cp_cmp_read_slverr``: SLVERR on a read
+     - gbf_cmp_chk
+     - ``cmp_slverr_mid_rmw``, ``cmp_slverr_middle_pass``
+   * - ``cp_cmp_read_decerr``: DECERR on a read
+     - gbf_cmp_chk
+     - not hit
+   * - ``cp_cmp_write_slverr_rmw``: SLVERR on a write while compound chunks are open
+     - gbf_cmp_chk
+     - ``cmp_abort_wdata``, ``cmp_slverr_middle_pass``, ``cpd_slverr_rmw_1x64``
+   * - ``cp_cmp_write_decerr_rmw``: DECERR on a write while compound chunks are open
+     - gbf_cmp_chk
+     - ``cpd_decerr_rmw_1x64``
+   * - ``cp_cpd_avg_one``: compound volume, average without the brightest, one origin
+     - gbf_cmp_chk
+     - ``cmp_operators``, ``cpd_single_avg_1x64``
+   * - ``cp_cpd_avg_five``: compound volume, average without the brightest, five origins
+     - gbf_cmp_chk
+     - ``cmp_retries``, ``cpd_decerr_rmw_1x64``, ``cpd_slverr_rmw_1x64``
+   * - ``cp_cpd_max_one``: compound volume, maximum, one origin
+     - gbf_cmp_chk
+     - not hit
+   * - ``cp_cpd_max_five``: compound volume, maximum, five origins
+     - gbf_cmp_chk
+     - ``cmp_retries``
+   * - ``cp_cpd_min_one``: compound volume, minimum, one origin
+     - gbf_cmp_chk
+     - not hit
+   * - ``cp_cpd_min_five``: compound volume, minimum, five origins
+     - gbf_cmp_chk
+     - ``cmp_retries``
+   * - ``cp_seq_retry_success``: retried event that completes
+     - gbf_seq_chk
+     - ``faults_1x64``, ``seq_compound``, ``seq_retry``
+   * - ``cp_seq_retry_exhausted``: line group invalid after its retries
+     - gbf_seq_chk
+     - ``cpd_retry_exhaust_1x64``, ``faults_1x64``, ``seq_compound`` and 1 more
+   * - ``cp_seq_zone_2x2``: zone volume on the 2x2 grid
+     - gbf_seq_chk
+     - ``seq_compound``, ``seq_config``
+   * - ``cp_seq_zone_4x4``: zone volume on the 4x4 grid
+     - gbf_seq_chk
+     - ``seq_config``
+   * - ``cp_seq_zone_8x8``: zone volume on the 8x8 grid
+     - gbf_seq_chk
+     - ``seq_config``
+   * - ``cp_hlth_mask_at_start``: health mask set at an event boundary
+     - gbf_hlth_chk
+     - ``hlth_clear_1x64``, ``hlth_collide_1x64``, ``hlth_crc_1x64`` and 5 more
+   * - ``cp_scv_drop_volume``: live view dropping a volume
+     - gbf_scv_chk
+     - ``scv_drop_8x8``
+   * - ``cp_scv_tready_low_row``: TREADY low for a whole row of 512 pixels with a pixel waiting
+     - gbf_scv_chk
+     - not hit
+
+The coverage data comes from 71 unit tests and 12 top-level tests of the 1x64
+build. The unit tests are every ``reg_*``, ``cmp_*`` and ``lnk_*`` test except
+the 1024-channel ones, ``win_budget``, ``win_erasure_map``,
+``win_dbe_overwrite``, ``win_commit_lag``, ``win_random``, ``win_reset``,
+``rxd_nearfield_1x64``, ``rxd_nearfield_16x16``, ``rxd_random_1x64``,
+``rxd_random_16x16``, ``rxd_reset_8x8``, ``das_random_1x64``,
+``das_dbe_1x64``, ``das_random_8x8``, every ``hlth_*_1x64`` unit test,
+``seq_siri``, ``seq_retry``, ``seq_dbe``, ``seq_axi``, ``seq_compound``,
+``seq_config`` and the four ``scv_*_8x8`` tests of the behavioural build. The
+top-level tests are ``faults_1x64``, ``axi_slverr_1x64``, ``axi_decerr_1x64``,
+``cpd_slverr_rmw_1x64``, ``cpd_decerr_rmw_1x64``, ``cpd_retry_exhaust_1x64``,
+``reset_core_1x64``, ``reset_link_1x64``, ``compound_1x64``,
+``nearfield_wide_1x64``, ``compound_busy_1x64`` and ``cpd_single_avg_1x64``.
+The other top-level tests, among them the 8x8 zone, compound and live view
+tests and the ``GBF_TB_INJECT`` tests, have not been run with coverage yet.
+The top-level data of ``cp_lnk_fifo_full``, ``cp_win_dbe_overwrite`` and
+``cp_cmp_rmw_hit`` is not counted, because it was recorded with an earlier
+form of those points.
+
+``cp_win_dbe_overwrite`` is also hit in window tests that inject no error,
+which has not been explained, so only its hit in ``win_dbe_overwrite`` is
+known to be the intended case. The formal cover task ``reg.cover`` reaches
+every record source requesting in one clock and a link record waiting while
+every other source waits, which no simulation hits.
