@@ -289,10 +289,9 @@ still in the W stage less the beats already sent, plus 2, or 2 clocks for each
 of them still to be answered, whichever is larger. It holds because the bursts
 are at most four slots deep in the W stage and no chunk is killed ahead of
 them. A limit of 68 clocks leaves the induction undecided, so 70 is the bound
-that is proved, not a measured worst case.
-The cover task reaches a burst in flight from every
-slot, a chunk held back by a write of its block in flight and the kill of a
-chunk after an error.
+that is proved, not a measured worst case. The cover task reaches a burst in
+flight from every slot, a chunk held back by a write of its block in flight
+and the kill of a chunk after an error.
 
 The checker ``gbf_cmp_axi_chk`` (dv/checkers/gbf_cmp_chk.sv) is bound to
 gbf_cmp_axi and carries the same properties for every slave the testbenches
@@ -331,7 +330,8 @@ covered by its own tests. The prove task asserts that:
 
 The cover task reaches a full queue that drops a record, every source
 requesting in one clock, a link record that waits while every other source
-waits, and the pop of the followed record from a full queue. The checker
+waits, and the pop of the followed record from a full queue. A table
+double-bit record is always granted first, so it never waits. The checker
 ``gbf_reg_fault_chk`` (dv/checkers/gbf_reg_chk.sv, bound in
 dv/checkers/gbf_reg_bind.sv) carries the same properties
 (``a_fault_one_grant``, ``a_fault_grant_stage``, ``a_fault_push_or_drop``,

@@ -381,10 +381,10 @@ with its reason.
      - ``win_budget``
    * - ``cp_win_dbe_overwrite``: bank word read with a double-bit error, then overwritten
      - gbf_ram_win_checker
-     - ``win_budget``, ``win_commit_lag``, ``win_dbe_overwrite`` and 2 more
+     - ``ram_win``, ``ram_win_macro``, ``win_dbe_overwrite``
    * - ``cp_rxd_outwin_near_wide``: index out of window on a line steered past 30 degrees in the near field
      - gbf_rxd_chk
-     - ``axi_decerr_1x64``, ``axi_slverr_1x64``, ``compound_1x64`` and 9 more
+     - ``axi_decerr_1x64``, ``axi_slverr_1x64``, ``compound_1x64`` and 18 more
    * - ``cp_das_all_reasons``: one focal point with elements excluded for every reason
      - gbf_das_chk
      - ``das_dbe_1x64``, ``das_random_1x64``, ``das_random_8x8``
@@ -420,7 +420,7 @@ with its reason.
      - not hit
    * - ``cp_core_access_after_reset``: host request in the first clock after a core reset
      - gbf_reg_chk
-     - ``axi_decerr_1x64``, ``axi_slverr_1x64``, ``compound_1x64`` and 9 more
+     - ``axi_decerr_1x64``, ``axi_slverr_1x64``, ``compound_1x64`` and 18 more
    * - ``cp_cmp_bursts_16``: 16 AXI4 write bursts outstanding
      - gbf_cmp_axi_chk
      - not hit
@@ -447,7 +447,7 @@ with its reason.
      - ``cmp_operators``, ``cpd_single_avg_1x64``
    * - ``cp_cpd_avg_five``: compound volume, average without the brightest, five origins
      - gbf_cmp_chk
-     - ``cmp_retries``, ``cpd_decerr_rmw_1x64``, ``cpd_slverr_rmw_1x64``
+     - ``cmp_retries``, ``compound_busy_1x64``, ``cpd_decerr_rmw_1x64`` and 1 more
    * - ``cp_cpd_max_one``: compound volume, maximum, one origin
      - gbf_cmp_chk
      - not hit
@@ -465,47 +465,47 @@ with its reason.
      - ``faults_1x64``, ``seq_compound``, ``seq_retry``
    * - ``cp_seq_retry_exhausted``: line group invalid after its retries
      - gbf_seq_chk
-     - ``cpd_retry_exhaust_1x64``, ``faults_1x64``, ``seq_compound`` and 1 more
+     - ``cpd_retry_exhaust_1x64``, ``faults_1x64``, ``lv_dropped_8x8`` and 2 more
    * - ``cp_seq_zone_2x2``: zone volume on the 2x2 grid
      - gbf_seq_chk
-     - ``seq_compound``, ``seq_config``
+     - ``seq_compound``, ``seq_config``, ``zone_8x8``
    * - ``cp_seq_zone_4x4``: zone volume on the 4x4 grid
      - gbf_seq_chk
-     - ``seq_config``
+     - ``seq_config``, ``zone_4x4_8x8``
    * - ``cp_seq_zone_8x8``: zone volume on the 8x8 grid
      - gbf_seq_chk
-     - ``seq_config``
+     - ``seq_config``, ``zone_8x8z_8x8``
    * - ``cp_hlth_mask_at_start``: health mask set at an event boundary
      - gbf_hlth_chk
-     - ``hlth_clear_1x64``, ``hlth_collide_1x64``, ``hlth_crc_1x64`` and 5 more
+     - ``hlth_clear_1x64``, ``hlth_clear_8x8``, ``hlth_collide_1x64`` and 6 more
    * - ``cp_scv_drop_volume``: live view dropping a volume
      - gbf_scv_chk
-     - ``scv_drop_8x8``
+     - ``lv_dropped_8x8``, ``scv_drop_8x8``
    * - ``cp_scv_tready_low_row``: TREADY low for a whole row of 512 pixels with a pixel waiting
      - gbf_scv_chk
-     - not hit
+     - ``lv_dropped_8x8``
 
-The coverage data comes from 71 unit tests and 12 top-level tests of the 1x64
-build. The unit tests are every ``reg_*``, ``cmp_*`` and ``lnk_*`` test except
-the 1024-channel ones, ``win_budget``, ``win_erasure_map``,
-``win_dbe_overwrite``, ``win_commit_lag``, ``win_random``, ``win_reset``,
-``rxd_nearfield_1x64``, ``rxd_nearfield_16x16``, ``rxd_random_1x64``,
-``rxd_random_16x16``, ``rxd_reset_8x8``, ``das_random_1x64``,
-``das_dbe_1x64``, ``das_random_8x8``, every ``hlth_*_1x64`` unit test,
-``seq_siri``, ``seq_retry``, ``seq_dbe``, ``seq_axi``, ``seq_compound``,
-``seq_config`` and the four ``scv_*_8x8`` tests of the behavioural build. The
-top-level tests are ``faults_1x64``, ``axi_slverr_1x64``, ``axi_decerr_1x64``,
-``cpd_slverr_rmw_1x64``, ``cpd_decerr_rmw_1x64``, ``cpd_retry_exhaust_1x64``,
-``reset_core_1x64``, ``reset_link_1x64``, ``compound_1x64``,
-``nearfield_wide_1x64``, ``compound_busy_1x64`` and ``cpd_single_avg_1x64``.
-The other top-level tests, among them the 8x8 zone, compound and live view
-tests and the ``GBF_TB_INJECT`` tests, have not been run with coverage yet.
-The top-level data of ``cp_lnk_fifo_full``, ``cp_win_dbe_overwrite`` and
-``cp_cmp_rmw_hit`` is not counted, because it was recorded with an earlier
-form of those points.
+The coverage data comes from 73 unit tests and 20 top-level tests. The
+unit tests are every ``reg_*``, ``cmp_*`` and ``lnk_*`` test except the
+1024-channel ones, ``ram_win``, ``ram_win_macro``, ``win_budget``,
+``win_erasure_map``, ``win_dbe_overwrite``, ``win_commit_lag``,
+``win_random``, ``win_reset``, ``rxd_nearfield_1x64``,
+``rxd_nearfield_16x16``, ``rxd_random_1x64``, ``rxd_random_16x16``,
+``rxd_reset_8x8``, ``das_random_1x64``, ``das_dbe_1x64``, ``das_random_8x8``,
+every ``hlth_*_1x64`` unit test, ``seq_siri``, ``seq_retry``, ``seq_dbe``,
+``seq_axi``, ``seq_compound``, ``seq_config`` and the four ``scv_*_8x8`` tests
+of the behavioural build. The top-level tests are ``faults_1x64``,
+``axi_slverr_1x64``, ``axi_decerr_1x64``, ``cpd_slverr_rmw_1x64``,
+``cpd_decerr_rmw_1x64``, ``cpd_retry_exhaust_1x64``, ``reset_core_1x64``,
+``reset_link_1x64``, ``compound_1x64``, ``nearfield_wide_1x64``,
+``compound_busy_1x64``, ``cpd_single_avg_1x64``, ``zone_8x8``,
+``zone_4x4_8x8``, ``zone_8x8z_8x8``, ``cpd_avg_8x8``, ``cpd_max_8x8``,
+``cpd_min_8x8``, ``hlth_clear_8x8`` and ``lv_dropped_8x8``. The other
+top-level tests, among them the ``GBF_TB_INJECT`` tests and the other live view
+tests, have not been run with coverage yet. The top-level data of ``cp_lnk_fifo_full``,
+``cp_win_dbe_overwrite`` and ``cp_cmp_rmw_hit`` is not counted, because it
+was recorded with an earlier form of those points.
 
-``cp_win_dbe_overwrite`` is also hit in window tests that inject no error,
-which has not been explained, so only its hit in ``win_dbe_overwrite`` is
-known to be the intended case. The formal cover task ``reg.cover`` reaches
-every record source requesting in one clock and a link record waiting while
-every other source waits, which no simulation hits.
+The formal cover task ``reg.cover`` reaches every record source requesting in
+one clock and a link record waiting while every other source waits, which no
+simulation hits.

@@ -43,6 +43,8 @@ module gbf_ram_win_checker #(
   reg [$clog2(DEPTH)-1:0] dbe_addr;
   reg dbe_held;
   reg [DEPTH-1:0] written;
+  reg rd_written_s1;
+  reg rd_written_s2;
   reg [HAMMING_W-1:0] syndrome;
   integer check;
   integer data_bit;
@@ -58,9 +60,9 @@ module gbf_ram_win_checker #(
     end
   end
 
-  // Only a word written since reset counts, because the banks start with
-  // random contents
-  wire rd_dbe = rd_valid_q[1] && written[rd_addr_s2] && !(^rd_data) && syndrome != '0;
+  // Only a word written since reset, before the clock of its read, counts,
+  // because the banks start with random contents
+  wire rd_dbe = rd_valid_q[1] && rd_written_s2 && !(^rd_data) && syndrome != '0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,8 +78,12 @@ module gbf_ram_win_checker #(
   end
 
   always @(posedge clk) begin
-    if (rd_en) rd_addr_s1 <= rd_addr;
+    if (rd_en) begin
+      rd_addr_s1 <= rd_addr;
+      rd_written_s1 <= written[rd_addr];
+    end
     rd_addr_s2 <= rd_addr_s1;
+    rd_written_s2 <= rd_written_s1;
     if (rd_dbe) dbe_addr <= rd_addr_s2;
   end
 
