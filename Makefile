@@ -16,14 +16,27 @@ SHIPPED := GBF_ASAP7_MACROS
 DEFINES.1024 := $(addprefix +define+,$(SHIPPED))
 DEFINES.64 := $(DEFINES.1024) +define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64
 
-.PHONY: ci lint lint.1024 lint.64 lint.format test test-full elab mutants model clean
+.PHONY: ci lint lint.1024 lint.64 lint.format test test-full coverage elab mutants model clean
 
+# Run the CI targets in order and print the wall and CPU time of each
+CI_TARGETS := lint test coverage elab formal mutants
 ci:
-	$(MAKE) lint
-	$(MAKE) test
-	$(MAKE) elab
-	$(MAKE) -j4 formal
-	$(MAKE) mutants
+	@command -v /usr/bin/time >/dev/null || { echo "FAIL ci: /usr/bin/time not found (Debian package time)"; exit 1; }
+	@mkdir -p build
+	@: >build/ci_times.txt
+	@status=0; \
+	for target in $(CI_TARGETS); do \
+	  flags=; [ $$target = formal ] && flags=-j4; \
+	  coverage=$${COVERAGE:-1}; [ $$target = mutants ] && coverage=0; \
+	  echo "ci: make $$target"; \
+	  COVERAGE=$$coverage /usr/bin/time -a -o build/ci_times.txt -f "$$target %e %U %S" \
+	    $(MAKE) $$flags $$target || { status=1; echo "FAIL ci: make $$target"; break; }; \
+	done; \
+	echo; \
+	echo "ci: time of each target (s)"; \
+	grep -v '^Command' build/ci_times.txt | awk '{ printf "  %-9s wall %6.0f  CPU %6.0f\n", $$1, $$2, $$3 + $$4; wall += $$2; cpu += $$3 + $$4 } \
+	  END { printf "  %-9s wall %6.0f  CPU %6.0f\n", "all", wall, cpu }'; \
+	exit $$status
 
 lint: lint.format lint.1024 lint.64
 
@@ -51,6 +64,10 @@ lint.1024 lint.64: lint.%:
 
 test:
 	bash dv/run_tests.sh
+
+# Merge the coverage data of the last make test and check it against the targets
+coverage:
+	python3 dv/coverage/report.py
 
 # Run the top-level tests of the 1024-channel build, whose testbench takes
 # longer to build than a CI run should

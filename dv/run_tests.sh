@@ -11,6 +11,7 @@ build_jobs=${BUILD_JOBS:-2}
 waivers=dv/lint/waivers.vlt
 default_timeout=900
 build_timeout=${BUILD_TIMEOUT:-3600}
+coverage=${COVERAGE:-1}
 pydeps=${PYDEPS:-$PWD/build/pydeps}
 export PYTHONPATH="$pydeps${PYTHONPATH:+:$PYTHONPATH}"
 
@@ -20,6 +21,17 @@ split_args() {
 
 plan_field() {
   awk -F '\t' -v key="$1" -v col="$2" '$1 == key { print $col; exit }' "$out/plan.tsv"
+}
+
+# Run a command and leave its CPU and wall seconds in a file
+timed() {
+  local file=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f '%U %S %e' -o "$file" "$@"
+  else
+    "$@"
+  fi
 }
 
 # Build one Verilator model shared by every test with the same file list, top and arguments
@@ -39,7 +51,8 @@ build_one() {
   else
     local args=()
     mapfile -t args < <(split_args "$vargs")
-    timeout -k 10 "$timeout" verilator --binary --timing --assert -Wall \
+    [ "$coverage" = 1 ] && args+=(--coverage-line --coverage-user)
+    timed "$dir/cpu" timeout -k 10 "$timeout" verilator --binary --timing --assert -Wall \
       --x-assign unique --x-initial unique --timescale 1ps/1ps -j "$build_jobs" \
       --Mdir "$dir" -o sim --top-module "$top" "$waivers" -f "$filelist" "${args[@]}" \
       >"$dir/build.log" 2>&1 </dev/null
@@ -75,7 +88,8 @@ run_one() {
       reason=$build_status
       [ -f "$out/obj/$key/build.log" ] && reason="$reason, see $out/obj/$key/build.log"
     else
-      timeout -k 10 "$timeout" "$out/obj/$key/sim" +verilator+rand+reset+2 \
+      [ "$coverage" = 1 ] && args+=("+verilator+coverage+file+$dir/coverage.dat")
+      timed "$dir/cpu" timeout -k 10 "$timeout" "$out/obj/$key/sim" +verilator+rand+reset+2 \
         "+verilator+seed+${SEED:-1}" ${SEED:+"+seed=$SEED"} "+test=$name" "${args[@]}" \
         >"$dir/run.log" 2>&1 </dev/null
       status=$?
@@ -83,7 +97,7 @@ run_one() {
   elif [ ! -f "$filelist" ]; then
     reason="missing script $filelist"
   else
-    timeout -k 10 "$timeout" python3 "$filelist" "${args[@]}" >"$dir/run.log" 2>&1 </dev/null
+    timed "$dir/cpu" timeout -k 10 "$timeout" python3 "$filelist" "${args[@]}" >"$dir/run.log" 2>&1 </dev/null
     status=$?
   fi
 
@@ -156,13 +170,23 @@ if [ $((${#selected[@]} + ${#missing[@]})) -eq 0 ]; then
 fi
 echo "running ${#selected[@]} tests on $jobs jobs"
 
-# Build the simulators, then run the tests
-keys=$(for name in "${selected[@]}"; do plan_field "$name" 8; done | grep -v '^-$' | sort -u)
+# Build the simulators, then run the tests. Start the top-level testbenches
+# and the largest arrays first, and the tests with the longest time-outs
+# first, because they set the critical path.
+keys=$(for name in "${selected[@]}"; do
+  awk -F '\t' -v name="$name" '$1 == name && $8 != "-" {
+    if (match($5, /GBF_ARRAY_ROWS=[0-9]+/)) rows = substr($5, RSTART + 15, RLENGTH - 15); else rows = 32
+    if (match($5, /GBF_ARRAY_COLS=[0-9]+/)) cols = substr($5, RSTART + 15, RLENGTH - 15); else cols = 32
+    print ($4 == "tb_top" ? 0 : 1) "\t" (100000 - rows * cols) "\t" $8
+  }' "$out/plan.tsv"
+done | sort -u | sort -k1,1n -k2,2n | cut -f3 | uniq)
 if [ -n "$keys" ]; then
   xargs -P "$jobs" -n 1 bash "$0" --build <<<"$keys"
 fi
 if [ ${#selected[@]} -gt 0 ]; then
-  printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -n 1 bash "$0" --run
+  for name in "${selected[@]}"; do
+    printf '%s\t%s\n' "$(plan_field "$name" 7)" "$name"
+  done | sort -s -k1,1nr | cut -f2 | xargs -P "$jobs" -n 1 bash "$0" --run
 fi
 
 # Collect verdicts and figures
@@ -201,8 +225,33 @@ for name in "${selected[@]}"; do
   fi
 done
 
+# Sum the CPU and wall seconds of the builds and runs
+cpu_of() {
+  tail -n 1 "$1" 2>/dev/null | awk 'NF == 3 { printf "%.0f\t%.0f", $1 + $2, $3 }'
+}
+: >"$out/times.tsv"
+for key in $keys; do
+  t=$(cpu_of "$out/obj/$key/cpu")
+  [ -n "$t" ] && printf 'build\t%s\t%s\t%s\n' "$key" "$t" "$(awk -F '\t' -v key="$key" '$8 == key { print $1; exit }' "$out/plan.tsv")" >>"$out/times.tsv"
+done
+for name in "${selected[@]}"; do
+  t=$(cpu_of "$out/$name/cpu")
+  [ -n "$t" ] && printf 'run\t%s\t%s\t%s\n' "$name" "$t" "$(plan_field "$name" 8)" >>"$out/times.tsv"
+done
+
 echo
 echo "results in $out/results.tsv"
+if [ -s "$out/times.tsv" ]; then
+  awk -F '\t' '
+    $1 == "build" { build_cpu += $3; build_wall[$2] = $4; first[$2] = $5 }
+    $1 == "run" { run_cpu += $3; if ($4 > longest[$5]) longest[$5] = $4 }
+    END {
+      for (key in build_wall) if (build_wall[key] + longest[key] > path) { path = build_wall[key] + longest[key]; via = first[key] }
+      printf "CPU time (user and system): builds %d s, runs %d s, in all %d s\n", build_cpu, run_cpu, build_cpu + run_cpu
+      if (via != "") printf "longest build and test: %d s wall (the build of %s and its longest test)\n", path, via
+    }' "$out/times.tsv"
+  echo "times in $out/times.tsv"
+fi
 if [ -s "$figures" ]; then
   echo "figures ($figures):"
   sed 's/^/  /' "$figures"

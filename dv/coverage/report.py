@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point report"""
+
+import argparse
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+
+TARGET = 90.0
+
+
+def rows(path):
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.split("#", 1)[0].strip()
+            if text:
+                yield number, text
+
+
+def parse_span(span):
+    lines = set()
+    for part in span.split(","):
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def unit_of(path):
+    folder = path.split("/")[1]
+    return folder if folder in ("common", "include") else "gbf_" + folder
+
+
+def read_points(path):
+    """Yield the fields and count of every point in a coverage file"""
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            match = pattern.match(text.rstrip("\n"))
+            if not match:
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            yield fields, int(match.group(2))
+
+
+def read_exclusions(path):
+    """Each row: file[:first[-last][:kind]] reason"""
+    exclusions = []
+    for number, text in rows(path):
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            sys.exit(f"FAIL coverage: line {number} of {path} has no reason")
+        where = parts[0].split(":")
+        if len(where) > 3 or (len(where) == 3 and where[2] not in ("if", "else", "case", "block")):
+            sys.exit(f"FAIL coverage: line {number} of {path} is malformed: {text}")
+        first, last = 0, 10**9
+        if len(where) > 1:
+            span = where[1].split("-")
+            if not all(item.isdigit() for item in span):
+                sys.exit(f"FAIL coverage: line {number} of {path} is malformed: {text}")
+            first, last = int(span[0]), int(span[-1])
+        kind = where[2] if len(where) == 3 else None
+        exclusions.append({"file": where[0], "first": first, "last": last, "kind": kind,
+                           "reason": parts[1], "row": number, "used": False})
+    return exclusions
+
+
+def excluded(exclusions, path, line, kind=None):
+    for rule in exclusions:
+        if (fnmatch.fnmatch(path, rule["file"]) and rule["first"] <= line <= rule["last"]
+                and (rule["kind"] is None or rule["kind"] == kind)):
+            rule["used"] = True
+            return True
+    return False
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", default="build/tests")
+    parser.add_argument("--test-list", default="dv/tests.list")
+    parser.add_argument("--file-list", default="rtl/gbf.f")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.list")
+    parser.add_argument("--cover-points", default="dv/cover_points.list")
+    parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--out", default="build/coverage")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    failures = []
+    known_missed = []
+    known_used = set()
+
+    # Read the lists
+    for path in (args.test_list, args.file_list, args.exclusions, args.cover_points):
+        if not os.path.isfile(path):
+            sys.exit(f"FAIL coverage: {path} not found")
+    known = {}
+    if os.path.isfile(args.known):
+        for _, text in rows(args.known):
+            name, _, reason = text.partition(" ")
+            known[name] = reason.strip()
+    shipped = [text for _, text in rows(args.file_list) if not text.startswith(("+", "-"))]
+    exclusions = read_exclusions(args.exclusions)
+    cover_points = [text.split(None, 1)[0] for _, text in rows(args.cover_points)]
+    tests = [text.split()[0] for _, text in rows(args.test_list) if text.split()[1] == "sv"]
+    results = {}
+    results_path = os.path.join(args.tests, "results.tsv")
+    if os.path.isfile(results_path):
+        with open(results_path) as handle:
+            for text in handle:
+                fields = text.rstrip("\n").split("\t")
+                results[fields[0]] = fields[1]
+
+    # Gather the coverage data of every test
+    data = []
+    for name in tests:
+        path = os.path.join(args.tests, name, "coverage.dat")
+        if os.path.isfile(path) and os.path.getsize(path) > 0 and name in results:
+            data.append(path)
+        elif name not in results:
+            failures.append(f"{name}: not in the last make test run ({results_path})")
+        elif results[name] != "PASS" and name in known:
+            known_missed.append(f"{name}: no coverage data, the test fails ({known[name]})")
+        else:
+            failures.append(f"{name}: no coverage data ({results[name]})")
+    print(f"coverage: {len(data)} of {len(tests)} simulation tests have coverage data")
+    if not data:
+        print("FAIL coverage: no coverage data")
+        return 1
+
+    # Merge with verilator_coverage
+    merged = os.path.join(args.out, "merged.dat")
+    print(f"coverage: merging into {merged}")
+    status = subprocess.run(["verilator_coverage", "--write", merged] + data,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if status.returncode != 0 or not os.path.isfile(merged):
+        print(status.stdout[-2000:])
+        print("FAIL coverage: verilator_coverage could not merge the data")
+        return 1
+
+    # Fold the instances of every point
+    lines = defaultdict(bool)
+    branches = defaultdict(bool)
+    users = defaultdict(bool)
+    for fields, count in read_points(merged):
+        kind = fields.get("t")
+        path = fields.get("f", "")
+        if kind == "user":
+            users[fields.get("o", "")] |= count > 0
+            continue
+        if path not in shipped or kind not in ("line", "branch"):
+            continue
+        start = int(fields["l"])
+        arm = fields.get("o", "")
+        if excluded(exclusions, path, start, arm):
+            continue
+        span = parse_span(fields.get("S", ""))
+        for line in span:
+            if not excluded(exclusions, path, line):
+                lines[(path, line)] |= count > 0
+        if kind == "branch" or arm == "case":
+            branches[(path, start, fields.get("n", ""), arm)] |= count > 0
+    if not lines:
+        print(f"FAIL coverage: no points of the files in {args.file_list} in the data")
+        return 1
+    for rule in exclusions:
+        if not rule["used"]:
+            failures.append(f"exclusion on line {rule['row']} of {args.exclusions} matches no point")
+
+    # Sum by unit
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    for (path, _), hit in lines.items():
+        for unit in (unit_of(path), "total"):
+            totals[unit][0] += hit
+            totals[unit][1] += 1
+    for (path, _, _, _), hit in branches.items():
+        for unit in (unit_of(path), "total"):
+            totals[unit][2] += hit
+            totals[unit][3] += 1
+    report = [f"{'unit':<12} {'lines':>18} {'branches':>18}"]
+    for unit in sorted(totals, key=lambda name: (name == "total", name)):
+        line_hit, line_all, branch_hit, branch_all = totals[unit]
+        cells = []
+        for kind, hit, every in (("line", line_hit, line_all), ("branch", branch_hit, branch_all)):
+            figure = 100.0 * hit / every if every else 100.0
+            cells.append(f"{hit:>6}/{every:<6} {figure:5.1f}%")
+            if figure < TARGET:
+                key = f"coverage:{unit}:{kind}"
+                text = f"{unit} {kind} coverage {figure:.1f}% is below {TARGET:.0f}%"
+                if key in known:
+                    known_used.add(key)
+                    known_missed.append(f"{text} ({known[key]})")
+                else:
+                    failures.append(text)
+        report.append(f"{unit:<12} {cells[0]:>18} {cells[1]:>18}")
+
+    # Check the cover points
+    for label in cover_points:
+        key = f"cover:{label}"
+        if label not in users:
+            text = f"cover point {label} is not in the coverage data"
+        elif not users[label]:
+            text = f"cover point {label} was not hit"
+        else:
+            continue
+        if key in known:
+            known_used.add(key)
+            known_missed.append(f"{text} ({known[key]})")
+        else:
+            failures.append(text)
+    hit_points = sum(1 for label in cover_points if users.get(label))
+    report.append(f"cover points: {hit_points} of {len(cover_points)} hit")
+
+    # List the misses for the reader
+    with open(os.path.join(args.out, "misses.txt"), "w") as handle:
+        for path, line in sorted(key for key, hit in lines.items() if not hit):
+            handle.write(f"line    {path}:{line}\n")
+        for path, line, column, arm in sorted(key for key, hit in branches.items() if not hit):
+            handle.write(f"branch  {path}:{line} column {column} {arm}\n")
+        for label in sorted(label for label, hit in users.items() if not hit):
+            handle.write(f"cover   {label}\n")
+    with open(os.path.join(args.out, "report.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+
+    print("\n".join(report))
+    print(f"coverage: misses in {args.out}/misses.txt")
+    for key in known:
+        if key.startswith(("coverage:", "cover:")) and key not in known_used:
+            print(f"listed as a known miss but met (remove from {args.known}): {key}")
+    if known_missed:
+        print(f"known misses (listed in {args.known}):")
+        for text in known_missed:
+            print(f"  {text}")
+    if failures:
+        print("failures:")
+        for text in failures:
+            print(f"  FAIL coverage: {text}")
+        return 1
+    print("PASS coverage")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
