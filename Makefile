@@ -7,6 +7,10 @@ JOBS ?= $(shell nproc)
 TESTS ?=
 export JOBS TESTS
 
+# Share one object cache between the regression and the mutant copies
+CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_DIR
+
 TOP := gbf_top
 FILELIST := rtl/gbf.f
 MACROS := $(sort $(wildcard rtl/common/macros/*.v))

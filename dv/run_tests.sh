@@ -13,6 +13,14 @@ default_timeout=900
 build_timeout=${BUILD_TIMEOUT:-3600}
 coverage=${COVERAGE:-1}
 pydeps=${PYDEPS:-$PWD/build/pydeps}
+
+# Reuse compiled objects through ccache, which saves most of a rebuild after a
+# one-line change (mutants) and the Verilator runtime in every build
+if [ -z "${OBJCACHE+set}" ] && command -v ccache >/dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+fi
 export PYTHONPATH="$pydeps${PYTHONPATH:+:$PYTHONPATH}"
 
 split_args() {
@@ -81,7 +89,14 @@ run_one() {
   verdict=FAIL
   reason=""
   if [ "$kind" = sv ]; then
-    local build_status
+    local build_status waited=0
+
+    # Wait for the build, which runs in another job
+    while [ ! -f "$out/obj/$key/status" ] && [ $waited -lt "${BUILD_WAIT:-$build_timeout}" ]; do
+      sleep 5
+      waited=$((waited + 5))
+    done
+    start=$SECONDS
     build_status=$(cat "$out/obj/$key/status" 2>/dev/null || echo "no build")
     if [ "$build_status" != ok ]; then
       verdict=NOBUILD
@@ -180,14 +195,19 @@ keys=$(for name in "${selected[@]}"; do
     print ($4 == "tb_top" ? 0 : 1) "\t" (100000 - rows * cols) "\t" $8
   }' "$out/plan.tsv"
 done | sort -u | sort -k1,1n -k2,2n | cut -f3 | uniq)
-if [ -n "$keys" ]; then
-  xargs -P "$jobs" -n 1 bash "$0" --build <<<"$keys"
-fi
-if [ ${#selected[@]} -gt 0 ]; then
+for key in $keys; do
+  rm -f "$out/obj/$key/status"
+done
+BUILD_WAIT=$(awk -F '\t' -v wait="$build_timeout" '$7 > wait { wait = $7 } END { print wait + 600 }' "$out/plan.tsv")
+export BUILD_WAIT
+{
+  for key in $keys; do
+    echo "--build $key"
+  done
   for name in "${selected[@]}"; do
     printf '%s\t%s\n' "$(plan_field "$name" 7)" "$name"
-  done | sort -s -k1,1nr | cut -f2 | xargs -P "$jobs" -n 1 bash "$0" --run
-fi
+  done | sort -s -k1,1nr | cut -f2 | sed 's/^/--run /'
+} | xargs -P "$jobs" -L 1 bash "$0"
 
 # Collect verdicts and figures
 declare -A known
