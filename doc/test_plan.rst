@@ -200,11 +200,12 @@ Top-level tests
        the first clock after it ends
    * - ``siri_32x32``, ``compound_32x32``
      - The shipped 1024-channel build with 16 ports, a short SIRI scan and a
-       two-origin compound volume
+       two-origin compound volume. ``siri_32x32`` runs in ``make test``, so
+       every CI run builds and simulates the shipped size
    * - ``zone_32x32``, ``lines64_32x32``
      - The shipped build with a 2x2 zone volume of 4-line groups over 16
-       nappes, and a SIRI volume of one 64-line group over 12 nappes. Both
-       run in ``make test-full`` and share the build of ``siri_32x32``
+       nappes, and a SIRI volume of one 64-line group over 12 nappes. These
+       two and ``compound_32x32`` run in ``make test-full``
    * - ``siri_16x16``, ``zone_16x16``
      - The 16x16 build with 4 ports, 64 lines per group in SIRI and a zone
        volume of 16-line groups
@@ -291,3 +292,48 @@ worst class.
 of the double-precision conversion. ``model_cases`` generates every case.
 ``sw_regs_header`` checks that sw/gbf_regs.h matches the register include
 file.
+
+Coverage
+--------
+
+Every testbench of ``make test`` is built with Verilator's
+``--coverage-line`` and ``--coverage-user``, and every simulation test writes
+its own coverage file next to its log. ``make coverage`` merges these files
+with ``verilator_coverage`` and checks the result, so the suite runs once for
+both targets. Run ``make test`` on the whole list first, because a test that
+is missing from the last run fails ``make coverage``. Set ``COVERAGE=0`` to
+build and run without coverage (the mutant runner does so).
+
+Only the files of rtl/gbf.f are counted. The testbenches, the checkers and the
+simulation models of the ASAP7 macros are not. Verilator gives every
+procedural block a line point, every ``if`` and ``else`` arm a branch point
+(an ``if`` without ``else`` still has an ``else`` point) and every ``case``
+item a line point of its own. The points of all instances and all tests are
+folded by their place in the source, so a point is hit when any instance
+reached it in any test. The figures are then counted as follows:
+
+- A line is a source line inside the span of a line or branch point. It is
+  covered when a point whose span holds it was hit. Continuous assignments
+  carry no point and are not counted.
+- A branch is an ``if`` or ``else`` point or a ``case`` item, ``default``
+  included. It is covered when it was hit.
+
+The target is 90% of the lines and 90% of the branches of every unit (a
+folder of rtl/) and of the whole design. A generate branch that no tested
+build size elaborates has no points, so it needs no exclusion. Every other
+exclusion is a line of dv/coverage/exclusions.list with its reason, and an
+exclusion that matches no point fails ``make coverage``.
+
+The bound checkers of dv/checkers/ hold labelled ``cover property``
+statements, and dv/cover_points.list names the ones that the test plan
+requires. A listed label counts as hit when any instance of its checker hit
+it.
+
+``make coverage`` fails when a simulation test left no coverage file, when the
+merge fails, when a figure is below its target or when a listed cover point
+was not hit or is not in the data. A miss that dv/known_issues.list lists
+(``coverage:<unit>:line``, ``coverage:<unit>:branch``, with ``total`` for the
+whole design, or ``cover:<label>``) is reported but does not fail, in the same
+way as a listed failing test. Its line gives the reason and the best figure.
+build/coverage/misses.txt lists every line, branch and cover point that was
+not hit.
