@@ -337,3 +337,59 @@ whole design, or ``cover:<label>``) is reported but does not fail, in the same
 way as a listed failing test. Its line gives the reason and the best figure.
 build/coverage/misses.txt lists every line, branch and cover point that was
 not hit.
+
+The table gives the figures of dv/coverage/report.py, the script of
+``make coverage``, over 118 passing tests of this revision: every unit test
+except ``cmp_rate`` and the slow ``scv_*`` unit tests, and of the top-level
+tests only ``siri_32x32``. The full ``make coverage`` over every test was not
+run on this revision, so the figures are lower bounds. gbf_top holds no
+procedural code and has no points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - common
+     - 132 of 132 (100%)
+     - 70 of 70 (100%)
+   * - gbf_cmp
+     - 773 of 800 (96.6%)
+     - 337 of 364 (92.6%)
+   * - gbf_das
+     - 803 of 804 (99.9%)
+     - 585 of 588 (99.5%)
+   * - gbf_env
+     - 252 of 252 (100%)
+     - 94 of 94 (100%)
+   * - gbf_hlth
+     - 424 of 433 (97.9%)
+     - 132 of 136 (97.1%)
+   * - gbf_lnk
+     - 304 of 309 (98.4%)
+     - 98 of 102 (96.1%)
+   * - gbf_reg
+     - 592 of 601 (98.5%)
+     - 252 of 258 (97.7%)
+   * - gbf_rxd
+     - 264 of 272 (97.1%)
+     - 51 of 51 (100%)
+   * - gbf_scv
+     - 412 of 416 (99.0%)
+     - 122 of 124 (98.4%)
+   * - gbf_seq
+     - 478 of 495 (96.6%)
+     - 138 of 146 (94.5%)
+   * - gbf_txd
+     - 369 of 373 (98.9%)
+     - 67 of 68 (98.5%)
+   * - gbf_wgt
+     - 135 of 135 (100%)
+     - 28 of 28 (100%)
+   * - gbf_win
+     - 116 of 116 (100%)
+     - 29 of 30 (96.7%)
+   * - Total
+     - 5054 of 5138 (98.4%)
+     - 2003 of 2059 (97.3%)
