@@ -132,6 +132,8 @@ def main():
             failures.append(f"{name}: no coverage data ({results[name]})")
     print(f"coverage: {len(data)} of {len(tests)} simulation tests have coverage data")
     if not data:
+        for text in failures[:10]:
+            print(f"  FAIL coverage: {text}")
         print("FAIL coverage: no coverage data")
         return 1
 
