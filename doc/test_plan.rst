@@ -336,7 +336,6 @@ worst class.
 of the double-precision conversion. ``model_cases`` generates every case.
 ``sw_regs_header`` checks that sw/gbf_regs.h matches the register include
 file.
-file.
 
 Coverage
 --------
