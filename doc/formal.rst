@@ -34,8 +34,9 @@ Results
 
 The run times were measured with two tasks in parallel on the shared
 machine. PDR run times vary by a factor of ten or more from run to run. The
-cmp and reg run times were measured with ``make formal -j4`` on a machine
-loaded well past its core count, so they are upper figures.
+cmp and reg run times are from one ``make formal -j4`` run. On a machine
+loaded well past its core count the same tasks took up to 146 s
+(cmp.table).
 
 .. list-table::
    :header-rows: 1
@@ -82,24 +83,24 @@ loaded well past its core count, so they are upper figures.
        two writes of one block in flight
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 1)
-     - 84 s
+     - 11 s
    * - cmp.chunk
      - Every accepted chunk gets one AW and 16 W beats, or is killed after an
        error
      - smtbmc k-induction
      - unbounded (k = 4)
-     - 12 s
+     - 2 s
    * - cmp.drain
      - Every burst outstanding at an AXI error is answered within 70 clocks
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 2)
-     - 29 s
+     - 4 s
    * - reg.prove
      - Every granted record is queued or counted as lost exactly once, and
        queued records leave in order
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 2)
-     - 8 s
+     - 2 s
    * - win.cover, txd.cover, seq.cover
      - Reachability of the cases below
      - smtbmc
@@ -109,7 +110,7 @@ loaded well past its core count, so they are upper figures.
      - Reachability of the cases below
      - smtbmc
      - 40 steps each
-     - 22 s and 9 s
+     - 5 s and 2 s
 
 Window safety
 -------------
