@@ -1390,9 +1390,21 @@ config error status bit and leaves the engine stopped. The checks are:
 
 Every other field is valid at every value.
 
+The group sizes and the zones check come from the event and line group
+tables, which the checks read for the first ``EVENTS`` events. The tables are
+read only when both have their valid flag, every field in the table above
+holds a valid value and ``2 min(SPAN, SAMPLES) >= L``. Otherwise no table
+entry is read, and neither the group sizes nor the zones are checked, so the
+zones bit stays clear. A ``START`` with ``EVENTS`` of 0 or above 256
+therefore writes a config record with the range bit and never stops on a
+table double-bit error, even when fewer event entries were loaded. A
+double-bit error in an entry that the checks do read stops the engine as a
+table fault, with no config record.
+
 The checks take ``E + 12`` clocks from ``START`` for ``E`` events, and in zone
 mode another ``256 + 3G + sum(H)`` clocks for ``G`` distinct line groups of
-heights ``H``. ``STATUS.running`` is set during the checks.
+heights ``H``. When the tables are not read they take 12 clocks at most.
+``STATUS.running`` is set during the checks.
 
 A volume runs ``C`` passes over the event list. For every event attempt the
 engine issues a transmit request with a new event ID (incremented by one per

@@ -71,10 +71,12 @@ Unit tests
        queue when full and popped, interrupts, reset in a transaction
    * - gbf_seq
      - ``seq_siri``, ``seq_retry``, ``seq_dbe``, ``seq_axi``,
-       ``seq_compound``, ``seq_config`` (and ``_8x8`` builds)
+       ``seq_compound``, ``seq_config`` (and ``_8x8`` builds),
+       ``seq_unloaded``
      - Event loop, retries with new IDs, invalid line groups, watchdogs,
        table double-bit stop, configuration checks at the budget boundaries,
-       zone tiling, AXI error ending a volume
+       zone tiling, AXI error ending a volume, no table read when a field is
+       invalid
    * - gbf_cmp
      - ``cmp_volume``, ``cmp_abort_retry``, ``cmp_slverr``, ``cmp_decerr``,
        ``cmp_backpressure``, ``cmp_reset``

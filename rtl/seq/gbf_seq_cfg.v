@@ -155,7 +155,9 @@ module gbf_seq_cfg (
     end
   end
 
-  // Walk the event list, one entry per clock
+  // Walk the event list, one entry per clock. An invalid field skips the
+  // walk, because EVENTS past the loaded entries would read words that were
+  // never written and stop the engine on a double-bit error.
   reg [8:0] seq_walk_count;
   reg [8:0] seq_walk_index;
   reg seq_walk_issue;
@@ -188,9 +190,9 @@ module gbf_seq_cfg (
       seq_grp_id_s2  <= 8'd0;
     end else begin
       if (seq_chk_start) begin
-        seq_walk_count <= (cfg_events > MAX_EVENTS) ? MAX_EVENTS : cfg_events;
+        seq_walk_count <= cfg_events;
         seq_walk_index <= 9'd0;
-        seq_walk_issue <= seq_walk_tables && cfg_events != 9'd0;
+        seq_walk_issue <= seq_walk_tables && !field_fail;
       end else if (seq_walk_issue) begin
         seq_walk_index <= seq_walk_index + 9'd1;
         if (seq_walk_index + 9'd1 == seq_walk_count || seq_phase != PH_WALK) seq_walk_issue <= 1'b0;
@@ -414,7 +416,7 @@ module gbf_seq_cfg (
           seq_chk_detail <= {
             seq_field_fail || seq_group_fail || seq_radius_fail,
             seq_tables_fail,
-            zone_mode && seq_walk_tables && (!seq_tile_run || seq_overlap),
+            zone_mode && seq_walk_tables && !seq_field_fail && (!seq_tile_run || seq_overlap),
             seq_window_fail,
             seq_issue_fail
           };

@@ -389,6 +389,8 @@ module tb_seq;
   function automatic int expected_detail();
     int detail = 0;
     bit range_ok;
+    bit fields_ok;
+    bit radius_ok;
     int used[256];
     int covered[64][64];
     bit tiled = 1'b1;
@@ -401,13 +403,19 @@ module tb_seq;
         shadow.nappes >= 1 && shadow.nappes <= 512 && shadow.samples > 0 && shadow.samples <= 8192 &&
         shadow.samples % 16 == 0 && shadow.span >= 1 && shadow.span <= GBF_D && shadow.ring >= 2 &&
         shadow.ring <= 4 && shadow.grid_az >= 1 && shadow.grid_az <= 64 && shadow.grid_el >= 1 &&
-        shadow.grid_el <= 64 && shadow.r0 + (shadow.nappes - 1) * shadow.dr < 65536 &&
-        shadow.op <= 2 && shadow.env_shift <= 10 && shadow.trig_timeout >= 1 &&
-        shadow.evt_timeout != 0 && shadow.vol_base % 256 == 0 && shadow.vol_stride % 256 == 0 &&
-        shadow.plane_el < shadow.grid_el && shadow.plane_az < shadow.grid_az;
+        shadow.grid_el <= 64 && shadow.op <= 2 && shadow.env_shift <= 10 &&
+        shadow.trig_timeout >= 1 && shadow.evt_timeout != 0 && shadow.vol_base % 256 == 0 &&
+        shadow.vol_stride % 256 == 0 && shadow.plane_el < shadow.grid_el &&
+        shadow.plane_az < shadow.grid_az && 2 * shadow.span >= shadow.lines &&
+        2 * shadow.samples >= shadow.lines;
+    fields_ok = range_ok;
+    radius_ok = shadow.r0 + (shadow.nappes - 1) * shadow.dr < 65536;
+    range_ok = range_ok && radius_ok;
     foreach (used[g]) used[g] = 0;
     for (int e = 0; e < shadow.events && e < 256; e++) used[evt_group[e]] = 1;
-    if (reg_tbl_valid[6] && reg_tbl_valid[7]) begin
+
+    // Group sizes and zones come from the tables, which are read only when every field is valid
+    if (fields_ok && reg_tbl_valid[6] && reg_tbl_valid[7]) begin
       for (int g = 0; g < 256; g++) begin
         if (used[g] && grp_width[g] * grp_height[g] != shadow.lines) range_ok = 1'b0;
       end
@@ -1325,6 +1333,107 @@ module tb_seq;
     $display("config: longest check %0d clocks", config_clocks_max);
   endtask
 
+  // Table reads of the engine, counted for the range checks
+  int evt_reads = 0;
+  int grp_reads = 0;
+  int evt_read_top = -1;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.seq_evt_rd) begin
+      evt_reads++;
+      if (int'(dut.seq_evt_addr) > evt_read_top) evt_read_top = int'(dut.seq_evt_addr);
+    end
+    if (rst_n && dut.seq_grp_rd) grp_reads++;
+  end
+
+  // Give every table word past the loaded entries a double-bit error
+  task automatic spoil_tables(input int loaded);
+    for (int a = loaded; a < 256; a++) begin
+      dut.u_event.u_ram.g_behavioural.mem[a] = dut.u_event.u_ram.g_behavioural.mem[0] ^ 3;
+      dut.u_group.u_ram.g_behavioural.mem[a] = dut.u_group.u_ram.g_behavioural.mem[0] ^ 3;
+    end
+  endtask
+
+  // Start a configuration that must fail the range check without a table read
+  task automatic try_no_read(input string name);
+    evt_reads = 0;
+    grp_reads = 0;
+    if ((expected_detail() & 16) == 0) fail($sformatf("%s: the range check passes", name));
+    try_config(name, 18);
+    if (evt_reads != 0 || grp_reads != 0)
+      fail($sformatf("%s: %0d event and %0d group table reads", name, evt_reads, grp_reads));
+    if (seq_table_fault) fail($sformatf("%s: table fault shown", name));
+  endtask
+
+  // Words past the loaded entries are read only when EVENTS asks for them
+  task automatic test_unloaded();
+    int counts[4] = '{257, 300, 511, 0};
+    base_config(6, 4, 2);
+    load_tables(6, 6);
+    spoil_tables(6);
+    event_length_max = 12;
+
+    $display("unloaded: an accepted start reads only the loaded entries");
+    evt_reads = 0;
+    evt_read_top = -1;
+    try_config("six events loaded", 18);
+    if (evt_read_top != 5) fail($sformatf("highest event entry read %0d, expected 5", evt_read_top));
+    if (seq_table_fault) fail("table fault after the accepted start");
+
+    $display("unloaded: EVENTS past 256 and 0, in SIRI and zone mode");
+    foreach (counts[i]) begin
+      shadow.events = counts[i];
+      try_no_read($sformatf("EVENTS %0d", counts[i]));
+    end
+    shadow.mode = GBF_MODE_ZONE;
+    shadow.grid_az = 8;
+    shadow.grid_el = 2;
+    foreach (counts[i]) begin
+      shadow.events = counts[i];
+      try_no_read($sformatf("zone mode, EVENTS %0d", counts[i]));
+    end
+
+    $display("unloaded: other invalid fields with valid EVENTS");
+    base_config(6, 4, 2);
+    shadow.lines = 0;
+    try_no_read("LINES 0");
+    shadow.lines = 129;
+    try_no_read("LINES 129");
+    base_config(6, 4, 2);
+    shadow.passes = 26;
+    try_no_read("26 passes");
+    base_config(6, 4, 2);
+    shadow.span = 2;
+    shadow.lines = 8;
+    try_no_read("2 SPAN below L");
+    base_config(6, 4, 2);
+    shadow.mode = GBF_MODE_ZONE;
+    shadow.grid_az = 8;
+    shadow.grid_el = 2;
+    shadow.ring = 1;
+    try_no_read("zone mode, one buffer");
+
+    $display("unloaded: the radius check still reads the tables");
+    base_config(6, 4, 2);
+    shadow.nappes = 512;
+    shadow.dr = 128;
+    shadow.r0 = 65535 - 511 * 128 + 1;
+    evt_reads = 0;
+    try_config("radius one past 16 bits", 18);
+    if (evt_reads != 6) fail($sformatf("%0d event table reads, expected 6", evt_reads));
+
+    $display("unloaded: EVENTS 7 reads the spoiled entry and stops on the table error");
+    base_config(6, 4, 2);
+    shadow.events = 7;
+    shadow.grid_az = 28;
+    reset_plan();
+    pulse_start();
+    wait_stopped();
+    clocks(4);
+    if (!seq_table_fault || seq_cfg_error) fail("EVENTS 7 did not stop on a table fault");
+    check_records("EVENTS 7");
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
@@ -1342,6 +1451,7 @@ module tb_seq;
     else if (is_test("seq_axi")) test_axi();
     else if (is_test("seq_compound")) test_compound();
     else if (is_test("seq_config")) test_config();
+    else if (is_test("seq_unloaded")) test_unloaded();
     else fail($sformatf("unknown test %s", test_name));
     clocks(10);
     finish();

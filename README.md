@@ -183,7 +183,6 @@ cells and area including the macros and the buffers of the repair step):
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. An event ended by a later event's voxel drops its open chunks with no fault record. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
-| Configuration check reads the event table | A `START` with `EVENTS` above 256 reads event table entries past the loaded ones. If those words were never written, the engine stops on a table double-bit error instead of reporting the range error. The specification does not say whether the checks read the tables when a field is out of range, and `config_rules_1x64` loads the whole event table before that `START`. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit on its own, because the whole design does not fit one machine. The paths between units, the clock and reset networks and hold are not timed, and no unit is placed. The units were synthesized from the commits named in syn/README.rst, and the later commits only rename widths (netlists identical) or add one output port to gbf_hlth. |
 | `make pnr` and `make coverage` do not exist yet | Timing is from synthesis without placement or hold checks. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low; the waiver rests on reading the code, not on a proof. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. A row finds its line by its text, nearest to its line number, so a row whose text stands on several lines depends on that number: m52 and m54 had moved onto other copies of their text after the live view change and were set back to their own lines, where both are killed (`dv/mutants/run.sh --one`, after a full run in which m54 survived on the wrong line). The status column of the table is updated only for the rows run since the column was added. `make mutants` gives the current verdicts. |
