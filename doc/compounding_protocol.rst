@@ -168,9 +168,11 @@ when that event's last voxel never came and it was not aborted. The merge
 stage treats the chunk at the head of the open order as ended when the voxel
 at the head of the input FIFO carries another event ID and is not dropped.
 That event's chunks that are reading or merging are then dropped, and its
-remaining voxels, as for an abort. The data of such a line group is left
-undefined, and no record is written, because gbf_env delivers the last voxel
-of every event that is not aborted. The last event of a volume has no later
+remaining voxels and those still in the merge pipeline, as for an abort. The
+data of such a line group is left undefined. Because gbf_env delivers the last
+voxel of every event that is not aborted, the event has lost voxels, and
+gbf_cmp writes a voxels-lost record with the number of chunks dropped
+(doc/interface.rst, Fault records). The last event of a volume has no later
 event, so the volume waits for its last voxel or its abort.
 
 The retry is a new event with its own ID. Its chunks are opened by the issue

@@ -222,7 +222,10 @@ reports free entries of ``GBF_CMP_FIFO_DEPTH``), places them by brick and
 writes 256-byte bursts, then the header when ``seq_vol_end`` has come and
 every event it started has ended at its last voxel, its abort or the first
 voxel of a later event. It pulses
-``cmp_vol_done`` after the header's B response.
+``cmp_vol_done`` after the header's B response. In a compound volume, an event
+ended by a later voxel drops its open chunks and writes a voxels-lost record,
+which waits in its own register behind the offered record and absorbs later
+ones, so that the unit never loses a record.
 It also presents each output byte on ``cmp_fin_*`` (at most one per clock, no
 ready) with its line group, nappe and line, as the byte is formed in a
 single-pass volume or in the last pass of a compound volume, including the

@@ -865,6 +865,16 @@ event ends at its last voxel, at its abort, or at the first voxel of a later
 event. A line group is valid when every event that uses it completed, possibly
 after retries.
 
+Because gbf_env delivers the last voxel of every event that is not aborted,
+an event that ends at the first voxel of a later event has lost voxels. In a
+compound volume its chunks (doc/compounding_protocol.rst) that are still
+reading or merging are then dropped, together with its voxels still in the
+merge stage, and the data of its line group is undefined. One voxels-lost
+record (type 0x42) gives the event ID and, in the detail, the number of chunks
+dropped. The header can still mark that line group valid, so the record is
+the only sign of the loss. A single-pass volume writes the voxels that came,
+drops no chunk and writes no record.
+
 Compounding records
 -------------------
 
@@ -1538,6 +1548,10 @@ The fault queue holds 32 records of two words.
      - AXI DECERR
      - 0
      - address bits 23:8
+   * - 0x42
+     - voxels lost
+     - 0
+     - chunks dropped
    * - 0x50
      - channel health
      - element
@@ -1574,8 +1588,13 @@ follows, so that no record waits behind more than a few others:
      - not written, counted in ``REC_LOST_REG``
    * - registers, table double-bit error
      - queued, one per table
-   * - window, memory writer
-     - cannot happen, one record per event or per volume
+   * - window
+     - cannot happen, one record per event
+   * - memory writer
+     - The AXI error record, one per volume, is offered first. A voxels-lost
+       record waits behind the offered record, and every later one is merged
+       into it. The merged record keeps the event ID of the first and adds up
+       the chunks dropped, saturating at 65535
 
 The delay-and-sum unit writes a record for the first uncorrectable word of
 each bank in an event. Its index is the lowest such bank of the focal point.

@@ -247,6 +247,21 @@ module gbf_cmp_cpd (
   reg                   cpd_rec_valid_r;
   reg     [       43:0] cpd_rec_data_r;
   wire    [  IDX_W-1:0] cpd_err_entry;
+  wire    [       43:0] cpd_err_word;
+  wire                  cpd_err_new;
+  reg                   cpd_err_wait;
+  reg     [       43:0] cpd_err_wait_data;
+
+  // Lost voxels
+  wire                  cpd_lost_now;
+  reg     [    IDX_W:0] cpd_lost_chunks;
+  wire    [       16:0] cpd_lost_sum;
+  reg                   cpd_lost_wait;
+  reg     [        7:0] cpd_lost_id;
+  reg     [       15:0] cpd_lost_count;
+  wire                  cpd_offer_free;
+  wire                  cpd_offer_err;
+  wire                  cpd_offer_lost;
 
   integer               entry;
 
@@ -779,29 +794,88 @@ module gbf_cmp_cpd (
   // ---------------------------------------------------------------------------
 
   assign cpd_err_entry = cpd_b_error ? m_axi_bid : m_axi_rid;
+  assign cpd_err_new = !cpd_vol_clear && cpd_err_now && !cpd_err_r;
+  assign cpd_err_word = {
+    (cpd_b_error ? m_axi_bresp[GBF_AXI_RESP_DEC] : m_axi_rresp[GBF_AXI_RESP_DEC]) ?
+        GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
+    {GBF_REC_INDEX_W{1'b0}},
+    cpd_tbl_evt[cpd_err_entry],
+    cpd_tbl_addr[cpd_err_entry][GBF_REC_DETAIL_W-1:0]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpd_err_r <= 1'b0;
       cpd_err_pulse_r <= 1'b0;
-      cpd_rec_valid_r <= 1'b0;
-      cpd_rec_data_r <= 44'd0;
     end else begin
       cpd_err_pulse_r <= 1'b0;
-      if (cpd_rec_ready) cpd_rec_valid_r <= 1'b0;
       if (cpd_vol_clear) begin
         cpd_err_r <= 1'b0;
       end else if (cpd_err_now && !cpd_err_r) begin
         cpd_err_r <= 1'b1;
         cpd_err_pulse_r <= 1'b1;
+      end
+    end
+  end
+
+  // Count the open chunks that a later event's voxel drops. An abort in the
+  // same clock drops another event, and the close comes again a clock later.
+  assign cpd_lost_now = cpd_close && !seq_evt_abort;
+
+  always @(*) begin
+    cpd_lost_chunks = {(IDX_W + 1) {1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      if (cpd_tbl_valid[entry] && !cpd_tbl_drop[entry] && cpd_tbl_evt[entry] == cpd_close_id &&
+          (cpd_tbl_phase[entry] == PH_READ || cpd_tbl_phase[entry] == PH_MERGE)) begin
+        cpd_lost_chunks = cpd_lost_chunks + 1'b1;
+      end
+    end
+  end
+
+  // Offer the error record first. A lost-voxel record waits behind the offer,
+  // and later ones merge into it, so that none is lost.
+  assign cpd_lost_sum   = {1'b0, cpd_lost_count} + {12'd0, cpd_lost_chunks};
+  assign cpd_offer_free = !cpd_rec_valid_r || cpd_rec_ready;
+  assign cpd_offer_err  = cpd_offer_free && (cpd_err_wait || cpd_err_new);
+  assign cpd_offer_lost = cpd_offer_free && !cpd_offer_err && (cpd_lost_wait || cpd_lost_now);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpd_rec_valid_r <= 1'b0;
+      cpd_rec_data_r <= 44'd0;
+      cpd_err_wait <= 1'b0;
+      cpd_err_wait_data <= 44'd0;
+      cpd_lost_wait <= 1'b0;
+      cpd_lost_id <= 8'd0;
+      cpd_lost_count <= 16'd0;
+    end else begin
+      if (cpd_offer_err) begin
         cpd_rec_valid_r <= 1'b1;
-        cpd_rec_data_r <= {
-          (cpd_b_error ? m_axi_bresp[GBF_AXI_RESP_DEC] : m_axi_rresp[GBF_AXI_RESP_DEC]) ?
-              GBF_FT_AXI_DECERR : GBF_FT_AXI_SLVERR,
-          {GBF_REC_INDEX_W{1'b0}},
-          cpd_tbl_evt[cpd_err_entry],
-          cpd_tbl_addr[cpd_err_entry][GBF_REC_DETAIL_W-1:0]
-        };
+        cpd_rec_data_r  <= cpd_err_wait ? cpd_err_wait_data : cpd_err_word;
+      end else if (cpd_offer_lost) begin
+        cpd_rec_valid_r <= 1'b1;
+        cpd_rec_data_r <= cpd_lost_wait ? {GBF_FT_VOX_LOST, {GBF_REC_INDEX_W{1'b0}}, cpd_lost_id, cpd_lost_count} :
+            {GBF_FT_VOX_LOST, {GBF_REC_INDEX_W{1'b0}}, cpd_close_id, 11'd0, cpd_lost_chunks};
+      end else if (cpd_rec_ready) begin
+        cpd_rec_valid_r <= 1'b0;
+      end
+
+      if (cpd_offer_err) begin
+        cpd_err_wait <= 1'b0;
+      end else if (cpd_err_new) begin
+        cpd_err_wait <= 1'b1;
+        cpd_err_wait_data <= cpd_err_word;
+      end
+
+      // Load a new record behind the offer, or merge it into the waiting one
+      if (cpd_lost_now && (cpd_offer_lost ? cpd_lost_wait : !cpd_lost_wait)) begin
+        cpd_lost_wait  <= 1'b1;
+        cpd_lost_id    <= cpd_close_id;
+        cpd_lost_count <= {11'd0, cpd_lost_chunks};
+      end else if (cpd_offer_lost) begin
+        cpd_lost_wait <= 1'b0;
+      end else if (cpd_lost_now) begin
+        cpd_lost_count <= cpd_lost_sum[16] ? 16'hFFFF : cpd_lost_sum[15:0];
       end
     end
   end

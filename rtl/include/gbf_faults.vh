@@ -16,6 +16,7 @@ localparam [`GBF_REC_TYPE_W-1:0] GBF_FT_EVT_WDOG = 8'h32;
 localparam [`GBF_REC_TYPE_W-1:0] GBF_FT_EVT_FAILED = 8'h33;
 localparam [`GBF_REC_TYPE_W-1:0] GBF_FT_AXI_SLVERR = 8'h40;
 localparam [`GBF_REC_TYPE_W-1:0] GBF_FT_AXI_DECERR = 8'h41;
+localparam [`GBF_REC_TYPE_W-1:0] GBF_FT_VOX_LOST = 8'h42;
 localparam [`GBF_REC_TYPE_W-1:0] GBF_FT_HLTH = 8'h50;
 
 // Reporting units

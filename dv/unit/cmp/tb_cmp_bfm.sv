@@ -152,6 +152,7 @@ module tb_cmp_bfm (
   voxel_t pipe_q[$];
   int axi_err_pulses;
   int rec_count;
+  bit rec_hold;
   bit [43:0] rec_last;
   int rec_cycle;
   int done_count;
@@ -170,6 +171,7 @@ module tb_cmp_bfm (
   task automatic set_defaults();
     test_name = "cmp";
     aw_ready_pct = 100;
+    rec_hold = 1'b0;
     w_ready_pct = 100;
     ar_ready_pct = 100;
     b_gap_pct = 0;
@@ -483,7 +485,7 @@ module tb_cmp_bfm (
         env_vox_evt_id <= v.id;
         env_vox_last <= v.last;
       end
-      cmp_rec_ready <= random_in(0, 3) != 0;
+      cmp_rec_ready <= !rec_hold && random_in(0, 3) != 0;
       if (cmp_rec_valid && cmp_rec_ready) begin
         rec_count++;
         rec_last  = cmp_rec_data;

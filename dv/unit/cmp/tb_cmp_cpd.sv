@@ -826,6 +826,116 @@ module tb_cmp_cpd;
     end
   endtask
 
+  // Records as the register file takes them
+  logic [43:0] taken_records[$];
+
+  always @(posedge clk) begin
+    if (cmp_rec_valid && cmp_rec_ready) taken_records.push_back(cmp_rec_data);
+  end
+
+  // Open chunks of an event whose voxels stop at lose_from, from the chunk sizes of the layout
+  function automatic int open_chunks(int pass, int lose_from);
+    int count;
+    count = (voxels() + 63) / 64 - lose_from / 64;
+    if (pass == int'(cfg_passes) - 1) count += (voxels() + 255) / 256 - lose_from / 256;
+    return count;
+  endfunction
+
+  // Events ended by a later event's voxel write a lost-voxel record each, and
+  // records that come while one waits merge into the next
+  task automatic scenario_lost_voxel_record();
+    int v;
+    bit failed_all;
+    set_traffic(70, 70, 60, 2, 80, 5, 80);
+    v = 0;
+    for (int variant = 0; variant < 6; variant++) begin
+      int bricks[$];
+      bit lossy[3][3];
+      int lose_from[3][3];
+      logic [43:0] want[$];
+      bit held;
+      int merge_id;
+      int merge_count;
+      for (int i = 0; i < 256; i++) bricks.push_back(i);
+      bricks.shuffle();
+      set_shape(variant[0] ? 8'd24 : 8'd16, variant[0] ? 10'd11 : 10'd8);
+      cfg_mode = 2'd2;
+      cfg_op = 2'(variant % 3);
+      cfg_passes = 5'd3;
+      cfg_events = 9'd3;
+      clocks(4);
+      foreach (lossy[k, e]) begin
+        lossy[k][e] = 1'b0;
+        lose_from[k][e] = urand(1, voxels() - 1);
+      end
+      held = variant >= 4;
+      case (variant)
+        0: begin
+          lossy[0][0] = 1'b1;
+          lose_from[0][0] = voxels() - 1;
+        end
+        1: lossy[1][1] = 1'b1;
+        2: lossy[2][0] = 1'b1;
+        3: begin
+          lossy[2][1] = 1'b1;
+          lose_from[2][1] = 256;
+        end
+        default: for (int e = 0; e < 3; e++) lossy[variant-4][e] = 1'b1;
+      endcase
+      $display("[%0d] lost-voxel records: variant %0d, %0d voxels per event, records held %0d", cycle,
+               variant, voxels(), held);
+      start_volume(v);
+      taken_records.delete();
+      u_bfm.rec_hold = held;
+      merge_count = 0;
+      merge_id = -1;
+      for (int k = 0; k < 3; k++) begin
+        for (int e = 0; e < 3; e++) begin
+          if (lossy[k][e]) begin
+            lose_at = lose_from[k][e];
+            vol_valid[bricks[e]] = 1'b0;
+            $display("[%0d] pass %0d brick %0d id %0d loses voxels %0d on, %0d chunks open", cycle, k,
+                     bricks[e], next_id, lose_at, open_chunks(k, lose_at));
+            // With records held, the first waits in the offer and the others merge behind it
+            if (!held || want.size() == 0) begin
+              want.push_back({8'h42, 12'd0, next_id, 16'(open_chunks(k, lose_at))});
+            end else begin
+              if (merge_id < 0) merge_id = int'(next_id);
+              merge_count += open_chunks(k, lose_at);
+            end
+          end
+          run_group(bricks[e], k, -1, failed_all);
+          if (failed_all) fail("an event without a planned abort failed");
+
+          // Let the merge take every voxel that came, so that a later event's
+          // voxel finds open only the chunks past the loss
+          if (lossy[k][e]) begin
+            while (u_bfm.pipe_q.size() != 0 || u_cmp.cmp_in_head_valid) @(posedge clk);
+            clocks(16);
+          end
+        end
+      end
+      if (merge_id >= 0) want.push_back({8'h42, 12'd0, 8'(merge_id), 16'(merge_count)});
+      clocks(urand(0, 4));
+      u_bfm.rec_hold = 1'b0;
+      end_volume(0);
+      wait_done(v);
+      check_volume(v, 1, 3);
+      clocks(8);
+      if (taken_records.size() != want.size())
+        fail($sformatf("%0d lost-voxel records, expected %0d", taken_records.size(), want.size()));
+      foreach (want[i]) begin
+        if (i < taken_records.size() && taken_records[i] !== want[i])
+          fail($sformatf("record %0d is %011x, expected %011x", i, taken_records[i], want[i]));
+        $display("[%0d] record %0d: %011x", cycle, i, want[i]);
+      end
+      v++;
+      taken_records.delete();
+      run_volume(v++, 3, 2'(variant % 3), 3);
+      if (taken_records.size() != 0) fail("record written in a volume without lost voxels");
+    end
+  endtask
+
   // One large event per pass with every AXI ready high: the rate at which voxels are taken
   task automatic scenario_rate();
     bit failed_all;
@@ -1096,6 +1206,7 @@ module tb_cmp_cpd;
     else if (scenario == "last_group_fails") scenario_last_group_fails();
     else if (scenario == "slverr_middle_pass") scenario_slverr_middle_pass();
     else if (scenario == "lost_voxels") scenario_lost_voxels();
+    else if (scenario == "lost_voxel_record") scenario_lost_voxel_record();
     else if (scenario == "rate") scenario_rate();
     else scenario_case(scenario);
 

@@ -180,7 +180,7 @@ cells and area including the macros and the buffers of the repair step):
 | The 1024-channel top-level tests are outside CI | `siri_32x32`, `compound_32x32`, `zone_32x32` and `lines64_32x32` run with `make test-full`, not in `make test`. All four passed bit for bit on this release's RTL (commit `30b229f`), with the simulator compiled at `-O0`: the testbench built in 271 s and the tests ran for 215 to 591 s. At `-Os` the build ran past its 5400 s limit on a loaded machine. |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
-| Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. An event ended by a later event's voxel drops its open chunks with no fault record. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
+| Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit on its own, because the whole design does not fit one machine. The paths between units, the clock and reset networks and hold are not timed, and no unit is placed. The units were synthesized from the commits named in syn/README.rst, and the later commits only rename widths (netlists identical) or add one output port to gbf_hlth. |
