@@ -124,9 +124,11 @@ full. P is the number of link ports (16 in the 1024-channel build).
      - 1 to register, 10 for an engine record ahead, 10 for its own, 1, 8
      - 30
    * - memory writer
-     - one per volume (SLVERR or DECERR)
-     - 1 to register, 10, 1, 8
-     - 20
+     - the offered record, one waiting AXI error record (one per volume) and
+       one waiting voxels-lost record, into which later ones merge
+     - 1 to register, 10 for the offered record ahead, 10 for the error
+       record, which goes first, 10 for its own, 1 to queue, 8
+     - 40
    * - table CRC mismatch
      - one, a new one counted as lost
      - 1 to register, 10, 1, 8
