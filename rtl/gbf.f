@@ -36,6 +36,7 @@ rtl/env/gbf_env_log.v
 rtl/env/gbf_env_log2.v
 rtl/seq/gbf_seq.v
 rtl/seq/gbf_seq_cfg.v
+rtl/seq/gbf_seq_rec.v
 rtl/reg/gbf_reg.v
 rtl/reg/gbf_reg_cfg.v
 rtl/reg/gbf_reg_fault.v

@@ -95,6 +95,7 @@
 `define GBF_TRIG_TIMEOUT_W 24
 `define GBF_EVT_TIMEOUT_W 32
 `define GBF_CE_W 5
+`define GBF_SEQ_REC_COUNT_W 2
 
 // Live view geometry
 `define GBF_LV_SCALE_W 16

@@ -72,7 +72,7 @@ module gbf_seq (
     output wire                           seq_rec_valid,
     input  wire                           seq_rec_ready,
     output wire [         `GBF_REC_W-1:0] seq_rec_data,
-    output reg  [       `GBF_COUNT_W-1:0] seq_rec_lost,
+    output wire [       `GBF_COUNT_W-1:0] seq_rec_lost,
     output wire [     `GBF_TBL_ERR_W-1:0] seq_tbl_sbe,
     output wire [     `GBF_TBL_ERR_W-1:0] seq_tbl_dbe,
     output wire [     `GBF_TBL_ERR_W-1:0] seq_tbl_err_addr
@@ -168,53 +168,14 @@ module gbf_seq (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Report table errors with the failing address
-  reg [7:0] seq_evt_addr_s1;
-  reg [7:0] seq_evt_addr_s2;
-  reg [7:0] seq_grp_addr_s1;
-  reg [7:0] seq_grp_addr_s2;
-  reg [15:0] seq_tbl_sbe_r;
-  reg [15:0] seq_tbl_dbe_r;
-  reg [15:0] seq_tbl_err_addr_r;
-  wire seq_evt_err = seq_evt_rd_valid && (seq_evt_rd_sbe || seq_evt_rd_dbe);
-  wire seq_grp_err = seq_grp_rd_valid && (seq_grp_rd_sbe || seq_grp_rd_dbe);
+  // A table error during a volume aborts it
   wire seq_own_dbe = (seq_evt_rd_valid && seq_evt_rd_dbe) || (seq_grp_rd_valid && seq_grp_rd_dbe);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_evt_addr_s1 <= 8'd0;
-      seq_evt_addr_s2 <= 8'd0;
-      seq_grp_addr_s1 <= 8'd0;
-      seq_grp_addr_s2 <= 8'd0;
-      seq_tbl_sbe_r <= 16'd0;
-      seq_tbl_dbe_r <= 16'd0;
-      seq_tbl_err_addr_r <= 16'd0;
-    end else begin
-      seq_evt_addr_s1 <= seq_evt_addr;
-      seq_evt_addr_s2 <= seq_evt_addr_s1;
-      seq_grp_addr_s1 <= seq_grp_addr;
-      seq_grp_addr_s2 <= seq_grp_addr_s1;
-      seq_tbl_sbe_r <= 16'd0;
-      seq_tbl_dbe_r <= 16'd0;
-      seq_tbl_sbe_r[GBF_TBL_EVENT] <= seq_evt_rd_valid && seq_evt_rd_sbe;
-      seq_tbl_dbe_r[GBF_TBL_EVENT] <= seq_evt_rd_valid && seq_evt_rd_dbe;
-      seq_tbl_sbe_r[GBF_TBL_GROUP] <= seq_grp_rd_valid && seq_grp_rd_sbe;
-      seq_tbl_dbe_r[GBF_TBL_GROUP] <= seq_grp_rd_valid && seq_grp_rd_dbe;
-      if (seq_evt_err) seq_tbl_err_addr_r <= {8'd0, seq_evt_addr_s2};
-      else if (seq_grp_err) seq_tbl_err_addr_r <= {8'd0, seq_grp_addr_s2};
-      else seq_tbl_err_addr_r <= 16'd0;
-    end
-  end
-
-  assign seq_tbl_sbe      = seq_tbl_sbe_r;
-  assign seq_tbl_dbe      = seq_tbl_dbe_r;
-  assign seq_tbl_err_addr = seq_tbl_err_addr_r;
-
   // Configuration check
-  reg        seq_chk_start;
-  wire       seq_chk_done;
+  reg seq_chk_start;
+  wire seq_chk_done;
   wire [4:0] seq_chk_detail;
-  wire       seq_chk_dbe;
+  wire seq_chk_dbe;
 
   gbf_seq_cfg u_cfg (
       .clk             (clk),
@@ -257,71 +218,6 @@ module gbf_seq (
   // Fetch the entry of the next event
   assign seq_fetch_grp_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd2;
   assign seq_grp_addr     = seq_checking ? seq_chk_grp_addr : seq_evt_rd_data[7:0];
-
-  // Engine records wait in a queue of two. The engine holds its state while
-  // the queue has no room, so none is lost. A trigger record waits in its own
-  // register, and a trigger that finds it still waiting is only counted.
-  localparam integer REC_DEPTH = 2;
-  localparam [1:0] REC_FULL = 2'd2;
-  localparam [31:0] LOST_MAX = 32'hFFFF_FFFF;
-  reg [GBF_REC_W-1:0] seq_rec_mem[0:REC_DEPTH-1];
-  reg seq_rec_wr;
-  reg seq_rec_rd;
-  reg [1:0] seq_rec_count;
-  reg seq_fsm_rec;
-  reg [GBF_REC_W-1:0] seq_fsm_rec_data;
-  reg seq_trig_rec;
-  reg [GBF_REC_W-1:0] seq_trig_rec_data;
-  reg seq_trig_pending;
-  reg [GBF_REC_W-1:0] seq_trig_pending_data;
-  reg seq_last_fsm;
-  wire seq_fsm_room = seq_rec_count + {1'b0, seq_fsm_rec} < REC_FULL;
-  wire seq_fsm_ready = seq_rec_count != 2'd0;
-  reg seq_offer_open;
-  reg seq_offer_fsm;
-
-  // Keep the source of an offer until it is taken, then alternate
-  wire seq_out_fsm = seq_offer_open ? seq_offer_fsm :
-      seq_fsm_ready && (!seq_trig_pending || !seq_last_fsm);
-  wire seq_rec_take = seq_rec_valid && seq_rec_ready;
-  wire seq_fsm_pop = seq_rec_take && seq_out_fsm;
-  wire seq_trig_pop = seq_rec_take && !seq_out_fsm;
-  wire seq_trig_drop = seq_trig_rec && seq_trig_pending && !seq_trig_pop;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_rec_wr <= 1'b0;
-      seq_rec_rd <= 1'b0;
-      seq_rec_count <= 2'd0;
-      seq_trig_pending <= 1'b0;
-      seq_trig_pending_data <= {GBF_REC_W{1'b0}};
-      seq_last_fsm <= 1'b0;
-      seq_offer_open <= 1'b0;
-      seq_offer_fsm <= 1'b0;
-      seq_rec_lost <= 32'd0;
-    end else begin
-      seq_offer_open <= seq_rec_valid && !seq_rec_ready;
-      seq_offer_fsm  <= seq_out_fsm;
-      if (seq_fsm_rec) seq_rec_wr <= !seq_rec_wr;
-      if (seq_fsm_pop) seq_rec_rd <= !seq_rec_rd;
-      seq_rec_count <= seq_rec_count + {1'b0, seq_fsm_rec} - {1'b0, seq_fsm_pop};
-      if (seq_rec_take) seq_last_fsm <= seq_out_fsm;
-      if (seq_trig_rec && !seq_trig_drop) begin
-        seq_trig_pending <= 1'b1;
-        seq_trig_pending_data <= seq_trig_rec_data;
-      end else if (seq_trig_pop) begin
-        seq_trig_pending <= 1'b0;
-      end
-      if (seq_trig_drop && seq_rec_lost != LOST_MAX) seq_rec_lost <= seq_rec_lost + 32'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (seq_fsm_rec) seq_rec_mem[seq_rec_wr] <= seq_fsm_rec_data;
-  end
-
-  assign seq_rec_valid = seq_fsm_ready || seq_trig_pending;
-  assign seq_rec_data  = seq_out_fsm ? seq_rec_mem[seq_rec_rd] : seq_trig_pending_data;
 
   // Engine state and event fields
   reg          seq_swap_r;
@@ -391,15 +287,49 @@ module gbf_seq (
     end
   end
 
+  // Records and table error reports. The checker reads the queue fill, the
+  // trigger record and its waiting flag.
+  reg seq_fsm_rec;
+  reg [GBF_REC_W-1:0] seq_fsm_rec_data;
+  wire seq_fsm_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire seq_trig_rec;
+  wire [`GBF_SEQ_REC_COUNT_W-1:0] seq_rec_count;
+  wire seq_trig_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gbf_seq_rec u_rec (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_fsm_rec     (seq_fsm_rec),
+      .seq_fsm_rec_data(seq_fsm_rec_data),
+      .seq_fsm_room    (seq_fsm_room),
+      .tx_trigger      (tx_trigger),
+      .seq_trig_ok     (seq_trig_ok),
+      .seq_evt_id      (seq_evt_id_r),
+      .seq_trig_rec    (seq_trig_rec),
+      .seq_rec_count   (seq_rec_count),
+      .seq_trig_pending(seq_trig_pending),
+      .seq_rec_valid   (seq_rec_valid),
+      .seq_rec_ready   (seq_rec_ready),
+      .seq_rec_data    (seq_rec_data),
+      .seq_rec_lost    (seq_rec_lost),
+      .seq_evt_addr    (seq_evt_addr),
+      .seq_evt_rd_valid(seq_evt_rd_valid),
+      .seq_evt_rd_sbe  (seq_evt_rd_sbe),
+      .seq_evt_rd_dbe  (seq_evt_rd_dbe),
+      .seq_grp_addr    (seq_grp_addr),
+      .seq_grp_rd_valid(seq_grp_rd_valid),
+      .seq_grp_rd_sbe  (seq_grp_rd_sbe),
+      .seq_grp_rd_dbe  (seq_grp_rd_dbe),
+      .seq_tbl_sbe     (seq_tbl_sbe),
+      .seq_tbl_dbe     (seq_tbl_dbe),
+      .seq_tbl_err_addr(seq_tbl_err_addr)
+  );
+
   // Fetch the event entry
   always @(*) begin
     seq_fetch_evt_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd0;
-  end
-
-  // Queue a trigger that nothing armed, or that came after the timeout
-  always @(*) begin
-    seq_trig_rec = tx_trigger && !seq_trig_ok;
-    seq_trig_rec_data = {GBF_FT_TRIG_UNEXP, 12'd0, seq_evt_id_r, 16'd0};
   end
 
   always @(posedge clk or negedge rst_n) begin

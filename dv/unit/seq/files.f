@@ -7,6 +7,7 @@ rtl/common/gbf_secded_enc.v
 rtl/common/gbf_secded_dec.v
 rtl/common/gbf_tbl_ram.v
 rtl/seq/gbf_seq_cfg.v
+rtl/seq/gbf_seq_rec.v
 rtl/seq/gbf_seq.v
 dv/checkers/gbf_seq_chk.sv
 dv/checkers/gbf_seq_bind.sv
