@@ -45,6 +45,8 @@ rtl/reg/gbf_reg_lv.v
 rtl/cmp/gbf_cmp.v
 rtl/cmp/gbf_cmp_axi.v
 rtl/cmp/gbf_cmp_cpd.v
+rtl/cmp/gbf_cmp_cpd_write.v
+rtl/cmp/gbf_cmp_cpd_issue.v
 rtl/cmp/gbf_cmp_mrg.v
 rtl/cmp/gbf_cmp_in.v
 rtl/cmp/gbf_cmp_wr.v

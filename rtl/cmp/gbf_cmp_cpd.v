@@ -69,8 +69,6 @@ module gbf_cmp_cpd (
   localparam integer ENTRIES = 16;
   localparam integer IDX_W = 4;
   localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
-  localparam integer EVQ = 16;
-  localparam integer EVQ_W = 4;
   localparam integer BEAT_W = 128;
 
   // Entry phases
@@ -79,53 +77,25 @@ module gbf_cmp_cpd (
   localparam [1:0] PH_READY = 2'd2;
   localparam [1:0] PH_WRITE = 2'd3;
 
-  // Issue states
+  // Issue state with no event loaded
   localparam [1:0] ISS_IDLE = 2'd0;
-  localparam [1:0] ISS_LOAD = 2'd1;
-  localparam [1:0] ISS_RUN = 2'd2;
 
   // Pass kinds of a voxel
   localparam [1:0] KIND_FIRST = 2'd0;
   localparam [1:0] KIND_MIDDLE = 2'd1;
   localparam [1:0] KIND_FINAL = 2'd2;
 
-  localparam [3:0] LAST_BEAT = 4'd15;
-  localparam [4:0] ORD_PAIR_MAX = 5'd14;
-  localparam [4:0] ORD_ONE_MAX = 5'd15;
-
-  // Volume geometry
-  reg     [       16:0] cpd_brick_bytes;
-  reg     [        8:0] cpd_brick_blocks;
-  reg     [       10:0] cpd_rec_chunks;
-  reg     [BLOCK_W-1:0] cpd_out_area;
-  reg     [BLOCK_W-1:0] cpd_rec_area;
-  reg     [        1:0] cpd_ready;
-  wire                  cpd_go;
-
-  // Started events waiting for the issue stage
-  reg     [    EVQ-1:0] cpd_evq_abort;
-  reg     [        7:0] cpd_evq_id          [    0:EVQ-1];
-  reg     [        7:0] cpd_evq_brick       [    0:EVQ-1];
-  reg     [        4:0] cpd_evq_pass        [    0:EVQ-1];
-  reg     [  EVQ_W-1:0] cpd_evq_rd;
-  reg     [  EVQ_W-1:0] cpd_evq_wr;
-  reg     [    EVQ_W:0] cpd_evq_count;
-  wire                  cpd_evq_pop;
-  wire                  cpd_evq_head_abort;
-
-  // Issue stage
-  reg     [        1:0] cpd_iss_state;
-  reg     [        7:0] cpd_iss_id;
-  reg     [        4:0] cpd_iss_pass;
-  reg     [       16:0] cpd_iss_base;
-  reg     [BLOCK_W-1:0] cpd_iss_rec;
-  reg     [BLOCK_W-1:0] cpd_iss_out;
-  reg     [       10:0] cpd_iss_left;
-  reg     [        1:0] cpd_iss_quad;
+  // Issue stage. The checker reads the record area.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [BLOCK_W-1:0] cpd_rec_area;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [    IDX_W:0] cpd_evq_count;
+  wire    [        1:0] cpd_iss_state;
+  wire    [        7:0] cpd_iss_id;
+  wire    [BLOCK_W-1:0] cpd_iss_rec;
+  wire    [BLOCK_W-1:0] cpd_iss_out;
   wire                  cpd_iss_first;
-  wire                  cpd_iss_final;
   wire                  cpd_iss_pair;
-  wire                  cpd_iss_abort;
   wire                  cpd_iss_open;
   wire                  cpd_ar_free;
 
@@ -159,42 +129,30 @@ module gbf_cmp_cpd (
   wire                  cpd_ord_pop;
 
   // Chunks waiting for their AW, then for their W beats
-  reg     [  IDX_W-1:0] cpd_wq              [0:ENTRIES-1];
-  reg     [  IDX_W-1:0] cpd_wq_rd;
-  reg     [  IDX_W-1:0] cpd_wq_wr;
-  reg     [    IDX_W:0] cpd_wq_count;
+  wire    [    IDX_W:0] cpd_wq_count;
   wire    [  IDX_W-1:0] cpd_wq_head;
   wire                  cpd_wq_push;
   wire    [  IDX_W-1:0] cpd_wq_push_idx;
   wire                  cpd_wq_skip;
   wire                  cpd_aw_issue;
-  reg     [  IDX_W-1:0] cpd_wf              [0:ENTRIES-1];
-  reg     [  IDX_W-1:0] cpd_wf_rd;
-  reg     [  IDX_W-1:0] cpd_wf_wr;
-  reg     [    IDX_W:0] cpd_wf_count;
+  wire    [    IDX_W:0] cpd_wf_count;
 
   // AXI channel registers
   reg                   cpd_ar_valid;
   reg     [  IDX_W-1:0] cpd_ar_id;
   reg     [BLOCK_W-1:0] cpd_ar_block;
-  reg                   cpd_aw_valid;
-  reg     [  IDX_W-1:0] cpd_aw_id;
-  reg     [BLOCK_W-1:0] cpd_aw_block;
+  wire                  cpd_aw_valid;
+  wire    [  IDX_W-1:0] cpd_aw_id;
+  wire    [BLOCK_W-1:0] cpd_aw_block;
   wire                  cpd_r_fire;
   wire                  cpd_b_fire;
 
   // W stage
-  reg                   cpd_src_valid;
-  reg     [  IDX_W-1:0] cpd_src_entry;
-  reg     [        3:0] cpd_src_beat;
-  reg                   cpd_w_valid;
-  reg                   cpd_w_fresh;
-  reg                   cpd_w_keep;
-  reg                   cpd_w_last;
-  reg     [ BEAT_W-1:0] cpd_w_hold;
-  wire                  cpd_w_fire;
-  wire                  cpd_w_fetch;
-  wire                  cpd_src_load;
+  wire                  cpd_src_valid;
+  wire    [  IDX_W-1:0] cpd_src_entry;
+  wire    [        3:0] cpd_src_beat;
+  wire                  cpd_w_valid;
+  wire                  cpd_w_last;
 
   // Merge pipeline
   wire                  cpd_head_kill;
@@ -215,12 +173,7 @@ module gbf_cmp_cpd (
   reg                   cpd_cur_out_valid;
   reg     [  IDX_W-1:0] cpd_cur_out;
   // Buffer ports
-  reg                   cpd_buf_rd_en;
-  reg     [        7:0] cpd_buf_rd_addr;
   wire    [ BEAT_W-1:0] cpd_buf_rd_data;
-  reg                   cpd_buf_wr_en;
-  reg     [        7:0] cpd_buf_wr_addr;
-  reg     [ BEAT_W-1:0] cpd_buf_wr_data;
   wire                  cpd_merge_wr;
   wire                  cpd_merge_read;
 
@@ -265,39 +218,45 @@ module gbf_cmp_cpd (
 
   integer               entry;
 
-  // Derive the volume geometry
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpd_brick_bytes <= 17'd0;
-      cpd_brick_blocks <= 9'd0;
-      cpd_rec_chunks <= 11'd0;
-      cpd_out_area <= {BLOCK_W{1'b0}};
-      cpd_rec_area <= {BLOCK_W{1'b0}};
-      cpd_ready <= 2'b00;
-    end else begin
-      cpd_ready <= {cpd_ready[0], cpd_enable};
-      cpd_brick_bytes <= cfg_lines * cfg_nappes;
-      cpd_brick_blocks <= cpd_brick_bytes[16:8] + {8'd0, |cpd_brick_bytes[7:0]};
-      cpd_rec_chunks <= cpd_brick_bytes[16:6] + {10'd0, |cpd_brick_bytes[5:0]};
-      cpd_out_area <= cpd_vol_block + 24'd1;
-      cpd_rec_area <= cpd_out_area + {7'd0, cpd_brick_blocks, 8'd0};
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Issue stage
   // ---------------------------------------------------------------------------
 
-  // The areas settle two clocks after the buffer base
-  assign cpd_go = cpd_enable && cpd_ready[1];
-
-  assign cpd_evq_head_abort = cpd_evq_abort[cpd_evq_rd] ||
-      (cpd_end_now && cpd_end_id == cpd_evq_id[cpd_evq_rd]);
-  assign cpd_iss_first = cpd_iss_pass == 5'd0;
-  assign cpd_iss_final = cpd_iss_pass == cfg_passes - 5'd1;
-  assign cpd_iss_pair = cpd_iss_final && (cpd_iss_quad == 2'd0);
-  assign cpd_iss_abort = cpd_evq_head_abort;
   assign cpd_ar_free = !cpd_ar_valid || m_axi_arready;
+
+  gbf_cmp_cpd_issue u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_passes   (cfg_passes),
+      .cfg_lines    (cfg_lines),
+      .cfg_nappes   (cfg_nappes),
+      .cpd_select   (cpd_select),
+      .cpd_enable   (cpd_enable),
+      .cpd_vol_block(cpd_vol_block),
+      .seq_evt_start(seq_evt_start),
+      .seq_evt_id   (seq_evt_id),
+      .seq_evt_brick(seq_evt_brick),
+      .seq_evt_pass (seq_evt_pass),
+      .cpd_end_now  (cpd_end_now),
+      .cpd_end_id   (cpd_end_id),
+      .cpd_err      (cpd_err_r),
+      .cpd_err_now  (cpd_err_now),
+      .cpd_free_any (cpd_free_any),
+      .cpd_free_two (cpd_free_two),
+      .cpd_hit_rec  (cpd_hit_rec),
+      .cpd_hit_out  (cpd_hit_out),
+      .cpd_ar_free  (cpd_ar_free),
+      .cpd_ord_count(cpd_ord_count),
+      .cpd_rec_area (cpd_rec_area),
+      .cpd_evq_count(cpd_evq_count),
+      .cpd_iss_state(cpd_iss_state),
+      .cpd_iss_id   (cpd_iss_id),
+      .cpd_iss_rec  (cpd_iss_rec),
+      .cpd_iss_out  (cpd_iss_out),
+      .cpd_iss_first(cpd_iss_first),
+      .cpd_iss_pair (cpd_iss_pair),
+      .cpd_iss_open (cpd_iss_open)
+  );
 
   // Lowest and highest free entries, and any entry holding the next addresses
   always @(*) begin
@@ -318,91 +277,6 @@ module gbf_cmp_cpd (
       if (cpd_tbl_valid[entry] && cpd_tbl_addr[entry] == cpd_iss_out) cpd_hit_out = 1'b1;
     end
     cpd_free_two = cpd_free_any && (cpd_free_low != cpd_free_high);
-  end
-
-  // Open the next chunk in stream order once its block is free
-  assign cpd_iss_open = (cpd_iss_state == ISS_RUN) && !cpd_err_r && !cpd_err_now && !cpd_iss_abort &&
-      (cpd_iss_pair ? (cpd_free_two && !cpd_hit_out) : cpd_free_any) && !cpd_hit_rec &&
-      (cpd_iss_first || cpd_ar_free) &&
-      (cpd_ord_count <= (cpd_iss_pair ? ORD_PAIR_MAX : ORD_ONE_MAX));
-
-  assign cpd_evq_pop = (cpd_evq_count != 0) &&
-      (((cpd_iss_state == ISS_IDLE) && cpd_go && (cpd_err_r || cpd_evq_head_abort)) ||
-       ((cpd_iss_state == ISS_RUN) && (cpd_err_r || cpd_iss_abort ||
-                                       (cpd_iss_open && cpd_iss_left == 11'd1))));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpd_iss_state <= ISS_IDLE;
-      cpd_iss_id <= 8'd0;
-      cpd_iss_pass <= 5'd0;
-      cpd_iss_base <= 17'd0;
-      cpd_iss_rec <= {BLOCK_W{1'b0}};
-      cpd_iss_out <= {BLOCK_W{1'b0}};
-      cpd_iss_left <= 11'd0;
-      cpd_iss_quad <= 2'd0;
-    end else begin
-      case (cpd_iss_state)
-        ISS_IDLE: begin
-          if ((cpd_evq_count != 0) && cpd_go && !cpd_err_r && !cpd_evq_head_abort) begin
-            cpd_iss_id <= cpd_evq_id[cpd_evq_rd];
-            cpd_iss_pass <= cpd_evq_pass[cpd_evq_rd];
-            cpd_iss_base <= cpd_evq_brick[cpd_evq_rd] * cpd_brick_blocks;
-            cpd_iss_state <= ISS_LOAD;
-          end
-        end
-        ISS_LOAD: begin
-          cpd_iss_rec   <= cpd_rec_area + {5'd0, cpd_iss_base, 2'b00};
-          cpd_iss_out   <= cpd_out_area + {7'd0, cpd_iss_base};
-          cpd_iss_left  <= cpd_rec_chunks;
-          cpd_iss_quad  <= 2'd0;
-          cpd_iss_state <= ISS_RUN;
-        end
-        ISS_RUN: begin
-          if (cpd_err_r || cpd_iss_abort) begin
-            cpd_iss_state <= ISS_IDLE;
-          end else if (cpd_iss_open) begin
-            cpd_iss_rec <= cpd_iss_rec + 24'd1;
-            if (cpd_iss_pair) cpd_iss_out <= cpd_iss_out + 24'd1;
-            cpd_iss_quad <= cpd_iss_quad + 2'd1;
-            cpd_iss_left <= cpd_iss_left - 11'd1;
-            if (cpd_iss_left == 11'd1) cpd_iss_state <= ISS_IDLE;
-          end
-        end
-        default: cpd_iss_state <= ISS_IDLE;
-      endcase
-    end
-  end
-
-  // Queue started events, and mark aborted ones
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpd_evq_abort <= {EVQ{1'b0}};
-      cpd_evq_rd <= {EVQ_W{1'b0}};
-      cpd_evq_wr <= {EVQ_W{1'b0}};
-      cpd_evq_count <= {(EVQ_W + 1) {1'b0}};
-      for (entry = 0; entry < EVQ; entry = entry + 1) begin
-        cpd_evq_id[entry] <= 8'd0;
-        cpd_evq_brick[entry] <= 8'd0;
-        cpd_evq_pass[entry] <= 5'd0;
-      end
-    end else begin
-      if (cpd_end_now) begin
-        for (entry = 0; entry < EVQ; entry = entry + 1) begin
-          if (cpd_evq_id[entry] == cpd_end_id) cpd_evq_abort[entry] <= 1'b1;
-        end
-      end
-      if (seq_evt_start && cpd_select) begin
-        cpd_evq_id[cpd_evq_wr] <= seq_evt_id;
-        cpd_evq_brick[cpd_evq_wr] <= seq_evt_brick;
-        cpd_evq_pass[cpd_evq_wr] <= seq_evt_pass;
-        cpd_evq_abort[cpd_evq_wr] <= 1'b0;
-        cpd_evq_wr <= cpd_evq_wr + 1'b1;
-      end
-      if (cpd_evq_pop) cpd_evq_rd <= cpd_evq_rd + 1'b1;
-      cpd_evq_count <= cpd_evq_count + {{EVQ_W{1'b0}}, seq_evt_start && cpd_select} -
-          {{EVQ_W{1'b0}}, cpd_evq_pop};
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -539,107 +413,63 @@ module gbf_cmp_cpd (
   );
 
   // ---------------------------------------------------------------------------
-  // Buffer
+  // Buffer and writes
   // ---------------------------------------------------------------------------
 
-  // The merge reads once per beat and goes first, and W beats take the other clocks
-  always @(*) begin
-    cpd_buf_rd_en   = 1'b0;
-    cpd_buf_rd_addr = {cpd_ord_head, cmp_in_head_byte[5:2]};
-    if (cpd_merge_read) begin
-      cpd_buf_rd_en = 1'b1;
-    end else if (cpd_w_fetch) begin
-      cpd_buf_rd_en   = 1'b1;
-      cpd_buf_rd_addr = {cpd_src_entry, cpd_src_beat};
-    end
-  end
-
-  always @(*) begin
-    cpd_buf_wr_en   = 1'b0;
-    cpd_buf_wr_addr = {m_axi_rid, cpd_tbl_rbeat[m_axi_rid]};
-    cpd_buf_wr_data = m_axi_rdata;
-    if (cpd_merge_wr) begin
-      cpd_buf_wr_en   = cpd_mrg_wr_en;
-      cpd_buf_wr_addr = cpd_mrg_wr_addr;
-      cpd_buf_wr_data = cpd_mrg_wr_data;
-    end else if (cpd_r_fire) begin
-      cpd_buf_wr_en = 1'b1;
-    end
-  end
-
-  gbf_ram_1r1w #(
-      .WIDTH(BEAT_W),
-      .DEPTH(ENTRIES * 16)
-  ) u_buf_ram (
-      .clk    (clk),
-      .wr_en  (cpd_buf_wr_en),
-      .wr_addr(cpd_buf_wr_addr),
-      .wr_data(cpd_buf_wr_data),
-      .rd_en  (cpd_buf_rd_en),
-      .rd_addr(cpd_buf_rd_addr),
-      .rd_data(cpd_buf_rd_data)
+  gbf_cmp_cpd_write u_write (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cpd_err          (cpd_err_r),
+      .cpd_err_now      (cpd_err_now),
+      .cpd_tbl_drop     (cpd_tbl_drop),
+      .cpd_wq_block     (cpd_tbl_addr[cpd_wq_head]),
+      .cpd_src_keep     (cpd_tbl_mask[cpd_src_entry][cpd_src_beat]),
+      .cpd_merge_read   (cpd_merge_read),
+      .cpd_ord_head     (cpd_ord_head),
+      .cpd_merge_beat   (cmp_in_head_byte[5:2]),
+      .cpd_merge_wr     (cpd_merge_wr),
+      .cpd_mrg_wr_en    (cpd_mrg_wr_en),
+      .cpd_mrg_wr_addr  (cpd_mrg_wr_addr),
+      .cpd_mrg_wr_data  (cpd_mrg_wr_data),
+      .cpd_mrg_rec_done (cpd_mrg_rec_done),
+      .cpd_mrg_rec_entry(cpd_mrg_rec_entry),
+      .cpd_mrg_out_done (cpd_mrg_out_done),
+      .cpd_mrg_out_entry(cpd_mrg_out_entry),
+      .cpd_r_fire       (cpd_r_fire),
+      .cpd_r_beat       (cpd_tbl_rbeat[m_axi_rid]),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wready     (m_axi_wready),
+      .cpd_buf_rd_data  (cpd_buf_rd_data),
+      .cpd_wq_push      (cpd_wq_push),
+      .cpd_wq_push_idx  (cpd_wq_push_idx),
+      .cpd_wq_head      (cpd_wq_head),
+      .cpd_wq_skip      (cpd_wq_skip),
+      .cpd_aw_issue     (cpd_aw_issue),
+      .cpd_wq_count     (cpd_wq_count),
+      .cpd_wf_count     (cpd_wf_count),
+      .cpd_src_valid    (cpd_src_valid),
+      .cpd_src_entry    (cpd_src_entry),
+      .cpd_src_beat     (cpd_src_beat),
+      .cpd_aw_valid     (cpd_aw_valid),
+      .cpd_aw_id        (cpd_aw_id),
+      .cpd_aw_block     (cpd_aw_block),
+      .cpd_w_valid      (cpd_w_valid),
+      .cpd_w_last       (cpd_w_last),
+      .cpd_wdata        (cpd_wdata)
   );
 
-  // ---------------------------------------------------------------------------
-  // Write queue, AW and W
-  // ---------------------------------------------------------------------------
-
-  assign cpd_wq_push = cpd_mrg_rec_done || cpd_mrg_out_done;
-  assign cpd_wq_push_idx = cpd_mrg_rec_done ? cpd_mrg_rec_entry : cpd_mrg_out_entry;
-  assign cpd_wq_head = cpd_wq[cpd_wq_rd];
-  assign cpd_wq_skip = (cpd_wq_count != 0) && cpd_tbl_drop[cpd_wq_head];
-
-  // AW only with the chunk's data complete, and none after an AXI error
-  assign cpd_aw_issue = (cpd_wq_count != 0) && !cpd_wq_skip && !cpd_err_r && !cpd_err_now &&
-      (!cpd_aw_valid || m_axi_awready);
-
+  // Open order, written by the issue stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpd_wq_rd <= {IDX_W{1'b0}};
-      cpd_wq_wr <= {IDX_W{1'b0}};
-      cpd_wq_count <= {(IDX_W + 1) {1'b0}};
-      cpd_wf_rd <= {IDX_W{1'b0}};
-      cpd_wf_wr <= {IDX_W{1'b0}};
-      cpd_wf_count <= {(IDX_W + 1) {1'b0}};
       cpd_ord_rd <= {IDX_W{1'b0}};
       cpd_ord_wr <= {IDX_W{1'b0}};
       cpd_ord_count <= {(IDX_W + 1) {1'b0}};
-      cpd_aw_valid <= 1'b0;
-      cpd_aw_id <= {IDX_W{1'b0}};
-      cpd_aw_block <= {BLOCK_W{1'b0}};
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        cpd_wq[entry]  <= {IDX_W{1'b0}};
-        cpd_wf[entry]  <= {IDX_W{1'b0}};
         cpd_ord[entry] <= {IDX_W{1'b0}};
       end
     end else begin
-      // Write order
-      if (cpd_wq_push) begin
-        cpd_wq[cpd_wq_wr] <= cpd_wq_push_idx;
-        cpd_wq_wr <= cpd_wq_wr + 1'b1;
-      end
-      if (cpd_wq_skip || cpd_aw_issue) cpd_wq_rd <= cpd_wq_rd + 1'b1;
-      cpd_wq_count <= cpd_wq_count + {{IDX_W{1'b0}}, cpd_wq_push} -
-          {{IDX_W{1'b0}}, cpd_wq_skip || cpd_aw_issue};
-
-      // AW held until the handshake
-      if (cpd_aw_issue) begin
-        cpd_aw_valid <= 1'b1;
-        cpd_aw_id <= cpd_wq_head;
-        cpd_aw_block <= cpd_tbl_addr[cpd_wq_head];
-      end else if (m_axi_awready) begin
-        cpd_aw_valid <= 1'b0;
-      end
-
-      // W order follows the AW order
-      if (cpd_aw_issue) begin
-        cpd_wf[cpd_wf_wr] <= cpd_wq_head;
-        cpd_wf_wr <= cpd_wf_wr + 1'b1;
-      end
-      if (cpd_src_load) cpd_wf_rd <= cpd_wf_rd + 1'b1;
-      cpd_wf_count <= cpd_wf_count + {{IDX_W{1'b0}}, cpd_aw_issue} - {{IDX_W{1'b0}}, cpd_src_load};
-
-      // Open order, written by the issue stage
       if (cpd_iss_open) begin
         if (cpd_iss_pair) begin
           cpd_ord[cpd_ord_wr] <= cpd_free_high;
@@ -653,44 +483,6 @@ module gbf_cmp_cpd (
       if (cpd_ord_pop) cpd_ord_rd <= cpd_ord_rd + 1'b1;
       cpd_ord_count <= cpd_ord_count +
           (cpd_iss_open ? (cpd_iss_pair ? 5'd2 : 5'd1) : 5'd0) - {{IDX_W{1'b0}}, cpd_ord_pop};
-    end
-  end
-
-  // W beats from the buffer, sent for every presented AW, also during a drain
-  assign cpd_w_fire   = cpd_w_valid && m_axi_wready;
-  assign cpd_w_fetch  = cpd_src_valid && (!cpd_w_valid || cpd_w_fire) && !cpd_merge_read;
-  assign cpd_src_load = !cpd_src_valid && (cpd_wf_count != 0);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpd_src_valid <= 1'b0;
-      cpd_src_entry <= {IDX_W{1'b0}};
-      cpd_src_beat <= 4'd0;
-      cpd_w_valid <= 1'b0;
-      cpd_w_fresh <= 1'b0;
-      cpd_w_keep <= 1'b0;
-      cpd_w_last <= 1'b0;
-      cpd_w_hold <= {BEAT_W{1'b0}};
-    end else begin
-      if (cpd_src_load) begin
-        cpd_src_valid <= 1'b1;
-        cpd_src_entry <= cpd_wf[cpd_wf_rd];
-        cpd_src_beat  <= 4'd0;
-      end else if (cpd_w_fetch) begin
-        cpd_src_beat <= cpd_src_beat + 4'd1;
-        if (cpd_src_beat == LAST_BEAT) cpd_src_valid <= 1'b0;
-      end
-
-      if (cpd_w_fetch) begin
-        cpd_w_valid <= 1'b1;
-        cpd_w_fresh <= 1'b1;
-        cpd_w_keep  <= cpd_tbl_mask[cpd_src_entry][cpd_src_beat];
-        cpd_w_last  <= cpd_src_beat == LAST_BEAT;
-      end else begin
-        if (cpd_w_fire) cpd_w_valid <= 1'b0;
-        if (cpd_w_fresh) cpd_w_hold <= cpd_buf_rd_data;
-        cpd_w_fresh <= 1'b0;
-      end
     end
   end
 
@@ -892,7 +684,6 @@ module gbf_cmp_cpd (
   assign cpd_awid = cpd_aw_id;
   assign cpd_awaddr = {cpd_aw_block, {(`GBF_AXI_ADDR_W - BLOCK_W) {1'b0}}};
   assign cpd_wvalid = cpd_w_valid;
-  assign cpd_wdata = cpd_w_keep ? (cpd_w_fresh ? cpd_buf_rd_data : cpd_w_hold) : {BEAT_W{1'b0}};
   assign cpd_wlast = cpd_w_last;
   assign m_axi_arvalid = cpd_ar_valid;
   assign m_axi_arid = cpd_ar_id;

@@ -121,6 +121,8 @@
 `define GBF_CMP_BEAT_W 4
 `define GBF_CMP_BUF_ADDR_W 6
 `define GBF_CMP_ENTRY_W 4
+`define GBF_CMP_QUEUE_W 4
+`define GBF_CMP_ISSUE_STATE_W 2
 `define GBF_CMP_KIND_W 2
 `define GBF_CMP_MRG_ADDR_W 8
 

@@ -6,6 +6,8 @@ rtl/cmp/gbf_cmp_wr.v
 rtl/cmp/gbf_cmp_axi.v
 rtl/cmp/gbf_cmp_mrg.v
 rtl/cmp/gbf_cmp_cpd.v
+rtl/cmp/gbf_cmp_cpd_write.v
+rtl/cmp/gbf_cmp_cpd_issue.v
 rtl/cmp/gbf_cmp.v
 dv/checkers/gbf_ram_1r1w_checker.sv
 dv/checkers/gbf_cmp_chk.sv
