@@ -38,6 +38,7 @@ rtl/env/gbf_env_log.v
 rtl/env/gbf_env_log2.v
 rtl/seq/gbf_seq.v
 rtl/seq/gbf_seq_cfg.v
+rtl/seq/gbf_seq_rec.v
 rtl/reg/gbf_reg.v
 rtl/reg/gbf_reg_cfg.v
 rtl/reg/gbf_reg_fault.v
@@ -47,6 +48,8 @@ rtl/reg/gbf_reg_count.v
 rtl/cmp/gbf_cmp.v
 rtl/cmp/gbf_cmp_axi.v
 rtl/cmp/gbf_cmp_cpd.v
+rtl/cmp/gbf_cmp_cpd_write.v
+rtl/cmp/gbf_cmp_cpd_issue.v
 rtl/cmp/gbf_cmp_mrg.v
 rtl/cmp/gbf_cmp_in.v
 rtl/cmp/gbf_cmp_wr.v

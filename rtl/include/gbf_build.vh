@@ -95,6 +95,7 @@
 `define GBF_TRIG_TIMEOUT_W 24
 `define GBF_EVT_TIMEOUT_W 32
 `define GBF_CE_W 5
+`define GBF_SEQ_REC_COUNT_W 2
 
 // Live view geometry
 `define GBF_LV_SCALE_W 16
@@ -120,6 +121,8 @@
 `define GBF_CMP_BEAT_W 4
 `define GBF_CMP_BUF_ADDR_W 6
 `define GBF_CMP_ENTRY_W 4
+`define GBF_CMP_QUEUE_W 4
+`define GBF_CMP_ISSUE_STATE_W 2
 `define GBF_CMP_KIND_W 2
 `define GBF_CMP_MRG_ADDR_W 8
 
