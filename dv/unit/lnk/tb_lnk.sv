@@ -1270,6 +1270,57 @@ module tb_lnk;
       fail("gap: model outcome differs from the gap case");
   endtask
 
+  // Fail unless the model expects a record of this type for port 0 and slot
+  task automatic expect_record(input string label, input int rtype, input int slot);
+    bit found;
+    found = 1'b0;
+    foreach (exp_recs[i])
+      if (exp_recs[i].rtype == rtype && exp_recs[i].index == 0 && exp_recs[i].detail == slot)
+        found = 1'b1;
+    if (!found) fail($sformatf("%s: model has no record %02h for slot %0d", label, rtype, slot));
+  endtask
+
+  // Faults in the first and the last frame of an event
+  task automatic test_edge_faults();
+    int last;
+
+    // A late SKEW, so that a frame after a dropped one shows a gap
+    clear_plan(32, 200);
+    last = plan_slots - 1;
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(30, 0);
+    fault_kind[0][0] = K_CRC;
+    fault_kind[0][last] = K_MALFORMED;
+    run_event("CRC first, malformed last", MAX_SLOTS);
+    expect_record("CRC first", GBF_FT_CRC, 0);
+    expect_record("malformed last", GBF_FT_MALFORMED, last);
+
+    clear_plan(32, 200);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(30, 0);
+    fault_kind[0][0] = K_MALFORMED;
+    fault_kind[0][last] = K_SHORT;
+    run_event("malformed first, short last", MAX_SLOTS);
+    expect_record("malformed first", GBF_FT_MALFORMED, 0);
+    expect_record("short last", GBF_FT_LENGTH, last);
+
+    clear_plan(32, 200);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(30, 0);
+    fault_kind[0][0] = K_DROP;
+    run_event("first frame dropped", MAX_SLOTS);
+    expect_record("gap first", GBF_FT_SEQ_GAP, 0);
+    if (exp_outcome[0][0] != O_ERASE || exp_outcome[0][1] != O_ERASE || exp_outcome[0][2] != O_VERIFY)
+      fail("gap first: model outcome differs from the gap case");
+
+    // The last frame opens before the deadline of the dropped slot ahead of
+    // it and closes after it, so its own slot is erased as a gap
+    clear_plan(32, 64);
+    port_skew[0]  = 0;
+    port_burst[0] = 1'b0;
+    fault_kind[0][last-1] = K_DROP;
+    run_event("last frame opened before a deadline", MAX_SLOTS);
+    expect_record("gap last", GBF_FT_DEADLINE, last - 1);
+    expect_record("gap last", GBF_FT_SEQ_GAP, last);
+  endtask
+
   // Frames between events are dropped and counted, and change nothing else
   task automatic check_inactive_frames();
     int t0;
@@ -1504,6 +1555,8 @@ module tb_lnk;
     else if (test_name == "lnk_bad_index_16x16") test_bad_index();
     else if (test_name == "lnk_faults_16x16" || test_name == "lnk_faults_1x64") test_faults();
     else if (test_name == "lnk_late_16x16") test_late();
+    else if (test_name == "lnk_edge_faults_1x64" || test_name == "lnk_edge_faults_16x16")
+      test_edge_faults();
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
     else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
       test_after_reads();

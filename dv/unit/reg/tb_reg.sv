@@ -164,6 +164,8 @@ module tb_reg;
   logic [        31:0] das_rec_merged;
   logic [        31:0] seq_rec_lost;
   logic [         4:0] hlth_rec_lost = 5'd0;
+  logic                hlth_valid = 1'b0;
+  logic [        43:0] hlth_data = 44'd0;
   logic [        15:0] tbl_dbe = 16'd0;
   logic [        15:0] tbl_err_addr = 16'd0;
   logic [        15:0] lnk_stat                [      5];
@@ -287,9 +289,9 @@ module tb_reg;
       .hlth_wr_mask    (hlth_wr_mask),
       .hlth_rd_addr    (hlth_rd_addr),
       .hlth_rd_value   (hlth_value(hlth_rd_addr)),
-      .hlth_rec_valid  (1'b0),
+      .hlth_rec_valid  (hlth_valid),
       .hlth_rec_ready  (hlth_rec_ready),
-      .hlth_rec_data   (44'd0),
+      .hlth_rec_data   (hlth_data),
       .hlth_rec_lost   (hlth_rec_lost),
       .cfg_lv_enable   (cfg_lv_enable),
       .cfg_lv_nscale   (cfg_lv_nscale),
@@ -1171,7 +1173,7 @@ module tb_reg;
 
   // Record sources
   logic [43:0] src_q[SOURCES][$];
-  logic [63:0] expect_q[7][$];
+  logic [63:0] expect_q[8][$];
   int src_gap_percent = 30;
   longint offer_cycle[SOURCES];
   longint arbiter_wait_max = 0;
@@ -1249,7 +1251,7 @@ module tb_reg;
     read_value(12'h024, word0);
     read_value(12'h028, word1);
     unit = word0[23:20];
-    if (unit < 1 || unit > 6 || expect_q[unit].size() == 0) begin
+    if (unit < 1 || unit > 7 || expect_q[unit].size() == 0) begin
       fail($sformatf(
            "record %08h %08h from no pending source, status %08h, count %0d",
            word0,
@@ -1267,7 +1269,7 @@ module tb_reg;
 
   function automatic int expected_total();
     int total = 0;
-    for (int u = 1; u < 7; u++) total += expect_q[u].size();
+    for (int u = 1; u < 8; u++) total += expect_q[u].size();
     return total;
   endfunction
 
@@ -1279,6 +1281,125 @@ module tb_reg;
       guard++;
     end
     clocks(4);
+  endtask
+
+  // Health records, offered in every clock while any wait
+  logic [43:0] hlth_q[$];
+  logic hlth_taken = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (hlth_taken) begin
+        hlth_valid = 1'b0;
+        hlth_taken = 1'b0;
+      end
+      if (!hlth_valid && hlth_q.size() > 0) begin
+        hlth_valid = 1'b1;
+        hlth_data  = hlth_q.pop_front();
+      end
+      #(SETTLE);
+      if (hlth_valid && hlth_rec_ready) begin
+        expect_q[GBF_UNIT_HLTH].push_back(queued(hlth_data, GBF_UNIT_HLTH));
+        hlth_taken = 1'b1;
+      end
+    end else begin
+      hlth_valid = 1'b0;
+      hlth_taken = 1'b0;
+    end
+  end
+
+  // Pop one record and match it to any pending record of its unit
+  task automatic pop_match();
+    logic [31:0] word0;
+    logic [31:0] word1;
+    int unit;
+    int found = -1;
+    read_value(12'h024, word0);
+    read_value(12'h028, word1);
+    unit = word0[23:20];
+    if (unit >= 1 && unit <= 7) begin
+      foreach (expect_q[unit][i]) if (found < 0 && expect_q[unit][i] === {word0, word1}) found = i;
+    end
+    if (found < 0) fail($sformatf("record %08h %08h matches no pending record", word0, word1));
+    else expect_q[unit].delete(found);
+    host_write(12'h02C, 32'h1);
+  endtask
+
+  // Every record source offers in one clock, the table double-bit error included
+  task automatic test_all_sources();
+    localparam int PER_SOURCE = 5;
+    logic [31:0] value;
+    logic [15:0] dbe_addr;
+    longint start_cycle;
+    longint crc_cycle = -1;
+    longint full_cycle = -1;
+    int guard = 0;
+    int total;
+
+    $display("all sources: load table 3 without its CRC");
+    seq_vol_number = 16'($urandom);
+    seq_evt_id = 8'($urandom);
+    dbe_addr = 16'($urandom);
+    host_write(12'h018, 32'h1F);
+    host_write(12'h030, 32'h3);
+    for (int i = 0; i < 6; i++) load_word($urandom);
+
+    $display("all sources: %0d records from each of the six units with record ports", PER_SOURCE);
+    src_gap_percent = 0;
+    check_arbiter = 1'b0;
+    @(negedge clk);
+    start_cycle = cycle;
+    for (int n = 0; n < PER_SOURCE; n++) begin
+      for (int s = 0; s < SOURCES; s++) src_q[s].push_back(random_record());
+      hlth_q.push_back({GBF_FT_HLTH, 12'($urandom_range(GBF_N_CH - 1)), 8'($urandom), 10'd0, 6'($urandom)});
+    end
+
+    // Fail the CRC check and raise a table double-bit error while the sources wait
+    $display("all sources: a CRC mismatch and a table double-bit error meet them");
+    fork
+      host_write(12'h03C, 32'h0);
+      begin
+        while (!dut.reg_crc_fail && guard < 200) begin
+          @(negedge clk);
+          guard++;
+        end
+        crc_cycle = cycle;
+        tbl_dbe = 16'h0004;
+        tbl_err_addr = dbe_addr;
+        @(negedge clk);
+        tbl_dbe = 16'h0;
+        tbl_err_addr = 16'h0;
+      end
+    join
+    if (crc_cycle < 0 || guard >= 200) fail("no CRC mismatch seen");
+    expect_q[GBF_UNIT_REG].push_back({GBF_FT_TBL_CRC, GBF_UNIT_REG, 12'd3, seq_evt_id, seq_vol_number, 16'd0});
+    expect_q[GBF_UNIT_REG].push_back({GBF_FT_TBL_DBE, GBF_UNIT_REG, 12'd2, seq_evt_id, seq_vol_number,
+                                      dbe_addr});
+
+    // Poll the count, and bound the latency by the clock the read completes
+    total = (SOURCES + 1) * PER_SOURCE + 2;
+    guard = 0;
+    do begin
+      read_value(12'h020, value);
+      guard++;
+    end while (value[5:0] != 6'(total) && guard < 40);
+    full_cycle = cycle;
+    $display("all sources: %0d records queued %0d clocks after the first offer, %0d lost",
+             value[5:0], full_cycle - start_cycle, value[31:16]);
+    if (value[5:0] != 6'(total)) fail($sformatf("%0d records queued, expected %0d", value[5:0], total));
+    if (value[31:16] != 16'd0) fail($sformatf("%0d records lost", value[31:16]));
+    if (full_cycle - start_cycle > 64)
+      fail($sformatf("records queued %0d clocks after the first offer", full_cycle - start_cycle));
+    if (expected_total() != total)
+      fail($sformatf("%0d records taken from the sources, expected %0d", expected_total(), total));
+
+    $display("all sources: pop and match every record");
+    guard = 0;
+    for (int n = 0; n < int'(value[5:0]); n++) pop_match();
+    for (int u = 1; u < 8; u++)
+      foreach (expect_q[u][i]) fail($sformatf("record %016h never queued", expect_q[u][i]));
+    read_value(12'h020, value);
+    if (value[5:0] != 6'd0) fail($sformatf("%0d records left after the pops", value[5:0]));
   endtask
 
   task automatic test_faults();
@@ -1648,7 +1769,8 @@ module tb_reg;
     else if (is_test("reg_faults")) begin
       test_faults();
       test_irq();
-    end else if (is_test("reg_reset")) test_reset();
+    end else if (is_test("reg_all_sources")) test_all_sources();
+    else if (is_test("reg_reset")) test_reset();
     else fail($sformatf("unknown test %s", test_name));
     clocks(4);
     finish();
