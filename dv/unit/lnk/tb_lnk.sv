@@ -1321,6 +1321,43 @@ module tb_lnk;
     expect_record("gap last", GBF_FT_SEQ_GAP, last);
   endtask
 
+  // Send the first frames of port 0 back to back at the link rate, which
+  // outruns the core clock, then hold the next frame so that the FIFO reaches
+  // 32 words without a write while full. The start and hold were found by a
+  // sweep, and a change of the FIFO's synchronizer moves them, so the test
+  // fails unless the high-water mark is exactly 32.
+  int burst_frames = 4;
+  real burst_start = 13.0;
+  real burst_hold = 4.6;
+
+  task automatic fill_fifo();
+    real t_next;
+    void'($value$plusargs("burst_frames=%d", burst_frames));
+    void'($value$plusargs("burst_start=%f", burst_start));
+    void'($value$plusargs("burst_hold=%f", burst_hold));
+    clear_plan(32, 200);
+    fault_kind[0][0] = K_STOP;
+    clear_monitors();
+    start_event();
+    $display("[%0t] FIFO fill: event %0d ID %0d, %0d frames back to back, then a hold of %0.1f clocks",
+             $time, plan_ev, plan_evt, burst_frames, burst_hold);
+    queue_plan(MAX_SLOTS);
+    for (int j = 0; j < plan_slots; j++) begin
+      if (j < burst_frames) t_next = burst_start;
+      else if (j == burst_frames) t_next = burst_start + real'(j) * 130.0 * TLNK / TCORE + burst_hold;
+      else t_next = real'(j * 128);
+      send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, t_next, 1'b1);
+    end
+    wait_tau(event_end());
+    stop_event();
+    model_and_check("FIFO fill", 1'b0, 1'b1);
+    hwm_max = 0;
+    check_counters("FIFO fill");
+    $display("FIFO fill: high-water mark %0d words", hwm_max);
+    if (hwm_max != FIFO_DEPTH)
+      fail($sformatf("FIFO fill: high-water mark %0d, not %0d", hwm_max, FIFO_DEPTH));
+  endtask
+
   // Frames between events are dropped and counted, and change nothing else
   task automatic check_inactive_frames();
     int t0;
@@ -1557,6 +1594,7 @@ module tb_lnk;
     else if (test_name == "lnk_late_16x16") test_late();
     else if (test_name == "lnk_edge_faults_1x64" || test_name == "lnk_edge_faults_16x16")
       test_edge_faults();
+    else if (test_name == "lnk_fifo_full_1x64" || test_name == "lnk_fifo_full_16x16") fill_fifo();
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
     else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
       test_after_reads();
