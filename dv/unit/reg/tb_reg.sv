@@ -1332,7 +1332,7 @@ module tb_reg;
     logic [15:0] dbe_addr;
     longint start_cycle;
     longint crc_cycle = -1;
-    longint full_cycle = -1;
+    longint full_cycle;
     int guard = 0;
     int total;
 
@@ -1354,7 +1354,9 @@ module tb_reg;
       hlth_q.push_back({GBF_FT_HLTH, 12'($urandom_range(GBF_N_CH - 1)), 8'($urandom), 10'd0, 6'($urandom)});
     end
 
-    // Fail the CRC check and raise a table double-bit error while the sources wait
+    // Fail the CRC check and raise a table double-bit error while the sources wait.
+    // The mismatch clock is taken from inside the register file only to time the
+    // double-bit error, so that both table records wait together.
     $display("all sources: a CRC mismatch and a table double-bit error meet them");
     fork
       host_write(12'h03C, 32'h0);
@@ -1394,7 +1396,6 @@ module tb_reg;
       fail($sformatf("%0d records taken from the sources, expected %0d", expected_total(), total));
 
     $display("all sources: pop and match every record");
-    guard = 0;
     for (int n = 0; n < int'(value[5:0]); n++) pop_match();
     for (int u = 1; u < 8; u++)
       foreach (expect_q[u][i]) fail($sformatf("record %016h never queued", expect_q[u][i]));
