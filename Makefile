@@ -71,4 +71,5 @@ clean:
 	rm -rf build
 
 include syn/synth.mk
+include syn/pnr.mk
 include dv/formal/formal.mk

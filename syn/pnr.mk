@@ -1,0 +1,13 @@
+# Unit place and route
+
+PNR_UNITS ?= reg lnk win hlth seq wgt das cmp scv env txd rxd
+PNR_CORES ?= 4
+PNR_LIMIT ?= 10800
+PNR_STEP ?= all
+
+.PHONY: pnr
+
+# Place and route each unit of the 64-channel build and check it at both corners
+pnr:
+	UNITS="$(PNR_UNITS)" NUM_CORES=$(PNR_CORES) PNR_LIMIT=$(PNR_LIMIT) PNR_STEP=$(PNR_STEP) \
+	  bash syn/pnr.sh

@@ -1,0 +1,105 @@
+#!/usr/bin/env bash
+# Unit place and route
+set -uo pipefail
+export TMPDIR=/tmp
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}
+work=$root/build/pnr
+config=$root/syn/config.mk
+units=${UNITS:-reg lnk win hlth seq wgt das cmp scv env txd rxd}
+limit=${PNR_LIMIT:-10800}
+cores=${NUM_CORES:-4}
+step=${PNR_STEP:-all}
+depth=${GBF_WIN_DEPTH:-}
+summary=$work/summary.txt
+commit=$(git -C "$root" rev-parse --short HEAD)
+git -C "$root" diff --quiet HEAD -- rtl syn/config.mk syn/constraint.sdc || commit="$commit+"
+mkdir -p "$work"
+
+# Add one line to the summary
+record() {
+  printf '%-9s %-6s %7s %6s %9s %5s %8s %8s %8s %8s %5s %7s %-8s %s\n' "$@" >>"$summary"
+}
+
+# Place and route one unit, then check its reports
+run_unit() {
+  local unit=$1 top=gbf_$1
+  local source=$root/rtl/$unit/$top.v
+  local variant=64 sizes=()
+  local log=$work/$top.log report=$work/$top.check.rpt
+  local start status minutes=- line libs_wc libs_bc
+
+  if [ ! -f "$source" ]; then
+    echo "pnr: $top has no source"
+    record "$top" - - - - - - - - - - - - "FAIL no source"
+    return 1
+  fi
+  if [ -n "$depth" ]; then
+    variant=64_d$depth
+    sizes=(GBF_WIN_DEPTH="$depth")
+  fi
+  local flow=(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$config" WORK_HOME="$work"
+    FLOW_VARIANT="$variant" GBF_CHANNELS=64 NUM_CORES="$cores" DESIGN_NAME="$top" "${sizes[@]}")
+  local results=$work/results/asap7/$top/$variant
+
+  # Run the flow from synthesis to the final report
+  if [ "$step" != check ]; then
+    echo "pnr: $top ($variant), flow log in ${log#"$root"/}, limit $limit s"
+    start=$(date +%s)
+    "${flow[@]}" clean_all >/dev/null 2>&1
+    timeout -k 60 "$limit" "${flow[@]}" finish >"$log" 2>&1
+    status=$?
+    minutes=$((($(date +%s) - start + 30) / 60))
+    echo "$minutes" >"$results.minutes"
+    if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+      echo "pnr: $top ran past $limit s and was stopped"
+      record "$top" "$variant" - - - - - - - - - "$minutes" "$commit" "FAIL not finished"
+      return 1
+    fi
+    if [ $status -ne 0 ]; then
+      echo "pnr: $top, flow failed after $minutes min"
+      grep -E -m 10 'ERROR|Error' "$log" | sed 's/^/  /'
+      record "$top" "$variant" - - - - - - - - - "$minutes" "$commit" "FAIL flow"
+      return 1
+    fi
+    echo "pnr: $top, flow took $minutes min"
+  elif [ -f "$results.minutes" ]; then
+    minutes=$(cat "$results.minutes")
+  fi
+
+  # Check the routed design at both corners
+  libs_wc=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  libs_bc=$("${flow[@]}" print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+  GBF_TOP=$top GBF_RESULTS=$results GBF_REPORTS=$work/reports/asap7/$top/$variant \
+    GBF_LOGS=$work/logs/asap7/$top/$variant GBF_WC_LIBS=$libs_wc GBF_BC_LIBS=$libs_bc \
+    openroad -no_init -no_splash -exit "$root/syn/pnr_check.tcl" >"$report" 2>&1
+  status=$?
+  line=$(sed -n "s/^== summary $top //p" "$report")
+  grep -E '^(FAIL|drc|unrouted|no (min|max) delay)' "$report" | head -n 20 | sed 's/^/  /'
+  if [ -z "$line" ]; then
+    echo "pnr: $top, check did not finish (${report#"$root"/})"
+    record "$top" "$variant" - - - - - - - - - "$minutes" "$commit" "FAIL check"
+    return 1
+  fi
+  set -- $line
+  local verdict=PASS
+  [ $status -eq 0 ] || verdict=FAIL
+  record "$top" "$variant" "$2" "$4" "$6" "$8" "${10}" "${11}" "${13}" "${14}" "${16}" "$minutes" "$commit" "$verdict"
+  echo "pnr: $top, $2 cells, slack WC ${10}/${11} BC ${13}/${14} ps, $16 DRC ($verdict)"
+  [ "$verdict" = PASS ]
+}
+
+[ -f "$summary" ] || record unit size cells macros "area um2" util "WC setup" "WC hold" "BC setup" "BC hold" DRC minutes commit result
+failed=0
+for unit in $units; do
+  run_unit "$unit" || failed=1
+done
+
+echo "pnr: summary in ${summary#"$root"/}"
+cat "$summary"
+if [ $failed -ne 0 ]; then
+  echo "FAIL pnr: a unit did not pass"
+  exit 1
+fi
+echo "PASS pnr"
