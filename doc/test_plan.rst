@@ -21,16 +21,22 @@ Unit tests
      - What they cover
    * - Wrappers
      - ``ram_1r1w``, ``ram_1p``, ``ram_win`` (each also with the macro
-       mapping), ``secded``, ``tbl_ram``, ``sync2``, ``rst_sync``, ``afifo``
+       mapping), ``secded``, ``tbl_ram``, ``sync2``, ``rst_sync``, ``afifo``,
+       ``fifo``, ``sat_count``
      - Random traffic with collisions, the window bank's pairing, every
        single-bit and sampled double-bit error, table write-back, the FIFO
-       across unrelated clocks with a reset of each side alone
+       across unrelated clocks with a reset of each side alone, the
+       synchronous FIFO at full and empty with a clear, and the saturating
+       counter at its top with a clear in the same clock as a step
    * - gbf_lnk
      - ``lnk_full_rate_*``, ``lnk_stop_1x64``, ``lnk_resets_*``,
        ``lnk_faults_*``, ``lnk_random_*``, ``lnk_link_reset_16x16``,
-       ``lnk_bad_index_16x16``, ``lnk_late_16x16``, ``lnk_after_reads_*``
+       ``lnk_bad_index_16x16``, ``lnk_late_16x16``, ``lnk_after_reads_*``,
+       ``lnk_edge_faults_*``, ``lnk_fifo_full_*``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
+       CRC, malformed, short and gap faults in the first and the last frame
+       of an event, a port FIFO filled to its 32 words with no write lost,
        the late frame after a lost one, record latency, frames and deadlines
        after the last window read, frames of the previous event across the
        next trigger, an aborted event
@@ -66,9 +72,10 @@ Unit tests
      - FIR and log arithmetic, the flush, forwarding at small L, aborts
    * - gbf_reg
      - ``reg_access``, ``reg_commit``, ``reg_tables``, ``reg_faults``,
-       ``reg_reset`` (and ``_1024`` builds)
+       ``reg_reset`` (and ``_1024`` builds), ``reg_all_sources``
      - Register map, SLVERR cases, the commit rule, table CRC, the fault
-       queue when full and popped, interrupts, reset in a transaction
+       queue when full and popped, interrupts, reset in a transaction, every
+       record source offering in one clock with all 32 records queued
    * - gbf_seq
      - ``seq_siri``, ``seq_retry``, ``seq_dbe``, ``seq_axi``,
        ``seq_compound``, ``seq_config`` (and ``_8x8`` builds),
