@@ -295,3 +295,33 @@ names the test that covers it. A row whose test is not written yet says so.
        port and deadlines after the read, frames of the old event across the
        next trigger, an aborted event), ``nearfield_wide_1x64`` and
        ``scv_depth_change_8x8`` (link counters against the model)
+   * - C12
+     - A ``START`` with ``EVENTS`` above 256 walked the event table past the
+       loaded entries. Words that were never written read as double-bit
+       errors, so the engine stopped on a table fault and wrote table records
+       in place of the configuration record.
+     - moderate
+     - The configuration check reads the event and group tables only when
+       every field is valid. Otherwise it reports the range error with no
+       table read, and the zones bit stays clear.
+     - ``seq_unloaded`` (double-bit errors planted past the loaded entries,
+       ``EVENTS`` of 0, 257, 300 and 511), ``config_events_1x64`` (top level,
+       only two event entries ever written)
+   * - C13
+     - A compounding event that a later event's voxel ended dropped its open
+       chunks with no fault record, although that can happen only when
+       voxels were lost.
+     - moderate
+     - The compounding engine writes a voxels-lost record (type 0x42) with
+       the number of chunks dropped. A record that comes while another waits
+       is merged into it, so none is lost.
+     - ``cmp_lost_voxel_record`` (losses in every pass, at chunk boundaries
+       and in three events in a row with the record port held)
+   * - C14
+     - ``m_axis_tlast`` came from the head entry of the live view output
+       FIFO, which is not reset, so it was unknown in every clock after a
+       reset until the first pixel was written. A netlist started from
+       unknown values showed it on all six reset releases of the test.
+     - minor
+     - ``m_axis_tlast`` is gated by ``m_axis_tvalid``.
+     - ``make gate`` (the reset check from unknown values)
