@@ -12,7 +12,8 @@ waivers=dv/lint/waivers.vlt
 default_timeout=900
 build_timeout=${BUILD_TIMEOUT:-3600}
 coverage=${COVERAGE:-1}
-cxx_opt=${CXX_OPT:--O0}
+opt_fast=${CXX_OPT:--Os}
+opt_slow=${CXX_OPT:--O0}
 pydeps=${PYDEPS:-$PWD/build/pydeps}
 
 # Reuse compiled objects through ccache, which saves most of a rebuild after a
@@ -58,9 +59,9 @@ build_one() {
   if [ ! -f "$filelist" ]; then
     echo "missing file list $filelist" >"$dir/status"
   else
-    local args=()
-    mapfile -t args < <(split_args "$vargs")
-    args+=(-MAKEFLAGS "OPT_FAST=$cxx_opt" -MAKEFLAGS "OPT_SLOW=$cxx_opt")
+    local args=(-MAKEFLAGS "OPT_FAST=$opt_fast" -MAKEFLAGS "OPT_SLOW=$opt_slow") row=()
+    mapfile -t row < <(split_args "$vargs")
+    args+=("${row[@]}")
     [ "$coverage" = 1 ] && args+=(--coverage-line --coverage-user)
     timed "$dir/cpu" timeout -k 10 "$timeout" verilator --binary --timing --assert -Wall \
       --x-assign unique --x-initial unique --timescale 1ps/1ps -j "$build_jobs" \
