@@ -41,8 +41,8 @@ Unit tests
        after the last window read, frames of the previous event across the
        next trigger, an aborted event
    * - gbf_wgt
-     - ``wgt_16x16``, ``wgt_1x64``
-     - Weighting arithmetic and saturation, table errors, reset in traffic
+     - 135 of 135 (100%)
+     - 28 of 28 (100%)
    * - gbf_win
      - ``win_budget``, ``win_erasure_map``, ``win_dbe_overwrite``,
        ``win_commit_lag``, ``win_random``, ``win_reset`` and the depth and
@@ -51,8 +51,8 @@ Unit tests
        map modulo 2D/16, a double-bit error on a word being overwritten, the
        commit pointer with a lagging port, reset in traffic
    * - gbf_txd
-     - ``txd_transmit``, ``txd_gate``, ``txd_reset``
-     - Transmit delays for diverging, zone and compound origins, the issue
+     - 372 of 373 (99.7%)
+     - 67 of 68 (98.5%)
        gate, ``lo_pending``, reads done, busy and budget counts
    * - gbf_rxd
      - ``rxd_random_*``, ``rxd_nearfield_*``, ``rxd_l16_*``, ``rxd_deep_*``,
@@ -63,8 +63,8 @@ Unit tests
        at every offset of the aperture element walk, with an event that reads
        the aperture as soon as its rows are ready
    * - gbf_das
-     - ``das_random_*``, ``das_dbe_1x64``, ``das_hann_32x32``
-     - Sum, weight renormalization (the Hann near-field case), empty points,
+     - 803 of 804 (99.9%)
+     - 585 of 588 (99.5%)
        saturation, window double-bit records, erased and masked channels
    * - gbf_env
      - ``env_arith``, ``env_l1``, ``env_l16``, ``env_l128``, ``env_abort``,
@@ -393,12 +393,10 @@ way as a listed failing test. Its line gives the reason and the best figure.
 build/coverage/misses.txt lists every line, branch and cover point that was
 not hit.
 
-The table gives the figures of dv/coverage/report.py, the script of
-``make coverage``, over 118 passing tests of this revision: every unit test
-except ``cmp_rate`` and the slow ``scv_*`` unit tests, and of the top-level
-tests only ``siri_32x32``. The full ``make coverage`` over every test was not
-run on this revision, so the figures are lower bounds. gbf_top holds no
-procedural code and has no points.
+The table gives the figures of ``make coverage`` over the full ``make test``
+of this revision (commit ``77d1c38``, 208 of 209 simulation tests with data,
+``cmp_rate`` failing as a known issue). gbf_top holds no procedural code and
+has no points. Every cover point of dv/cover_points.list was hit.
 
 .. list-table::
    :header-rows: 1
@@ -407,11 +405,11 @@ procedural code and has no points.
      - Lines
      - Branches
    * - common
-     - 132 of 132 (100%)
-     - 70 of 70 (100%)
+     - 152 of 152 (100%)
+     - 80 of 80 (100%)
    * - gbf_cmp
-     - 773 of 800 (96.6%)
-     - 337 of 364 (92.6%)
+     - 803 of 832 (96.5%)
+     - 351 of 380 (92.4%)
    * - gbf_das
      - 803 of 804 (99.9%)
      - 585 of 588 (99.5%)
@@ -419,23 +417,23 @@ procedural code and has no points.
      - 252 of 252 (100%)
      - 94 of 94 (100%)
    * - gbf_hlth
-     - 424 of 433 (97.9%)
-     - 132 of 136 (97.1%)
+     - 427 of 432 (98.8%)
+     - 133 of 136 (97.8%)
    * - gbf_lnk
-     - 304 of 309 (98.4%)
-     - 98 of 102 (96.1%)
+     - 289 of 290 (99.7%)
+     - 91 of 92 (98.9%)
    * - gbf_reg
-     - 592 of 601 (98.5%)
-     - 252 of 258 (97.7%)
+     - 593 of 595 (99.7%)
+     - 248 of 249 (99.6%)
    * - gbf_rxd
      - 264 of 272 (97.1%)
      - 51 of 51 (100%)
    * - gbf_scv
-     - 412 of 416 (99.0%)
-     - 122 of 124 (98.4%)
+     - 402 of 402 (100%)
+     - 112 of 112 (100%)
    * - gbf_seq
-     - 478 of 495 (96.6%)
-     - 138 of 146 (94.5%)
+     - 489 of 495 (98.8%)
+     - 139 of 144 (96.5%)
    * - gbf_txd
      - 369 of 373 (98.9%)
      - 67 of 68 (98.5%)
@@ -443,11 +441,11 @@ procedural code and has no points.
      - 135 of 135 (100%)
      - 28 of 28 (100%)
    * - gbf_win
-     - 116 of 116 (100%)
+     - 124 of 124 (100%)
      - 29 of 30 (96.7%)
    * - Total
-     - 5054 of 5138 (98.4%)
-     - 2003 of 2059 (97.3%)
+     - 5105 of 5158 (99.0%)
+     - 2008 of 2052 (97.9%)
 
 Mutation testing
 ----------------
@@ -584,11 +582,11 @@ them all. Verilator records them with ``--coverage-user``. A point is hit when
 the merged coverage of the regression records it at least once, in any
 instance of its checker. The cover properties change no test's verdict.
 
-The column "Hit by" names the tests whose coverage data recorded the point.
-The data comes from a run of the tests named in the note below the table,
-each built with ``--coverage-user`` added to its Verilator arguments. A point
-that none of them hit is listed in dv/known_issues.list as ``cover:<label>``
-with its reason.
+The column "Hit by" names tests whose coverage data recorded the point, from
+the runs named in the note below the table or, for the points those runs
+missed, from the full ``make coverage`` of this revision, in which every point
+was hit. A point that no test hits is listed in dv/known_issues.list as
+``cover:<label>`` with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -598,7 +596,7 @@ with its reason.
      - Hit by
    * - ``cp_lnk_crc_first``: CRC failure record for the first frame of an event
      - gbf_lnk_chk
-     - not hit
+     - ``lnk_edge_faults_*``, ``link_edges_1x64``
    * - ``cp_lnk_crc_middle``: CRC failure record for a middle frame of an event
      - gbf_lnk_chk
      - ``faults_1x64``, ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64`` and 4 more
@@ -607,13 +605,13 @@ with its reason.
      - ``faults_1x64``, ``lnk_faults_16x16``, ``lnk_faults_1x64``
    * - ``cp_lnk_malformed_first``: malformed frame record for the first frame of an event
      - gbf_lnk_chk
-     - not hit
+     - ``lnk_edge_faults_*``, ``link_edges_1x64``
    * - ``cp_lnk_malformed_middle``: malformed frame record for a middle frame of an event
      - gbf_lnk_chk
      - ``faults_1x64``, ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64`` and 5 more
    * - ``cp_lnk_malformed_last``: malformed frame record for the last frame of an event
      - gbf_lnk_chk
-     - not hit
+     - ``lnk_edge_faults_*``, ``link_edges_1x64``
    * - ``cp_lnk_length_first``: wrong length record for the first frame of an event
      - gbf_lnk_chk
      - ``lnk_random_16x16``
@@ -622,16 +620,16 @@ with its reason.
      - ``lnk_faults_16x16``, ``lnk_faults_1x64``, ``lnk_random_16x16`` and 3 more
    * - ``cp_lnk_length_last``: wrong length record for the last frame of an event
      - gbf_lnk_chk
-     - not hit
+     - ``lnk_edge_faults_*``
    * - ``cp_lnk_gap_first``: sequence gap record for the first frame of an event
      - gbf_lnk_chk
-     - not hit
+     - ``lnk_edge_faults_*``, ``link_edges_1x64``
    * - ``cp_lnk_gap_middle``: sequence gap record for a middle frame of an event
      - gbf_lnk_chk
      - ``faults_1x64``, ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64`` and 6 more
    * - ``cp_lnk_gap_last``: sequence gap record for the last frame of an event
      - gbf_lnk_chk
-     - not hit
+     - ``lnk_edge_faults_*``
    * - ``cp_lnk_deadline_first``: missed deadline record for the first frame of an event
      - gbf_lnk_chk
      - ``cpd_retry_exhaust_1x64``, ``faults_1x64``, ``lnk_link_reset_16x16`` and 2 more
@@ -643,7 +641,7 @@ with its reason.
      - ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64``, ``lnk_link_reset_16x16`` and 1 more
    * - ``cp_lnk_fifo_full``: port FIFO at its full depth of 32 entries
      - gbf_lnk_chk
-     - not hit
+     - ``lnk_fifo_full_*``
    * - ``cp_lnk_deadline_erase_last``: deadline erasing the last slot of a port
      - gbf_lnk_chk
      - ``lnk_after_reads_16x16``, ``lnk_after_reads_1x64``, ``lnk_link_reset_16x16`` and 1 more
@@ -673,40 +671,40 @@ with its reason.
      - ``das_dbe_1x64``, ``das_random_1x64``, ``das_random_8x8``
    * - ``cp_fault_wait_lnk``: link record waiting while every other source waits
      - gbf_reg_fault_chk
-     - not hit
+     - ``reg_all_sources``
    * - ``cp_fault_wait_win``: window record waiting while every other source waits
      - gbf_reg_fault_chk
-     - not hit
+     - ``reg_all_sources``
    * - ``cp_fault_wait_das``: delay-and-sum record waiting while every other source waits
      - gbf_reg_fault_chk
-     - not hit
+     - ``reg_all_sources``
    * - ``cp_fault_wait_seq``: sequencer record waiting while every other source waits
      - gbf_reg_fault_chk
-     - not hit
+     - ``reg_all_sources``
    * - ``cp_fault_wait_cmp``: memory writer record waiting while every other source waits
      - gbf_reg_fault_chk
-     - not hit
+     - ``reg_all_sources``
    * - ``cp_fault_wait_crc``: table CRC record waiting while every other source waits
      - gbf_reg_fault_chk
-     - not hit
+     - ``reg_all_sources``
    * - ``cp_fault_wait_hlth``: health record waiting while every other source waits
      - gbf_reg_fault_chk
-     - not hit
+     - ``reg_all_sources``
    * - ``cp_fault_all_requests``: every record source requesting in one clock
      - gbf_reg_fault_chk
-     - not hit
+     - ``reg_all_sources``
    * - ``cp_fault_full_drop``: fault queue full and dropping a record
      - gbf_reg_fault_chk
      - ``reg_faults``
    * - ``cp_reg_reload_after_dbe``: table written after a double-bit error in it
      - gbf_reg_fault_chk
-     - not hit
+     - ``tbl_dbe_*_1x64``
    * - ``cp_core_access_after_reset``: host request in the first clock after a core reset
      - gbf_reg_chk
      - ``axi_decerr_1x64``, ``axi_slverr_1x64``, ``compound_1x64`` and 18 more
    * - ``cp_cmp_bursts_16``: 16 AXI4 write bursts outstanding
      - gbf_cmp_axi_chk
-     - not hit
+     - ``axi_writes_1x64``
    * - ``cp_cmp_write_hit``: chunk write held back by a write of its block still in flight
      - gbf_cmp_axi_chk
      - ``cmp_abort_retry``, ``cmp_backpressure``
@@ -718,7 +716,7 @@ with its reason.
      - ``cmp_slverr_mid_rmw``, ``cmp_slverr_middle_pass``
    * - ``cp_cmp_read_decerr``: DECERR on a read
      - gbf_cmp_chk
-     - not hit
+     - ``cpd_rd_decerr_1x64``
    * - ``cp_cmp_write_slverr_rmw``: SLVERR on a write while compound chunks are open
      - gbf_cmp_chk
      - ``cmp_abort_wdata``, ``cmp_slverr_middle_pass``, ``cpd_slverr_rmw_1x64``
@@ -733,13 +731,13 @@ with its reason.
      - ``cmp_retries``, ``compound_busy_1x64``, ``cpd_decerr_rmw_1x64`` and 1 more
    * - ``cp_cpd_max_one``: compound volume, maximum, one origin
      - gbf_cmp_chk
-     - not hit
+     - ``cpd_single_max_1x64``
    * - ``cp_cpd_max_five``: compound volume, maximum, five origins
      - gbf_cmp_chk
      - ``cmp_retries``
    * - ``cp_cpd_min_one``: compound volume, minimum, one origin
      - gbf_cmp_chk
-     - not hit
+     - ``cpd_single_min_1x64``
    * - ``cp_cpd_min_five``: compound volume, minimum, five origins
      - gbf_cmp_chk
      - ``cmp_retries``
