@@ -199,9 +199,7 @@ Top-level tests
        zone mode at 300. Each must write exactly one config record with the
        range bit, and no table record, stop, corrected table word or table
        interrupt may follow, because no table entry is read. Two volumes
-       then run bit for bit. The design reads the unwritten entries and stops
-       on a table double-bit error, so the test fails and is listed in
-       dv/known_issues.list
+       then run bit for bit
    * - ``lines128_reject_8x8``
      - A 128-line group with a span of 53, which breaks
        ``2 min(SPAN, SAMPLES) >= L``. The first ``START`` must write one
