@@ -12,7 +12,7 @@ waivers=dv/lint/waivers.vlt
 default_timeout=900
 build_timeout=${BUILD_TIMEOUT:-3600}
 coverage=${COVERAGE:-1}
-opt_fast=${CXX_OPT:--Os}
+opt_fast=${CXX_OPT:--O1}
 opt_slow=${CXX_OPT:--O0}
 pydeps=${PYDEPS:-$PWD/build/pydeps}
 
@@ -59,16 +59,22 @@ build_one() {
   if [ ! -f "$filelist" ]; then
     echo "missing file list $filelist" >"$dir/status"
   else
-    local args=(-MAKEFLAGS "OPT_FAST=$opt_fast" -MAKEFLAGS "OPT_SLOW=$opt_slow") row=()
+    local args=(-MAKEFLAGS "OPT_FAST=$opt_fast" -MAKEFLAGS "OPT_SLOW=$opt_slow") row=() item cover=$coverage
     mapfile -t row < <(split_args "$vargs")
-    args+=("${row[@]}")
-    [ "$coverage" = 1 ] && args+=(--coverage-line --coverage-user)
+    for item in "${row[@]}"; do
+      if [ "$item" = nocoverage ]; then cover=0; else args+=("$item"); fi
+    done
+    [ "$cover" = 1 ] && args+=(--coverage-line --coverage-user)
     timed "$dir/cpu" timeout -k 10 "$timeout" verilator --binary --timing --assert -Wall \
-      --x-assign unique --x-initial unique --timescale 1ps/1ps -j "$build_jobs" \
+      --x-assign unique --x-initial unique --timescale 1ps/1ps -j "$build_jobs" --output-groups 0 \
       --Mdir "$dir" -o sim --top-module "$top" "$waivers" -f "$filelist" "${args[@]}" \
       >"$dir/build.log" 2>&1 </dev/null
     status=$?
     if [ $status -eq 0 ] && [ -x "$dir/sim" ]; then
+      # Drop the generated C++, objects and precompiled headers, about 300 MB
+      # for a top-level build, so that a full run fits a small disk
+      [ "${KEEP_OBJECTS:-0}" = 1 ] || find "$dir" -mindepth 1 -maxdepth 1 ! -name sim ! -name build.log \
+        ! -name cpu -delete
       echo ok >"$dir/status"
     elif [ $status -eq 124 ] || [ $status -eq 137 ]; then
       echo "build timed out after $timeout s" >"$dir/status"
@@ -81,8 +87,8 @@ build_one() {
 
 # Run one test and leave its verdict in result
 run_one() {
-  local name=$1 dir="$out/$1" kind filelist top plusargs timeout key status reason start verdict
-  IFS=$'\t' read -r _ kind filelist top _ plusargs timeout key \
+  local name=$1 dir="$out/$1" kind filelist top vargs plusargs timeout key status reason start verdict
+  IFS=$'\t' read -r _ kind filelist top vargs plusargs timeout key \
     < <(awk -F '\t' -v name="$name" '$1 == name { print; exit }' "$out/plan.tsv")
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -106,7 +112,7 @@ run_one() {
       reason=$build_status
       [ -f "$out/obj/$key/build.log" ] && reason="$reason, see $out/obj/$key/build.log"
     else
-      [ "$coverage" = 1 ] && args+=("+verilator+coverage+file+$dir/coverage.dat")
+      [ "$coverage" = 1 ] && [[ ",$vargs," != *,nocoverage,* ]] && args+=("+verilator+coverage+file+$dir/coverage.dat")
       timed "$dir/cpu" timeout -k 10 "$timeout" "$out/obj/$key/sim" +verilator+rand+reset+2 \
         "+verilator+seed+${SEED:-1}" ${SEED:+"+seed=$SEED"} "+test=$name" "${args[@]}" \
         >"$dir/run.log" 2>&1 </dev/null

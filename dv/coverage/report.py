@@ -109,7 +109,16 @@ def main():
     shipped = [text for _, text in rows(args.file_list) if not text.startswith(("+", "-"))]
     exclusions = read_exclusions(args.exclusions)
     cover_points = [text.split(None, 1)[0] for _, text in rows(args.cover_points)]
-    tests = [text.split()[0] for _, text in rows(args.test_list) if text.split()[1] == "sv"]
+    tests = []
+    uncovered = []
+    for _, text in rows(args.test_list):
+        fields = text.split()
+        if fields[1] != "sv":
+            continue
+        if "nocoverage" in fields[4].split(","):
+            uncovered.append(fields[0])
+        else:
+            tests.append(fields[0])
     results = {}
     results_path = os.path.join(args.tests, "results.tsv")
     if os.path.isfile(results_path):
@@ -131,6 +140,8 @@ def main():
         else:
             failures.append(f"{name}: no coverage data ({results[name]})")
     print(f"coverage: {len(data)} of {len(tests)} simulation tests have coverage data")
+    if uncovered:
+        print(f"coverage: {len(uncovered)} tests are built without coverage (nocoverage in {args.test_list})")
     if not data:
         for text in failures[:10]:
             print(f"  FAIL coverage: {text}")
