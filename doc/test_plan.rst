@@ -351,7 +351,12 @@ Coverage
 
 Every testbench of ``make test`` is built with Verilator's
 ``--coverage-line`` and ``--coverage-user``, and every simulation test writes
-its own coverage file next to its log. ``make coverage`` merges these files
+its own coverage file next to its log. The exceptions are the rows whose
+Verilator arguments hold ``nocoverage``: the 16x16, 32x32 and window-depth
+builds, which run cases of the 1x64 and 8x8 builds at other sizes. Coverage
+makes the 8x8 top-level testbench take 1.7 times as long to build and
+``siri_8x8`` 1.8 times as long to run, so these builds run without it and
+their tests are not counted. ``make coverage`` merges these files
 with ``verilator_coverage`` and checks the result, so the suite runs once for
 both targets. Run ``make test`` on the whole list first, because a test that
 is missing from the last run fails ``make coverage``. Set ``COVERAGE=0`` to

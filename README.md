@@ -103,7 +103,8 @@ make ci
 
 It runs `make lint` (Verible formatting of every RTL file, then Verilator
 -Wall and slang on the 1024-channel and the 64-channel builds), `make test`
-(every test in dv/tests.list, built with line, branch and user coverage),
+(every test in dv/tests.list, built with line, branch and user coverage
+except the larger arrays and window depths, see below),
 `make coverage` (merges the coverage of that run and checks it against the
 targets and the cover points of dv/cover_points.list), `make elab` (Yosys
 elaboration checks), `make formal` and `make mutants` (the mutation table in
@@ -139,11 +140,16 @@ for the health tests that need them, 16x16 (4 ports) in `siri_16x16`,
 64 and 128 lines per group on 8x8. The shipped 32x32 build (16 ports) runs
 `siri_32x32` in `make test`, so every CI run builds and simulates it, and
 `compound_32x32`, `zone_32x32` and `lines64_32x32` in `make test-full`
-(dv/tests_full.list). The runner compiles the code of every testbench that
-runs each clock at `-Os` and the rest at `-O0` (`CXX_OPT` sets both), and the
-32x32 testbench wholly at `-O0`, because at `-Os` it builds for more than an
-hour. Every testbench build may take up to `BUILD_TIMEOUT` seconds (3600
-unless set) or the test's own timeout, whichever is longer.
+(dv/tests_full.list). The 16x16, 32x32 and window-depth builds repeat cases
+of the 1x64 and 8x8 builds at other sizes, so they are built without coverage
+(`nocoverage` in their rows), which nearly halves both their build and
+their run time. The runner compiles the code of every testbench that runs each clock
+at `-O1` and the rest at `-O0` (`CXX_OPT` sets both), and the 32x32
+testbench wholly at `-O0`. Verilator is told not to group its C++ files
+(`--output-groups 0`), because `-O1` or `-Os` on a few large grouped files
+takes several times longer than on the files one by one. After a build only
+the simulator is kept. Every testbench build may take up to `BUILD_TIMEOUT`
+seconds (3600 unless set) or the test's own timeout, whichever is longer.
 
 ## Measured results
 
