@@ -191,9 +191,10 @@ applies also to a burst of a dropped chunk.
 #. From then on, no chunk is opened and no AW is presented except the
    header's. An ``arvalid`` or ``awvalid`` that is already asserted stays
    asserted until its handshake.
-#. Every entry that is not writing is dropped. All W beats of every write
-   whose AW was presented are sent. Every R beat up to ``rlast`` and every B
-   response is taken.
+#. Every entry that is not writing is dropped, and so is every complete
+   chunk of the single-pass writer that waits for its AW. All W beats of every
+   write whose AW was presented are sent. Every R beat up to ``rlast`` and
+   every B response is taken.
 #. Voxels are dropped until the volume ends, which is when ``seq_vol_end`` has
    come and every started event has ended. An event ends at its last voxel,
    at its ``seq_evt_abort`` or at the first voxel of a later event. Line
@@ -510,6 +511,16 @@ chunk, as in the models) and a memory model with random latency.
      - Beats 9 to 15 are taken, no AW goes to that block afterwards, the fault
        record appears within 64 clocks, and the header is aborted and follows
        the last B. The next volume matches the model bit for bit.
+   * - cmp_read_error_queued
+     - ``N = 64``. ``awready`` is held low from the start of the middle or the
+       last pass, and one read of that pass returns SLVERR or DECERR on a
+       random beat 600 clocks after its AR, so merged chunks wait for their
+       AW. Four runs cover both responses in both passes.
+     - At least one chunk waits for its AW at the error. No AW but the
+       header's is presented after the error, one fault record of the
+       response's type appears within 64 clocks, every presented AW gets its
+       16 W beats and the header is aborted and follows the last B. The next
+       volume matches the model bit for bit.
 
 The following cases check the volume end and the rate. They use the same
 testbench and reference.

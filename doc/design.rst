@@ -228,6 +228,13 @@ voxel of a later event. It pulses
 ended by a later voxel drops its open chunks and writes a voxels-lost record,
 which waits in its own register behind the offered record and absorbs later
 ones, so that the unit never loses a record.
+Two engines write. The single-pass writer (gbf_cmp_wr and the burst unit
+gbf_cmp_axi) writes a single-pass volume and the header of every volume, and
+the compounding engine (gbf_cmp_cpd) writes the passes of a compound volume.
+The burst unit takes the compounding engine's error flag as its own, so after
+an error of either engine it kills every chunk that has not presented its AW.
+The record is written by the engine whose burst failed first, and the other
+writes none.
 It also presents each output byte on ``cmp_fin_*`` (at most one per clock, no
 ready) with its line group, nappe and line, as the byte is formed in a
 single-pass volume or in the last pass of a compound volume, including the

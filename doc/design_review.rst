@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. Every finding below was fixed in the plan and the specification,
-or is listed with the reason it is not fixed yet. Rows C1 to C14 are faults
+or is listed with the reason it is not fixed yet. Rows C1 to C15 are faults
 found later in the design itself, each with its failing case. The last column
 names the test that covers it. A row whose test is not written yet says so.
 
@@ -325,3 +325,16 @@ names the test that covers it. A row whose test is not written yet says so.
      - minor
      - ``m_axis_tlast`` is gated by ``m_axis_tvalid``.
      - ``make gate`` (the reset check from unknown values)
+   * - C15
+     - When the compounding engine saw the first AXI error of a volume,
+       gbf_cmp_axi neither wrote a record, which is correct, nor raised its
+       own error flag, so a complete chunk waiting for its AW would still have
+       been written. In a compound volume gbf_cmp_axi holds only the header,
+       so no such write was seen at the ports of gbf_cmp.
+     - minor
+     - gbf_cmp_axi kills every waiting chunk but the header from the clock in
+       which the compounding engine's flag rises, and raises its own flag in
+       the next clock without a record.
+     - ``cmp_axi_cpd_error`` (fails before the fix with an AW presented after
+       the error), ``make formal`` (``cmp.chunk``, no AW but the header's
+       after either flag), ``cmp_read_error_queued``

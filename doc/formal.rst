@@ -86,7 +86,7 @@ loaded well past its core count the same tasks took up to 146 s
      - 11 s
    * - cmp.chunk
      - Every accepted chunk gets one AW and 16 W beats, or is killed after an
-       error
+       error of either engine
      - smtbmc k-induction
      - unbounded (k = 4)
      - 2 s
@@ -269,21 +269,26 @@ chunk passes the AW stage exactly once, and that it then has either:
 
 * one AW with its own block, presented before its first W beat, followed by
   exactly 16 W beats of its slot with ``m_axi_wlast`` on the sixteenth; or
-* a kill, only while the volume's error flag is set and only for a chunk that
-  is not a header, with no W beat at all.
+* a kill, only while the unit's own error flag or the compounding pass's
+  error flag is set and only for a chunk that is not a header, with no W beat
+  at all.
 
-So every accepted chunk is written exactly once or the volume is aborted. The
-induction needs invariants on the ring pointers (``fill = w + used``,
-``fill = aw + wait_aw``), on where the followed chunk sits in the ring and on
-the W beat counter, which are checked as assertions in the same task.
+It also asserts that no chunk but a header has its AW presented for the first
+time in the clock after either flag was high. So every accepted chunk is
+written exactly once or the volume is aborted, and no chunk is written after
+an error of either engine. The induction needs invariants on the ring pointers
+(``fill = w + used``, ``fill = aw + wait_aw``), on where the followed chunk
+sits in the ring and on the W beat counter, which are checked as assertions in
+the same task.
 
 The drain task replaces the slave by an in-order memory that holds AWREADY and
 WREADY high and answers each burst in order after its WLAST, with at most one
 stall clock before each response and a free response code. The table hit is
 cut and left free, so any chunk may wait for any block, and the volume clear
 comes only while the unit is idle, as gbf_cmp sends the header only then. From
-the clock in which the error flag rises after an SLVERR or DECERR, every burst
-that was outstanding in that clock is answered within 70 clocks. New chunks
+the clock in which the unit's error flag rises, after its own SLVERR or DECERR
+or one clock after the compounding pass's error flag, every burst that was
+outstanding in that clock is answered within 70 clocks. New chunks
 may still close after the error. The induction uses a bound of the time left
 that falls by at least one in every clock: 17 clocks for each of those bursts
 still in the W stage less the beats already sent, plus 2, or 2 clocks for each

@@ -1442,6 +1442,14 @@ writer stops issuing, drains every outstanding response and drops voxels until
 the volume ends. The volume ends at the current event, its header is written
 with the aborted status, and the next volume starts normally.
 
+An error on a read of a compounding pass is handled exactly as one on a write.
+Only the first error of a volume writes a record, whichever burst it came on.
+A write whose AW was presented before the error is completed with all 16 W
+beats. Every other chunk is dropped and never written, also one that was
+complete and waiting for its AW. The buffer of an aborted volume therefore
+holds a mix of old data and the bursts that completed before the error, so you
+should use the header's status to decide whether to read it.
+
 Fault records
 -------------
 

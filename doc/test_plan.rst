@@ -86,18 +86,22 @@ Unit tests
        invalid
    * - gbf_cmp
      - ``cmp_volume``, ``cmp_abort_retry``, ``cmp_slverr``, ``cmp_decerr``,
-       ``cmp_backpressure``, ``cmp_reset``
+       ``cmp_backpressure``, ``cmp_reset``, ``cmp_axi_cpd_error``
      - Brick placement, 256-byte bursts, header order, aborted events and
-       retries, AXI errors with the drain and the next volume, backpressure
+       retries, AXI errors with the drain and the next volume, backpressure,
+       and gbf_cmp_axi alone killing every chunk without an AW when the
+       compounding engine's error flag rises, with AW or W held, in the
+       clock of its own SLVERR or DECERR and after it
    * - gbf_cmp compounding
      - ``cmp_operators``, ``cmp_retries`` and one test per case of
        doc/compounding_protocol.rst (``cmp_abort_wdata`` to
-       ``cmp_slverr_mid_rmw``), ``cmp_last_group_fails``,
+       ``cmp_read_error_queued``), ``cmp_last_group_fails``,
        ``cmp_slverr_middle_pass``, ``cmp_lost_voxels``,
        ``cmp_lost_voxel_record``, ``cmp_rate``
      - C = 1 to 25 with each operator, retries in any pass, every
        counterexample the protocol models found, SLVERR on a read beat in
-       mid read-modify-write, volume ends after a failed last group, an
+       mid read-modify-write, SLVERR and DECERR on a read while written
+       chunks wait for their AW, volume ends after a failed last group, an
        SLVERR in a middle pass and lost voxels with their records and the
        merge of records that wait, the voxel rate of every pass
    * - gbf_scv

@@ -642,7 +642,7 @@ bind gbf_cmp_axi gbf_cmp_axi_chk u_cmp_axi_chk (
     .aw_issue     (cmp_aw_issue),
     .aw_skip      (cmp_aw_skip),
     .w_kill_free  (cmp_w_kill_free),
-    .err          (cmp_err_r),
+    .err          (cmp_err_any),
     .tbl_valid    (cmp_tbl_valid),
     .tbl_addr     ({cmp_tbl_addr[15], cmp_tbl_addr[14], cmp_tbl_addr[13], cmp_tbl_addr[12],
                     cmp_tbl_addr[11], cmp_tbl_addr[10], cmp_tbl_addr[9], cmp_tbl_addr[8],

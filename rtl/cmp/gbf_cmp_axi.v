@@ -93,6 +93,7 @@ module gbf_cmp_axi (
   // B channel, error and record
   wire                  cmp_b_fire;
   wire                  cmp_b_error;
+  wire                  cmp_err_any;
   reg                   cmp_err_r;
   reg                   cmp_err_pulse_r;
   reg                   cmp_hdr_done_r;
@@ -118,8 +119,12 @@ module gbf_cmp_axi (
     end
   end
 
+  // Kill waiting chunks after an error of either engine. The compounding engine's
+  // flag is used as it comes, because the own flag follows it one clock later.
+  assign cmp_err_any = cmp_err_r || cmp_err_ext;
+
   // Present an AW only for a complete chunk whose block has no write in flight
-  assign cmp_aw_skip = (cmp_wait_aw != 3'd0) && cmp_err_r && !cmp_slot_hdr[cmp_aw_ptr];
+  assign cmp_aw_skip = (cmp_wait_aw != 3'd0) && cmp_err_any && !cmp_slot_hdr[cmp_aw_ptr];
   assign cmp_aw_issue = (cmp_wait_aw != 3'd0) && !cmp_aw_valid && !cmp_aw_skip &&
       cmp_tbl_has_free && !cmp_tbl_hit;
 
@@ -251,7 +256,7 @@ module gbf_cmp_axi (
     end
   end
 
-  // First error response of a volume: record it and stop issuing
+  // First error of a volume: stop issuing, and record it unless the compounding engine did
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_err_r <= 1'b0;
@@ -265,7 +270,9 @@ module gbf_cmp_axi (
       if (cmp_rec_ready) cmp_rec_valid_r <= 1'b0;
       if (cmp_vol_clear) begin
         cmp_err_r <= 1'b0;
-      end else if (cmp_b_error && !cmp_err_r && !cmp_err_ext) begin
+      end else if (cmp_err_ext) begin
+        cmp_err_r <= 1'b1;
+      end else if (cmp_b_error && !cmp_err_r) begin
         cmp_err_r <= 1'b1;
         cmp_err_pulse_r <= 1'b1;
         cmp_rec_valid_r <= 1'b1;

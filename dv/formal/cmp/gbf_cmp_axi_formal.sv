@@ -318,6 +318,9 @@ module gbf_cmp_axi_formal (
   wire        at_w = u_axi.cmp_w_ptr == track_slot;
   wire        beat = w_fire && u_axi.cmp_w_slot == track_slot;
   wire        aw_new = track == TRACK_W && m_axi_awvalid && !track_presented;
+  reg         past_any_err;
+
+  always @(posedge clk) past_any_err <= rst_n && (cmp_err || cmp_err_ext);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -363,8 +366,11 @@ module gbf_cmp_axi_formal (
 
       // One AW for the chunk, with its own block, or a kill after an error
       if (track != TRACK_AW) assert (!(at_aw && (u_axi.cmp_aw_issue || u_axi.cmp_aw_skip)));
-      if (track == TRACK_AW && at_aw && u_axi.cmp_aw_skip) assert (u_axi.cmp_err_r && !track_header);
+      if (track == TRACK_AW && at_aw && u_axi.cmp_aw_skip) assert ((u_axi.cmp_err_r || cmp_err_ext) && !track_header);
       if (aw_new) assert (m_axi_awaddr[31:8] == track_block);
+
+      // No AW but the header's after an error of either engine
+      if (aw_new && !track_header) assert (!past_any_err);
 
       // Sixteen W beats after the AW, WLAST on the last, none for a killed chunk
       if (track != TRACK_W) assert (!beat);

@@ -106,6 +106,8 @@ module tb_cmp_bfm (
   int b_slow_latency;
   int r_err_index;
   int r_err_beat;
+  bit [1:0] r_err_resp;
+  int r_err_delay;
   int r_hold_index;
   bit check_shape;
   bit check_after_err;
@@ -137,6 +139,7 @@ module tb_cmp_bfm (
   int outstanding;
   int err_cycle;
   bit [31:0] err_addr;
+  bit [1:0] err_resp;
   bit [31:0] hdr_addr;
   int hdr_aw_count;
   int hdr_b_cycle;
@@ -193,6 +196,8 @@ module tb_cmp_bfm (
     b_slow_latency = 0;
     r_err_index = -1;
     r_err_beat = 0;
+    r_err_resp = 2'b10;
+    r_err_delay = 0;
     r_hold_index = -1;
     check_shape = 0;
     check_after_err = 0;
@@ -296,10 +301,11 @@ module tb_cmp_bfm (
   endfunction
 
   // Note the first error response of the volume
-  task automatic note_error(bit [31:0] addr, string what);
+  task automatic note_error(bit [31:0] addr, bit [1:0] resp, string what);
     if (err_cycle < 0) begin
       err_cycle = cycle;
       err_addr  = addr;
+      err_resp  = resp;
       $display("[%0d] error response on %s at %08x with %0d bursts outstanding", cycle, what, addr,
                outstanding);
     end
@@ -388,7 +394,7 @@ module tb_cmp_bfm (
         if (b_cur.resp == 2'b00) begin
           for (int i = 0; i < 256; i++) mem[b_cur.addr+i] = b_cur.data[i];
         end else begin
-          note_error(b_cur.addr, $sformatf("B of burst %0d", b_cur.index));
+          note_error(b_cur.addr, b_cur.resp, $sformatf("B of burst %0d", b_cur.index));
         end
         if (b_cur.addr == hdr_addr) hdr_b_cycle = cycle;
       end
@@ -411,7 +417,8 @@ module tb_cmp_bfm (
         r.id = m_axi_arid;
         r.addr = m_axi_araddr;
         r.index = ar_count;
-        r.due = cycle + random_in(r_lat_min, r_lat_max);
+        r.due = cycle + ((ar_count == r_err_index && r_err_delay > 0) ? r_err_delay :
+                         random_in(r_lat_min, r_lat_max));
         r.beat = 0;
         ar_count++;
         ar_blocks.push_back(m_axi_araddr);
@@ -426,7 +433,7 @@ module tb_cmp_bfm (
           r_hold_seen  = 1;
         end
         if (m_axi_rresp != 2'b00) begin
-          note_error(rjobs[r_cur].addr, $sformatf("R beat %0d of read %0d", rjobs[r_cur].beat,
+          note_error(rjobs[r_cur].addr, m_axi_rresp, $sformatf("R beat %0d of read %0d", rjobs[r_cur].beat,
                                                   rjobs[r_cur].index));
         end
         if (rjobs[r_cur].index == r_hold_index && rjobs[r_cur].beat == 15) begin
@@ -443,7 +450,7 @@ module tb_cmp_bfm (
           r_busy = 1;
           m_axi_rid <= rjobs[k].id;
           m_axi_rdata <= read_beat(rjobs[k].addr + 32'(rjobs[k].beat * 16));
-          m_axi_rresp <= (rjobs[k].index == r_err_index && rjobs[k].beat == r_err_beat) ? 2'b10 : 2'b00;
+          m_axi_rresp <= (rjobs[k].index == r_err_index && rjobs[k].beat == r_err_beat) ? r_err_resp : 2'b00;
           m_axi_rlast <= rjobs[k].beat == 15;
         end
       end

@@ -651,7 +651,9 @@ module tb_cmp_cpd;
     int limit;
     if (u_bfm.axi_err_pulses != 1) fail($sformatf("%0d cmp_axi_err pulses", u_bfm.axi_err_pulses));
     if (u_bfm.rec_count != 1) fail($sformatf("%0d fault records", u_bfm.rec_count));
-    if (u_bfm.rec_last[43:36] != 8'h40) fail($sformatf("record type %02x", u_bfm.rec_last[43:36]));
+    if (u_bfm.rec_last[43:36] != (u_bfm.err_resp[0] ? 8'h41 : 8'h40)) begin
+      fail($sformatf("record type %02x for response %0d", u_bfm.rec_last[43:36], u_bfm.err_resp));
+    end
     if (u_bfm.rec_last[15:0] != u_bfm.err_addr[23:8]) fail($sformatf("record detail %04x, address %08x",
                                                           u_bfm.rec_last[15:0], u_bfm.err_addr));
     limit = u_bfm.rec_cycle - u_bfm.err_cycle;
@@ -825,6 +827,15 @@ module tb_cmp_cpd;
       run_volume(v++, 3, 2'(variant % 3), 3);
     end
   endtask
+
+  // Chunks waiting for their AW when the compounding engine sees its first error
+  int queued_at_err;
+
+  always @(posedge clk) begin
+    if (u_cmp.u_cpd.cpd_err_now && !u_cmp.u_cpd.cpd_err_r && queued_at_err < 0) begin
+      queued_at_err = int'(u_cmp.u_cpd.cpd_wq_count);
+    end
+  end
 
   // Records as the register file takes them
   logic [43:0] taken_records[$];
@@ -1102,6 +1113,22 @@ module tb_cmp_cpd;
         u_bfm.r_err_beat = 8;
         run_event(5, 1, aborted);
       end
+      "read_error_queued": begin
+        run_event(5, 0, aborted);
+        if (volume % 4 == 2) run_event(5, 1, aborted);
+        u_bfm.r_err_index = u_bfm.ar_count + urand(3, 6);
+        u_bfm.r_err_delay = 600;
+        u_bfm.r_err_beat = urand(0, 15);
+        u_bfm.r_err_resp = (volume % 8 < 4) ? 2'b10 : 2'b11;
+        u_bfm.aw_hold_until = cycle + 100_000;
+        u_bfm.check_after_err = 1;
+        queued_at_err = -1;
+        run_event(5, (volume % 4 == 2) ? 2 : 1, aborted);
+        u_bfm.aw_hold_until = 0;
+        u_bfm.r_err_delay = 0;
+        $display("[%0d] %0d chunks waited for their AW at the read error", cycle, queued_at_err);
+        if (queued_at_err <= 0) fail("no chunk waited for its AW at the read error");
+      end
       default: fail({"unknown case ", name});
     endcase
     clocks(urand(0, 4));
@@ -1115,12 +1142,13 @@ module tb_cmp_cpd;
     set_traffic(70, 70, 60, 2, 80, 5, 80);
     if (name == "last_pass_table_full" || name == "abort_during_issue") set_shape(16, 64);
     else set_shape(16, 8);
-    runs = (name == "abort_at_rlast") ? 7 : 1;
+    if (name == "read_error_queued") set_shape(16, 64);
+    runs = (name == "abort_at_rlast") ? 7 : ((name == "read_error_queued") ? 4 : 1);
     for (int r = 0; r < runs; r++) begin
       r_hold_offset = r - 3;
       run_case(2 * r, name);
       u_bfm.r_hold_index = -1;
-      if (name == "abort_wdata" || name == "slverr_mid_rmw") begin
+      if (name == "abort_wdata" || name == "slverr_mid_rmw" || name == "read_error_queued") begin
         check_error_record();
         foreach (u_bfm.aw_after_err[i]) begin
           if (u_bfm.aw_after_err[i] == u_bfm.err_addr) fail($sformatf("AW to %08x after its read error", u_bfm.err_addr));
@@ -1129,6 +1157,7 @@ module tb_cmp_cpd;
         u_bfm.b_slow_index = -1;
         u_bfm.r_err_index = -1;
         u_bfm.w_hold_after_aw = -1;
+        u_bfm.check_after_err = 0;
       end
       set_traffic(70, 70, 60, 2, 80, 5, 80);
       run_volume(2 * r + 1, 3, 0, 1);

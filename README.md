@@ -203,7 +203,6 @@ cells and area including the macros and the buffers of the repair step):
 | Three 1024-channel top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` run with `make test-full`, because each runs for 4 to 10 minutes and CI would pass its time budget. They were last run, and passed bit for bit, on commit `30b229f`, and were not run on the RTL of this revision. |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | `cmp_rate` fails in the coverage build | The test fails on every seed tried when its testbench is built with coverage (pass 1 loses 6 clocks with a voxel offered) and passes with `COVERAGE=0`. The cause, in the testbench's sampling or in the simulator, is not found. It is listed in dv/known_issues.list, so `make test` reports it without failing. |
-| Memory writer after a read error | A reading of gbf_cmp_axi found that when the compounding pass flags a read error first, the AXI unit does not raise its own error flag, so record chunks that were already closed are still written instead of killed. Whether the specification wants them written is not settled, and no test checks it. |
 | Port FIFO overflow | The specification does not say what a port FIFO does when it overflows. The RTL drops the word, and the frame is then erased as a wrong length. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Model checks of invalid configurations | When a field is out of range, the RTL reads no table and checks no group size or zone, as the specification says. The model still checks group sizes when the tables are not valid and does not give the 12-clock check time of such a start. No test starts such a configuration. |
 | CI time | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. On this revision `make test` took 21,067 s of CPU time (3,575 s of wall time with 6 jobs on a machine shared with a synthesis run) and `make mutants` 2,948 s of CPU time (1,746 s with 3 jobs), so CI needs about 400 minutes of CPU time, and its wall time on a quiet 8-core machine was not measured. Testbenches at `-O0` build fast but run top-level tests more than 20 times slower, so the runner compiles the per-clock code at `-Os`. |
