@@ -66,10 +66,13 @@ module gbf_cmp_cpd (
   `include "gbf_formats.vh"
   `include "gbf_faults.vh"
 
-  localparam integer ENTRIES = 16;
-  localparam integer IDX_W = 4;
+  localparam integer IDX_W = `GBF_CMP_ENTRY_W;
+  localparam integer ENTRIES = 1 << IDX_W;
   localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
   localparam integer BEAT_W = 128;
+  localparam integer REC_W = GBF_REC_W;
+  localparam integer EVT_W = GBF_REC_EVT_W;
+  localparam integer LOST_W = GBF_REC_DETAIL_W;
 
   // Entry phases
   localparam [1:0] PH_READ = 2'd0;
@@ -163,13 +166,13 @@ module gbf_cmp_cpd (
   wire                  cpd_merge_take;
   wire                  cpd_head_ends_rec;
   wire                  cpd_close;
-  wire    [        7:0] cpd_close_id;
+  wire    [  EVT_W-1:0] cpd_close_id;
   wire                  cpd_end_now;
-  wire    [        7:0] cpd_end_id;
+  wire    [  EVT_W-1:0] cpd_end_id;
   reg                   cpd_closed_valid;
-  reg     [        7:0] cpd_closed_id;
+  reg     [  EVT_W-1:0] cpd_closed_id;
   wire                  cpd_gone_valid;
-  wire    [        7:0] cpd_gone_id;
+  wire    [  EVT_W-1:0] cpd_gone_id;
   reg                   cpd_cur_out_valid;
   reg     [  IDX_W-1:0] cpd_cur_out;
   // Buffer ports
@@ -198,20 +201,21 @@ module gbf_cmp_cpd (
   reg                   cpd_err_r;
   reg                   cpd_err_pulse_r;
   reg                   cpd_rec_valid_r;
-  reg     [       43:0] cpd_rec_data_r;
+  reg     [  REC_W-1:0] cpd_rec_data_r;
   wire    [  IDX_W-1:0] cpd_err_entry;
-  wire    [       43:0] cpd_err_word;
+  wire    [  REC_W-1:0] cpd_err_word;
   wire                  cpd_err_new;
   reg                   cpd_err_wait;
-  reg     [       43:0] cpd_err_wait_data;
+  reg     [  REC_W-1:0] cpd_err_wait_data;
 
   // Lost voxels
   wire                  cpd_lost_now;
   reg     [    IDX_W:0] cpd_lost_chunks;
-  wire    [       16:0] cpd_lost_sum;
+  wire    [   LOST_W:0] cpd_lost_sum;
   reg                   cpd_lost_wait;
-  reg     [        7:0] cpd_lost_id;
-  reg     [       15:0] cpd_lost_count;
+  reg     [  EVT_W-1:0] cpd_lost_id;
+  reg     [ LOST_W-1:0] cpd_lost_count;
+  wire    [ LOST_W-1:0] cpd_lost_detail;
   wire                  cpd_offer_free;
   wire                  cpd_offer_err;
   wire                  cpd_offer_lost;
@@ -352,7 +356,7 @@ module gbf_cmp_cpd (
       cpd_cur_out_valid <= 1'b0;
       cpd_cur_out <= {IDX_W{1'b0}};
       cpd_closed_valid <= 1'b0;
-      cpd_closed_id <= 8'd0;
+      cpd_closed_id <= {EVT_W{1'b0}};
     end else begin
       if (cpd_close) begin
         cpd_closed_valid <= 1'b1;
@@ -626,28 +630,30 @@ module gbf_cmp_cpd (
 
   // Offer the error record first. A lost-voxel record waits behind the offer,
   // and later ones merge into it, so that none is lost.
-  assign cpd_lost_sum   = {1'b0, cpd_lost_count} + {12'd0, cpd_lost_chunks};
+  assign cpd_lost_detail = {{(LOST_W - IDX_W - 1) {1'b0}}, cpd_lost_chunks};
+  assign cpd_lost_sum = {1'b0, cpd_lost_count} + {1'b0, cpd_lost_detail};
   assign cpd_offer_free = !cpd_rec_valid_r || cpd_rec_ready;
-  assign cpd_offer_err  = cpd_offer_free && (cpd_err_wait || cpd_err_new);
+  assign cpd_offer_err = cpd_offer_free && (cpd_err_wait || cpd_err_new);
   assign cpd_offer_lost = cpd_offer_free && !cpd_offer_err && (cpd_lost_wait || cpd_lost_now);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpd_rec_valid_r <= 1'b0;
-      cpd_rec_data_r <= 44'd0;
+      cpd_rec_data_r <= {REC_W{1'b0}};
       cpd_err_wait <= 1'b0;
-      cpd_err_wait_data <= 44'd0;
+      cpd_err_wait_data <= {REC_W{1'b0}};
       cpd_lost_wait <= 1'b0;
-      cpd_lost_id <= 8'd0;
-      cpd_lost_count <= 16'd0;
+      cpd_lost_id <= {EVT_W{1'b0}};
+      cpd_lost_count <= {LOST_W{1'b0}};
     end else begin
       if (cpd_offer_err) begin
         cpd_rec_valid_r <= 1'b1;
         cpd_rec_data_r  <= cpd_err_wait ? cpd_err_wait_data : cpd_err_word;
       end else if (cpd_offer_lost) begin
         cpd_rec_valid_r <= 1'b1;
-        cpd_rec_data_r <= cpd_lost_wait ? {GBF_FT_VOX_LOST, {GBF_REC_INDEX_W{1'b0}}, cpd_lost_id, cpd_lost_count} :
-            {GBF_FT_VOX_LOST, {GBF_REC_INDEX_W{1'b0}}, cpd_close_id, 11'd0, cpd_lost_chunks};
+        cpd_rec_data_r <= cpd_lost_wait ?
+            {GBF_FT_VOX_LOST, {GBF_REC_INDEX_W{1'b0}}, cpd_lost_id, cpd_lost_count} :
+            {GBF_FT_VOX_LOST, {GBF_REC_INDEX_W{1'b0}}, cpd_close_id, cpd_lost_detail};
       end else if (cpd_rec_ready) begin
         cpd_rec_valid_r <= 1'b0;
       end
@@ -663,11 +669,11 @@ module gbf_cmp_cpd (
       if (cpd_lost_now && (cpd_offer_lost ? cpd_lost_wait : !cpd_lost_wait)) begin
         cpd_lost_wait  <= 1'b1;
         cpd_lost_id    <= cpd_close_id;
-        cpd_lost_count <= {11'd0, cpd_lost_chunks};
+        cpd_lost_count <= cpd_lost_detail;
       end else if (cpd_offer_lost) begin
         cpd_lost_wait <= 1'b0;
       end else if (cpd_lost_now) begin
-        cpd_lost_count <= cpd_lost_sum[16] ? 16'hFFFF : cpd_lost_sum[15:0];
+        cpd_lost_count <= cpd_lost_sum[LOST_W] ? {LOST_W{1'b1}} : cpd_lost_sum[LOST_W-1:0];
       end
     end
   end
