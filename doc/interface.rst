@@ -871,11 +871,11 @@ compound volume its chunks (doc/compounding_protocol.rst) that are still
 reading or merging are then dropped, together with its voxels still in the
 merge stage, and the data of its line group is undefined. One voxels-lost
 record (type 0x42) gives the event ID and, in the detail, the number of chunks
-dropped. The chunks counted are the event's record chunks of
-64 voxels and, in the last pass, its output chunks of 256 voxels that were
-still reading or merging. Each of them holds an entry of the in-flight table,
-so one event drops at most 16. The header can still mark that line group
-valid, so the record is the only sign of the loss. A single-pass volume writes the voxels that came,
+dropped. The chunks counted are the event's record chunks of 64 voxels and, in
+the last pass, its output chunks of 256 voxels that were still reading or
+merging. Each of them holds an entry of the in-flight table, so one event drops
+at most 16. The header can still mark that line group valid, so the record is
+the only sign of the loss. A single-pass volume writes the voxels that came,
 drops no chunk and writes no record.
 
 Compounding records
