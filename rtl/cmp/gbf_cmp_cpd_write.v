@@ -32,8 +32,8 @@ module gbf_cmp_cpd_write (
     output wire [         `GBF_CMP_ENTRY_W-1:0] cpd_wq_head,
     output wire                                 cpd_wq_skip,
     output wire                                 cpd_aw_issue,
-    output reg  [           `GBF_CMP_ENTRY_W:0] cpd_wq_count,
-    output reg  [           `GBF_CMP_ENTRY_W:0] cpd_wf_count,
+    output wire [           `GBF_CMP_ENTRY_W:0] cpd_wq_count,
+    output wire [           `GBF_CMP_ENTRY_W:0] cpd_wf_count,
     output reg                                  cpd_src_valid,
     output reg  [         `GBF_CMP_ENTRY_W-1:0] cpd_src_entry,
     output reg  [          `GBF_CMP_BEAT_W-1:0] cpd_src_beat,
@@ -52,29 +52,23 @@ module gbf_cmp_cpd_write (
   localparam [3:0] LAST_BEAT = 4'd15;
 
   // Buffer ports
-  reg                  cpd_buf_rd_en;
-  reg     [       7:0] cpd_buf_rd_addr;
-  reg                  cpd_buf_wr_en;
-  reg     [       7:0] cpd_buf_wr_addr;
-  reg     [BEAT_W-1:0] cpd_buf_wr_data;
+  reg               cpd_buf_rd_en;
+  reg  [       7:0] cpd_buf_rd_addr;
+  reg               cpd_buf_wr_en;
+  reg  [       7:0] cpd_buf_wr_addr;
+  reg  [BEAT_W-1:0] cpd_buf_wr_data;
 
   // Chunks waiting for their AW, then for their W beats
-  reg     [ IDX_W-1:0] cpd_wq          [0:ENTRIES-1];
-  reg     [ IDX_W-1:0] cpd_wq_rd;
-  reg     [ IDX_W-1:0] cpd_wq_wr;
-  reg     [ IDX_W-1:0] cpd_wf          [0:ENTRIES-1];
-  reg     [ IDX_W-1:0] cpd_wf_rd;
-  reg     [ IDX_W-1:0] cpd_wf_wr;
+  wire              cpd_wq_pop;
+  wire [ IDX_W-1:0] cpd_wf_head;
 
   // W stage
-  reg                  cpd_w_fresh;
-  reg                  cpd_w_keep;
-  reg     [BEAT_W-1:0] cpd_w_hold;
-  wire                 cpd_w_fire;
-  wire                 cpd_w_fetch;
-  wire                 cpd_src_load;
-
-  integer              entry;
+  reg               cpd_w_fresh;
+  reg               cpd_w_keep;
+  reg  [BEAT_W-1:0] cpd_w_hold;
+  wire              cpd_w_fire;
+  wire              cpd_w_fetch;
+  wire              cpd_src_load;
 
   // The merge reads once per beat and goes first, and W beats take the other clocks
   always @(*) begin
@@ -117,39 +111,35 @@ module gbf_cmp_cpd_write (
   // Write queue, AW and W
   assign cpd_wq_push = cpd_mrg_rec_done || cpd_mrg_out_done;
   assign cpd_wq_push_idx = cpd_mrg_rec_done ? cpd_mrg_rec_entry : cpd_mrg_out_entry;
-  assign cpd_wq_head = cpd_wq[cpd_wq_rd];
   assign cpd_wq_skip = (cpd_wq_count != 0) && cpd_tbl_drop[cpd_wq_head];
+  assign cpd_wq_pop = cpd_wq_skip || cpd_aw_issue;
 
   // AW only with the chunk's data complete, and none after an AXI error
   assign cpd_aw_issue = (cpd_wq_count != 0) && !cpd_wq_skip && !cpd_err && !cpd_err_now &&
       (!cpd_aw_valid || m_axi_awready);
 
+  // Write order. Each entry is queued at most once, so neither queue overflows.
+  gbf_fifo #(
+      .WIDTH (IDX_W),
+      .ADDR_W(IDX_W)
+  ) u_wq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (1'b0),
+      .wr_en  (cpd_wq_push),
+      .wr_data(cpd_wq_push_idx),
+      .rd_en  (cpd_wq_pop),
+      .rd_data(cpd_wq_head),
+      .level  (cpd_wq_count)
+  );
+
+  // AW held until the handshake
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpd_wq_rd <= {IDX_W{1'b0}};
-      cpd_wq_wr <= {IDX_W{1'b0}};
-      cpd_wq_count <= {(IDX_W + 1) {1'b0}};
-      cpd_wf_rd <= {IDX_W{1'b0}};
-      cpd_wf_wr <= {IDX_W{1'b0}};
-      cpd_wf_count <= {(IDX_W + 1) {1'b0}};
       cpd_aw_valid <= 1'b0;
       cpd_aw_id <= {IDX_W{1'b0}};
       cpd_aw_block <= {BLOCK_W{1'b0}};
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        cpd_wq[entry] <= {IDX_W{1'b0}};
-        cpd_wf[entry] <= {IDX_W{1'b0}};
-      end
     end else begin
-      // Write order
-      if (cpd_wq_push) begin
-        cpd_wq[cpd_wq_wr] <= cpd_wq_push_idx;
-        cpd_wq_wr <= cpd_wq_wr + 1'b1;
-      end
-      if (cpd_wq_skip || cpd_aw_issue) cpd_wq_rd <= cpd_wq_rd + 1'b1;
-      cpd_wq_count <= cpd_wq_count + {{IDX_W{1'b0}}, cpd_wq_push} -
-          {{IDX_W{1'b0}}, cpd_wq_skip || cpd_aw_issue};
-
-      // AW held until the handshake
       if (cpd_aw_issue) begin
         cpd_aw_valid <= 1'b1;
         cpd_aw_id <= cpd_wq_head;
@@ -157,16 +147,23 @@ module gbf_cmp_cpd_write (
       end else if (m_axi_awready) begin
         cpd_aw_valid <= 1'b0;
       end
-
-      // W order follows the AW order
-      if (cpd_aw_issue) begin
-        cpd_wf[cpd_wf_wr] <= cpd_wq_head;
-        cpd_wf_wr <= cpd_wf_wr + 1'b1;
-      end
-      if (cpd_src_load) cpd_wf_rd <= cpd_wf_rd + 1'b1;
-      cpd_wf_count <= cpd_wf_count + {{IDX_W{1'b0}}, cpd_aw_issue} - {{IDX_W{1'b0}}, cpd_src_load};
     end
   end
+
+  // W order follows the AW order
+  gbf_fifo #(
+      .WIDTH (IDX_W),
+      .ADDR_W(IDX_W)
+  ) u_wf (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (1'b0),
+      .wr_en  (cpd_aw_issue),
+      .wr_data(cpd_wq_head),
+      .rd_en  (cpd_src_load),
+      .rd_data(cpd_wf_head),
+      .level  (cpd_wf_count)
+  );
 
   // W beats from the buffer, sent for every presented AW, also during a drain
   assign cpd_w_fire   = cpd_w_valid && m_axi_wready;
@@ -186,7 +183,7 @@ module gbf_cmp_cpd_write (
     end else begin
       if (cpd_src_load) begin
         cpd_src_valid <= 1'b1;
-        cpd_src_entry <= cpd_wf[cpd_wf_rd];
+        cpd_src_entry <= cpd_wf_head;
         cpd_src_beat  <= 4'd0;
       end else if (cpd_w_fetch) begin
         cpd_src_beat <= cpd_src_beat + 4'd1;
