@@ -871,7 +871,10 @@ compound volume its chunks (doc/compounding_protocol.rst) that are still
 reading or merging are then dropped, together with its voxels still in the
 merge stage, and the data of its line group is undefined. One voxels-lost
 record (type 0x42) gives the event ID and, in the detail, the number of chunks
-dropped. The header can still mark that line group valid, so the record is
+dropped. The chunks counted are the event's record chunks of 64 voxels and, in
+the last pass, its output chunks of 256 voxels that were still reading or
+merging. Each of them holds an entry of the in-flight table, so one event drops
+at most 16. The header can still mark that line group valid, so the record is
 the only sign of the loss. A single-pass volume writes the voxels that came,
 drops no chunk and writes no record.
 
@@ -1441,6 +1444,14 @@ An SLVERR or DECERR on the AXI4 master writes a record at once. The memory
 writer stops issuing, drains every outstanding response and drops voxels until
 the volume ends. The volume ends at the current event, its header is written
 with the aborted status, and the next volume starts normally.
+
+An error on a read of a compounding pass is handled exactly as one on a write.
+Only the first error of a volume writes a record, whichever burst it came on.
+A write whose AW was presented before the error is completed with all 16 W
+beats. Every other chunk is dropped and never written, also one that was
+complete and waiting for its AW. The buffer of an aborted volume therefore
+holds a mix of old data and the bursts that completed before the error, so you
+should use the header's status to decide whether to read it.
 
 Fault records
 -------------
