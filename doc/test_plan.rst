@@ -192,7 +192,9 @@ Top-level tests
        for each field of the range check, every one with a single value out
        of its range (``SPAN = D + 1`` also fails the window check). Each
        must write exactly the config record whose detail bits the model
-       predicts. Before ``EVENTS = 257`` the whole event table is loaded
+       predicts. ``STATUS`` is read as soon as the check time of the
+       specification has passed and must show the engine stopped with the
+       config error bit
    * - ``config_events_1x64``
      - Before the first volume, with only the two event table entries of the
        case ever written, ``START`` with ``EVENTS`` at 257, 511 and 0 and in
@@ -200,6 +202,27 @@ Top-level tests
        range bit, and no table record, stop, corrected table word or table
        interrupt may follow, because no table entry is read. Two volumes
        then run bit for bit
+   * - ``config_unread_1x64``
+     - Before the first volume, with only the two event and line group
+       entries of the case ever written, ``START`` with ``EVENTS = 256`` and
+       a field out of range, with ``2 SPAN < L``, and with the event or the
+       line group table not valid. The groups fail the group sizes (``L = 4``
+       against groups of 8 lines) or straddle the zones of zone mode, and
+       the record must still show only the range or the tables bit. ``STATUS``
+       must show the engine stopped within 12 clocks plus the read time,
+       where a table read of 256 entries would take 268. No table record,
+       stop, corrected table word or table interrupt may follow. Two starts
+       that do read the tables (nappe radius out of range, and zones that do
+       not fit) show the group sizes and the zones bit checked within
+       ``E + 12`` and ``E + 12 + 256 + 3G + sum(H)`` clocks. Two volumes then
+       run bit for bit
+   * - ``config_zone_time_1x64``
+     - In zone mode, before the first volume, a ``START`` whose zones pass
+       but whose ``STEP`` fails the issue check, one whose groups straddle
+       the zones of the 8x8 zone grid and one whose single event leaves half
+       the line grid uncovered. ``STATUS`` must show the engine running for
+       ``floor(T / 16)`` reads and stopped after ``ceil(T / 4)``, where
+       ``T = E + 12 + 256 + 3G + sum(H)``
    * - ``lines128_reject_8x8``
      - A 128-line group with a span of 53, which breaks
        ``2 min(SPAN, SAMPLES) >= L``. The first ``START`` must write one

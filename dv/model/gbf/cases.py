@@ -10,7 +10,7 @@ from . import beamform, echo, fixed, geometry, health, host, scv, volume
 from .geometry import MODES, OPERATORS, mm
 
 # EVENT and GROUP words are read by the checks at START, so no volume begins
-TABLES_READ_AT_START = (6, 7)
+TABLES_READ_AT_START = (geometry.TABLE_GROUP, geometry.TABLE_EVENT)
 
 DEFAULT_TIMING = {"trig_delay": 32, "frame_latency_max": 48, "link_clk_mhz": 340, "core_clk_mhz": 320,
                   "max_port_skew": 12}
@@ -424,7 +424,7 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             raise ValueError("rejects_first cannot be combined with table_dbe")
         early = []
         for change in spec.get("rejects", []):
-            reject_actions(setup, actions, early, change, fill=False)
+            reject_actions(setup, actions, early, change, fill=False, volumes_done=0)
             actions.read(regs["FAULT_STATUS"], len(early), 0xFFFF003F)
             actions.read(regs["TBL_SBE_COUNT"], 0)
             actions.read(regs["IRQ_STATUS"], 0, 1 << 4)
@@ -516,20 +516,12 @@ def reject_overrides(setup, change):
     return overrides
 
 
-def check_clocks(setup, fields):
-    """Clocks that the checks at START take, with the zone pass in zone mode."""
-    clocks = fields["events"] + 12
-    if fields["mode"] == geometry.MODES["zone"]:
-        groups = set(group for group, _ in setup.events[:fields["events"]])
-        clocks += 256 + 3 * len(groups) + sum(setup.groups[group][3] for group in groups)
-    return clocks
-
-
-def reject_actions(setup, actions, records, change, fill=True):
+def reject_actions(setup, actions, records, change, fill=True, volumes_done=None):
     """Write one configuration, START it, expect the config record of the model and restore the setup.
 
     Without fill, the event table keeps only the entries that the case loads. The checks must then
-    read no entry past them, which holds only when EVENTS is out of its range.
+    read no entry past them, which holds only when they read no table. volumes_done, when given, is
+    the volume count that STATUS must still show.
     """
     regs = host.REG
     overrides = reject_overrides(setup, change)
@@ -542,14 +534,17 @@ def reject_actions(setup, actions, records, change, fill=True):
         expected = sum(CHECK_NAMES[check] for check in change["expect"])
         if detail != expected:
             raise ValueError(f"reject {change} fails the checks {detail:#x}, not {expected:#x}")
-    log(f"gen: reject {change}, detail {detail:#x}")
+    fields = geometry.working_fields(setup, overrides)
+    read = geometry.tables_read(setup, fields, tables_valid)
+    clocks = geometry.check_clocks(setup, fields, tables_valid)
+    log(f"gen: reject {change}, detail {detail:#x}, tables {'read' if read else 'not read'}, "
+        f"checks of {clocks} clocks")
 
     # Fill the event table past EVENTS with copies of the last entry. The checks read EVENTS entries, and a
     # word that was never loaded can hold a double-bit error, which would stop the engine on a table fault.
-    fields = geometry.working_fields(setup, overrides)
-    if fill and fields["events"] > len(setup.events):
-        words = host.table_words(setup)[7]
-        actions.load_table(7, words + [words[-1]] * (256 - len(words)))
+    if fill and read and fields["events"] > len(setup.events):
+        words = host.table_words(setup)[geometry.TABLE_EVENT]
+        actions.load_table(geometry.TABLE_EVENT, words + [words[-1]] * (256 - len(words)))
         actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
 
     # Write the failing values and start
@@ -560,10 +555,22 @@ def reject_actions(setup, actions, records, change, fill=True):
         actions.read(regs["TBL_VALID"], tables_valid, 0xFF)
     actions.write(regs["CTRL"], host.CTRL_START)
 
-    # Wait out the checks, with a margin for invalid event counts
-    actions.delay(32 + check_clocks(setup, fields) // 2)
-    actions.read(regs["STATUS"], 1 << 2, 0x1F)
+    # Read STATUS while long checks run and as soon as the checks must have ended. A read takes four
+    # clocks at least, three to its data and one to the next address, so these reads cover the check
+    # time. With running, the engine must show running for T / 16 reads, of 16 clocks at most each.
+    reads = -(-clocks // 4)
+    held = clocks // 16 if change.get("running") else int(clocks >= 64)
+    for _ in range(held):
+        actions.read(regs["STATUS"], 1, 0x1)
+    actions.delay(reads - held)
+    if volumes_done is None:
+        actions.read(regs["STATUS"], 1 << 2, 0x1F)
+    else:
+        actions.read(regs["STATUS"], (volumes_done << 16) | (1 << 2), 0xFFFF001F)
     records.append(volume.record(fixed.FT_CONFIG, None, 0, None, None, detail))
+
+    # Give the record its 64 clocks to reach the queue
+    actions.delay(16)
 
     # Restore the working values
     shadow = dict(host.shadow_values(setup))
@@ -593,7 +600,7 @@ def generate_rejected(setup, spec, name, outdir, detail, timing):
     actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
     actions.shadow(setup)
     actions.write(regs["CTRL"], host.CTRL_START)
-    actions.delay(32 + check_clocks(setup, geometry.working_fields(setup)) // 2)
+    actions.delay(32 + geometry.check_clocks(setup, geometry.working_fields(setup)) // 2)
     actions.read(regs["STATUS"], 1 << 2, 0xFFFF001F)
     actions.wait_stopped()
     actions.read(regs["FAULT_STATUS"], 1, 0xFFFF003F)

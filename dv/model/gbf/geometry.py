@@ -15,6 +15,8 @@ SAMPLE_MM = SOUND_SPEED / SAMPLE_RATE * 1e3
 MODES = {"siri": 0, "zone": 1, "compound": 2}
 OPERATORS = {"avg": 0, "max": 1, "min": 2}
 ZONE_GRIDS = {2: 0, 4: 1, 8: 2}
+TABLE_GROUP = 6
+TABLE_EVENT = 7
 
 
 def mm(value):
@@ -289,9 +291,9 @@ def used_groups(setup, events):
     return sorted(set(group for group, _ in setup.events[:events]))
 
 
-def range_ok(setup, fields):
-    """Range check ("Operation", the table of fields with invalid values)."""
-    valid = [
+def fields_valid(setup, fields):
+    """Every field of the table of fields with invalid values holds a valid value ("Operation")."""
+    return all([
         fields["mode"] <= 2 and fields["operator"] <= 2 and fields["zone_code"] <= 2,
         1 <= fields["passes"] <= 25,
         1 <= fields["events"] <= 256,
@@ -305,10 +307,32 @@ def range_ok(setup, fields):
         fields["trig_timeout"] >= 1 and fields["evt_timeout"] >= 1,
         1 <= fields["grid_az"] <= 64 and 1 <= fields["grid_el"] <= 64,
         fields["plane_el"] < fields["grid_el"] and fields["plane_az"] < fields["grid_az"],
+    ])
+
+
+def lines_fit_span(fields):
+    return 2 * min(fields["span"], fields["samples"]) >= fields["lines"]
+
+
+def tables_read(setup, fields, tables_valid=0xFF):
+    """Whether the checks at START read the event and line group tables ("Operation").
+
+    They are read only when both tables have their valid flag, every field
+    holds a valid value and 2 min(SPAN, SAMPLES) >= L. The nappe radius rule
+    does not take part.
+    """
+    both = (1 << TABLE_GROUP) | (1 << TABLE_EVENT)
+    return tables_valid & both == both and fields_valid(setup, fields) and lines_fit_span(fields)
+
+
+def range_ok(setup, fields, read=True):
+    """Range check ("Operation"), with the group sizes only when the tables are read."""
+    valid = [
+        fields_valid(setup, fields),
         fields["r0"] + (fields["nappes"] - 1) * fields["dr"] < 1 << 16,
-        2 * min(fields["span"], fields["samples"]) >= fields["lines"],
+        lines_fit_span(fields),
     ]
-    if 1 <= fields["events"] <= 256:
+    if read:
         for group in used_groups(setup, fields["events"]):
             _, _, width, height = setup.groups[group]
             valid.append(width * height == fields["lines"])
@@ -338,12 +362,11 @@ def check_config(setup, tables_valid=0xFF, overrides=None):
     """Detail bits of the config record that START writes, 0 when every check passes ("Operation").
 
     overrides maps register names to the values written in place of those of
-    the Setup. The zones check is made only for zone mode with a valid zone
-    grid, 1 to 256 events and a grid of 1 to 64 lines each way, because the
-    specification gives no zones for other values and the range check already
-    fails there.
+    the Setup. The group sizes and the zones are checked only when the
+    tables are read, so a START that reads no table never sets the zones bit.
     """
     fields = working_fields(setup, overrides)
+    read = tables_read(setup, fields, tables_valid)
     detail = 0
 
     # Issue and window budgets
@@ -353,14 +376,27 @@ def check_config(setup, tables_valid=0xFF, overrides=None):
         detail |= fixed.CE_WINDOW
 
     # Zones
-    zoned = (fields["mode"] == MODES["zone"] and fields["zone_code"] <= 2 and 1 <= fields["events"] <= 256
-             and 1 <= fields["grid_az"] <= 64 and 1 <= fields["grid_el"] <= 64)
-    if zoned and not zones_ok(setup, fields):
+    if read and fields["mode"] == MODES["zone"] and not zones_ok(setup, fields):
         detail |= fixed.CE_ZONES
 
     # Tables and field ranges
     if tables_valid & 0xFF != 0xFF:
         detail |= fixed.CE_TABLES
-    if not range_ok(setup, fields):
+    if not range_ok(setup, fields, read):
         detail |= fixed.CE_RANGE
     return detail
+
+
+def check_clocks(setup, fields, tables_valid=0xFF):
+    """Clocks from START to the end of the checks ("Operation").
+
+    E + 12 for E events when the tables are read, with the zone pass in zone
+    mode, and 12 at most when they are not.
+    """
+    if not tables_read(setup, fields, tables_valid):
+        return 12
+    clocks = fields["events"] + 12
+    if fields["mode"] == MODES["zone"]:
+        groups = set(used_groups(setup, fields["events"]))
+        clocks += 256 + 3 * len(groups) + sum(setup.groups[group][3] for group in groups)
+    return clocks

@@ -205,7 +205,7 @@ cells and area including the macros and the buffers of the repair step):
 | `cmp_rate` fails in the coverage build | The test fails on every seed tried when its testbench is built with coverage (pass 1 loses 6 clocks with a voxel offered) and passes with `COVERAGE=0`. The cause, in the testbench's sampling or in the simulator, is not found. It is listed in dv/known_issues.list, so `make test` reports it without failing. |
 | Memory writer after a read error | A reading of gbf_cmp_axi found that when the compounding pass flags a read error first, the AXI unit does not raise its own error flag, so record chunks that were already closed are still written instead of killed. Whether the specification wants them written is not settled, and no test checks it. |
 | Port FIFO overflow | The specification does not say what a port FIFO does when it overflows. The RTL drops the word, and the frame is then erased as a wrong length. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
-| Model checks of invalid configurations | When a field is out of range, the RTL reads no table and checks no group size or zone, as the specification says. The model still checks group sizes when the tables are not valid and does not give the 12-clock check time of such a start. No test starts such a configuration. |
+| Zone check time | In zone mode, a `START` whose groups fail the zones check (a group that straddles a zone, or a grid that the groups do not cover) clears `STATUS.running` about 14 clocks after `START`, where the specification gives `E + 12 + 256 + 3G + sum(H)` clocks (278 and 273 in `config_zone_time_1x64`). The record and its detail bits are right, and a `START` whose zones pass takes the full time. `config_zone_time_1x64` is listed in dv/known_issues.list. |
 | CI time | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. On this revision `make test` took 21,067 s of CPU time (3,575 s of wall time with 6 jobs on a machine shared with a synthesis run) and `make mutants` 2,948 s of CPU time (1,746 s with 3 jobs), so CI needs about 400 minutes of CPU time, and its wall time on a quiet 8-core machine was not measured. Testbenches at `-O0` build fast but run top-level tests more than 20 times slower, so the runner compiles the per-clock code at `-Os`. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
