@@ -197,6 +197,17 @@ and its trailer, including a new header before the trailer. A control word of
 another type is malformed. Payload words outside a frame are dropped and
 counted.
 
+The payload words of each port cross to the core clock through a FIFO of 32
+words, and ``LINK_FIFO_HWM`` gives its high-water mark. The FIFO fills when a
+port delivers payload words faster than the core takes them for long enough,
+for example in a burst on a link clock above its nominal rate. A payload word
+that arrives while the FIFO is full is dropped. A frame sent with a good CRC
+that loses payload words this way has the wrong length. It is erased with a
+wrong-length record and counted in ``LINK_ERASED``, like any other frame of
+the wrong length. The overflow has no record or counter of its own, and
+``LINK_FIFO_HWM`` reads 32 after it. The frames that follow are handled
+normally.
+
 Frame handling
 --------------
 

@@ -242,6 +242,16 @@ Top-level tests
        frame of an event, a lost frame just before the last one, and the
        only port silent from frame 130. Each record within 64 clocks, the
        link counters, every volume bit for bit
+   * - ``link_overflow_1x64``
+     - The only port sends the header and payload of a frame on consecutive
+       clocks of a link clock at twice its nominal rate, and the trailer 64
+       link clocks later. The 32-word port FIFO must then drop 16 payload
+       words at least, a bound that the testbench works out from the core
+       clocks of the burst and checks. Bursts in the first frame, in two
+       frames in a row, in the last frame and just before a CRC failure.
+       Each must give a wrong-length record within 64 clocks, and the link
+       counters, ``LINK_FIFO_HWM`` at 32 and every volume bit for bit show
+       that the frames after it are verified
    * - ``queue_full_1x64``
      - 48 CRC failures over two volumes with no pop until the end. The first
        32 records are queued, the other 16 are counted in ``FAULT_STATUS``

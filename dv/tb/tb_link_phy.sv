@@ -20,6 +20,9 @@ module tb_link_phy #(
   localparam int FRAME_CLOCKS = 128;
   localparam int MAX_SAMPLES = 8192;
   localparam int DRAIN_CLOCKS = 24;
+  localparam int FIFO_WORDS = 32;
+  localparam int OVERFLOW_MIN = 16;
+  localparam int BURST_REST = 64;
 
   // Knobs
   int idle_max = 2;
@@ -158,6 +161,42 @@ module tb_link_phy #(
     frames_sent++;
   endtask
 
+  // Send the header and payload on consecutive clocks at twice the link rate, so the port FIFO
+  // overflows, then the trailer once the FIFO has drained. A FIFO of 32 words that gives up one
+  // word per core clock at most must drop the payload words counted in dropped_min.
+  task automatic send_burst(bit [111:0] words[$], int frame);
+    longint first_cycle;
+    int dropped_min;
+    link_fast = 1'b1;
+    first_cycle = core_cycle;
+    for (int index = 0; index < words.size() - 1; index++) begin
+      if (index > 0) @(posedge lnk_clk);
+      put(1'b1, index == 0, words[index]);
+    end
+    @(posedge lnk_clk);
+    link_fast = 1'b0;
+    put_idle();
+
+    // Check that the burst outruns the FIFO by a margin
+    dropped_min = PAYLOAD_WORDS - FIFO_WORDS - int'(core_cycle - first_cycle) - 1;
+    $display("[%0d] port %0d frame %0d: %0d words in %0d core clocks, at least %0d payload words dropped",
+             core_cycle, PORT, frame, words.size() - 1, core_cycle - first_cycle, dropped_min);
+    if (dropped_min < OVERFLOW_MIN)
+      error($sformatf("port %0d frame %0d: burst drops %0d words at least, fewer than %0d", PORT,
+                      frame, dropped_min, OVERFLOW_MIN));
+
+    // Rest, then close the frame
+    repeat (BURST_REST) begin
+      @(posedge lnk_clk);
+      put_idle();
+    end
+    @(posedge lnk_clk);
+    put(1'b1, 1'b1, words[words.size()-1]);
+    @(posedge lnk_clk);
+    put_idle();
+    frames_sent++;
+  endtask
+
   // Reset the link side in the idle gap after a frame, up to the clock before the next header
   task automatic gap_reset(real header_time, int count, int epoch);
     real drained;
@@ -249,7 +288,8 @@ module tb_link_phy #(
       build_frame(slot, frame, kind, words);
       if (gap_next)
         $display("[%0d] link reset released with the header of frame %0d", core_cycle, frame);
-      send_words(words, gap_next);
+      if (kind == LF_OVERFLOW && !gap_next) send_burst(words, frame);
+      else send_words(words, gap_next);
       gap_next = 1'b0;
 
       // Check the timing the expected results rely on
@@ -269,7 +309,7 @@ module tb_link_phy #(
         LF_MALFORMED:
         add_detection($sformatf("malformed_p%0d_f%0d", PORT, frame), 'h02, 'h02, PORT, frame,
                       core_cycle, 1'b1);
-        LF_SHORT, LF_LONG:
+        LF_SHORT, LF_LONG, LF_OVERFLOW:
         add_detection($sformatf("length_p%0d_f%0d", PORT, frame), 'h03, 'h03, PORT, frame,
                       core_cycle, 1'b1);
         default: ;

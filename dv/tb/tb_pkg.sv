@@ -11,7 +11,8 @@ package tb_pkg;
     LF_STALE,
     LF_SHORT,
     LF_LONG,
-    LF_STOP
+    LF_STOP,
+    LF_OVERFLOW
   } link_fault_kind_t;
 
   typedef struct {
@@ -124,6 +125,9 @@ package tb_pkg;
   int link_skew[int];
   real core_period = 3125.0;
   real link_period = 2942.0;
+
+  // Set while a PHY model runs the link clock at twice its rate
+  bit link_fast = 1'b0;
 
   // Host writes seen so far, and the working copy taken at START
   bit [31:0] shadow[int];

@@ -34,6 +34,8 @@ module tb_top;
   localparam int CORE_HIGH = 1563;
   localparam int LINK_LOW = 1470;
   localparam int LINK_HIGH = 1471;
+  localparam int FAST_LOW = 735;
+  localparam int FAST_HIGH = 736;
 
   // The longest event is 8192 samples, 65536 clocks
   localparam longint STALL_LIMIT = 200000;
@@ -357,8 +359,10 @@ module tb_top;
     #($urandom_range(1, LINK_LOW + LINK_HIGH));
     /* verilator lint_on ZERODLY */
     forever begin
-      #(LINK_LOW) lnk_clk = 1'b1;
-      #(LINK_HIGH) lnk_clk = 1'b0;
+      if (link_fast) #(FAST_LOW) lnk_clk = 1'b1;
+      else #(LINK_LOW) lnk_clk = 1'b1;
+      if (link_fast) #(FAST_HIGH) lnk_clk = 1'b0;
+      else #(LINK_HIGH) lnk_clk = 1'b0;
     end
   end
 
@@ -504,8 +508,11 @@ module tb_top;
           "short": link.kind = LF_SHORT;
           "long": link.kind = LF_LONG;
           "stop": link.kind = LF_STOP;
+          "overflow": link.kind = LF_OVERFLOW;
           default: fail_now($sformatf("faults.txt: unknown link fault %s", words[7]));
         endcase
+        if (link.kind == LF_OVERFLOW && ports != 1)
+          fail_now("faults.txt: an overflow speeds up the shared link clock, so it needs one port");
         link_faults.push_back(link);
       end else if (words.size() == 6 && words[0] == "TRIG" && words[5] == "lost") begin
         trig_fault_t trig;

@@ -254,6 +254,9 @@ def generate(case_path, outdir):
     # Walk the events, faults and records
     fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
     faults = volume.Faults.parse(fault_lines)
+    overflow_ports = {port for items in faults.link.values() for port, _, kind in items if kind == "overflow"}
+    if overflow_ports and setup.ports != 1:
+        raise ValueError("an overflow runs the shared link clock fast, so it needs a build with one port")
     monitor = health.Monitor(setup, spec, echoes, log) if health.enabled(spec) else None
     runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing, health=monitor)
     log(f"gen: {len(attempts)} event attempts, {len(records)} records")
@@ -338,7 +341,8 @@ def generate(case_path, outdir):
 
     # Write the host actions
     actions = host_actions(setup, spec, runs, attempts, counters, values, volumes, records,
-                           win_dbe=sum(win_dbe_reads), restart=restart, setups=setups, monitor=monitor)
+                           win_dbe=sum(win_dbe_reads), restart=restart, setups=setups, monitor=monitor,
+                           overflow_ports=overflow_ports)
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(actions.text())
     with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
@@ -394,7 +398,7 @@ def with_nappe(line, nappes):
 
 
 def host_actions(setup, spec, runs, attempts, counters, values, volumes, records, win_dbe=0, restart=None,
-                 setups=None, monitor=None):
+                 setups=None, monitor=None, overflow_ports=()):
     regs = host.REG
     actions = host.HostList()
     options = spec.get("host", {})
@@ -473,6 +477,8 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             actions.read(regs["LINK_DROPPED"], count.dropped)
             actions.read(regs["LINK_LATE"], count.late)
             actions.read(regs["LINK_ERASED"], count.erased)
+            if port in overflow_ports:
+                actions.read(regs["LINK_FIFO_HWM"], volume.PORT_FIFO_WORDS)
 
     if monitor:
         monitor.final_reads(actions, spec.get("health", {}).get("read_elements", []))

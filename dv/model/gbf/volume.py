@@ -6,8 +6,9 @@ import numpy as np
 
 from . import fixed
 
-LINK_KINDS = ("crc", "index", "drop", "malformed", "stale", "short", "long", "stop")
-ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "long": "03"}
+LINK_KINDS = ("crc", "index", "drop", "malformed", "stale", "short", "long", "stop", "overflow")
+ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "long": "03", "overflow": "03"}
+PORT_FIFO_WORDS = 32
 
 
 def record(kind, unit, index, event_id, volume, detail):

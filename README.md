@@ -35,11 +35,13 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
 ## Features
 
 - Link ports: header parsing, CRC-32, stripping of header and trailer on the
-  link side, one asynchronous FIFO per port, the expected-slot rule, absolute
-  frame deadlines, erasure of failed, missing and late slots, deskew by sample
-  index, per-port counters and fault records. A port keeps verifying, erasing
-  and counting an event's frames after its last window read, without writing
-  the window, until the next trigger, so every slot is counted once per event.
+  link side, one asynchronous FIFO of 32 words per port (a frame that loses
+  words to an overflow is erased as a wrong length), the expected-slot rule,
+  absolute frame deadlines, erasure of failed, missing and late slots, deskew
+  by sample index, per-port counters and fault records. A port keeps
+  verifying, erasing and counting an event's frames after its last window
+  read, without writing the window, until the next trigger, so every slot is
+  counted once per event.
 - Weighting by a 16-bit apodization per element and a time-gain table, with
   rounding and saturation to 18 bits.
 - The window: one SECDED-protected bank per channel of depth 256, 512 or 1024,
@@ -204,7 +206,7 @@ cells and area including the macros and the buffers of the repair step):
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | `cmp_rate` fails in the coverage build | The test fails on every seed tried when its testbench is built with coverage (pass 1 loses 6 clocks with a voxel offered) and passes with `COVERAGE=0`. The cause, in the testbench's sampling or in the simulator, is not found. It is listed in dv/known_issues.list, so `make test` reports it without failing. |
 | Memory writer after a read error | A reading of gbf_cmp_axi found that when the compounding pass flags a read error first, the AXI unit does not raise its own error flag, so record chunks that were already closed are still written instead of killed. Whether the specification wants them written is not settled, and no test checks it. |
-| Port FIFO overflow | The specification does not say what a port FIFO does when it overflows. The RTL drops the word, and the frame is then erased as a wrong length. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
+| Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Zone check time | In zone mode, a `START` whose groups fail the zones check (a group that straddles a zone, or a grid that the groups do not cover) clears `STATUS.running` about 14 clocks after `START`, where the specification gives `E + 12 + 256 + 3G + sum(H)` clocks (278 and 273 in `config_zone_time_1x64`). The record and its detail bits are right, and a `START` whose zones pass takes the full time. `config_zone_time_1x64` is listed in dv/known_issues.list. |
 | CI time | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. On this revision `make test` took 21,067 s of CPU time (3,575 s of wall time with 6 jobs on a machine shared with a synthesis run) and `make mutants` 2,948 s of CPU time (1,746 s with 3 jobs), so CI needs about 400 minutes of CPU time, and its wall time on a quiet 8-core machine was not measured. Testbenches at `-O0` build fast but run top-level tests more than 20 times slower, so the runner compiles the per-clock code at `-Os`. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
