@@ -306,7 +306,10 @@ names the test that covers it. A row whose test is not written yet says so.
        table read, and the zones bit stays clear.
      - ``seq_unloaded`` (double-bit errors planted past the loaded entries,
        ``EVENTS`` of 0, 257, 300 and 511), ``config_events_1x64`` (top level,
-       only two event entries ever written)
+       only two event entries ever written), ``config_unread_1x64`` (top
+       level, ``EVENTS = 256`` with a field out of range and groups that fail
+       the group sizes or the zones, and the engine stopped once 12 clocks
+       have passed)
    * - C13
      - A compounding event that a later event's voxel ended dropped its open
        chunks with no fault record, although that can happen only when

@@ -208,9 +208,10 @@ Top-level tests
        a field out of range, with ``2 SPAN < L``, and with the event or the
        line group table not valid. The groups fail the group sizes (``L = 4``
        against groups of 8 lines) or straddle the zones of zone mode, and
-       the record must still show only the range or the tables bit. ``STATUS``
-       must show the engine stopped within 12 clocks plus the read time,
-       where a table read of 256 entries would take 268. No table record,
+       the record must still show only the range or the tables bit. Read
+       after three other reads (12 clocks or more), ``STATUS`` must show the
+       engine stopped, where a table read of 256 entries would take 268
+       clocks. No table record,
        stop, corrected table word or table interrupt may follow. Two starts
        that do read the tables (nappe radius out of range, and zones that do
        not fit) show the group sizes and the zones bit checked within
