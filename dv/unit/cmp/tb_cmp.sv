@@ -724,12 +724,15 @@ module tb_cmp;
 
   task automatic scenario_reset();
     bit aborted;
+    int settle;
     set_traffic(60, 60, 30, 20, 200);
     set_shape(32, 40);
     run_volume(0, 2, 0, 0);
 
-    // Reset in the middle of the next volume's traffic
+    // Reset in the middle of the next volume's traffic. Draw the delay before the fork, because
+    // the branches wake at the same clock edge in an order that the simulator picks.
     set_traffic(60, 60, 30, 400, 900);
+    settle = urand(0, 20);
     fork
       begin
         cfg_events = 9'd4;
@@ -739,7 +742,7 @@ module tb_cmp;
       end
       begin
         wait (u_bfm.outstanding >= 3);
-        clocks(urand(0, 20));
+        clocks(settle);
       end
     join_any
     disable fork;
@@ -767,6 +770,7 @@ module tb_cmp;
     void'($urandom(seed));
     $display("tb_cmp: scenario %s, seed %0d", scenario, seed);
     u_bfm.set_defaults();
+    u_bfm.seed_random(seed);
     u_bfm.test_name = test_name;
     u_bfm.check_shape = 1;
     u_bfm.check_after_err = 1;

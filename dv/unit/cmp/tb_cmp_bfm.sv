@@ -158,8 +158,30 @@ module tb_cmp_bfm (
   int done_count;
   int done_cycle;
 
+  // Each clocked block draws from its own generator. $urandom is one stream shared by every
+  // process, and the simulator runs the blocks of a clock edge in an order that changes with
+  // the build (coverage), so the same seed would give another test.
+  int unsigned axi_random;
+  int unsigned vox_random;
+
+  function automatic int unsigned xorshift(int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  // Seed both generators from the test seed
+  task automatic seed_random(int unsigned test_seed);
+    axi_random = xorshift(test_seed ^ 32'h9e3779b9);
+    vox_random = xorshift(axi_random ^ 32'h85ebca6b);
+    if (axi_random == 0) axi_random = 1;
+    if (vox_random == 0) vox_random = 1;
+  endtask
+
   function automatic int random_in(int lo, int hi);
-    return lo + int'($urandom % (hi - lo + 1));
+    axi_random = xorshift(axi_random);
+    return lo + int'(axi_random % (hi - lo + 1));
   endfunction
 
   task automatic stop_test(string reason);
@@ -266,7 +288,7 @@ module tb_cmp_bfm (
       end
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom%candidates.size()];
+    return candidates[random_in(0, candidates.size() - 1)];
   endfunction
 
   // Pick a due read, oldest first within an ID, so that beats of different IDs interleave
@@ -285,13 +307,13 @@ module tb_cmp_bfm (
       end
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom%candidates.size()];
+    return candidates[random_in(0, candidates.size() - 1)];
   endfunction
 
   // Memory is sampled at each beat; a byte never written reads as random data
   function automatic bit [127:0] read_beat(bit [31:0] addr);
     bit [127:0] d;
-    for (int b = 0; b < 16; b++) d[b*8+:8] = mem.exists(addr + b) ? mem[addr+b] : 8'($urandom);
+    for (int b = 0; b < 16; b++) d[b*8+:8] = mem.exists(addr + b) ? mem[addr+b] : 8'(random_in(0, 255));
     return d;
   endfunction
 
@@ -485,7 +507,8 @@ module tb_cmp_bfm (
         env_vox_evt_id <= v.id;
         env_vox_last <= v.last;
       end
-      cmp_rec_ready <= !rec_hold && random_in(0, 3) != 0;
+      vox_random = xorshift(vox_random);
+      cmp_rec_ready <= !rec_hold && vox_random[1:0] != 2'd0;
       if (cmp_rec_valid && cmp_rec_ready) begin
         rec_count++;
         rec_last  = cmp_rec_data;

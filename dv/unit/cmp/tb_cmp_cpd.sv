@@ -241,6 +241,7 @@ module tb_cmp_cpd;
   int last_start;
 
   // Voxel rate per pass: takes, clocks offered before the first take and after it
+  bit trace_rate;
   int rate_takes[int];
   int rate_wait[int];
   int rate_lost[int];
@@ -339,9 +340,22 @@ module tb_cmp_cpd;
       end
       if (u_cmp.u_cpd.cpd_merge_take) rate_takes[k]++;
       else if (rate_takes[k] == 0) rate_wait[k]++;
-      else rate_lost[k]++;
+      else begin
+        rate_lost[k]++;
+        if (trace_rate) show_lost(k);
+      end
     end
   end
+
+  // Print the state of the merge in a clock that takes no offered voxel (+trace_rate)
+  task automatic show_lost(int pass);
+    int head;
+    head = int'(u_cmp.u_cpd.cpd_ord_head);
+    $display("[%0d] pass %0d byte %0d not taken: order count %0d head %0d phase %0d read busy %0d beat %0d, R valid %0d id %0d, merge write %0d",
+             cycle, pass, u_cmp.cmp_in_head_byte, u_cmp.u_cpd.cpd_ord_count, head,
+             u_cmp.u_cpd.cpd_tbl_phase[head], u_cmp.u_cpd.cpd_tbl_rd_busy[head],
+             u_cmp.u_cpd.cpd_tbl_rbeat[head], m_axi_rvalid, m_axi_rid, u_cmp.u_cpd.cpd_merge_wr);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Sequencer model
@@ -1143,9 +1157,11 @@ module tb_cmp_cpd;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "operators";
     if (!$value$plusargs("test=%s", test_name)) test_name = {"cmp_", scenario};
+    trace_rate = $test$plusargs("trace_rate");
     void'($urandom(seed));
     $display("tb_cmp_cpd: scenario %s, seed %0d", scenario, seed);
     u_bfm.set_defaults();
+    u_bfm.seed_random(seed);
     u_bfm.test_name = test_name;
 
     failed = 0;
