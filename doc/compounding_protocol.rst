@@ -108,8 +108,16 @@ output chunk leaves the head of the open order. A pass whose chunks are read
 also waits at its start for the read of its first chunk, unless the issue
 stage read it during the pass before.
 
+A middle pass can also wait for its second chunk. The issue stage presents
+the reads of up to 16 chunks at the start of the pass, and a memory that
+interleaves their R beats can complete the second read more than 64 clocks
+after the first. The merge then waits with a voxel offered. ``cmp_rate``
+fails on the seeds where this happens, and it is listed as a known issue.
+
 You measure the rate with ``make test TESTS=cmp_rate``, which prints it per
-pass for one event of 64 lines and 64 nappes with every AXI ready high.
+pass for one event of 64 lines and 64 nappes with every AXI ready high. The
+table gives the range over seeds 1 to 16 (``SEED=1`` to ``SEED=16``), each
+run up to its first failing pass.
 
 .. list-table:: Voxel rate from ``cmp_rate``
    :header-rows: 1
@@ -121,13 +129,13 @@ pass for one event of 64 lines and 64 nappes with every AXI ready high.
      - 0 clocks
      - 1.0000
    * - middle, first one
-     - 189 and 209 clocks (16 reads with interleaved R beats)
-     - 1.0000
+     - 116 to 237 clocks (16 reads with interleaved R beats)
+     - 0.9875 to 1.0000
    * - middle, second one (``C = 4``)
-     - 53 clocks
-     - 1.0000
+     - 0 to 78 clocks
+     - 0.9910 to 1.0000
    * - last
-     - 1 clock
+     - 1 to 79 clocks
      - 0.9964 (15 turnarounds in 4,111 clocks)
 
 Bursts

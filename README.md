@@ -161,7 +161,7 @@ from synthesis alone, without placement.
 | Live view pixels within one code of the double-precision conversion | 99.9% of in-sector pixels | 99.999% (1x64), 99.993% and 99.991% (16x16) | `make test` (`model_scv_target`) |
 | TVALID high with TREADY held high, per plane | at least 99% | 99.99% | `make test` (`scv_rate_8x8`, `scv_rate_1x64`, `scv_siri_8x8`) |
 | Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% (SIRI and a five-origin compound volume) | `make test` (`busy_1x64`, `compound_busy_1x64`) |
-| Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first and middle passes) and 0.9964 (last pass) without coverage. In the coverage build of `make test` the test fails (known issues) | `cmp_rate` with `COVERAGE=0` |
+| Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first pass) and 0.9964 (last pass). Middle passes 0.9875 to 1.0000 over seeds 1 to 16, below the target on 7 of them (known issues) | `make test` (`cmp_rate`, `SEED=1` to `SEED=16`) |
 | Window overruns in a 32-event volume with 50% AXI backpressure | none | none (SIRI and compound) | `make test` (`overrun_1x64`, `compound_overrun_1x64`) |
 | Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 30 clocks | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check | `make test` (`hlth_*` unit tests) |
@@ -202,7 +202,7 @@ cells and area including the macros and the buffers of the repair step):
 | --- | --- |
 | Three 1024-channel top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` run with `make test-full`, because each runs for 4 to 10 minutes and CI would pass its time budget. They were last run, and passed bit for bit, on commit `30b229f`, and were not run on the RTL of this revision. |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
-| `cmp_rate` fails in the coverage build | The test fails on every seed tried when its testbench is built with coverage (pass 1 loses 6 clocks with a voxel offered) and passes with `COVERAGE=0`. The cause, in the testbench's sampling or in the simulator, is not found. It is listed in dv/known_issues.list, so `make test` reports it without failing. |
+| `cmp_rate` fails on some seeds | At the start of a middle pass the issue stage presents the reads of up to 16 record chunks. The memory model interleaves the R beats of different IDs at random, so the second chunk's read can end more than 64 clocks after the first, and the merge then waits with a voxel offered. Seeds 1, 5, 7, 11, 12, 14 and 16 of 1 to 16 lose 11 to 52 clocks in a middle pass, with the same log with and without coverage. Fewer reads at the start of a pass, or one ARID so that AXI returns the beats in order, could avoid the stall, but neither was tried. The test is listed in dv/known_issues.list, so `make test` reports it without failing. |
 | Memory writer after a read error | A reading of gbf_cmp_axi found that when the compounding pass flags a read error first, the AXI unit does not raise its own error flag, so record chunks that were already closed are still written instead of killed. Whether the specification wants them written is not settled, and no test checks it. |
 | Port FIFO overflow | The specification does not say what a port FIFO does when it overflows. The RTL drops the word, and the frame is then erased as a wrong length. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Model checks of invalid configurations | When a field is out of range, the RTL reads no table and checks no group size or zone, as the specification says. The model still checks group sizes when the tables are not valid and does not give the 12-clock check time of such a start. No test starts such a configuration. |
