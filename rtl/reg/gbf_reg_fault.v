@@ -34,10 +34,10 @@ module gbf_reg_fault (
     input  wire                          reg_head_rd,
     output wire [      `GBF_FAULT_W-1:0] reg_head,
     output reg  [`GBF_FAULT_COUNT_W-1:0] reg_count,
-    output reg  [ `GBF_FAULT_LOST_W-1:0] reg_lost,
+    output wire [ `GBF_FAULT_LOST_W-1:0] reg_lost,
     output reg                           reg_pushed,
     output reg                           reg_dropped,
-    output reg  [      `GBF_COUNT_W-1:0] reg_own_lost
+    output wire [      `GBF_COUNT_W-1:0] reg_own_lost
 );
 
   `include "gbf_params.vh"
@@ -57,8 +57,6 @@ module gbf_reg_fault (
   localparam integer OTHERS = 6;
   localparam integer QUEUE_AW = 5;
   localparam [5:0] QUEUE_FULL = GBF_FAULT_DEPTH[5:0];
-  localparam [15:0] LOST_MAX = 16'hFFFF;
-  localparam [31:0] OWN_LOST_MAX = 32'hFFFF_FFFF;
 
   // Own records, one table CRC mismatch and one double-bit error per table
   reg reg_crc_pending;
@@ -232,34 +230,43 @@ module gbf_reg_fault (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_wr_ptr <= {QUEUE_AW{1'b0}};
-      reg_rd_ptr <= {QUEUE_AW{1'b0}};
-      reg_count <= 6'd0;
-      reg_lost <= 16'd0;
-      reg_pushed <= 1'b0;
+      reg_wr_ptr  <= {QUEUE_AW{1'b0}};
+      reg_rd_ptr  <= {QUEUE_AW{1'b0}};
+      reg_count   <= 6'd0;
+      reg_pushed  <= 1'b0;
       reg_dropped <= 1'b0;
     end else begin
       if (reg_push_go) reg_wr_ptr <= reg_wr_ptr + {{(QUEUE_AW - 1) {1'b0}}, 1'b1};
       if (reg_pop_go) reg_rd_ptr <= reg_rd_ptr + {{(QUEUE_AW - 1) {1'b0}}, 1'b1};
-      reg_count <= reg_count + {5'd0, reg_push_go} - {5'd0, reg_pop_go};
-      if (reg_clear_lost) begin
-        reg_lost <= {15'd0, reg_lost_inc};
-      end else if (reg_lost_inc && reg_lost != LOST_MAX) begin
-        reg_lost <= reg_lost + 16'd1;
-      end
+      reg_count   <= reg_count + {5'd0, reg_push_go} - {5'd0, reg_pop_go};
       reg_pushed  <= reg_push_go;
       reg_dropped <= reg_lost_inc;
     end
   end
 
+  // Count dropped records
+  gbf_sat_count #(
+      .WIDTH (GBF_FAULT_LOST_W),
+      .STEP_W(1)
+  ) u_lost (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(reg_clear_lost),
+      .step (reg_lost_inc),
+      .count(reg_lost)
+  );
+
   // Count the mismatch records that met a pending one
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_own_lost <= 32'd0;
-    end else if (reg_crc_lost && reg_own_lost != OWN_LOST_MAX) begin
-      reg_own_lost <= reg_own_lost + 32'd1;
-    end
-  end
+  gbf_sat_count #(
+      .WIDTH (`GBF_COUNT_W),
+      .STEP_W(1)
+  ) u_own_lost (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (reg_crc_lost),
+      .count(reg_own_lost)
+  );
 
   gbf_ram_1r1w #(
       .WIDTH(64),
