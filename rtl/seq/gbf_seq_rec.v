@@ -11,12 +11,12 @@ module gbf_seq_rec (
     input  wire                            seq_trig_ok,
     input  wire [       `GBF_EVT_ID_W-1:0] seq_evt_id,
     output reg                             seq_trig_rec,
-    output reg  [`GBF_SEQ_REC_COUNT_W-1:0] seq_rec_count,
+    output wire [`GBF_SEQ_REC_COUNT_W-1:0] seq_rec_count,
     output reg                             seq_trig_pending,
     output wire                            seq_rec_valid,
     input  wire                            seq_rec_ready,
     output wire [          `GBF_REC_W-1:0] seq_rec_data,
-    output reg  [        `GBF_COUNT_W-1:0] seq_rec_lost,
+    output wire [        `GBF_COUNT_W-1:0] seq_rec_lost,
     input  wire [        `GBF_EVENT_W-1:0] seq_evt_addr,
     input  wire                            seq_evt_rd_valid,
     input  wire                            seq_evt_rd_sbe,
@@ -38,12 +38,9 @@ module gbf_seq_rec (
   // Engine records wait in a queue of two. The engine holds its state while
   // the queue has no room, so none is lost. A trigger record waits in its own
   // register, and a trigger that finds it still waiting is only counted.
-  localparam integer REC_DEPTH = 2;
-  localparam [1:0] REC_FULL = 2'd2;
-  localparam [31:0] LOST_MAX = 32'hFFFF_FFFF;
-  reg [GBF_REC_W-1:0] seq_rec_mem[0:REC_DEPTH-1];
-  reg seq_rec_wr;
-  reg seq_rec_rd;
+  localparam integer REC_AW = `GBF_SEQ_REC_COUNT_W - 1;
+  localparam [`GBF_SEQ_REC_COUNT_W-1:0] REC_FULL = 2'd2;
+  wire [GBF_REC_W-1:0] seq_fsm_head;
   reg [GBF_REC_W-1:0] seq_trig_pending_data;
   reg seq_last_fsm;
   wire seq_fsm_ready = seq_rec_count != 2'd0;
@@ -70,21 +67,14 @@ module gbf_seq_rec (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_rec_wr <= 1'b0;
-      seq_rec_rd <= 1'b0;
-      seq_rec_count <= 2'd0;
       seq_trig_pending <= 1'b0;
       seq_trig_pending_data <= {GBF_REC_W{1'b0}};
       seq_last_fsm <= 1'b0;
       seq_offer_open <= 1'b0;
       seq_offer_fsm <= 1'b0;
-      seq_rec_lost <= 32'd0;
     end else begin
       seq_offer_open <= seq_rec_valid && !seq_rec_ready;
       seq_offer_fsm  <= seq_out_fsm;
-      if (seq_fsm_rec) seq_rec_wr <= !seq_rec_wr;
-      if (seq_fsm_pop) seq_rec_rd <= !seq_rec_rd;
-      seq_rec_count <= seq_rec_count + {1'b0, seq_fsm_rec} - {1'b0, seq_fsm_pop};
       if (seq_rec_take) seq_last_fsm <= seq_out_fsm;
       if (seq_trig_rec && !seq_trig_drop) begin
         seq_trig_pending <= 1'b1;
@@ -92,16 +82,38 @@ module gbf_seq_rec (
       end else if (seq_trig_pop) begin
         seq_trig_pending <= 1'b0;
       end
-      if (seq_trig_drop && seq_rec_lost != LOST_MAX) seq_rec_lost <= seq_rec_lost + 32'd1;
     end
   end
 
-  always @(posedge clk) begin
-    if (seq_fsm_rec) seq_rec_mem[seq_rec_wr] <= seq_fsm_rec_data;
-  end
+  // Queue engine records
+  gbf_fifo #(
+      .WIDTH (GBF_REC_W),
+      .ADDR_W(REC_AW)
+  ) u_fsm_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (1'b0),
+      .wr_en  (seq_fsm_rec),
+      .wr_data(seq_fsm_rec_data),
+      .rd_en  (seq_fsm_pop),
+      .rd_data(seq_fsm_head),
+      .level  (seq_rec_count)
+  );
+
+  // Count dropped trigger records
+  gbf_sat_count #(
+      .WIDTH (`GBF_COUNT_W),
+      .STEP_W(1)
+  ) u_lost (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (seq_trig_drop),
+      .count(seq_rec_lost)
+  );
 
   assign seq_rec_valid = seq_fsm_ready || seq_trig_pending;
-  assign seq_rec_data  = seq_out_fsm ? seq_rec_mem[seq_rec_rd] : seq_trig_pending_data;
+  assign seq_rec_data  = seq_out_fsm ? seq_fsm_head : seq_trig_pending_data;
 
   // Report table errors with the failing address
   reg [7:0] seq_evt_addr_s1;

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_ram_1r1w.v gbf_ram_1r1w_macro.v gbf_tbl_ram.v gbf_seq_cfg.v gbf_seq_rec.v gbf_seq.v gbf_seq_formal.sv --top gbf_seq_formal
+read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_ram_1r1w.v gbf_ram_1r1w_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_sat_count.v gbf_seq_cfg.v gbf_seq_rec.v gbf_seq.v gbf_seq_formal.sv --top gbf_seq_formal
 prep -top gbf_seq_formal
 # Free table words and configuration check results, real read timing
 cutpoint gbf_seq_formal/w:u_seq.seq_evt_rd_data gbf_seq_formal/w:u_seq.seq_evt_rd_sbe gbf_seq_formal/w:u_seq.seq_evt_rd_dbe
@@ -34,6 +34,8 @@ opt_clean
 ../../../rtl/common/gbf_ram_1r1w.v
 ../../../rtl/common/gbf_ram_1r1w_macro.v
 ../../../rtl/common/gbf_tbl_ram.v
+../../../rtl/common/gbf_fifo.v
+../../../rtl/common/gbf_sat_count.v
 ../../../rtl/seq/gbf_seq_cfg.v
 ../../../rtl/seq/gbf_seq_rec.v
 ../../../rtl/seq/gbf_seq.v
