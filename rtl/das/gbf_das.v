@@ -53,8 +53,6 @@ module gbf_das (
   localparam integer DAS_LATENCY = TREE_OUT + NORM_STAGES;
   localparam integer COUNT_W = LEVELS + 1;
   localparam integer SIDE_W = GBF_NAPPE_W + GBF_LINE_W + GBF_EVT_ID_W + 2;
-  localparam integer STAT_W = 32;
-  localparam [STAT_W-1:0] STAT_MAX = {STAT_W{1'b1}};
   localparam [GBF_TBL_ADDR_W-1:0] APOD_WORDS = GBF_N_CH[GBF_TBL_ADDR_W-1:0];
 
   // Sideband and flags of the focal point
@@ -97,11 +95,6 @@ module gbf_das (
   reg     [         GBF_WSUM_W-1:0] das_w_tot;
   wire    [          GBF_SUM_W-1:0] das_value;
   wire                              das_empty;
-
-  // Statistics
-  reg     [             STAT_W-1:0] das_sbe_count;
-  reg     [             STAT_W-1:0] das_dbe_count;
-  reg     [             STAT_W-1:0] das_empty_total;
 
   integer                           stage;
   integer                           channel;
@@ -277,35 +270,39 @@ module gbf_das (
   end
 
   // Count corrected and uncorrectable words
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      das_sbe_count <= {STAT_W{1'b0}};
-      das_dbe_count <= {STAT_W{1'b0}};
-    end else if (das_valid_s[TREE_OUT]) begin
-      das_sbe_count <= saturating_add(das_sbe_count, das_tree_sbe);
-      das_dbe_count <= saturating_add(das_dbe_count, das_tree_dbe);
-    end
-  end
+  gbf_sat_count #(
+      .WIDTH (`GBF_COUNT_W),
+      .STEP_W(COUNT_W)
+  ) u_sbe_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (das_tree_sbe & {COUNT_W{das_valid_s[TREE_OUT]}}),
+      .count(das_win_sbe_count)
+  );
+
+  gbf_sat_count #(
+      .WIDTH (`GBF_COUNT_W),
+      .STEP_W(COUNT_W)
+  ) u_dbe_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (das_tree_dbe & {COUNT_W{das_valid_s[TREE_OUT]}}),
+      .count(das_win_dbe_count)
+  );
 
   // Count empty focal points
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      das_empty_total <= {STAT_W{1'b0}};
-    end else if (das_valid_s[DAS_LATENCY] && das_empty) begin
-      das_empty_total <= saturating_add(das_empty_total, {{(COUNT_W - 1) {1'b0}}, 1'b1});
-    end
-  end
-
-  // Return a + b, held at the largest count
-  function [STAT_W-1:0] saturating_add;
-    input [STAT_W-1:0] total;
-    input [COUNT_W-1:0] increment;
-    reg [STAT_W:0] wide;
-    begin
-      wide = {1'b0, total} + {{(STAT_W + 1 - COUNT_W) {1'b0}}, increment};
-      saturating_add = wide[STAT_W] ? STAT_MAX : wide[STAT_W-1:0];
-    end
-  endfunction
+  gbf_sat_count #(
+      .WIDTH (`GBF_COUNT_W),
+      .STEP_W(1)
+  ) u_empty_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (das_valid_s[DAS_LATENCY] && das_empty),
+      .count(das_empty_count)
+  );
 
   // Record the first uncorrectable word of each bank
   gbf_das_rec u_rec (
@@ -327,8 +324,5 @@ module gbf_das (
   assign das_fp_value = das_value;
   assign das_fp_empty = das_empty;
   assign das_fp_ninc = das_ninc;
-  assign das_win_sbe_count = das_sbe_count;
-  assign das_win_dbe_count = das_dbe_count;
-  assign das_empty_count = das_empty_total;
 
 endmodule

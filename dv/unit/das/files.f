@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/gbf_secded_enc.v
 rtl/common/gbf_secded_dec.v
+rtl/common/gbf_sat_count.v
 rtl/das/gbf_das_tree.v
 rtl/das/gbf_das_recip.v
 rtl/das/gbf_das_norm.v
