@@ -29,7 +29,6 @@ module gbf_das_rec (
   localparam integer SHOWN_W = GBF_REC_DETAIL_W - GBF_NAPPE_W;
   localparam [EXTRA_W-1:0] EXTRA_MAX = {EXTRA_W{1'b1}};
   localparam [EXTRA_W-1:0] SHOWN_MAX = {{(EXTRA_W - SHOWN_W) {1'b0}}, {SHOWN_W{1'b1}}};
-  localparam [`GBF_COUNT_W-1:0] MERGED_MAX = 32'hFFFF_FFFF;
 
   // Return the position of the lowest set bit of a 32-bit word
   function [GROUP_SEL_W-1:0] lowest_set;
@@ -258,7 +257,6 @@ module gbf_das_rec (
   reg [GBF_NAPPE_W-1:0] das_acc_nappe;
   reg [GBF_EVT_ID_W-1:0] das_acc_evt;
   reg [EXTRA_W-1:0] das_acc_extra;
-  reg [`GBF_COUNT_W-1:0] das_merged_count;
   wire das_out_free = !das_out_valid || das_rec_ready;
   wire [EXTRA_W-1:0] das_new_extra = {
     {(EXTRA_W - COUNT_W) {1'b0}}, das_count_d - {{(COUNT_W - 1) {1'b0}}, 1'b1}
@@ -272,8 +270,8 @@ module gbf_das_rec (
   wire [  EXTRA_W-1:0] das_acc_extra_next = das_acc_extra_sum < das_acc_extra ? EXTRA_MAX : das_acc_extra_sum;
   wire [SHOWN_W-1:0] das_acc_shown = das_acc_extra > SHOWN_MAX ? SHOWN_MAX[SHOWN_W-1:0] : das_acc_extra[SHOWN_W-1:0];
   wire [SHOWN_W-1:0] das_new_shown = das_new_extra > SHOWN_MAX ? SHOWN_MAX[SHOWN_W-1:0] : das_new_extra[SHOWN_W-1:0];
-  wire [`GBF_COUNT_W-1:0] das_merged_step = (das_any_d && !das_merge && !das_drop) ?
-      {{(`GBF_COUNT_W - EXTRA_W) {1'b0}}, das_new_extra} : (das_any_d ? {{(`GBF_COUNT_W - EXTRA_W) {1'b0}}, das_count_wide} : 32'd0);
+  wire [EXTRA_W-1:0] das_merged_step = (das_any_d && !das_merge && !das_drop) ? das_new_extra :
+      (das_any_d ? das_count_wide : {EXTRA_W{1'b0}});
 
   // Return a record from its fields
   function [GBF_REC_W-1:0] record;
@@ -290,15 +288,10 @@ module gbf_das_rec (
     if (!rst_n) begin
       das_out_valid <= 1'b0;
       das_acc_valid <= 1'b0;
-      das_merged_count <= 32'd0;
     end else begin
       if (das_out_free) das_out_valid <= das_acc_valid || das_any_d;
       if (das_out_free) das_acc_valid <= das_acc_valid && das_any_d;
       else if (das_any_d) das_acc_valid <= 1'b1;
-      if (das_merged_step != 32'd0) begin
-        if (das_merged_count > MERGED_MAX - das_merged_step) das_merged_count <= MERGED_MAX;
-        else das_merged_count <= das_merged_count + das_merged_step;
-      end
     end
   end
 
@@ -318,8 +311,19 @@ module gbf_das_rec (
     end
   end
 
+  // Count banks without a record of their own
+  gbf_sat_count #(
+      .WIDTH (`GBF_COUNT_W),
+      .STEP_W(EXTRA_W)
+  ) u_merged (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .step (das_merged_step),
+      .count(das_merged)
+  );
+
   assign das_rec_valid = das_out_valid;
   assign das_rec_data  = das_out_data;
-  assign das_merged    = das_merged_count;
 
 endmodule
