@@ -419,7 +419,10 @@ must keep its own count of the room, as the live view does with its reserved
 entries, and the reader must pop only while ``level`` is not zero. The storage
 is a flop array without reset. A reset or a clock with ``clear`` high empties
 the FIFO, and a write or a pop in that clock is dropped. The live view output
-FIFO and the verified-slot queue of each link port use it.
+FIFO, the verified-slot queue of each link port and the sequencer's queue of
+engine records use it. The memory writer's input FIFO of
+``GBF_CMP_FIFO_DEPTH`` entries is too large for flops, so it keeps its own
+pointers around a ``gbf_ram_1r1w``, which maps onto macros.
 
 gbf_sat_count
 ~~~~~~~~~~~~~
@@ -430,8 +433,9 @@ and ``count[WIDTH-1:0]``. Every clock adds ``step`` to ``count``, and a sum
 above ``2^WIDTH - 1`` leaves ``count`` at ``2^WIDTH - 1``. A clock with
 ``clear`` high loads ``step`` instead, so an event in the clock of a clear is
 still counted. Tie ``clear`` low for a counter that only a reset clears. The
-loss counters of the link, health and register units and the dropped-volume
-count of the live view use it.
+loss counters of the link, health, register and sequencer units, the
+statistics and merged-record count of the delay-and-sum unit and the
+dropped-volume count of the live view use it.
 
 Macro mapping
 -------------
