@@ -22,14 +22,20 @@ module gbf_scv_plane (
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
-  localparam integer BANKS = 4;
-  localparam integer RAMS = 2 * BANKS;
-  localparam integer WORD_W = 64;
-  localparam integer NAPPE_ADDR_W = 8;
-  localparam integer LINE_ADDR_W = 5;
-  localparam integer BYTE_W = 3;
+  localparam integer WORD_VOXELS = 8;
+  localparam integer WORD_W = WORD_VOXELS * GBF_VOX_W;
+  localparam integer BYTE_W = $clog2(WORD_VOXELS);
+  localparam integer NAPPE_ADDR_W = GBF_NAPPE_W - 1;
+  localparam integer LINE_ADDR_W = GBF_LV_LINE_W - 1;
   localparam integer ADDR_W = LINE_ADDR_W + NAPPE_ADDR_W - BYTE_W;
   localparam integer DEPTH = 1 << ADDR_W;
+  localparam integer NAPPE_PARITY_BIT = 0;
+  localparam integer LINE_PARITY_BIT = 1;
+  localparam integer BANK_W = 2;
+  localparam integer BANKS = 1 << BANK_W;
+  localparam integer BUFFER_BIT = BANK_W;
+  localparam integer RAM_ID_W = BANK_W + 1;
+  localparam integer RAMS = 1 << RAM_ID_W;
 
   // Read side
   wire [NAPPE_ADDR_W-1:0] scv_rd_nappe_even;
@@ -44,10 +50,10 @@ module gbf_scv_plane (
 
   // Write side, a read-modify-write of one 8-byte word
   wire [      ADDR_W-1:0] scv_wr_addr;
-  wire [             1:0] scv_wr_bank;
+  wire [      BANK_W-1:0] scv_wr_bank;
   reg                     scv_wr_valid_s1;
   reg                     scv_wr_buf_s1;
-  reg  [             1:0] scv_wr_bank_s1;
+  reg  [      BANK_W-1:0] scv_wr_bank_s1;
   reg  [      ADDR_W-1:0] scv_wr_addr_s1;
   reg  [      BYTE_W-1:0] scv_wr_byte_s1;
   reg  [   GBF_VOX_W-1:0] scv_wr_voxel_s1;
@@ -57,13 +63,13 @@ module gbf_scv_plane (
   reg                     scv_forward_s1;
 
   // Neighbour rows in the even and odd banks
-  assign scv_rd_nappe_even = rd_nappe[8:1] + {{(NAPPE_ADDR_W - 1) {1'b0}}, rd_nappe[0]};
-  assign scv_rd_nappe_odd = rd_nappe[8:1];
-  assign scv_rd_line_even = rd_line[5:1] + {{(LINE_ADDR_W - 1) {1'b0}}, rd_line[0]};
-  assign scv_rd_line_odd = rd_line[5:1];
+  assign scv_rd_nappe_even = rd_nappe[NAPPE_ADDR_W:1] + {{(NAPPE_ADDR_W - 1) {1'b0}}, rd_nappe[0]};
+  assign scv_rd_nappe_odd = rd_nappe[NAPPE_ADDR_W:1];
+  assign scv_rd_line_even = rd_line[LINE_ADDR_W:1] + {{(LINE_ADDR_W - 1) {1'b0}}, rd_line[0]};
+  assign scv_rd_line_odd = rd_line[LINE_ADDR_W:1];
 
   // Word and bank of the voxel
-  assign scv_wr_addr = {wr_line[5:1], wr_nappe[8:4]};
+  assign scv_wr_addr = {wr_line[LINE_ADDR_W:1], wr_nappe[NAPPE_ADDR_W:BYTE_W+1]};
   assign scv_wr_bank = {wr_line[0], wr_nappe[0]};
 
   // Merge the voxel into the word read, or into the word written last clock.
@@ -73,7 +79,7 @@ module gbf_scv_plane (
 
   always @(*) begin
     scv_new_word_s1 = scv_old_word_s1;
-    scv_new_word_s1[8*scv_wr_byte_s1+:8] = scv_wr_voxel_s1;
+    scv_new_word_s1[GBF_VOX_W*scv_wr_byte_s1+:GBF_VOX_W] = scv_wr_voxel_s1;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -91,7 +97,7 @@ module gbf_scv_plane (
     scv_wr_buf_s1   <= wr_buf;
     scv_wr_bank_s1  <= scv_wr_bank;
     scv_wr_addr_s1  <= scv_wr_addr;
-    scv_wr_byte_s1  <= wr_nappe[3:1];
+    scv_wr_byte_s1  <= wr_nappe[BYTE_W:1];
     scv_wr_voxel_s1 <= wr_voxel;
     scv_last_word   <= scv_new_word_s1;
   end
@@ -101,17 +107,17 @@ module gbf_scv_plane (
   genvar ram;
   generate
     for (ram = 0; ram < RAMS; ram = ram + 1) begin : g_ram
-      localparam [2:0] RAM_ID = ram;
-      localparam NAPPE_PARITY = RAM_ID[0];
-      localparam LINE_PARITY = RAM_ID[1];
-      localparam BUF_ID = RAM_ID[2];
+      localparam [RAM_ID_W-1:0] RAM_ID = ram;
+      localparam NAPPE_PARITY = RAM_ID[NAPPE_PARITY_BIT];
+      localparam LINE_PARITY = RAM_ID[LINE_PARITY_BIT];
+      localparam BUF_ID = RAM_ID[BUFFER_BIT];
       wire [NAPPE_ADDR_W-1:0] bank_nappe = NAPPE_PARITY ? scv_rd_nappe_odd : scv_rd_nappe_even;
       wire [LINE_ADDR_W-1:0] bank_line = LINE_PARITY ? scv_rd_line_odd : scv_rd_line_even;
       wire conv_rd = rd_en && rd_buf == BUF_ID;
-      wire fill_rd = wr_en && wr_buf == BUF_ID && scv_wr_bank == RAM_ID[1:0];
-      wire fill_wr = scv_wr_valid_s1 && scv_wr_buf_s1 == BUF_ID && scv_wr_bank_s1 == RAM_ID[1:0];
-      wire [ADDR_W-1:0] read_addr = conv_rd ? {bank_line, bank_nappe[7:3]} : scv_wr_addr;
-      wire bank_unused = &{1'b0, bank_nappe[2:0]};
+      wire fill_rd = wr_en && wr_buf == BUF_ID && scv_wr_bank == RAM_ID[BANK_W-1:0];
+      wire fill_wr = scv_wr_valid_s1 && scv_wr_buf_s1 == BUF_ID && scv_wr_bank_s1 == RAM_ID[BANK_W-1:0];
+      wire [ADDR_W-1:0] read_addr = conv_rd ? {bank_line, bank_nappe[NAPPE_ADDR_W-1:BYTE_W]} : scv_wr_addr;
+      wire bank_unused = &{1'b0, bank_nappe[BYTE_W-1:0]};
 
       gbf_ram_1r1w #(
           .WIDTH(WORD_W),
@@ -151,10 +157,10 @@ module gbf_scv_plane (
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_byte
-      localparam [1:0] BANK_ID = bank;
+      localparam [BANK_W-1:0] BANK_ID = bank;
       wire [WORD_W-1:0] word = scv_ram_data[{scv_rd_buf_s1, BANK_ID}];
-      wire [BYTE_W-1:0] byte_sel = BANK_ID[0] ? scv_byte_odd_s1 : scv_byte_even_s1;
-      assign scv_bank_byte[bank] = word[8*byte_sel+:8];
+      wire [BYTE_W-1:0] byte_sel = BANK_ID[NAPPE_PARITY_BIT] ? scv_byte_odd_s1 : scv_byte_even_s1;
+      assign scv_bank_byte[bank] = word[GBF_VOX_W*byte_sel+:GBF_VOX_W];
     end
   endgenerate
 
