@@ -31,13 +31,13 @@ module gbf_reg_tbl (
   localparam integer ADDR_W = `GBF_TBL_ADDR_W;
   localparam integer SIZE_W = ADDR_W + 1;
   localparam integer TABLE_ID_W = $clog2(`GBF_TABLES);
-  localparam [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam [CRC_W-1:0] CRC_INIT = {CRC_W{1'b1}};
   localparam [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
   localparam [ADDR_W-1:0] ADDR_ONE = 1;
   localparam [SIZE_W-1:0] SIZE_ONE = 1;
   localparam [SIZE_W-1:0] SIZE_APOD = GBF_N_CH[SIZE_W-1:0];
   localparam [SIZE_W-1:0] SIZE_TGC = SIZE_ONE << `GBF_TGC_ADDR_W;
-  localparam integer REF_WORDS = 512 * GBF_QUAD;
+  localparam integer REF_WORDS = GBF_MAX_NAPPES * GBF_QUAD;
   localparam [SIZE_W-1:0] SIZE_REF = REF_WORDS[SIZE_W-1:0];
   localparam [SIZE_W-1:0] SIZE_ORIGIN = SIZE_ONE << `GBF_ORIGIN_ADDR_W;
   localparam [SIZE_W-1:0] SIZE_AZ = SIZE_ONE << `GBF_ANGLE_W;
