@@ -37,8 +37,14 @@ module gbf_wgt_port (
   localparam integer P1_W = X_W + GBF_APOD_W + 1;
   localparam integer P2_W = W_W + GBF_TGC_W + 1;
   localparam integer ROUND = 12;
-  localparam integer TGC_DEPTH = 512;
+  localparam integer TGC_ADDR_W = `GBF_TGC_ADDR_W;
+  localparam integer TGC_DEPTH = 1 << TGC_ADDR_W;
+  localparam integer FRAME_W = $clog2(GBF_FRAME_SMP);
   localparam integer XW = GBF_IDX_W;
+  localparam integer GROUP_W = `GBF_WORD_GROUP_W;
+  localparam integer CH_W = `GBF_PORT_CH_W;
+  localparam integer LANE_W = $clog2(LANES);
+  localparam integer APOD_SBE_W = `GBF_APOD_SBE_W;
   localparam signed [P1_W-1:0] HALF1 = 1 << (ROUND - 1);
   localparam signed [P2_W-1:0] HALF2 = 1 << (ROUND - 1);
 
@@ -61,12 +67,12 @@ module gbf_wgt_port (
   reg  [              XW-1:0] wgt_index_s4;
   reg  [              XW-1:0] wgt_index_s5;
   reg  [              XW-1:0] wgt_index_s6;
-  reg  [                 2:0] wgt_group_s1;
-  reg  [                 2:0] wgt_group_s2;
-  reg  [                 2:0] wgt_group_s3;
-  reg  [                 2:0] wgt_group_s4;
-  reg  [                 2:0] wgt_group_s5;
-  reg  [                 2:0] wgt_group_s6;
+  reg  [         GROUP_W-1:0] wgt_group_s1;
+  reg  [         GROUP_W-1:0] wgt_group_s2;
+  reg  [         GROUP_W-1:0] wgt_group_s3;
+  reg  [         GROUP_W-1:0] wgt_group_s4;
+  reg  [         GROUP_W-1:0] wgt_group_s5;
+  reg  [         GROUP_W-1:0] wgt_group_s6;
 
   // Stage registers, data
   reg  [       LANES*X_W-1:0] wgt_x_s1;
@@ -104,8 +110,8 @@ module gbf_wgt_port (
       ) u_apod (
           .clk     (clk),
           .rst_n   (rst_n),
-          .ld_en   (ld_apod_en && (ld_apod_addr[2:0] == lane)),
-          .ld_addr (ld_apod_addr[5:3]),
+          .ld_en   (ld_apod_en && (ld_apod_addr[LANE_W-1:0] == lane)),
+          .ld_addr (ld_apod_addr[CH_W-1:LANE_W]),
           .ld_data (ld_data),
           .rd_en   (in_valid),
           .rd_addr (in_group),
@@ -129,7 +135,7 @@ module gbf_wgt_port (
       .ld_addr (ld_tgc_addr),
       .ld_data (ld_data),
       .rd_en   (in_valid && in_first),
-      .rd_addr (in_index[12:4]),
+      .rd_addr (in_index[FRAME_W+:TGC_ADDR_W]),
       .rd_valid(wgt_tgc_valid_s2),
       .rd_data (wgt_tgc_s2),
       .rd_sbe  (wgt_tgc_sbe_s2),
@@ -225,7 +231,7 @@ module gbf_wgt_port (
       wire                       low_s5 = sum_s5[P2_W-1] && !(&sum_s5[P2_W-2:ROUND+W_W-1]);
       reg         [     W_W-1:0] w_s5;
 
-      // Clamp to 18 bits
+      // Clamp to W_W bits
       always @(*) begin
         if (high_s5) begin
           w_s5 = {1'b0, {(W_W - 1) {1'b1}}};
@@ -252,13 +258,13 @@ module gbf_wgt_port (
   endgenerate
 
   // Count the lanes that corrected a word
-  reg [3:0] wgt_apod_sbe_lanes;
+  reg [APOD_SBE_W-1:0] wgt_apod_sbe_lanes;
   integer e;
 
   always @(*) begin
-    wgt_apod_sbe_lanes = 4'd0;
+    wgt_apod_sbe_lanes = {APOD_SBE_W{1'b0}};
     for (e = 0; e < LANES; e = e + 1) begin
-      wgt_apod_sbe_lanes = wgt_apod_sbe_lanes + {3'd0, wgt_apod_sbe_hit[e]};
+      wgt_apod_sbe_lanes = wgt_apod_sbe_lanes + {{(APOD_SBE_W - 1) {1'b0}}, wgt_apod_sbe_hit[e]};
     end
   end
 
@@ -266,26 +272,27 @@ module gbf_wgt_port (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apod_sbe <= 1'b0;
-      apod_sbe_count <= 4'd0;
+      apod_sbe_count <= {APOD_SBE_W{1'b0}};
       apod_dbe <= 1'b0;
-      apod_err_addr <= 6'd0;
+      apod_err_addr <= {CH_W{1'b0}};
       tgc_sbe <= 1'b0;
       tgc_dbe <= 1'b0;
-      tgc_err_addr <= 9'd0;
+      tgc_err_addr <= {TGC_ADDR_W{1'b0}};
     end else begin
       apod_sbe <= |wgt_apod_sbe_hit;
       apod_sbe_count <= wgt_apod_sbe_lanes;
       apod_dbe <= |wgt_apod_dbe_hit;
-      apod_err_addr <= 6'd0;
+      apod_err_addr <= {CH_W{1'b0}};
       for (e = LANES - 1; e >= 0; e = e - 1) begin
-        if (wgt_apod_sbe_hit[e] && !(|wgt_apod_dbe_hit)) apod_err_addr <= {wgt_group_s2, e[2:0]};
+        if (wgt_apod_sbe_hit[e] && !(|wgt_apod_dbe_hit))
+          apod_err_addr <= {wgt_group_s2, e[LANE_W-1:0]};
       end
       for (e = LANES - 1; e >= 0; e = e - 1) begin
-        if (wgt_apod_dbe_hit[e]) apod_err_addr <= {wgt_group_s2, e[2:0]};
+        if (wgt_apod_dbe_hit[e]) apod_err_addr <= {wgt_group_s2, e[LANE_W-1:0]};
       end
       tgc_sbe <= wgt_tgc_sbe_hit;
       tgc_dbe <= wgt_tgc_dbe_hit;
-      tgc_err_addr <= (wgt_tgc_sbe_hit || wgt_tgc_dbe_hit) ? wgt_index_s2[12:4] : 9'd0;
+      tgc_err_addr <= (wgt_tgc_sbe_hit || wgt_tgc_dbe_hit) ? wgt_index_s2[FRAME_W+:TGC_ADDR_W] : {TGC_ADDR_W{1'b0}};
     end
   end
 
