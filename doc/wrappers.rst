@@ -419,7 +419,8 @@ must keep its own count of the room, as the live view does with its reserved
 entries, and the reader must pop only while ``level`` is not zero. The storage
 is a flop array without reset. A reset or a clock with ``clear`` high empties
 the FIFO, and a write or a pop in that clock is dropped. The live view output
-FIFO and the verified-slot queue of each link port use it.
+FIFO, the verified-slot queue of each link port and the queue of computed focal
+points in gbf_txd use it.
 
 gbf_sat_count
 ~~~~~~~~~~~~~

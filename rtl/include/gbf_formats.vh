@@ -24,6 +24,7 @@ localparam integer GBF_APOD_W = 16;
 localparam integer GBF_TGC_W = `GBF_TGC_W;
 localparam integer GBF_REF_W = `GBF_REF_W;
 localparam integer GBF_Q4_W = `GBF_Q4_W;
+localparam integer GBF_Q4_FRAC_W = 4;
 localparam integer GBF_TRIG_W = 16;
 localparam integer GBF_SUM_W = `GBF_SUM_W;
 localparam integer GBF_WSUM_W = `GBF_WSUM_W;

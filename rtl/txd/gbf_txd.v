@@ -49,84 +49,106 @@ module gbf_txd (
 );
 
   `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
-  localparam integer QUEUE_DEPTH = 32;
   localparam integer QUEUE_AW = 5;
-  localparam integer ENTRY_W = 18 + 16 + 16;
-  localparam integer ACC_W = 22;
-  localparam integer LO_W = 20;
+  localparam integer QUEUE_DEPTH = 1 << QUEUE_AW;
+  localparam integer STEER_W = `GBF_STEER_W;
+  localparam integer ENTRY_W = GBF_Q4_W + 2 * STEER_W;
+  localparam integer ENTRY_KT_LSB = STEER_W;
+  localparam integer ENTRY_KP_LSB = 0;
+  localparam integer FRAC_W = GBF_Q4_FRAC_W;
+  localparam integer STEP_W = `GBF_STEP_W;
+  localparam integer ACC_W = GBF_NAPPE_W + STEP_W;
+  localparam integer LO_W = ACC_W - FRAC_W + 2;
+  localparam integer LO0_W = `GBF_LO0_W;
+  localparam integer SPAN_W = `GBF_SPAN_W;
+  localparam integer RADIUS_W = `GBF_RADIUS_W;
+  localparam integer RADIUS_STEP_W = `GBF_RADIUS_STEP_W;
+  localparam integer COMMIT_W = `GBF_COMMIT_W;
+  localparam integer LINES_W = `GBF_LINES_W;
+  localparam integer NAPPES_W = `GBF_NAPPES_W;
+  localparam integer COUNT_W = `GBF_COUNT_W;
+  localparam integer ROOM_LINE_SHIFT = 2;
+  localparam integer ROOM_NEED_W = LINES_W + ROOM_LINE_SHIFT;
   localparam integer READ_STAGES = GBF_RXD_LATENCY;
   localparam [QUEUE_AW:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_AW:0];
+  localparam [ROOM_NEED_W-1:0] ROOM_MARGIN = 64;
+  localparam [LINES_W-1:0] LINES_ONE = 1;
+  localparam [NAPPES_W-1:0] NAPPES_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
   // Table ports
-  wire                             txd_org_rd_en;
-  wire    [                   7:0] txd_org_rd_addr;
-  wire                             txd_org_rd_valid;
-  wire    [`GBF_ORIGIN_WORD_W-1:0] txd_org_rd_data;
-  wire                             txd_line_rd_en;
-  wire    [                   5:0] txd_az_rd_addr;
-  wire    [                   5:0] txd_el_rd_addr;
-  wire    [ `GBF_ANGLE_WORD_W-1:0] txd_az_rd_data;
-  wire    [ `GBF_ANGLE_WORD_W-1:0] txd_el_rd_data;
+  wire                                txd_org_rd_en;
+  wire    [   `GBF_ORIGIN_ADDR_W-1:0] txd_org_rd_addr;
+  wire                                txd_org_rd_valid;
+  wire    [   `GBF_ORIGIN_WORD_W-1:0] txd_org_rd_data;
+  wire                                txd_line_rd_en;
+  wire    [          GBF_ANGLE_W-1:0] txd_az_rd_addr;
+  wire    [          GBF_ANGLE_W-1:0] txd_el_rd_addr;
+  wire    [    `GBF_ANGLE_WORD_W-1:0] txd_az_rd_data;
+  wire    [    `GBF_ANGLE_WORD_W-1:0] txd_el_rd_data;
 
   // The line tables answer together, so one valid flag is enough.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                             txd_line_rd_valid;
+  wire                                txd_line_rd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Generator
-  wire                             txd_gen_take;
-  wire                             txd_setup_done;
-  wire    [        `GBF_LO0_W-1:0] txd_setup_lo0;
-  wire                             txd_pt_valid;
-  wire    [         `GBF_Q4_W-1:0] txd_pt_tx;
-  wire    [      `GBF_STEER_W-1:0] txd_pt_kt;
-  wire    [      `GBF_STEER_W-1:0] txd_pt_kp;
+  wire                                txd_gen_take;
+  wire                                txd_setup_done;
+  wire    [           `GBF_LO0_W-1:0] txd_setup_lo0;
+  wire                                txd_pt_valid;
+  wire    [            `GBF_Q4_W-1:0] txd_pt_tx;
+  wire    [         `GBF_STEER_W-1:0] txd_pt_kt;
+  wire    [         `GBF_STEER_W-1:0] txd_pt_kp;
 
   // Queue
-  reg     [           ENTRY_W-1:0] txd_queue         [0:QUEUE_DEPTH-1];
-  reg     [          QUEUE_AW-1:0] txd_q_wr;
-  reg     [          QUEUE_AW-1:0] txd_q_rd;
-  reg     [            QUEUE_AW:0] txd_q_count;
-  reg     [            QUEUE_AW:0] txd_q_space;
-  wire                             txd_push;
-  wire    [           ENTRY_W-1:0] txd_q_head;
-  wire                             txd_flush;
+  wire    [               QUEUE_AW:0] txd_q_count;
+  reg     [               QUEUE_AW:0] txd_q_space;
+  wire                                txd_push;
+  wire    [              ENTRY_W-1:0] txd_q_head;
+  wire                                txd_flush;
 
   // Issue state
-  reg                              txd_running;
-  reg     [                   7:0] txd_evt_id;
-  reg     [                   9:0] txd_iss_nappe;
-  reg     [                   7:0] txd_iss_line;
-  reg     [              LO_W-1:0] txd_iss_lo;
-  reg     [              LO_W-1:0] txd_iss_lim;
-  reg     [     `GBF_RADIUS_W-1:0] txd_iss_r;
-  reg     [             ACC_W-1:0] txd_nxt_acc;
-  reg     [              LO_W-1:0] txd_nxt_lo;
-  reg     [              LO_W-1:0] txd_nxt_lim;
-  reg     [     `GBF_RADIUS_W-1:0] txd_nxt_r;
-  reg     [              LO_W-1:0] txd_base_lo;
-  reg     [              LO_W-1:0] txd_base_lim;
-  reg     [                   9:0] txd_room_need;
-  wire    [             ACC_W-1:0] txd_acc_step;
-  wire                             txd_last_line;
-  wire                             txd_last_nappe;
-  wire                             txd_committed;
-  wire                             txd_room_ok;
-  wire                             txd_issue;
-  wire    [                  13:0] txd_iss_lo14;
+  reg                                 txd_running;
+  reg     [         GBF_EVT_ID_W-1:0] txd_evt_id;
+  reg     [             NAPPES_W-1:0] txd_iss_nappe;
+  reg     [              LINES_W-1:0] txd_iss_line;
+  reg     [                 LO_W-1:0] txd_iss_lo;
+  reg     [                 LO_W-1:0] txd_iss_lim;
+  reg     [             RADIUS_W-1:0] txd_iss_r;
+  reg     [                ACC_W-1:0] txd_nxt_acc;
+  reg     [                 LO_W-1:0] txd_nxt_lo;
+  reg     [                 LO_W-1:0] txd_nxt_lim;
+  reg     [             RADIUS_W-1:0] txd_nxt_r;
+  reg     [                 LO_W-1:0] txd_base_lo;
+  reg     [                 LO_W-1:0] txd_base_lim;
+  reg     [          ROOM_NEED_W-1:0] txd_room_need;
+  wire    [                ACC_W-1:0] txd_acc_step;
+  wire    [                 LO_W-1:0] txd_acc_lo;
+  wire    [                 LO_W-1:0] txd_setup_lo;
+  wire    [                 LO_W-1:0] txd_span;
+  wire    [                 LO_W-1:0] txd_first_step;
+  wire    [             RADIUS_W-1:0] txd_dr;
+  wire                                txd_last_line;
+  wire                                txd_last_nappe;
+  wire                                txd_committed;
+  wire                                txd_room_ok;
+  wire                                txd_issue;
+  wire    [            GBF_IDX_W-1:0] txd_iss_lo14;
 
   // Window read tracking
-  reg     [         READ_STAGES:1] txd_rd_valid;
-  reg     [         READ_STAGES:1] txd_rd_last;
-  reg     [    14*READ_STAGES-1:0] txd_rd_lo;
-  reg     [         GBF_IDX_W-1:0] txd_pending_next;
+  reg     [            READ_STAGES:1] txd_rd_valid;
+  reg     [            READ_STAGES:1] txd_rd_last;
+  reg     [GBF_IDX_W*READ_STAGES-1:0] txd_rd_lo;
+  reg     [            GBF_IDX_W-1:0] txd_pending_next;
 
   // Cycle counts
-  reg     [      `GBF_COUNT_W-1:0] txd_busy_count;
-  reg     [      `GBF_COUNT_W-1:0] txd_budget_count;
-  reg                              txd_count_done;
-  integer                          stage;
+  reg     [              COUNT_W-1:0] txd_busy_count;
+  reg     [              COUNT_W-1:0] txd_budget_count;
+  reg                                 txd_count_done;
+  integer                             stage;
 
   assign txd_flush = seq_evt_start || seq_evt_abort;
 
@@ -191,103 +213,108 @@ module gbf_txd (
   // Queue of computed points
   // A place is reserved when the generator takes a point, so the queue never
   // overflows and a full queue covers the whole generator latency.
-  assign txd_push   = txd_pt_valid && !txd_flush;
-  assign txd_q_head = txd_queue[txd_q_rd];
+  assign txd_push = txd_pt_valid && !txd_flush;
 
-  always @(posedge clk) begin
-    if (txd_push) txd_queue[txd_q_wr] <= {txd_pt_tx, txd_pt_kt, txd_pt_kp};
-  end
+  gbf_fifo #(
+      .WIDTH (ENTRY_W),
+      .ADDR_W(QUEUE_AW)
+  ) u_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (txd_flush),
+      .wr_en  (txd_push),
+      .wr_data({txd_pt_tx, txd_pt_kt, txd_pt_kp}),
+      .rd_en  (txd_issue),
+      .rd_data(txd_q_head),
+      .level  (txd_q_count)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txd_q_wr    <= {QUEUE_AW{1'b0}};
-      txd_q_rd    <= {QUEUE_AW{1'b0}};
-      txd_q_count <= {(QUEUE_AW + 1) {1'b0}};
       txd_q_space <= QUEUE_FULL;
     end else if (txd_flush) begin
-      txd_q_wr    <= {QUEUE_AW{1'b0}};
-      txd_q_rd    <= {QUEUE_AW{1'b0}};
-      txd_q_count <= {(QUEUE_AW + 1) {1'b0}};
       txd_q_space <= QUEUE_FULL;
     end else begin
-      if (txd_push) txd_q_wr <= txd_q_wr + 1'b1;
-      if (txd_issue) txd_q_rd <= txd_q_rd + 1'b1;
-      txd_q_count <= txd_q_count + {{QUEUE_AW{1'b0}}, txd_push} - {{QUEUE_AW{1'b0}}, txd_issue};
       txd_q_space <= txd_q_space - {{QUEUE_AW{1'b0}}, txd_gen_take} + {{QUEUE_AW{1'b0}}, txd_issue};
     end
   end
 
   // Issue gate
-  assign txd_committed = ({{(LO_W - 15) {1'b0}}, win_commit} >= txd_iss_lim) ||
-      (win_commit == {1'b0, cfg_samples});
-  assign txd_room_ok = cmp_room >= {1'b0, txd_room_need};
+  assign txd_committed = ({{(LO_W - COMMIT_W) {1'b0}}, win_commit} >= txd_iss_lim) ||
+      (win_commit == {{(COMMIT_W - GBF_IDX_W) {1'b0}}, cfg_samples});
+  assign txd_room_ok = cmp_room >= {{(GBF_CMP_ROOM_W - ROOM_NEED_W) {1'b0}}, txd_room_need};
   assign txd_issue = txd_running && txd_q_count != {(QUEUE_AW + 1) {1'b0}} && txd_committed &&
       rxd_row_ready && txd_room_ok && !txd_flush;
-  assign txd_last_line = txd_iss_line == cfg_lines - 8'd1;
-  assign txd_last_nappe = txd_iss_nappe == cfg_nappes - 10'd1;
-  assign txd_next_nappe = txd_iss_nappe[8:0];
-  assign txd_iss_lo14 = sat14(txd_iss_lo);
+  assign txd_last_line = txd_iss_line == cfg_lines - LINES_ONE;
+  assign txd_last_nappe = txd_iss_nappe == cfg_nappes - NAPPES_ONE;
+  assign txd_next_nappe = txd_iss_nappe[GBF_NAPPE_W-1:0];
+  assign txd_iss_lo14 = sat_index(txd_iss_lo);
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) txd_room_need <= 10'd0;
-    else txd_room_need <= {cfg_lines[7:0], 2'b00} + 10'd64;
+    if (!rst_n) txd_room_need <= {ROOM_NEED_W{1'b0}};
+    else txd_room_need <= {cfg_lines, {ROOM_LINE_SHIFT{1'b0}}} + ROOM_MARGIN;
   end
 
   // Event and nappe state
   // The next nappe's limits are kept ready, so a group of one line can
   // change nappe in every clock with at most two additions per clock.
-  assign txd_acc_step = txd_nxt_acc + {{(ACC_W - 13) {1'b0}}, cfg_step};
+  assign txd_acc_step = txd_nxt_acc + {{(ACC_W - STEP_W) {1'b0}}, cfg_step};
+  assign txd_acc_lo = {{(LO_W - ACC_W + FRAC_W) {1'b0}}, txd_acc_step[ACC_W-1:FRAC_W]};
+  assign txd_setup_lo = {{(LO_W - LO0_W) {1'b0}}, txd_setup_lo0};
+  assign txd_span = {{(LO_W - SPAN_W) {1'b0}}, cfg_span};
+  assign txd_first_step = {{(LO_W - STEP_W + FRAC_W) {1'b0}}, cfg_step[STEP_W-1:FRAC_W]};
+  assign txd_dr = {{(RADIUS_W - RADIUS_STEP_W) {1'b0}}, cfg_dr};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txd_running   <= 1'b0;
-      txd_evt_id    <= 8'd0;
-      txd_iss_nappe <= 10'd0;
-      txd_iss_line  <= 8'd0;
+      txd_evt_id    <= {GBF_EVT_ID_W{1'b0}};
+      txd_iss_nappe <= {NAPPES_W{1'b0}};
+      txd_iss_line  <= {LINES_W{1'b0}};
       txd_iss_lo    <= {LO_W{1'b0}};
       txd_iss_lim   <= {LO_W{1'b1}};
-      txd_iss_r     <= 16'd0;
+      txd_iss_r     <= {RADIUS_W{1'b0}};
       txd_nxt_acc   <= {ACC_W{1'b0}};
       txd_nxt_lo    <= {LO_W{1'b0}};
       txd_nxt_lim   <= {LO_W{1'b1}};
-      txd_nxt_r     <= 16'd0;
+      txd_nxt_r     <= {RADIUS_W{1'b0}};
       txd_base_lo   <= {LO_W{1'b0}};
       txd_base_lim  <= {LO_W{1'b1}};
     end else if (seq_evt_start) begin
       txd_running   <= 1'b0;
       txd_evt_id    <= seq_evt_id;
-      txd_iss_nappe <= 10'd0;
-      txd_iss_line  <= 8'd0;
+      txd_iss_nappe <= {NAPPES_W{1'b0}};
+      txd_iss_line  <= {LINES_W{1'b0}};
       txd_iss_lo    <= {LO_W{1'b0}};
       txd_iss_lim   <= {LO_W{1'b1}};
     end else if (seq_evt_abort) begin
       txd_running <= 1'b0;
     end else if (txd_setup_done) begin
       txd_running  <= 1'b1;
-      txd_iss_lo   <= {7'd0, txd_setup_lo0};
-      txd_iss_lim  <= {7'd0, txd_setup_lo0} + {9'd0, cfg_span};
+      txd_iss_lo   <= txd_setup_lo;
+      txd_iss_lim  <= txd_setup_lo + txd_span;
       txd_iss_r    <= cfg_r0;
-      txd_nxt_acc  <= {{(ACC_W - 13) {1'b0}}, cfg_step};
-      txd_nxt_lo   <= {7'd0, txd_setup_lo0} + {11'd0, cfg_step[12:4]};
-      txd_nxt_lim  <= {7'd0, txd_setup_lo0} + {9'd0, cfg_span} + {11'd0, cfg_step[12:4]};
-      txd_nxt_r    <= cfg_r0 + {4'd0, cfg_dr};
-      txd_base_lo  <= {7'd0, txd_setup_lo0};
-      txd_base_lim <= {7'd0, txd_setup_lo0} + {9'd0, cfg_span};
+      txd_nxt_acc  <= {{(ACC_W - STEP_W) {1'b0}}, cfg_step};
+      txd_nxt_lo   <= txd_setup_lo + txd_first_step;
+      txd_nxt_lim  <= txd_setup_lo + txd_span + txd_first_step;
+      txd_nxt_r    <= cfg_r0 + txd_dr;
+      txd_base_lo  <= txd_setup_lo;
+      txd_base_lim <= txd_setup_lo + txd_span;
     end else if (txd_issue) begin
       if (!txd_last_line) begin
-        txd_iss_line <= txd_iss_line + 8'd1;
+        txd_iss_line <= txd_iss_line + LINES_ONE;
       end else if (txd_last_nappe) begin
         txd_running <= 1'b0;
       end else begin
-        txd_iss_line  <= 8'd0;
-        txd_iss_nappe <= txd_iss_nappe + 10'd1;
+        txd_iss_line  <= {LINES_W{1'b0}};
+        txd_iss_nappe <= txd_iss_nappe + NAPPES_ONE;
         txd_iss_lo    <= txd_nxt_lo;
         txd_iss_lim   <= txd_nxt_lim;
         txd_iss_r     <= txd_nxt_r;
         txd_nxt_acc   <= txd_acc_step;
-        txd_nxt_lo    <= txd_base_lo + {{(LO_W - ACC_W + 4) {1'b0}}, txd_acc_step[ACC_W-1:4]};
-        txd_nxt_lim   <= txd_base_lim + {{(LO_W - ACC_W + 4) {1'b0}}, txd_acc_step[ACC_W-1:4]};
-        txd_nxt_r     <= txd_nxt_r + {4'd0, cfg_dr};
+        txd_nxt_lo    <= txd_base_lo + txd_acc_lo;
+        txd_nxt_lim   <= txd_base_lim + txd_acc_lo;
+        txd_nxt_r     <= txd_nxt_r + txd_dr;
       end
     end
   end
@@ -303,14 +330,14 @@ module gbf_txd (
 
   always @(posedge clk) begin
     if (txd_issue) begin
-      txd_fp_nappe  <= txd_iss_nappe[8:0];
-      txd_fp_line   <= txd_iss_line[6:0];
+      txd_fp_nappe  <= txd_iss_nappe[GBF_NAPPE_W-1:0];
+      txd_fp_line   <= txd_iss_line[GBF_LINE_W-1:0];
       txd_fp_evt_id <= txd_evt_id;
-      txd_fp_first  <= txd_iss_nappe == 10'd0 && txd_iss_line == 8'd0;
+      txd_fp_first  <= txd_iss_nappe == {NAPPES_W{1'b0}} && txd_iss_line == {LINES_W{1'b0}};
       txd_fp_last   <= txd_last_nappe && txd_last_line;
-      txd_fp_tx     <= txd_q_head[ENTRY_W-1-:18];
-      txd_fp_kt     <= txd_q_head[31:16];
-      txd_fp_kp     <= txd_q_head[15:0];
+      txd_fp_tx     <= txd_q_head[ENTRY_W-1-:GBF_Q4_W];
+      txd_fp_kt     <= txd_q_head[ENTRY_KT_LSB+:STEER_W];
+      txd_fp_kp     <= txd_q_head[ENTRY_KP_LSB+:STEER_W];
       txd_fp_lo     <= txd_iss_lo14;
       txd_fp_r      <= txd_iss_r;
     end
@@ -322,7 +349,7 @@ module gbf_txd (
   always @(*) begin
     txd_pending_next = txd_fp_valid ? txd_fp_lo : txd_iss_lo14;
     for (stage = 1; stage < READ_STAGES; stage = stage + 1) begin
-      if (txd_rd_valid[stage]) txd_pending_next = txd_rd_lo[14*(stage-1)+:14];
+      if (txd_rd_valid[stage]) txd_pending_next = txd_rd_lo[GBF_IDX_W*(stage-1)+:GBF_IDX_W];
     end
   end
 
@@ -330,12 +357,12 @@ module gbf_txd (
     if (!rst_n) begin
       txd_rd_valid   <= {READ_STAGES{1'b0}};
       txd_rd_last    <= {READ_STAGES{1'b0}};
-      txd_lo_pending <= 14'd0;
+      txd_lo_pending <= {GBF_IDX_W{1'b0}};
       txd_reads_done <= 1'b0;
     end else if (seq_evt_start) begin
       txd_rd_valid   <= {READ_STAGES{1'b0}};
       txd_rd_last    <= {READ_STAGES{1'b0}};
-      txd_lo_pending <= 14'd0;
+      txd_lo_pending <= {GBF_IDX_W{1'b0}};
       txd_reads_done <= 1'b0;
     end else begin
       txd_rd_valid <= {txd_rd_valid[READ_STAGES-1:1], txd_fp_valid};
@@ -347,24 +374,24 @@ module gbf_txd (
   end
 
   always @(posedge clk) begin
-    txd_rd_lo <= {txd_rd_lo[14*(READ_STAGES-1)-1:0], txd_fp_lo};
+    txd_rd_lo <= {txd_rd_lo[GBF_IDX_W*(READ_STAGES-1)-1:0], txd_fp_lo};
   end
 
   // Count busy and budgeted cycles, and hold the last event's counts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txd_busy_count    <= 32'd0;
-      txd_budget_count  <= 32'd0;
+      txd_busy_count    <= {COUNT_W{1'b0}};
+      txd_budget_count  <= {COUNT_W{1'b0}};
       txd_count_done    <= 1'b0;
-      txd_busy_cycles   <= 32'd0;
-      txd_budget_cycles <= 32'd0;
+      txd_busy_cycles   <= {COUNT_W{1'b0}};
+      txd_budget_cycles <= {COUNT_W{1'b0}};
     end else if (seq_evt_start) begin
-      txd_busy_count   <= 32'd0;
-      txd_budget_count <= 32'd0;
+      txd_busy_count   <= {COUNT_W{1'b0}};
+      txd_budget_count <= {COUNT_W{1'b0}};
       txd_count_done   <= 1'b0;
     end else begin
-      if (txd_running && txd_committed) txd_budget_count <= txd_budget_count + 32'd1;
-      if (txd_issue) txd_busy_count <= txd_busy_count + 32'd1;
+      if (txd_running && txd_committed) txd_budget_count <= txd_budget_count + COUNT_ONE;
+      if (txd_issue) txd_busy_count <= txd_busy_count + COUNT_ONE;
       txd_count_done <= seq_evt_abort || (txd_issue && txd_last_line && txd_last_nappe);
       if (txd_count_done) begin
         txd_busy_cycles   <= txd_busy_count;
@@ -374,11 +401,11 @@ module gbf_txd (
   end
 
   // Clamp a window index to the port width
-  function automatic [13:0] sat14;
+  function automatic [GBF_IDX_W-1:0] sat_index;
     input [LO_W-1:0] value;
     begin
-      if (value[LO_W-1:14] != {(LO_W - 14) {1'b0}}) sat14 = 14'h3fff;
-      else sat14 = value[13:0];
+      if (value[LO_W-1:GBF_IDX_W] != {(LO_W - GBF_IDX_W) {1'b0}}) sat_index = {GBF_IDX_W{1'b1}};
+      else sat_index = value[GBF_IDX_W-1:0];
     end
   endfunction
 

@@ -26,44 +26,49 @@ module gbf_txd_tbl (
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
-  localparam integer ORIGIN_WORDS = 4 * GBF_MAX_ORIGINS;
-  localparam integer ORIGIN_W = 31;
-  localparam integer LINE_W = 32;
-  localparam integer LINE_WORDS = 64;
+  localparam integer ORIGIN_ADDR_W = `GBF_ORIGIN_ADDR_W;
+  localparam integer ORIGIN_WORDS = 1 << ORIGIN_ADDR_W;
+  localparam integer ORIGIN_W = `GBF_ORIGIN_WORD_W;
+  localparam integer LINE_W = `GBF_ANGLE_WORD_W;
+  localparam integer LINE_WORDS = 1 << GBF_ANGLE_W;
+  localparam integer ERR_W = `GBF_TBL_ERR_W;
 
-  wire       txd_org_ld;
-  wire       txd_az_ld;
-  wire       txd_el_ld;
-  wire       txd_az_valid;
-  wire       txd_el_valid;
-  wire       txd_org_sbe;
-  wire       txd_org_dbe;
-  wire       txd_az_sbe;
-  wire       txd_az_dbe;
-  wire       txd_el_sbe;
-  wire       txd_el_dbe;
-  reg  [7:0] txd_org_addr_s1;
-  reg  [7:0] txd_org_addr_s2;
-  reg  [5:0] txd_az_addr_s1;
-  reg  [5:0] txd_az_addr_s2;
-  reg  [5:0] txd_el_addr_s1;
-  reg  [5:0] txd_el_addr_s2;
-  wire       txd_org_err;
-  wire       txd_az_err;
-  wire       txd_el_err;
+  wire                     txd_org_ld;
+  wire                     txd_az_ld;
+  wire                     txd_el_ld;
+  wire                     txd_az_valid;
+  wire                     txd_el_valid;
+  wire                     txd_org_sbe;
+  wire                     txd_org_dbe;
+  wire                     txd_az_sbe;
+  wire                     txd_az_dbe;
+  wire                     txd_el_sbe;
+  wire                     txd_el_dbe;
+  reg  [ORIGIN_ADDR_W-1:0] txd_org_addr_s1;
+  reg  [ORIGIN_ADDR_W-1:0] txd_org_addr_s2;
+  reg  [  GBF_ANGLE_W-1:0] txd_az_addr_s1;
+  reg  [  GBF_ANGLE_W-1:0] txd_az_addr_s2;
+  reg  [  GBF_ANGLE_W-1:0] txd_el_addr_s1;
+  reg  [  GBF_ANGLE_W-1:0] txd_el_addr_s2;
+  wire                     txd_org_err;
+  wire                     txd_az_err;
+  wire                     txd_el_err;
 
   // The wrappers write back corrected words on their own, so the pulse is
   // not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       txd_org_wb;
-  wire       txd_az_wb;
-  wire       txd_el_wb;
+  wire                     txd_org_wb;
+  wire                     txd_az_wb;
+  wire                     txd_el_wb;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decode the load port
-  assign txd_org_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_ORIGIN && tbl_ld_addr[17:8] == 10'd0;
-  assign txd_az_ld  = tbl_ld_en && tbl_ld_sel == GBF_TBL_AZ && tbl_ld_addr[17:6] == 12'd0;
-  assign txd_el_ld  = tbl_ld_en && tbl_ld_sel == GBF_TBL_EL && tbl_ld_addr[17:6] == 12'd0;
+  assign txd_org_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_ORIGIN &&
+      tbl_ld_addr[GBF_TBL_ADDR_W-1:ORIGIN_ADDR_W] == {(GBF_TBL_ADDR_W - ORIGIN_ADDR_W) {1'b0}};
+  assign txd_az_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_AZ &&
+      tbl_ld_addr[GBF_TBL_ADDR_W-1:GBF_ANGLE_W] == {(GBF_TBL_ADDR_W - GBF_ANGLE_W) {1'b0}};
+  assign txd_el_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_EL &&
+      tbl_ld_addr[GBF_TBL_ADDR_W-1:GBF_ANGLE_W] == {(GBF_TBL_ADDR_W - GBF_ANGLE_W) {1'b0}};
 
   // Origin words, one entry per loaded word
   gbf_tbl_ram #(
@@ -73,7 +78,7 @@ module gbf_txd_tbl (
       .clk     (clk),
       .rst_n   (rst_n),
       .ld_en   (txd_org_ld),
-      .ld_addr (tbl_ld_addr[7:0]),
+      .ld_addr (tbl_ld_addr[ORIGIN_ADDR_W-1:0]),
       .ld_data (tbl_ld_data[ORIGIN_W-1:0]),
       .rd_en   (org_rd_en),
       .rd_addr (org_rd_addr),
@@ -92,7 +97,7 @@ module gbf_txd_tbl (
       .clk     (clk),
       .rst_n   (rst_n),
       .ld_en   (txd_az_ld),
-      .ld_addr (tbl_ld_addr[5:0]),
+      .ld_addr (tbl_ld_addr[GBF_ANGLE_W-1:0]),
       .ld_data (tbl_ld_data),
       .rd_en   (line_rd_en),
       .rd_addr (az_rd_addr),
@@ -111,7 +116,7 @@ module gbf_txd_tbl (
       .clk     (clk),
       .rst_n   (rst_n),
       .ld_en   (txd_el_ld),
-      .ld_addr (tbl_ld_addr[5:0]),
+      .ld_addr (tbl_ld_addr[GBF_ANGLE_W-1:0]),
       .ld_data (tbl_ld_data),
       .rd_en   (line_rd_en),
       .rd_addr (el_rd_addr),
@@ -142,22 +147,22 @@ module gbf_txd_tbl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_sbe      <= 16'd0;
-      tbl_dbe      <= 16'd0;
-      tbl_err_addr <= 16'd0;
+      tbl_sbe      <= {ERR_W{1'b0}};
+      tbl_dbe      <= {ERR_W{1'b0}};
+      tbl_err_addr <= {ERR_W{1'b0}};
     end else begin
-      tbl_sbe <= 16'd0;
-      tbl_dbe <= 16'd0;
+      tbl_sbe <= {ERR_W{1'b0}};
+      tbl_dbe <= {ERR_W{1'b0}};
       tbl_sbe[GBF_TBL_ORIGIN] <= org_rd_valid && txd_org_sbe;
       tbl_dbe[GBF_TBL_ORIGIN] <= org_rd_valid && txd_org_dbe;
       tbl_sbe[GBF_TBL_AZ] <= txd_az_valid && txd_az_sbe;
       tbl_dbe[GBF_TBL_AZ] <= txd_az_valid && txd_az_dbe;
       tbl_sbe[GBF_TBL_EL] <= txd_el_valid && txd_el_sbe;
       tbl_dbe[GBF_TBL_EL] <= txd_el_valid && txd_el_dbe;
-      if (txd_org_err) tbl_err_addr <= {8'd0, txd_org_addr_s2};
-      else if (txd_az_err) tbl_err_addr <= {10'd0, txd_az_addr_s2};
-      else if (txd_el_err) tbl_err_addr <= {10'd0, txd_el_addr_s2};
-      else tbl_err_addr <= 16'd0;
+      if (txd_org_err) tbl_err_addr <= {{(ERR_W - ORIGIN_ADDR_W) {1'b0}}, txd_org_addr_s2};
+      else if (txd_az_err) tbl_err_addr <= {{(ERR_W - GBF_ANGLE_W) {1'b0}}, txd_az_addr_s2};
+      else if (txd_el_err) tbl_err_addr <= {{(ERR_W - GBF_ANGLE_W) {1'b0}}, txd_el_addr_s2};
+      else tbl_err_addr <= {ERR_W{1'b0}};
     end
   end
 

@@ -23,11 +23,11 @@ progress: smtbmc yices
 cover: smtbmc yices
 
 [script]
-order: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv --top gbf_txd_formal
-order_single: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G LINES=1 -G NAPPES=1 --top gbf_txd_formal
-pending: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=1 --top gbf_txd_formal
-progress: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=2 --top gbf_txd_formal
-cover: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=2 --top gbf_txd_formal
+order: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv --top gbf_txd_formal
+order_single: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G LINES=1 -G NAPPES=1 --top gbf_txd_formal
+pending: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=1 --top gbf_txd_formal
+progress: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=2 --top gbf_txd_formal
+cover: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=2 --top gbf_txd_formal
 prep -top gbf_txd_formal
 # Free table read data: any table contents, real read timing
 cutpoint gbf_txd_formal/w:u_txd.u_tbl.org_rd_data gbf_txd_formal/w:u_txd.u_tbl.az_rd_data gbf_txd_formal/w:u_txd.u_tbl.el_rd_data
@@ -44,6 +44,7 @@ opt_clean
 ../../../rtl/common/gbf_ram_1p.v
 ../../../rtl/common/gbf_ram_1p_macro.v
 ../../../rtl/common/gbf_tbl_ram.v
+../../../rtl/common/gbf_fifo.v
 ../../../rtl/txd/gbf_txd_isqrt.v
 ../../../rtl/txd/gbf_txd_tbl.v
 ../../../rtl/txd/gbf_txd_gen.v
