@@ -47,12 +47,32 @@ module gbf_rxd (
   `include "gbf_formats.vh"
 
   localparam integer IW = GBF_D_W + 1;
-  localparam integer SUM_W = GBF_D_W + 5;
-  localparam integer SB_W = 26;
+  localparam integer FRAC_W = GBF_Q4_FRAC_W;
+  localparam integer SUM_W = IW + FRAC_W;
+  localparam integer STEER_W = `GBF_STEER_W;
+  localparam integer SLOT_W = `GBF_ROW_SLOT_W;
+  localparam integer SPAN_W = `GBF_SPAN_W;
+  localparam integer SB_LAST_BIT = 0;
+  localparam integer SB_FIRST_BIT = 1;
+  localparam integer SB_EVT_LSB = 2;
+  localparam integer SB_LINE_LSB = SB_EVT_LSB + GBF_EVT_ID_W;
+  localparam integer SB_NAPPE_LSB = SB_LINE_LSB + GBF_LINE_W;
+  localparam integer SB_W = SB_NAPPE_LSB + GBF_NAPPE_W;
+  localparam integer COEF_W = 8;
   localparam integer PROD_W = 22;
-  localparam integer T_W = 14;
-  localparam integer LIM_W = 18;
-  localparam integer CHK_W = 19;
+  localparam integer PROD_FRAC_W = 8;
+  localparam integer T_W = PROD_W - PROD_FRAC_W;
+  localparam integer TX8_W = GBF_Q4_W + 1;
+  localparam integer BOUND_W = GBF_Q4_W + 2;
+  localparam integer FULL_W = GBF_Q4_W + 3;
+  localparam integer LIMIT_W = GBF_IDX_W + 1;
+  localparam integer LIM_W = GBF_REF_W + 2;
+  localparam integer CHK_W = LIM_W + 1;
+  localparam signed [TX8_W-1:0] TX_HALF = 1 << (FRAC_W - 1);
+  localparam signed [BOUND_W-1:0] BOUND_HALF = 1 << (FRAC_W - 1);
+  localparam signed [PROD_W-1:0] PROD_HALF = 1 << (PROD_FRAC_W - 1);
+  localparam signed [FULL_W-1:0] LIM_MAX = (1 << (LIM_W - 1)) - 1;
+  localparam signed [FULL_W-1:0] LIM_MIN = -(1 << (LIM_W - 1));
 
   // Point pipeline
   reg                                 rxd_v_s1;
@@ -71,41 +91,41 @@ module gbf_rxd (
   reg        [              SB_W-1:0] rxd_sb_s6;
   reg        [              SB_W-1:0] rxd_sb_s7;
   reg        [              SB_W-1:0] rxd_sb_s8;
-  reg        [                   1:0] rxd_slot_s1;
-  reg        [                   1:0] rxd_slot_s2;
-  reg        [                   1:0] rxd_slot_s3;
-  reg        [                   1:0] rxd_slot_s4;
-  reg        [                   1:0] rxd_slot_s5;
-  reg        [                   1:0] rxd_slot_s6;
-  reg        [                   1:0] rxd_slot_s7;
+  reg        [            SLOT_W-1:0] rxd_slot_s1;
+  reg        [            SLOT_W-1:0] rxd_slot_s2;
+  reg        [            SLOT_W-1:0] rxd_slot_s3;
+  reg        [            SLOT_W-1:0] rxd_slot_s4;
+  reg        [            SLOT_W-1:0] rxd_slot_s5;
+  reg        [            SLOT_W-1:0] rxd_slot_s6;
+  reg        [            SLOT_W-1:0] rxd_slot_s7;
   reg signed [          GBF_Q4_W-1:0] rxd_tx_s1;
   reg        [         GBF_IDX_W-1:0] rxd_lo_s1;
-  reg signed [      `GBF_STEER_W-1:0] rxd_kt_s1;
-  reg signed [      `GBF_STEER_W-1:0] rxd_kt_s2;
-  reg signed [      `GBF_STEER_W-1:0] rxd_kt_s3;
-  reg signed [      `GBF_STEER_W-1:0] rxd_kt_s4;
-  reg signed [      `GBF_STEER_W-1:0] rxd_kp_s1;
-  reg signed [      `GBF_STEER_W-1:0] rxd_kp_s2;
-  reg signed [      `GBF_STEER_W-1:0] rxd_kp_s3;
-  reg signed [      `GBF_STEER_W-1:0] rxd_kp_s4;
+  reg signed [           STEER_W-1:0] rxd_kt_s1;
+  reg signed [           STEER_W-1:0] rxd_kt_s2;
+  reg signed [           STEER_W-1:0] rxd_kt_s3;
+  reg signed [           STEER_W-1:0] rxd_kt_s4;
+  reg signed [           STEER_W-1:0] rxd_kp_s1;
+  reg signed [           STEER_W-1:0] rxd_kp_s2;
+  reg signed [           STEER_W-1:0] rxd_kp_s3;
+  reg signed [           STEER_W-1:0] rxd_kp_s4;
   reg        [     `GBF_RADIUS_W-1:0] rxd_r_s1;
   reg        [     `GBF_RADIUS_W-1:0] rxd_r_s2;
   reg        [     `GBF_RADIUS_W-1:0] rxd_r_s3;
-  reg signed [                  18:0] rxd_tx8_s2;
-  reg signed [                  18:0] rxd_tx8_s3;
-  reg signed [                  18:0] rxd_tx8_s4;
-  reg signed [                  18:0] rxd_tx8_s5;
-  reg signed [                  18:0] rxd_tx8_s6;
-  reg signed [                  19:0] rxd_bl_s2;
-  reg signed [                  19:0] rxd_bl_s3;
-  reg signed [                  19:0] rxd_bl_s4;
-  reg signed [                  19:0] rxd_bl_s5;
-  reg signed [                  19:0] rxd_bl_s6;
-  reg        [                  14:0] rxd_hsum_s2;
-  reg        [                  14:0] rxd_hlim_s3;
-  reg signed [                  19:0] rxd_bu_s4;
-  reg signed [                  19:0] rxd_bu_s5;
-  reg signed [                  19:0] rxd_bu_s6;
+  reg signed [             TX8_W-1:0] rxd_tx8_s2;
+  reg signed [             TX8_W-1:0] rxd_tx8_s3;
+  reg signed [             TX8_W-1:0] rxd_tx8_s4;
+  reg signed [             TX8_W-1:0] rxd_tx8_s5;
+  reg signed [             TX8_W-1:0] rxd_tx8_s6;
+  reg signed [           BOUND_W-1:0] rxd_bl_s2;
+  reg signed [           BOUND_W-1:0] rxd_bl_s3;
+  reg signed [           BOUND_W-1:0] rxd_bl_s4;
+  reg signed [           BOUND_W-1:0] rxd_bl_s5;
+  reg signed [           BOUND_W-1:0] rxd_bl_s6;
+  reg        [           LIMIT_W-1:0] rxd_hsum_s2;
+  reg        [           LIMIT_W-1:0] rxd_hlim_s3;
+  reg signed [           BOUND_W-1:0] rxd_bu_s4;
+  reg signed [           BOUND_W-1:0] rxd_bu_s5;
+  reg signed [           BOUND_W-1:0] rxd_bu_s6;
 
   // Column, row and element terms
   wire       [    GBF_COLS*SUM_W-1:0] rxd_ccol_s7;
@@ -119,7 +139,7 @@ module gbf_rxd (
 
   // Row and aperture control
   wire                                rxd_ap_valid;
-  wire       [                   1:0] rxd_fp_slot;
+  wire       [            SLOT_W-1:0] rxd_fp_slot;
 
   // Reference rows
   gbf_rxd_ref #(
@@ -228,21 +248,23 @@ module gbf_rxd (
   // In window means lo <= idx < min(lo + SPAN, SAMPLES), which becomes two
   // sign tests on REF + A + B + 8 with the bounds folded into the column term.
   always @(posedge clk) begin
-    rxd_tx8_s2  <= {rxd_tx_s1[17], rxd_tx_s1} + 19'sd8;
-    rxd_bl_s2   <= {{2{rxd_tx_s1[17]}}, rxd_tx_s1} + 20'sd8 - $signed({2'b00, rxd_lo_s1, 4'd0});
-    rxd_hsum_s2 <= {1'b0, rxd_lo_s1} + {4'd0, cfg_span};
-    rxd_tx8_s3  <= rxd_tx8_s2;
-    rxd_bl_s3   <= rxd_bl_s2;
+    rxd_tx8_s2 <= {rxd_tx_s1[GBF_Q4_W-1], rxd_tx_s1} + TX_HALF;
+    rxd_bl_s2 <= {{(BOUND_W - GBF_Q4_W) {rxd_tx_s1[GBF_Q4_W-1]}}, rxd_tx_s1} + BOUND_HALF - $signed(
+        {{(BOUND_W - GBF_IDX_W - FRAC_W) {1'b0}}, rxd_lo_s1, {FRAC_W{1'b0}}}
+    );
+    rxd_hsum_s2 <= {1'b0, rxd_lo_s1} + {{(LIMIT_W - SPAN_W) {1'b0}}, cfg_span};
+    rxd_tx8_s3 <= rxd_tx8_s2;
+    rxd_bl_s3 <= rxd_bl_s2;
     rxd_hlim_s3 <= (rxd_hsum_s2 < {1'b0, cfg_samples}) ? rxd_hsum_s2 : {1'b0, cfg_samples};
-    rxd_tx8_s4  <= rxd_tx8_s3;
-    rxd_bl_s4   <= rxd_bl_s3;
-    rxd_bu_s4   <= {rxd_tx8_s3[18], rxd_tx8_s3} - $signed({1'b0, rxd_hlim_s3, 4'd0});
-    rxd_tx8_s5  <= rxd_tx8_s4;
-    rxd_bl_s5   <= rxd_bl_s4;
-    rxd_bu_s5   <= rxd_bu_s4;
-    rxd_tx8_s6  <= rxd_tx8_s5;
-    rxd_bl_s6   <= rxd_bl_s5;
-    rxd_bu_s6   <= rxd_bu_s5;
+    rxd_tx8_s4 <= rxd_tx8_s3;
+    rxd_bl_s4 <= rxd_bl_s3;
+    rxd_bu_s4 <= {rxd_tx8_s3[TX8_W-1], rxd_tx8_s3} - $signed({1'b0, rxd_hlim_s3, {FRAC_W{1'b0}}});
+    rxd_tx8_s5 <= rxd_tx8_s4;
+    rxd_bl_s5 <= rxd_bl_s4;
+    rxd_bu_s5 <= rxd_bu_s4;
+    rxd_tx8_s6 <= rxd_tx8_s5;
+    rxd_bl_s6 <= rxd_bl_s5;
+    rxd_bu_s6 <= rxd_bu_s5;
   end
 
   // Column terms: x kt by a constant multiply, rounded, then the three bounds
@@ -250,7 +272,7 @@ module gbf_rxd (
   generate
     for (col = 0; col < GBF_COLS; col = col + 1) begin : g_col
       localparam integer CX_VALUE = 2 * col - (GBF_COLS - 1);
-      localparam signed [7:0] CX = CX_VALUE[7:0];
+      localparam signed [COEF_W-1:0] CX = CX_VALUE[COEF_W-1:0];
 
       reg signed  [PROD_W-1:0] prod_s5;
       reg signed  [   T_W-1:0] term_s6;
@@ -262,20 +284,22 @@ module gbf_rxd (
       // low bits, modulo 2D.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [PROD_W-1:0] round;
-      wire signed [      20:0] index_full;
+      wire signed [FULL_W-1:0] index_full;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      wire signed [      20:0] lower_full;
-      wire signed [      20:0] upper_full;
+      wire signed [FULL_W-1:0] lower_full;
+      wire signed [FULL_W-1:0] upper_full;
+      wire signed [FULL_W-1:0] term_full;
 
-      assign round = prod_s5 + 22'sd128;
-      assign index_full = {{2{rxd_tx8_s6[18]}}, rxd_tx8_s6} - {{7{term_s6[T_W-1]}}, term_s6};
-      assign lower_full = {rxd_bl_s6[19], rxd_bl_s6} - {{7{term_s6[T_W-1]}}, term_s6};
-      assign upper_full = {rxd_bu_s6[19], rxd_bu_s6} - {{7{term_s6[T_W-1]}}, term_s6};
+      assign round = prod_s5 + PROD_HALF;
+      assign term_full = {{(FULL_W - T_W) {term_s6[T_W-1]}}, term_s6};
+      assign index_full = {{(FULL_W - TX8_W) {rxd_tx8_s6[TX8_W-1]}}, rxd_tx8_s6} - term_full;
+      assign lower_full = {rxd_bl_s6[BOUND_W-1], rxd_bl_s6} - term_full;
+      assign upper_full = {rxd_bu_s6[BOUND_W-1], rxd_bu_s6} - term_full;
 
       always @(posedge clk) begin
         prod_s5  <= CX * rxd_kt_s4;
-        term_s6  <= round[PROD_W-1:8];
+        term_s6  <= round[PROD_W-1:PROD_FRAC_W];
         index_s7 <= index_full[SUM_W-1:0];
         lower_s7 <= sat_lim(lower_full);
         upper_s7 <= sat_lim(upper_full);
@@ -292,7 +316,7 @@ module gbf_rxd (
   generate
     for (row = 0; row < GBF_ROWS; row = row + 1) begin : g_row
       localparam integer CY_VALUE = 2 * row - (GBF_ROWS - 1);
-      localparam signed [7:0] CY = CY_VALUE[7:0];
+      localparam signed [COEF_W-1:0] CY = CY_VALUE[COEF_W-1:0];
 
       reg signed [PROD_W-1:0] prod_s5;
       reg signed [   T_W-1:0] term_s6;
@@ -303,11 +327,11 @@ module gbf_rxd (
       wire signed [PROD_W-1:0] round;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign round = ~prod_s5 + 22'sd128;
+      assign round = ~prod_s5 + PROD_HALF;
 
       always @(posedge clk) begin
         prod_s5 <= CY * rxd_kp_s4;
-        term_s6 <= round[PROD_W-1:8];
+        term_s6 <= round[PROD_W-1:PROD_FRAC_W];
         term_s7 <= term_s6;
       end
 
@@ -345,18 +369,18 @@ module gbf_rxd (
       assign row_wide = {{(CHK_W - T_W) {row_term[T_W-1]}}, row_term};
       assign index_sum = ref_value[SUM_W-1:0] + rxd_ccol_s7[I*SUM_W+:SUM_W] + row_wide[SUM_W-1:0];
       assign lower_sum = $signed(
-          {3'b000, ref_value}
+          {{(CHK_W - GBF_REF_W) {1'b0}}, ref_value}
       ) + $signed(
           {rxd_lcol_s7[I*LIM_W+LIM_W-1], rxd_lcol_s7[I*LIM_W+:LIM_W]}
       ) + row_wide;
       assign upper_sum = $signed(
-          {3'b000, ref_value}
+          {{(CHK_W - GBF_REF_W) {1'b0}}, ref_value}
       ) + $signed(
           {rxd_ucol_s7[I*LIM_W+LIM_W-1], rxd_ucol_s7[I*LIM_W+:LIM_W]}
       ) + row_wide;
 
       always @(posedge clk) begin
-        index_s8  <= index_sum[SUM_W-1:4];
+        index_s8  <= index_sum[SUM_W-1:FRAC_W];
         outwin_s8 <= lower_sum[CHK_W-1] || !upper_sum[CHK_W-1];
       end
 
@@ -370,20 +394,20 @@ module gbf_rxd (
   assign rxd_rd_valid  = rxd_v_s8;
   assign rxd_rd_index  = rxd_index_s8;
   assign rxd_rd_outwin = rxd_outwin_s8;
-  assign rxd_fp_nappe  = rxd_sb_s8[25:17];
-  assign rxd_fp_line   = rxd_sb_s8[16:10];
-  assign rxd_fp_evt_id = rxd_sb_s8[9:2];
-  assign rxd_fp_first  = rxd_sb_s8[1];
-  assign rxd_fp_last   = rxd_sb_s8[0];
+  assign rxd_fp_nappe  = rxd_sb_s8[SB_NAPPE_LSB+:GBF_NAPPE_W];
+  assign rxd_fp_line   = rxd_sb_s8[SB_LINE_LSB+:GBF_LINE_W];
+  assign rxd_fp_evt_id = rxd_sb_s8[SB_EVT_LSB+:GBF_EVT_ID_W];
+  assign rxd_fp_first  = rxd_sb_s8[SB_FIRST_BIT];
+  assign rxd_fp_last   = rxd_sb_s8[SB_LAST_BIT];
 
-  // Saturate a bound term to 18 bits
+  // Saturate a bound term to LIM_W bits
   // A clamped term keeps the sign of REF + term + B, because REF + B lies
   // within [-2^12, 2^16 + 2^12].
   function automatic [LIM_W-1:0] sat_lim;
-    input signed [20:0] value;
+    input signed [FULL_W-1:0] value;
     begin
-      if (value > 21'sd131071) sat_lim = 18'h1ffff;
-      else if (value < -21'sd131072) sat_lim = 18'h20000;
+      if (value > LIM_MAX) sat_lim = LIM_MAX[LIM_W-1:0];
+      else if (value < LIM_MIN) sat_lim = LIM_MIN[LIM_W-1:0];
       else sat_lim = value[LIM_W-1:0];
     end
   endfunction
