@@ -419,11 +419,11 @@ must keep its own count of the room, as the live view does with its reserved
 entries, and the reader must pop only while ``level`` is not zero. The storage
 is a flop array without reset. A reset or a clock with ``clear`` high empties
 the FIFO, and a write or a pop in that clock is dropped. The live view output
-FIFO, the verified-slot queue of each link port, the write and W order
-queues of the compounding engine and the sequencer's queue of engine records
-use it. The memory writer's input FIFO of ``GBF_CMP_FIFO_DEPTH`` entries is
-too large for flops, so it keeps its own pointers around a ``gbf_ram_1r1w``,
-which maps onto macros.
+FIFO, the verified-slot queue of each link port, the queue of computed focal
+points in gbf_txd, the write and W order queues of the compounding engine and
+the sequencer's queue of engine records use it. The memory writer's input
+FIFO of ``GBF_CMP_FIFO_DEPTH`` entries is too large for flops, so it keeps its
+own pointers around a ``gbf_ram_1r1w``, which maps onto macros.
 
 gbf_sat_count
 ~~~~~~~~~~~~~
