@@ -548,6 +548,11 @@ refuses a line that does not hold the row's old text. After code has moved,
 you run ``--repoint``, review the diff of the table and commit it, naming the
 removed rows in the commit message.
 
+Three rows were rewritten by hand when their code changed form. m31 and m32
+plant the same change in lines whose literals became named widths. The queue
+count of m01 moved into gbf_fifo, so m01 now flips the sign of the issue term
+in the reserved-places count of the same queue, the neighbouring line.
+
 Verdicts
 ~~~~~~~~
 
