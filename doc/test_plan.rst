@@ -10,6 +10,14 @@ SystemVerilog test starts from random initial state, runs with assertions on
 and the bound checkers of dv/checkers/, uses a fixed seed and has a cycle
 watchdog.
 
+Note that a simulation whose synchronized core reset starts low sees no
+falling edge on it, so a flop with an asynchronous reset keeps its random
+start value until the first clock. The top-level testbench's memory and
+trigger models therefore check that nothing is offered during a core reset
+from its second clock on. The AXI4-Lite host model skips only the first clock
+of the run, because a core reset asserted later reaches the design as a
+falling edge.
+
 Unit tests
 ----------
 

@@ -188,15 +188,26 @@ module tb_axil_host #(
   else complain("AXI4-Lite rvalid, rdata or rresp changed before rready");
 
   // Responses only to open requests, and nothing accepted or offered in reset
-  always @(posedge clk) begin
-    if (rst_n === 1'b1) begin
-      if (bvalid === 1'b1 && !writes_open) complain("AXI4-Lite bvalid with no write open");
-      if (rvalid === 1'b1 && !reads_open) complain("AXI4-Lite rvalid with no read open");
-    end else begin
-      if (bvalid === 1'b1 || rvalid === 1'b1) complain("AXI4-Lite response during core reset");
-      if ((awvalid && awready === 1'b1) || (wvalid && wready === 1'b1) ||
-          (arvalid && arready === 1'b1))
-        complain("AXI4-Lite request accepted during core reset");
+  initial begin
+    bit clocked;
+    clocked = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n === 1'b1) begin
+        if (bvalid === 1'b1 && !writes_open) complain("AXI4-Lite bvalid with no write open");
+        if (rvalid === 1'b1 && !reads_open) complain("AXI4-Lite rvalid with no read open");
+      end else begin
+        // Skip the response check at the first clock of the run. When the
+        // synchronized core reset starts low, the simulation sees no falling
+        // edge, so the response flops keep their random start values until
+        // that clock resets them.
+        if (clocked && (bvalid === 1'b1 || rvalid === 1'b1))
+          complain("AXI4-Lite response during core reset");
+        if ((awvalid && awready === 1'b1) || (wvalid && wready === 1'b1) ||
+            (arvalid && arready === 1'b1))
+          complain("AXI4-Lite request accepted during core reset");
+      end
+      clocked = 1'b1;
     end
   end
 
