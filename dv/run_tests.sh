@@ -94,6 +94,10 @@ run_one() {
   mkdir -p "$dir"
   local args=()
   mapfile -t args < <(split_args "$plusargs")
+
+  # Keep the case files of a run in its own folder, so that runs into other
+  # folders never share them
+  args=("${args[@]/#+case=build\/tests\//+case=$out/}")
   start=$SECONDS
   verdict=FAIL
   reason=""
