@@ -20,7 +20,7 @@ SHIPPED := GBF_ASAP7_MACROS
 DEFINES.1024 := $(addprefix +define+,$(SHIPPED))
 DEFINES.64 := $(DEFINES.1024) +define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64
 
-.PHONY: ci lint lint.1024 lint.64 lint.format test test-full coverage elab mutants model gate clean
+.PHONY: ci lint lint.1024 lint.64 lint.format test test-full coverage elab mutants model gate equiv clean
 
 # Run the CI targets in order and print the wall and CPU time of each
 CI_TARGETS := lint test coverage elab formal mutants
@@ -94,6 +94,10 @@ GATE_NETLIST ?=
 GATE_CHECKS ?= siri reset
 gate:
 	GATE_NETLIST="$(GATE_NETLIST)" GATE_CHECKS="$(GATE_CHECKS)" bash dv/gate/run.sh
+
+# Prove the refactors of dv/equiv/proofs.list equivalent, outside CI
+equiv:
+	bash dv/equiv/run.sh
 
 clean:
 	rm -rf build

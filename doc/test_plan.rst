@@ -571,6 +571,50 @@ dv/tests.list (``TIMEOUT_SCALE`` changes the factor), so that a mutant that
 hangs its testbench meets the cycle watchdog, which is a kill, before the
 limit, which is not.
 
+Equivalence of refactors
+------------------------
+
+``make equiv`` proves that a refactor left a unit's behaviour unchanged. It
+runs outside CI. Each line of dv/equiv/proofs.list names a proof, the commit
+before the change (gold) and the commit after it (gate), and
+dv/equiv/<name>.eqy reads the unit from both commits in the 64-channel build,
+flattened, with its RAM macros as black boxes. Yosys eqy matches the nets of
+the two designs by name, cuts the designs into partitions at the matched nets
+and proves each partition from any state of its registers (SAT induction to
+depth 5, then SymbiYosys k-induction to depth 10).
+
+A partition whose state encoding changed cannot be proved that way, because
+its registers can start out of step in the two designs. dv/equiv/run.sh then
+proves that partition again from reset with ABC's PDR engine, which gives an
+unbounded proof. The partition starts in the state that one clock of its reset
+leaves, its inputs are free after that, and a gold output that is still
+unknown (a queue entry that was never written) is not compared.
+``make equiv`` fails when eqy does not finish or a partition is proved by
+neither method.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Change (gold to gate)
+     - Result
+   * - ``lnk``
+     - gbf_lnk with the verified-slot queue of gbf_lnk_port moved onto
+       gbf_fifo (``27b5795`` to ``ca497e5``)
+     - All 2497 partitions proved. eqy proves 2495. ``lnk_vq_empty`` and
+       ``lnk_vq_head[0]`` depend on the queue pointers, which changed from
+       two 4-bit pointers to two 3-bit pointers and a level, and are proved
+       from reset
+   * - ``cpd``
+     - gbf_cmp_cpd split into gbf_cmp_cpd, gbf_cmp_cpd_issue and
+       gbf_cmp_cpd_write (``d94e244`` to ``8335073``)
+     - All 372 partitions proved by eqy
+
+The match rules of cpd.eqy map a name of the gold gbf_cmp_cpd to the same name
+under ``u_issue`` or ``u_write`` of the gate where the top has no such name.
+The lnk proof covers the one port of the 64-channel build. The same commit
+also tied the new FIFO clear input low in gbf_scv, which no proof covers.
+
 Cover points
 ------------
 
