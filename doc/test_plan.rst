@@ -590,7 +590,8 @@ unbounded proof. The partition starts in the state that one clock of its reset
 leaves, its inputs are free after that, and a gold output that is still
 unknown (a queue entry that was never written) is not compared.
 ``make equiv`` fails when eqy does not finish or a partition is proved by
-neither method.
+neither method. It took 935 s of wall time with two eqy jobs
+(``EQUIV_JOBS``) on a shared machine.
 
 .. list-table::
    :header-rows: 1

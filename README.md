@@ -127,6 +127,7 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 | `make gate` | Runs the synthesized 64-channel top through `siri_1x64` in Verilator and through a reset test from unknown values in Icarus (outside CI) |
 | `make pnr PNR_UNITS="reg lnk"` | Lays out each named unit of the 64-channel build with the OpenROAD flow and checks routing, DRC and setup and hold at both corners (outside CI, hours per unit) |
 | `make model` | Model-checks the compounding protocol with Rumur (outside CI) |
+| `make equiv` | Proves the refactors listed in dv/equiv/proofs.list equivalent with eqy, each commit before the change against the one after it (outside CI, doc/test_plan.rst) |
 | `UNITS="a b" bash dv/mutants/draw.sh N` | Draws N mutant lines of the named units into dv/mutants/mutants.tsv (rows are only ever added) |
 | `bash dv/mutants/run.sh --repoint` | Sets every mutant row on its current line after code has changed or moved (doc/test_plan.rst) |
 | `bash dv/mutants/run.sh --update` | Writes the verdicts of the last full `make mutants` run into the table's status column |
@@ -177,6 +178,7 @@ from synthesis alone, without placement.
 | Cover points of the test plan hit | all 57 | all 57 | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, at commit `77d1c38` | `make mutants` |
 | Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
+| Link verified-slot queue moved onto gbf_fifo, compounding engine split into three modules | equivalent | both proved equivalent, every eqy partition proved (2 of the link unit's 2497 from reset, unbounded) | `make equiv` |
 
 Full-size synthesis per unit (`make synth`, 1024-channel build, slow corner,
 cells and area including the macros and the buffers of the repair step):
