@@ -76,7 +76,8 @@ run_proof() {
   # Prove every partition from any state of its registers
   (cd "$work" && timeout -k 10 "$limit" eqy -f -j "$jobs" -d "$name" "$root/dv/equiv/$name.eqy" >"$name.log" 2>&1)
   status=$?
-  total=$(grep -c . "$dir/partition.list" 2>/dev/null || echo 0)
+  total=$(grep -c . "$dir/partition.list" 2>/dev/null)
+  total=${total:-0}
   if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
     echo "FAIL $name: eqy not finished in $limit s" | tee -a "$summary"
     return
