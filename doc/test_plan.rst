@@ -574,7 +574,7 @@ limit, which is not.
 Equivalence of refactors
 ------------------------
 
-``make equiv`` proves that a refactor left a unit's behaviour unchanged. It
+``make equiv`` proves that a refactor left a unit's behavior unchanged. It
 runs outside CI. Each line of dv/equiv/proofs.list names a proof, the commit
 before the change (gold) and the commit after it (gate), and
 dv/equiv/<name>.eqy reads the unit from both commits in the 64-channel build,
@@ -611,8 +611,12 @@ neither method. It took 935 s of wall time with two eqy jobs
        gbf_cmp_cpd_write (``d94e244`` to ``8335073``)
      - All 372 partitions proved by eqy
 
-The match rules of cpd.eqy map a name of the gold gbf_cmp_cpd to the same name
-under ``u_issue`` or ``u_write`` of the gate where the top has no such name.
+The match rules of cpd.eqy map a gold ``cpd_*`` name that the gate's top does
+not have to the same name under ``u_issue`` or ``u_write``, and the macros of
+the chunk buffer to their place under ``u_write``. cpd.eqy turns off the
+buffers that eqy inserts on matched nets (``insbuf off``), because with them
+eqy stops on conflicting matches of the clock of the moved macros.
+
 The lnk proof covers the one port of the 64-channel build. The same commit
 also tied the new FIFO clear input low in gbf_scv, which no proof covers.
 
