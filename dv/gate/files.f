@@ -1,12 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tb
-build/gate/gbf_top.v
-$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_AO_RVT_TT_201020.v
-$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_INVBUF_RVT_TT_201020.v
-$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_OA_RVT_TT_201020.v
-$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
-$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
-$FLOW_HOME/platforms/asap7/verilog/stdcell/empty.v
+build/gate/gbf_top_flat.v
 rtl/common/macros/fakeram7_128x64.v
 rtl/common/macros/fakeram7_2048x39.v
 rtl/common/macros/fakeram7_256x256.v

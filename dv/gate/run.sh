@@ -36,12 +36,39 @@ if [[ " $checks " != *" siri "* ]]; then
   echo "LEFT OUT siri_1x64 (gate), not in GATE_CHECKS" | tee -a "$summary"
 else
   echo "gate: siri_1x64 on the netlist with Verilator"
-  TEST_LIST=dv/gate/tests.list OUT=$work/tests FIGURES=$work/figures.txt KNOWN_ISSUES=/dev/null \
-    BUILD_JOBS=${GATE_BUILD_JOBS:-4} JOBS=1 bash dv/run_tests.sh
-  if [ $? -eq 0 ]; then
-    echo "PASS siri_1x64 (gate)" >>"$summary"
+  start=$SECONDS
+  memory_kb=$((${GATE_MEMORY_GB:-8} * 1024 * 1024))
+  libs=$flow_home/platforms/asap7/lib/NLDM
+  macros=$(ls rtl/common/macros/*.v | tr '\n' ' ')
+
+  # Replace each cell by its Liberty function and flatten the top into one
+  # module, because Verilator is far slower on half a million cell instances
+  # than on the same logic in one module
+  (
+    ulimit -v $memory_kb
+    yosys -q -l $work/cells.log -p "read_liberty -ignore_miss_func $(ls "$libs"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_nldm_*.lib.gz "$libs"/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib | tr '\n' ' ');
+      write_verilog -noattr $work/cells.v" &&
+      yosys -q -l $work/flat.log -p "read_verilog $work/cells.v; proc; opt -purge; read_verilog -lib $macros;
+        read_verilog $work/gbf_top.v; hierarchy -top gbf_top; flatten -noscopeinfo; opt_clean -purge;
+        write_verilog -noattr $work/gbf_top_flat.v"
+  )
+  if [ $? -ne 0 ] || [ ! -s $work/gbf_top_flat.v ]; then
+    echo "FAIL siri_1x64 (gate): flat netlist not written, see $work/flat.log" | tee -a "$summary"
   else
-    echo "FAIL siri_1x64 (gate): $(cut -f3 $work/tests/results.tsv | head -n 1)" >>"$summary"
+    echo "gate: flat netlist written ($((SECONDS - start)) s)"
+
+    # Build without coverage and keep every process of the run under the memory limit
+    (
+      ulimit -v $memory_kb
+      TEST_LIST=dv/gate/tests.list OUT=$work/tests FIGURES=$work/figures.txt KNOWN_ISSUES=/dev/null \
+        COVERAGE=0 CXX_OPT=${GATE_CXX_OPT:--O1} BUILD_JOBS=${GATE_BUILD_JOBS:-4} JOBS=1 bash dv/run_tests.sh
+    )
+    if [ $? -eq 0 ]; then
+      echo "PASS siri_1x64 (gate)" >>"$summary"
+    else
+      echo "FAIL siri_1x64 (gate): $(cut -f3 $work/tests/results.tsv | head -n 1)" >>"$summary"
+    fi
+    echo "gate: siri_1x64 took $((SECONDS - start)) s"
   fi
 fi
 
