@@ -127,9 +127,10 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 | `make synth-units` | Synthesizes and times each unit of the 64-channel build (outside CI) |
 | `make synth` | Synthesizes and times each unit of the 1024-channel build with its RAM macros as black boxes, then runs `make synth-top` (outside CI, hours) |
 | `make synth-top` | Synthesizes the whole 64-channel top as one netlist and times it, with the worst path between two units (outside CI, about an hour) |
-| `make gate` | Runs the synthesized 64-channel top through `siri_1x64` in Verilator and through a reset test from unknown values in Icarus (outside CI) |
+| `make gate` | Runs the synthesized 64-channel top, flattened by Yosys with the Liberty function of each cell, through `siri_1x64` in Verilator, and the netlist through a reset test from unknown values in Icarus (outside CI) |
 | `make pnr PNR_UNITS="reg lnk"` | Lays out each named unit of the 64-channel build with the OpenROAD flow and checks routing, DRC and setup and hold at both corners (outside CI, hours per unit) |
 | `make model` | Model-checks the compounding protocol with Rumur (outside CI) |
+| `make equiv` | Proves the refactors listed in dv/equiv/proofs.list equivalent with eqy, each commit before the change against the one after it (outside CI, doc/test_plan.rst) |
 | `UNITS="a b" bash dv/mutants/draw.sh N` | Draws N mutant lines of the named units into dv/mutants/mutants.tsv (rows are only ever added) |
 | `bash dv/mutants/run.sh --repoint` | Sets every mutant row on its current line after code has changed or moved (doc/test_plan.rst) |
 | `bash dv/mutants/run.sh --update` | Writes the verdicts of the last full `make mutants` run into the table's status column |
@@ -185,6 +186,7 @@ from synthesis alone, without placement.
 | Cover points of the test plan hit | all 57 | all 57 | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, at commit `77d1c38` | `make mutants` |
 | Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
+| Link verified-slot queue moved onto gbf_fifo, compounding engine split into three modules | equivalent | both proved equivalent, every eqy partition proved (2 of the link unit's 2497 from reset, unbounded) | `make equiv` |
 
 Full-size synthesis per unit (`make synth`, 1024-channel build, slow corner,
 cells and area including the macros and the buffers of the repair step):
@@ -220,5 +222,5 @@ cells and area including the macros and the buffers of the repair step):
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
 | No unit is laid out yet | `make pnr` exists, but no unit has finished it. The first attempt, on gbf_reg (26,524 cells after synthesis, the smallest unit), ran for 139 minutes on a machine shared with other builds and was stopped in detailed routing with 355 violations after the third router pass. Its global-route estimate was 1267.9 ps of setup slack and 27.5 ps of hold slack. The other eleven units have not been run. The check script of `make pnr` has not yet read the reports of a finished layout. |
-| Gate-level `siri_1x64` | `make gate` has not run `siri_1x64` on the netlist: Verilator was still reading the 463,000-cell netlist after 28 minutes and was stopped. |
+| Gate-level `siri_1x64` fails | Verilator did not finish its front end on the netlist's half million cell instances, so `make gate` has Yosys replace each cell by its Liberty function and flatten the top into one module. That build took 3333 s and at most 6.5 GB, and the test then ran in 273 s with both volumes matching the model bit for bit, but it fails because `s_axil_bvalid` or `s_axil_rvalid` was high at the first core clock of the initial reset. The cause is not found (syn/README.rst). |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. |
