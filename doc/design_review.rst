@@ -173,7 +173,7 @@ names the test that covers it. A row whose test is not written yet says so.
      - The merge holds the beat of four records in a register, reads it once
        and writes it once per four voxels, and goes ahead of W and R beats
        on the buffer ports.
-     - ``cmp_rate`` (1.0000 voxel per clock in the first pass and 0.9964 in the last pass after its first voxel. A middle pass reaches 1.0000 unless the read of its second chunk ends late, which is a known issue)
+     - ``cmp_rate`` (1.0000 voxel per clock in the first pass and 0.9964 in the last pass after its first voxel. A middle pass reaches 1.0000 on seeds 1 to 16, with reads at most two chunks ahead of the merge)
    * - C3
      - On focal points with part of the aperture included, the included
        weight was cut to 10 bits before the reciprocal ROM. The gain error
