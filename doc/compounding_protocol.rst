@@ -117,8 +117,9 @@ order, so a read that runs far ahead of the merge can delay the read that
 the merge needs next. The issue stage therefore presents a read only while
 the open order holds at most two record chunks that are read, the chunk at
 its head included (``READ_AHEAD`` in gbf_cmp_cpd_issue). At most two reads
-are then outstanding besides the chunk being merged, and a new read is
-presented when the merge starts the chunk two places ahead of it.
+are then outstanding besides the chunk being merged, and the read of a
+chunk is presented when the merge starts the chunk two places before it in
+stream order.
 
 While the merge takes the 64 voxels of one chunk, at most 32 R beats remain
 to be returned, and the merge writes leave the R channel free in 48 of those
@@ -155,6 +156,11 @@ to 16 (``SEED=1`` to ``SEED=16``).
    * - last
      - 1 to 9 clocks
      - 0.9964 (15 turnarounds in 4,111 clocks)
+
+``make test TESTS=cmp_rate_newest`` runs the same volumes with a memory model
+that always returns a beat of the latest due read, the worst order for the
+chunk that the merge needs next. Over seeds 1 to 16 it reaches the same
+rates, and the first middle pass waits 24 to 34 clocks for its first voxel.
 
 Bursts
 ------
@@ -543,7 +549,9 @@ chunk, as in the models) and a memory model with random latency.
      - ``N = 64``. ``awready`` is held low from the start of the middle or the
        last pass, and one read of that pass returns SLVERR or DECERR on a
        random beat 600 clocks after its AR, so merged chunks wait for their
-       AW. Four runs cover both responses in both passes.
+       AW. The read is the fourth to seventh of a middle pass, or the fifth
+       to seventh of a last pass, so that its first output chunk is merged
+       before the error. Four runs cover both responses in both passes.
      - At least one chunk waits for its AW at the error. No AW but the
        header's is presented after the error, one fault record of the
        response's type appears within 64 clocks, every presented AW gets its
@@ -580,6 +588,11 @@ testbench and reference.
        every AXI ready high and a voxel offered in every clock.
      - The rate per pass is printed. The merge misses no offered voxel
        except at the documented turnarounds (with a margin of two clocks).
+   * - cmp_rate_newest
+     - As ``cmp_rate``, but the memory model always returns a beat of the
+       latest due read, which is the worst order for the chunk that the
+       merge needs next.
+     - As ``cmp_rate``.
 
 cmp_slverr_mid_rmw covers a corner case that the specification names. The
 models check that path but found no counterexample on it.

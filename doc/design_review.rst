@@ -341,3 +341,16 @@ names the test that covers it. A row whose test is not written yet says so.
      - ``cmp_axi_cpd_error`` (fails before the fix with an AW presented after
        the error), ``make formal`` (``cmp.chunk``, no AW but the header's
        after either flag), ``cmp_read_error_queued``
+   * - C16
+     - A middle pass presented the reads of up to 16 record chunks at its
+       start. A memory that interleaves the R beats of different IDs could
+       finish the second chunk's read more than 64 clocks after the first, and
+       the merge then waited with a voxel offered (7 of seeds 1 to 16 of
+       ``cmp_rate`` lost 11 to 52 clocks).
+     - moderate
+     - A read is presented only while the open order holds at most two read
+       chunks, so at most two reads run ahead of the chunk being merged and
+       their 32 beats fit in its 64 clocks for any interleaving. The rate then
+       holds while the read latency stays below about 100 clocks.
+     - ``cmp_rate`` (seeds 1 to 16), ``cmp_rate_newest`` (the latest read's
+       beats always first), the checker assertion ``a_cpd_read_ahead``

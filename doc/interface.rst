@@ -885,7 +885,9 @@ record (type 0x42) gives the event ID and, in the detail, the number of chunks
 dropped. The chunks counted are the event's record chunks of 64 voxels and, in
 the last pass, its output chunks of 256 voxels that were still reading or
 merging. Each of them holds an entry of the in-flight table, so one event drops
-at most 16. The header can still mark that line group valid, so the record is
+at most 16. A pass whose record chunks are read keeps at most three of them
+open, the one being merged and two ahead of it, so it drops at most three
+record chunks and, in the last pass, the output chunks that cover them. The header can still mark that line group valid, so the record is
 the only sign of the loss. A single-pass volume writes the voxels that came,
 drops no chunk and writes no record.
 
