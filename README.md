@@ -169,7 +169,7 @@ from synthesis alone, without placement.
 | Live view pixels within one code of the double-precision conversion | 99.9% of in-sector pixels | 99.999% (1x64), 99.993% and 99.991% (16x16) | `make test` (`model_scv_target`) |
 | TVALID high with TREADY held high, per plane | at least 99% | 99.99% | `make test` (`scv_rate_8x8`, `scv_rate_1x64`, `scv_siri_8x8`) |
 | Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% (SIRI and a five-origin compound volume) | `make test` (`busy_1x64`, `compound_busy_1x64`) |
-| Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first and middle passes) and 0.9964 (last pass, one turnaround per output chunk) on every seed from 1 to 16 | `make test` (`cmp_rate`, `SEED=1` to `SEED=16`) |
+| Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first and middle passes) and 0.9964 (last pass, one turnaround per output chunk) on every seed from 1 to 16, also with the latest read's beats first | `make test` (`cmp_rate`, `cmp_rate_newest`, `SEED=1` to `SEED=16`) |
 | Window overruns in a 32-event volume with 50% AXI backpressure | none | none (SIRI and compound) | `make test` (`overrun_1x64`, `compound_overrun_1x64`) |
 | Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 30 clocks | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check | `make test` (`hlth_*` unit tests) |
