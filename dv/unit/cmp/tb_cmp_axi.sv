@@ -527,6 +527,7 @@ module tb_cmp_axi;
     if (!$value$plusargs("test=%s", test_name)) test_name = {"cmp_axi_", scenario};
     void'($urandom(seed));
     $display("tb_cmp_axi: scenario %s, seed %0d", scenario, seed);
+    u_bfm.seed_random(seed);
     u_bfm.set_defaults();
     u_bfm.test_name = test_name;
     u_bfm.check_shape = 1;
