@@ -216,6 +216,8 @@ cells and area including the macros and the buffers of the repair step):
 | Zone check time | In zone mode, a `START` whose groups fail the zones check (a group that straddles a zone, or a grid that the groups do not cover) clears `STATUS.running` about 14 clocks after `START`, where the specification gives `E + 12 + 256 + 3G + sum(H)` clocks (278 and 273 in `config_zone_time_1x64`). The record and its detail bits are right, and a `START` whose zones pass takes the full time. `config_zone_time_1x64` is listed in dv/known_issues.list. |
 | Memory writer read latency | Reads run at most two record chunks ahead of the merge, so that the beats of reads that the memory interleaves cannot delay the next chunk (doc/compounding_protocol.rst, Read-ahead limit). The merge keeps one voxel per clock while the read latency stays below about 100 clocks (310 ns). `cmp_rate` runs with 4 to 8 clocks of read latency, and the rate with a longer latency has not been measured. |
 | CI time | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. On this revision `make test` took 21,067 s of CPU time (3,575 s of wall time with 6 jobs on a machine shared with a synthesis run) and `make mutants` 2,948 s of CPU time (1,746 s with 3 jobs), so CI needs about 400 minutes of CPU time, and its wall time on a quiet 8-core machine was not measured. Testbenches at `-O0` build fast but run top-level tests more than 20 times slower, so the runner compiles the per-clock code at `-Os`. |
+| Literals and hand-written structures left | The geometry pipeline of gbf_txd_gen keeps about 100 literal widths of its fixed-point intermediates. Some named widths still take their value from a literal of a format or a rule: `GBF_Q4_FRAC_W`, `WORD_VOXELS` in gbf_scv_plane, `ROOM_LINE_SHIFT` and `ROOM_MARGIN` (the 4 L + 64 rule) in gbf_txd, and the product and coefficient widths of gbf_rxd and gbf_rxd_ap. The sequencer's record queue compares its level with `2'd2`, gbf_cmp declares its record wires as `[43:0]`, and the checker gbf_txd_chk declares the queue counts as `[5:0]`. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). |
+| Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. After its own B error, gbf_cmp_axi can still present the AW that it issued in the clock of the error, and `cmp_axi_cpd_error` allows it. The read-ahead limit of two chunks rests on the worst-case count in doc/compounding_protocol.rst, because `cmp_rate` and `cmp_rate_newest` also pass with three (the assertion `a_cpd_read_ahead` fails on three). The memory and trigger models skip their reset checks in the first clock of every core reset, not only of the first reset, so a response flop that missed a reset in mid-run would go unseen for one clock. `make equiv` tries eqy's `sat` strategy before `sby`. In another set-up, the `sat` strategy with the reset tied off passed a planted change in gbf_cmp_cpd_write, so a partition that `sat` proves is not proven again with `sby`, though the planted faults of `make equiv` were found. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
