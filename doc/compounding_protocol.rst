@@ -69,11 +69,10 @@ ready, writing) and a drop flag. The table follows these rules:
 
 Because every burst belongs to an open chunk, the table also bounds the
 bursts in flight to 16, the specification's limit. A chunk stays in the
-table from its read, which the read-ahead limit below starts at most 128
-clocks before its voxels are needed, through the 64 clocks of its voxels and
-until the B response of its write. At most three read chunks are open, so
-the other 13 entries keep up with the voxel rate while the write latency
-stays below about 800 clocks.
+table for its read latency, the time its voxels take to arrive (64 clocks for
+64 voxels at one voxel per clock) and its write latency. Sixteen entries
+therefore keep up with the voxel rate while the read and write latencies add
+up to less than about 960 clocks.
 
 Chunk buffer
 ------------
@@ -109,34 +108,16 @@ output chunk leaves the head of the open order. A pass whose chunks are read
 also waits at its start for the read of its first chunk, unless the issue
 stage read it during the pass before.
 
-Read-ahead limit
-----------------
-
-The memory may interleave the R beats of reads with different IDs in any
-order, so a read that runs far ahead of the merge can delay the read that
-the merge needs next. The issue stage therefore presents a read only while
-the open order holds at most two record chunks that are read, the chunk at
-its head included (``READ_AHEAD`` in gbf_cmp_cpd_issue). At most two reads
-are then outstanding besides the chunk being merged, and the read of a
-chunk is presented when the merge starts the chunk two places before it in
-stream order.
-
-While the merge takes the 64 voxels of one chunk, at most 32 R beats remain
-to be returned, and the merge writes leave the R channel free in 48 of those
-64 clocks. The read of the next chunk therefore ends in time for any
-interleaving of the beats. A third read ahead would need all 64 clocks with
-no margin. A read is presented 128 clocks before its voxels are needed, and
-its 16 beats with the merge writes among them take about 24 clocks, so the
-merge keeps one voxel per clock while the read latency, from the AR
-handshake to the first beat that the memory could return, stays below about
-100 clocks (310 ns at 320 MHz). A longer read latency costs clocks at every
-chunk.
+A middle pass can also wait for its second chunk. The issue stage presents
+the reads of up to 16 chunks at the start of the pass, and a memory that
+interleaves their R beats can complete the second read more than 64 clocks
+after the first. The merge then waits with a voxel offered. ``cmp_rate``
+fails on the seeds where this happens, and it is listed as a known issue.
 
 You measure the rate with ``make test TESTS=cmp_rate``, which prints it per
 pass for one event of 64 lines and 64 nappes with every AXI ready high. The
-memory model returns each read after 4 to 8 clocks and interleaves the beats
-of the reads that are due at random. The table gives the range over seeds 1
-to 16 (``SEED=1`` to ``SEED=16``).
+table gives the range over seeds 1 to 16 (``SEED=1`` to ``SEED=16``), each
+run up to its first failing pass.
 
 .. list-table:: Voxel rate from ``cmp_rate``
    :header-rows: 1
@@ -148,19 +129,14 @@ to 16 (``SEED=1`` to ``SEED=16``).
      - 0 clocks
      - 1.0000
    * - middle, first one
-     - 14 to 32 clocks
-     - 1.0000
+     - 116 to 237 clocks (16 reads with interleaved R beats)
+     - 0.9875 to 1.0000
    * - middle, second one (``C = 4``)
-     - 0 to 5 clocks
-     - 1.0000
+     - 0 to 78 clocks
+     - 0.9910 to 1.0000
    * - last
-     - 1 to 9 clocks
+     - 1 to 79 clocks
      - 0.9964 (15 turnarounds in 4,111 clocks)
-
-``make test TESTS=cmp_rate_newest`` runs the same volumes with a memory model
-that always returns a beat of the latest due read, the worst order for the
-chunk that the merge needs next. Over seeds 1 to 16 it reaches the same
-rates, and the first middle pass waits 24 to 34 clocks for its first voxel.
 
 Bursts
 ------
@@ -477,9 +453,7 @@ The models leave out the following:
   per beat,
 * the header's contents other than its status, the fault record contents and
   their 64-clock limit,
-* reset during traffic, which abandons all outstanding transactions,
-* the read-ahead limit, which never holds back a read at the models' sizes of
-  two or three entries.
+* reset during traffic, which abandons all outstanding transactions.
 
 Unit testbench cases
 --------------------
@@ -549,9 +523,7 @@ chunk, as in the models) and a memory model with random latency.
      - ``N = 64``. ``awready`` is held low from the start of the middle or the
        last pass, and one read of that pass returns SLVERR or DECERR on a
        random beat 600 clocks after its AR, so merged chunks wait for their
-       AW. The read is the fourth to seventh of a middle pass, or the fifth
-       to seventh of a last pass, so that its first output chunk is merged
-       before the error. Four runs cover both responses in both passes.
+       AW. Four runs cover both responses in both passes.
      - At least one chunk waits for its AW at the error. No AW but the
        header's is presented after the error, one fault record of the
        response's type appears within 64 clocks, every presented AW gets its
@@ -588,11 +560,6 @@ testbench and reference.
        every AXI ready high and a voxel offered in every clock.
      - The rate per pass is printed. The merge misses no offered voxel
        except at the documented turnarounds (with a margin of two clocks).
-   * - cmp_rate_newest
-     - As ``cmp_rate``, but the memory model always returns a beat of the
-       latest due read, which is the worst order for the chunk that the
-       merge needs next.
-     - As ``cmp_rate``.
 
 cmp_slverr_mid_rmw covers a corner case that the specification names. The
 models check that path but found no counterexample on it.

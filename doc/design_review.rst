@@ -173,7 +173,7 @@ names the test that covers it. A row whose test is not written yet says so.
      - The merge holds the beat of four records in a register, reads it once
        and writes it once per four voxels, and goes ahead of W and R beats
        on the buffer ports.
-     - ``cmp_rate`` (1.0000 voxel per clock in the first pass and 0.9964 in the last pass after its first voxel. A middle pass reaches 1.0000 on seeds 1 to 16, with reads at most two chunks ahead of the merge)
+     - ``cmp_rate`` (1.0000 voxel per clock in the first pass and 0.9964 in the last pass after its first voxel. A middle pass reaches 1.0000 unless the read of its second chunk ends late, which is a known issue)
    * - C3
      - On focal points with part of the aperture included, the included
        weight was cut to 10 bits before the reciprocal ROM. The gain error
@@ -341,16 +341,3 @@ names the test that covers it. A row whose test is not written yet says so.
      - ``cmp_axi_cpd_error`` (fails before the fix with an AW presented after
        the error), ``make formal`` (``cmp.chunk``, no AW but the header's
        after either flag), ``cmp_read_error_queued``
-   * - C16
-     - A middle pass presented the reads of up to 16 record chunks at its
-       start. A memory that interleaves the R beats of different IDs could
-       finish the second chunk's read more than 64 clocks after the first, and
-       the merge then waited with a voxel offered (7 of seeds 1 to 16 of
-       ``cmp_rate`` lost 11 to 52 clocks).
-     - moderate
-     - A read is presented only while the open order holds at most two read
-       chunks, so at most two reads run ahead of the chunk being merged and
-       their 32 beats fit in its 64 clocks for any interleaving. The rate then
-       holds while the read latency stays below about 100 clocks.
-     - ``cmp_rate`` (seeds 1 to 16), ``cmp_rate_newest`` (the latest read's
-       beats always first), the checker assertion ``a_cpd_read_ahead``

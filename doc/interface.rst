@@ -876,8 +876,8 @@ event ends at its last voxel, at its abort, or at the first voxel of a later
 event. A line group is valid when every event that uses it completed, possibly
 after retries.
 
-Because gbf_env delivers the last voxel of every event that is not aborted, an
-event that ends at the first voxel of a later event has lost voxels. In a
+Because gbf_env delivers the last voxel of every event that is not aborted,
+an event that ends at the first voxel of a later event has lost voxels. In a
 compound volume its chunks (doc/compounding_protocol.rst) that are still
 reading or merging are then dropped, together with its voxels still in the
 merge stage, and the data of its line group is undefined. One voxels-lost
@@ -885,12 +885,9 @@ record (type 0x42) gives the event ID and, in the detail, the number of chunks
 dropped. The chunks counted are the event's record chunks of 64 voxels and, in
 the last pass, its output chunks of 256 voxels that were still reading or
 merging. Each of them holds an entry of the in-flight table, so one event drops
-at most 16. A pass whose record chunks are read keeps at most three of them
-open, the one being merged and two ahead of it, so it drops at most three
-record chunks and, in the last pass, the output chunks that cover them. The
-header can still mark that line group valid, so the record is the only sign of
-the loss. A single-pass volume writes the voxels that came, drops no chunk and
-writes no record.
+at most 16. The header can still mark that line group valid, so the record is
+the only sign of the loss. A single-pass volume writes the voxels that came,
+drops no chunk and writes no record.
 
 Compounding records
 -------------------

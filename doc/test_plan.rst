@@ -105,14 +105,13 @@ Unit tests
        doc/compounding_protocol.rst (``cmp_abort_wdata`` to
        ``cmp_read_error_queued``), ``cmp_last_group_fails``,
        ``cmp_slverr_middle_pass``, ``cmp_lost_voxels``,
-       ``cmp_lost_voxel_record``, ``cmp_rate``, ``cmp_rate_newest``
+       ``cmp_lost_voxel_record``, ``cmp_rate``
      - C = 1 to 25 with each operator, retries in any pass, every
        counterexample the protocol models found, SLVERR on a read beat in
        mid read-modify-write, SLVERR and DECERR on a read while written
        chunks wait for their AW, volume ends after a failed last group, an
        SLVERR in a middle pass and lost voxels with their records and the
-       merge of records that wait, the voxel rate of every pass with R
-       beats interleaved at random and with the latest read first
+       merge of records that wait, the voxel rate of every pass
    * - gbf_scv
      - ``scv_stream``, ``scv_drop``, ``scv_reset``, ``scv_rate`` (each in
        ``_8x8`` and ``_1x64`` builds)

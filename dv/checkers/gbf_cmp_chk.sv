@@ -45,7 +45,6 @@ module gbf_cmp_chk (
     input wire         cpd_select,
     input wire [ 15:0] cpd_valid,
     input wire [ 15:0] cpd_rd_busy,
-    input wire [ 15:0] cpd_drop,
     input wire [383:0] cpd_addr,
     input wire         cpd_open,
     input wire         cpd_pair,
@@ -257,11 +256,6 @@ module gbf_cmp_chk (
       cpd_addr[24*m_axi_arid+:24] == m_axi_araddr[31:8])
   else $error("gbf_cmp: read of block 0x%06x without its open chunk", m_axi_araddr[31:8]);
 
-  // The merge head and at most two chunks behind it are read at once
-  a_cpd_read_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(cpd_rd_busy & ~cpd_drop) <= 3)
-  else $error("gbf_cmp: %0d live reads outstanding", $countones(cpd_rd_busy & ~cpd_drop));
-
   a_cpd_no_aborted_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       cpd_open |-> !aborted_ids[cpd_open_id] && !(seq_evt_abort && seq_evt_id == cpd_open_id))
@@ -428,7 +422,6 @@ bind gbf_cmp gbf_cmp_chk u_cmp_chk (
     .cpd_select      (cmp_cpd_select),
     .cpd_valid       (u_cpd.cpd_tbl_valid),
     .cpd_rd_busy     (u_cpd.cpd_tbl_rd_busy),
-    .cpd_drop        (u_cpd.cpd_tbl_drop),
     .cpd_addr        ({u_cpd.cpd_tbl_addr[15], u_cpd.cpd_tbl_addr[14], u_cpd.cpd_tbl_addr[13],
                        u_cpd.cpd_tbl_addr[12], u_cpd.cpd_tbl_addr[11], u_cpd.cpd_tbl_addr[10],
                        u_cpd.cpd_tbl_addr[9], u_cpd.cpd_tbl_addr[8], u_cpd.cpd_tbl_addr[7],

@@ -109,8 +109,6 @@ module gbf_cmp_cpd (
   reg     [ENTRIES-1:0] cpd_tbl_in_open;
   reg     [ENTRIES-1:0] cpd_tbl_in_wq;
   reg     [ENTRIES-1:0] cpd_tbl_out;
-  reg     [ENTRIES-1:0] cpd_tbl_read;
-  reg     [    IDX_W:0] cpd_rd_open;
   reg     [        1:0] cpd_tbl_phase       [0:ENTRIES-1];
   reg     [BLOCK_W-1:0] cpd_tbl_addr        [0:ENTRIES-1];
   reg     [        7:0] cpd_tbl_evt         [0:ENTRIES-1];
@@ -253,7 +251,6 @@ module gbf_cmp_cpd (
       .cpd_hit_out  (cpd_hit_out),
       .cpd_ar_free  (cpd_ar_free),
       .cpd_ord_count(cpd_ord_count),
-      .cpd_rd_open  (cpd_rd_open),
       .cpd_rec_area (cpd_rec_area),
       .cpd_evq_count(cpd_evq_count),
       .cpd_iss_state(cpd_iss_state),
@@ -284,14 +281,6 @@ module gbf_cmp_cpd (
       if (cpd_tbl_valid[entry] && cpd_tbl_addr[entry] == cpd_iss_out) cpd_hit_out = 1'b1;
     end
     cpd_free_two = cpd_free_any && (cpd_free_low != cpd_free_high);
-  end
-
-  // Count the read chunks in the open order, the merge head included
-  always @(*) begin
-    cpd_rd_open = {(IDX_W + 1) {1'b0}};
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      cpd_rd_open = cpd_rd_open + {{IDX_W{1'b0}}, cpd_tbl_in_open[entry] && cpd_tbl_read[entry]};
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -524,7 +513,6 @@ module gbf_cmp_cpd (
       cpd_tbl_in_open <= {ENTRIES{1'b0}};
       cpd_tbl_in_wq <= {ENTRIES{1'b0}};
       cpd_tbl_out <= {ENTRIES{1'b0}};
-      cpd_tbl_read <= {ENTRIES{1'b0}};
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         cpd_tbl_phase[entry] <= PH_READ;
         cpd_tbl_addr[entry]  <= {BLOCK_W{1'b0}};
@@ -575,7 +563,6 @@ module gbf_cmp_cpd (
         cpd_tbl_in_open[cpd_free_low] <= 1'b1;
         cpd_tbl_in_wq[cpd_free_low] <= 1'b0;
         cpd_tbl_out[cpd_free_low] <= 1'b0;
-        cpd_tbl_read[cpd_free_low] <= !cpd_iss_first;
         cpd_tbl_phase[cpd_free_low] <= cpd_iss_first ? PH_MERGE : PH_READ;
         cpd_tbl_addr[cpd_free_low] <= cpd_iss_rec;
         cpd_tbl_evt[cpd_free_low] <= cpd_iss_id;
@@ -588,7 +575,6 @@ module gbf_cmp_cpd (
           cpd_tbl_in_open[cpd_free_high] <= 1'b1;
           cpd_tbl_in_wq[cpd_free_high] <= 1'b0;
           cpd_tbl_out[cpd_free_high] <= 1'b1;
-          cpd_tbl_read[cpd_free_high] <= 1'b0;
           cpd_tbl_phase[cpd_free_high] <= PH_MERGE;
           cpd_tbl_addr[cpd_free_high] <= cpd_iss_out;
           cpd_tbl_evt[cpd_free_high] <= cpd_iss_id;

@@ -24,7 +24,6 @@ module gbf_cmp_cpd_issue (
     input  wire                              cpd_hit_out,
     input  wire                              cpd_ar_free,
     input  wire [        `GBF_CMP_ENTRY_W:0] cpd_ord_count,
-    input  wire [        `GBF_CMP_ENTRY_W:0] cpd_rd_open,
     output reg  [      `GBF_CMP_BLOCK_W-1:0] cpd_rec_area,
     output reg  [        `GBF_CMP_QUEUE_W:0] cpd_evq_count,
     output reg  [`GBF_CMP_ISSUE_STATE_W-1:0] cpd_iss_state,
@@ -47,11 +46,6 @@ module gbf_cmp_cpd_issue (
 
   localparam [4:0] ORD_PAIR_MAX = 5'd14;
   localparam [4:0] ORD_ONE_MAX = 5'd15;
-
-  // Present a read only while the open order holds at most this many read chunks, so that two
-  // reads run ahead of the merge. Their 32 beats then fit in the 64 clocks of the merged chunk,
-  // however the memory interleaves them.
-  localparam [4:0] READ_AHEAD = 5'd2;
 
   // Volume geometry
   reg     [       16:0] cpd_brick_bytes;
@@ -113,7 +107,7 @@ module gbf_cmp_cpd_issue (
   // Open the next chunk in stream order once its block is free
   assign cpd_iss_open = (cpd_iss_state == ISS_RUN) && !cpd_err && !cpd_err_now && !cpd_iss_abort &&
       (cpd_iss_pair ? (cpd_free_two && !cpd_hit_out) : cpd_free_any) && !cpd_hit_rec &&
-      (cpd_iss_first || (cpd_ar_free && cpd_rd_open <= READ_AHEAD)) &&
+      (cpd_iss_first || cpd_ar_free) &&
       (cpd_ord_count <= (cpd_iss_pair ? ORD_PAIR_MAX : ORD_ONE_MAX));
 
   assign cpd_evq_pop = (cpd_evq_count != 0) &&

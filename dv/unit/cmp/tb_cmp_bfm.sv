@@ -93,7 +93,6 @@ module tb_cmp_bfm (
   int r_lat_min;
   int r_lat_max;
   int r_beat_pct;
-  bit r_newest;
   int stall_pct;
   int stall_len;
   int aw_hold_until;
@@ -206,7 +205,6 @@ module tb_cmp_bfm (
     r_lat_min = 1;
     r_lat_max = 1;
     r_beat_pct = 100;
-    r_newest = 0;
     stall_pct = 0;
     stall_len = 0;
     aw_hold_until = 0;
@@ -298,8 +296,7 @@ module tb_cmp_bfm (
     return candidates[random_in(0, candidates.size() - 1)];
   endfunction
 
-  // Pick a due read, oldest first within an ID, so that beats of different IDs interleave.
-  // With r_newest the latest read always goes first, the worst order for the merge.
+  // Pick a due read, oldest first within an ID, so that beats of different IDs interleave
   function automatic int pick_read();
     int candidates[$];
     bit [15:0] seen;
@@ -315,7 +312,6 @@ module tb_cmp_bfm (
       end
     end
     if (candidates.size() == 0) return -1;
-    if (r_newest) return candidates[candidates.size() - 1];
     return candidates[random_in(0, candidates.size() - 1)];
   endfunction
 

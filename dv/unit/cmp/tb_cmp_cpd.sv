@@ -860,14 +860,9 @@ module tb_cmp_cpd;
 
   // Open chunks of an event whose voxels stop at lose_from, from the chunk sizes of the layout
   function automatic int open_chunks(int pass, int lose_from);
-    int first;
     int count;
-    first = lose_from / 64;
-    count = (voxels() + 63) / 64 - first;
-
-    // A read pass opens the merged chunk and at most two read chunks behind it
-    if (pass != 0 && count > 3) count = 3;
-    if (pass == int'(cfg_passes) - 1) count += (first + count - 1) / 4 - first / 4 + 1;
+    count = (voxels() + 63) / 64 - lose_from / 64;
+    if (pass == int'(cfg_passes) - 1) count += (voxels() + 255) / 256 - lose_from / 256;
     return count;
   endfunction
 
@@ -972,8 +967,6 @@ module tb_cmp_cpd;
     int turnarounds;
     set_traffic(100, 100, 100, 2, 4, 4, 8);
     u_bfm.r_beat_pct = 100;
-    u_bfm.r_newest = $test$plusargs("r_newest");
-    $display("rate: R beats of the latest due read first: %0d", u_bfm.r_newest);
     vox_rate = 100;
     for (int variant = 0; variant < 2; variant++) begin
       int passes;
@@ -1137,8 +1130,7 @@ module tb_cmp_cpd;
       "read_error_queued": begin
         run_event(5, 0, aborted);
         if (volume % 4 == 2) run_event(5, 1, aborted);
-        // A last-pass error must come after the first output chunk's four reads, or no chunk waits
-        u_bfm.r_err_index = u_bfm.ar_count + urand((volume % 4 == 2) ? 4 : 3, 6);
+        u_bfm.r_err_index = u_bfm.ar_count + urand(3, 6);
         u_bfm.r_err_delay = 600;
         u_bfm.r_err_beat = urand(0, 15);
         u_bfm.r_err_resp = (volume % 8 < 4) ? 2'b10 : 2'b11;
