@@ -214,7 +214,7 @@ cells and area including the macros and the buffers of the repair step):
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Zone check time | In zone mode, a `START` whose groups fail the zones check (a group that straddles a zone, or a grid that the groups do not cover) clears `STATUS.running` about 14 clocks after `START`, where the specification gives `E + 12 + 256 + 3G + sum(H)` clocks (278 and 273 in `config_zone_time_1x64`). The record and its detail bits are right, and a `START` whose zones pass takes the full time. `config_zone_time_1x64` is listed in dv/known_issues.list. |
-| `cmp_rate` fails on some seeds | At the start of a middle pass the issue stage presents the reads of up to 16 record chunks. The memory model interleaves the R beats of different IDs at random, so the second chunk's read can end more than 64 clocks after the first, and the merge then waits with a voxel offered. Seeds 1, 5, 7, 11, 12, 14 and 16 of 1 to 16 lose 11 to 52 clocks in a middle pass, with the same log with and without coverage. Fewer reads at the start of a pass, or one ARID so that AXI returns the beats in order, could avoid the stall, but neither was tried. The test is listed in dv/known_issues.list, so `make test` reports it without failing. |
+| `cmp_rate` fails on some seeds | At the start of a middle pass the issue stage presents the reads of up to 16 record chunks. The memory model interleaves the R beats of different IDs at random, so the second chunk's read can end more than 64 clocks after the first, and the merge then waits with a voxel offered. Seeds 1, 5, 7, 11, 12, 14 and 16 of 1 to 16 lose 11 to 52 clocks in a middle pass, with the same log with and without coverage. Fewer reads at the start of a pass, or one ARID so that AXI returns the beats in order, could avoid the stall, but neither was tried. The test is listed in dv/known_issues.list, so `make test` reports it without failing. A limit of two record chunks read ahead of the merge was tried: it kept every middle pass of seeds 1 to 16 at one voxel per clock, but it left at most three reads outstanding, so `axi_reads_1x64` (R responses up to 2000 clocks late) overran the window, and it was withdrawn. |
 | CI time | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. On this revision `make test` took 21,067 s of CPU time (3,575 s of wall time with 6 jobs on a machine shared with a synthesis run) and `make mutants` 2,948 s of CPU time (1,746 s with 3 jobs), so CI needs about 400 minutes of CPU time, and its wall time on a quiet 8-core machine was not measured. Testbenches at `-O0` build fast but run top-level tests more than 20 times slower, so the runner compiles the per-clock code at `-Os`. |
 | Literals and hand-written structures left | The geometry pipeline of gbf_txd_gen keeps about 100 literal widths of its fixed-point intermediates. Some named widths still take their value from a literal of a format or a rule: `GBF_Q4_FRAC_W`, `WORD_VOXELS` in gbf_scv_plane, `ROOM_LINE_SHIFT` and `ROOM_MARGIN` (the 4 L + 64 rule) in gbf_txd, and the product and coefficient widths of gbf_rxd and gbf_rxd_ap. The sequencer's record queue compares its level with `2'd2`, gbf_cmp declares its record wires as `[43:0]`, and the checker gbf_txd_chk declares the queue counts as `[5:0]`. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. After its own B error, gbf_cmp_axi can still present the AW that it issued in the clock of the error, and `cmp_axi_cpd_error` allows it. The read-ahead limit of two chunks rests on the worst-case count in doc/compounding_protocol.rst, because `cmp_rate` and `cmp_rate_newest` also pass with three (the assertion `a_cpd_read_ahead` fails on three). The memory and trigger models skip their reset checks in the first clock of every core reset, not only of the first reset, so a response flop that missed a reset in mid-run would go unseen for one clock. `make equiv` tries eqy's `sat` strategy before `sby`. In another set-up, the `sat` strategy with the reset tied off passed a planted change in gbf_cmp_cpd_write, so a partition that `sat` proves is not proven again with `sby`, though the planted faults of `make equiv` were found. |
