@@ -224,5 +224,5 @@ cells and area including the macros and the buffers of the repair step):
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
 | No unit is laid out (`make pnr` misses its target) | `make pnr` exists, but no unit has finished it, so the layout, hold after the clock tree and the routed timing at both corners are not shown. gbf_reg (26,524 cells after synthesis, the smallest unit) had two attempts, each on four cores of a machine shared with other builds. The first ran for 139 minutes and was stopped in detailed routing with 355 violations after the third router pass, the best figure, with a global-route estimate of 1267.9 ps of setup slack and 27.5 ps of hold slack. The second reached its limit of 10,000 s in the second router pass, with 7703 violations after the first and a global-route estimate of 1192.2 ps and 30.5 ps (syn/README.rst). The other eleven units were not run, because one layout at a time fits the machine and each is larger than gbf_reg. The check script of `make pnr` has not yet read the reports of a finished layout. |
-| Gate-level `siri_1x64` fails | Verilator did not finish its front end on the netlist's half million cell instances, so `make gate` has Yosys replace each cell by its Liberty function and flatten the top into one module. That build took 3333 s and at most 6.5 GB, and the test then ran in 273 s with both volumes matching the model bit for bit, but it fails because `s_axil_bvalid` or `s_axil_rvalid` was high at the first core clock of the initial reset. The cause is not found (syn/README.rst). |
+| Gate-level checks on an older netlist | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. `siri_1x64` passes on that module (both volumes bit for bit, 297 s of CPU time after a 3499 s build) and the Icarus reset test passes all 5472 checks, but both ran on the netlist of commit `a0ad726`, before this release's RTL changes, and neither was run through `make gate` itself on this release (syn/README.rst). |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. |
