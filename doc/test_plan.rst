@@ -443,8 +443,11 @@ build/coverage/misses.txt lists every line, branch and cover point that was
 not hit.
 
 The table gives the figures of ``make coverage`` over the full ``make test``
-of this revision (commit ``77d1c38``, 208 of 209 simulation tests with data,
-``cmp_rate`` failing as a known issue). gbf_top holds no procedural code and
+of commit ``f747724`` (207 of 209 simulation tests with data, six tests built
+without coverage). ``config_zone_time_1x64`` failed as a known issue and
+``axi_reads_1x64`` failed because of a read-ahead limit in the memory writer,
+which was withdrawn in the next commit, so neither gave data. The coverage was
+not measured again after that change. gbf_top holds no procedural code and
 has no points. Every cover point of dv/cover_points.list was hit.
 
 .. list-table::
@@ -457,44 +460,44 @@ has no points. Every cover point of dv/cover_points.list was hit.
      - 152 of 152 (100%)
      - 80 of 80 (100%)
    * - gbf_cmp
-     - 803 of 832 (96.5%)
-     - 351 of 380 (92.4%)
+     - 794 of 822 (96.6%)
+     - 344 of 372 (92.5%)
    * - gbf_das
-     - 803 of 804 (99.9%)
-     - 585 of 588 (99.5%)
+     - 783 of 783 (100%)
+     - 577 of 578 (99.8%)
    * - gbf_env
      - 252 of 252 (100%)
      - 94 of 94 (100%)
    * - gbf_hlth
-     - 427 of 432 (98.8%)
-     - 133 of 136 (97.8%)
+     - 423 of 432 (97.9%)
+     - 132 of 136 (97.1%)
    * - gbf_lnk
      - 289 of 290 (99.7%)
      - 91 of 92 (98.9%)
    * - gbf_reg
-     - 593 of 595 (99.7%)
-     - 248 of 249 (99.6%)
+     - 585 of 585 (100%)
+     - 245 of 245 (100%)
    * - gbf_rxd
-     - 264 of 272 (97.1%)
+     - 267 of 275 (97.1%)
      - 51 of 51 (100%)
    * - gbf_scv
      - 402 of 402 (100%)
      - 112 of 112 (100%)
    * - gbf_seq
-     - 489 of 495 (98.8%)
-     - 139 of 144 (96.5%)
+     - 479 of 485 (98.8%)
+     - 131 of 136 (96.3%)
    * - gbf_txd
-     - 369 of 373 (98.9%)
-     - 67 of 68 (98.5%)
+     - 361 of 362 (99.7%)
+     - 61 of 62 (98.4%)
    * - gbf_wgt
-     - 135 of 135 (100%)
+     - 141 of 141 (100%)
      - 28 of 28 (100%)
    * - gbf_win
      - 124 of 124 (100%)
      - 29 of 30 (96.7%)
    * - Total
-     - 5105 of 5158 (99.0%)
-     - 2008 of 2052 (97.9%)
+     - 5052 of 5105 (99.0%)
+     - 1975 of 2016 (98.0%)
 
 Mutation testing
 ----------------

@@ -178,12 +178,13 @@ from synthesis alone, without placement.
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all (table below) | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 964.5 ps (inside gbf_wgt), worst path between two units 1052.3 ps (gbf_reg to gbf_txd), 518,061 cells and 333 macros, on this revision's RTL (commit `a0ad726`) | `make synth-top` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 964.5 ps (inside gbf_wgt), worst path between two units 1052.3 ps (gbf_reg to gbf_txd), 518,061 cells and 333 macros, on the RTL of commit `a0ad726`, not run again on this release's RTL | `make synth-top` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, netlist of this revision's RTL (commit `a0ad726`) | `make gate GATE_CHECKS=reset` |
-| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 97.9% of branches in total, lowest unit gbf_cmp with 96.5% and 92.4% (doc/test_plan.rst) | `make coverage` |
-| Cover points of the test plan hit | all 57 | all 57 | `make coverage` |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of commit `a0ad726`, not of this release's RTL | `make gate GATE_CHECKS=reset` |
+| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the netlist of commit `a0ad726` with this release's testbench, run with the commands of `make gate` | `make gate` (steps run one at a time) |
+| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total, lowest unit gbf_cmp with 96.6% and 92.5%, on the run of commit `f747724`, before the read-ahead limit of the memory writer was withdrawn (doc/test_plan.rst) | `make coverage` |
+| Cover points of the test plan hit | all 57 | all 57, on the same run | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, at commit `77d1c38` | `make mutants` |
 | Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
 | Link verified-slot queue moved onto gbf_fifo, compounding engine split into three modules | equivalent | both proved equivalent, every eqy partition proved (2 of the link unit's 2497 from reset, unbounded) | `make equiv` |
