@@ -94,6 +94,23 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
   gives the worst case of each source), and checker assertions bound each
   source's wait.
 
+## Release
+
+This is release 1.0. Every feature above is in the RTL and runs in
+`make test`. The known issues at the end of this file are complete. None of
+them corrupts data or hangs the block, and the misses of the targets are
+listed there with their best figures: the sparsest SNR class, the memory
+writer's middle-pass rate on some seeds, the zone check time, the CI time
+and the layout, which no unit has finished.
+
+`make lint`, `make elab`, `make formal` and `make mutants` ran on the
+release's RTL, and so did the memory writer's unit tests and five top-level
+tests of the memory writer. The full `make test` and `make coverage` last ran
+one commit earlier, with a read-ahead limit in the memory writer that was then
+withdrawn, so only the memory writer's tests ran again on the release's RTL.
+The synthesis, whole-top timing and gate-level figures come from earlier
+commits, each named in its row.
+
 ## Build and test
 
 You need Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang and
@@ -185,7 +202,7 @@ from synthesis alone, without placement.
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the netlist of commit `a0ad726` with this release's testbench, run with the commands of `make gate` | `make gate` (steps run one at a time) |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total, lowest unit gbf_cmp with 96.6% and 92.5%, on the run of commit `f747724`, before the read-ahead limit of the memory writer was withdrawn (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, on the same run | `make coverage` |
-| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, at commit `77d1c38` | `make mutants` |
+| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on the release's RTL (commit `33c8015`) | `make mutants` |
 | Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
 | Link verified-slot queue moved onto gbf_fifo, compounding engine split into three modules | equivalent | both proved equivalent, every eqy partition proved (2 of the link unit's 2497 from reset, unbounded) | `make equiv` |
 
@@ -216,7 +233,7 @@ cells and area including the macros and the buffers of the repair step):
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Zone check time | In zone mode, a `START` whose groups fail the zones check (a group that straddles a zone, or a grid that the groups do not cover) clears `STATUS.running` about 14 clocks after `START`, where the specification gives `E + 12 + 256 + 3G + sum(H)` clocks (278 and 273 in `config_zone_time_1x64`). The record and its detail bits are right, and a `START` whose zones pass takes the full time. `config_zone_time_1x64` is listed in dv/known_issues.list. |
 | `cmp_rate` fails on some seeds | At the start of a middle pass the issue stage presents the reads of up to 16 record chunks. The memory model interleaves the R beats of different IDs at random, so the second chunk's read can end more than 64 clocks after the first, and the merge then waits with a voxel offered. Seeds 1, 5, 7, 11, 12, 14 and 16 of 1 to 16 lose 11 to 52 clocks in a middle pass, with the same log with and without coverage. Fewer reads at the start of a pass, or one ARID so that AXI returns the beats in order, could avoid the stall, but neither was tried. The test is listed in dv/known_issues.list, so `make test` reports it without failing. A limit of two record chunks read ahead of the merge was tried: it kept every middle pass of seeds 1 to 16 at one voxel per clock, but it left at most three reads outstanding, so `axi_reads_1x64` (R responses up to 2000 clocks late) overran the window, and it was withdrawn. |
-| CI time | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. On this revision `make test` took 21,067 s of CPU time (3,575 s of wall time with 6 jobs on a machine shared with a synthesis run) and `make mutants` 2,948 s of CPU time (1,746 s with 3 jobs), so CI needs about 400 minutes of CPU time, and its wall time on a quiet 8-core machine was not measured. Testbenches at `-O0` build fast but run top-level tests more than 20 times slower, so the runner compiles the per-clock code at `-Os`. |
+| CI time (misses its target) | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. This is the second attempt at it. The runner now compiles the per-clock C++ at `-O1` from Verilator's files one by one (`--output-groups 0`), drops the objects after a build, and builds the 16x16, 32x32 and window-depth testbenches without coverage. A top-level testbench now takes 240 to 420 s of CPU time to build instead of 935 to 2,433 s, but the unit testbenches build slower from single files (`das_hann_32x32` took 532 s instead of 368 s), and the runs did not get faster. `.ci/run` on commit `f747724`, on 8 cores shared with a layout on four cores and a gate-level build, gave 15,022 s of CPU time for `make test` (builds 8,012 s, runs 7,010 s, 3,064 s of wall time) and 124 s for `make lint`. On the release's RTL, `make mutants` took 3,775 s of CPU time (1,151 s of wall time), `make elab` 89 s and `make formal` 382 s (289 s of wall time). That is about 323 minutes of CPU time and 78 minutes of wall time, so both figures miss the target. The best figure of the first attempt was about 400 minutes of CPU time. |
 | Literals and hand-written structures left | The geometry pipeline of gbf_txd_gen keeps about 100 literal widths of its fixed-point intermediates. Some named widths still take their value from a literal of a format or a rule: `GBF_Q4_FRAC_W`, `WORD_VOXELS` in gbf_scv_plane, `ROOM_LINE_SHIFT` and `ROOM_MARGIN` (the 4 L + 64 rule) in gbf_txd, and the product and coefficient widths of gbf_rxd and gbf_rxd_ap. The sequencer's record queue compares its level with `2'd2`, gbf_cmp declares its record wires as `[43:0]`, and the checker gbf_txd_chk declares the queue counts as `[5:0]`. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. After its own B error, gbf_cmp_axi can still present the AW that it issued in the clock of the error, and `cmp_axi_cpd_error` allows it. The read-ahead limit of two chunks rests on the worst-case count in doc/compounding_protocol.rst, because `cmp_rate` and `cmp_rate_newest` also pass with three (the assertion `a_cpd_read_ahead` fails on three). The memory and trigger models skip their reset checks in the first clock of every core reset, not only of the first reset, so a response flop that missed a reset in mid-run would go unseen for one clock. `make equiv` tries eqy's `sat` strategy before `sby`. In another set-up, the `sat` strategy with the reset tied off passed a planted change in gbf_cmp_cpd_write, so a partition that `sat` proves is not proven again with `sby`, though the planted faults of `make equiv` were found. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
