@@ -235,7 +235,7 @@ cells and area including the macros and the buffers of the repair step):
 | `cmp_rate` fails on some seeds | At the start of a middle pass the issue stage presents the reads of up to 16 record chunks. The memory model interleaves the R beats of different IDs at random, so the second chunk's read can end more than 64 clocks after the first, and the merge then waits with a voxel offered. Seeds 1, 5, 7, 11, 12, 14 and 16 of 1 to 16 lose 11 to 52 clocks in a middle pass, with the same log with and without coverage. Fewer reads at the start of a pass, or one ARID so that AXI returns the beats in order, could avoid the stall, but neither was tried. The test is listed in dv/known_issues.list, so `make test` reports it without failing. A limit of two record chunks read ahead of the merge was tried: it kept every middle pass of seeds 1 to 16 at one voxel per clock, but it left at most three reads outstanding, so `axi_reads_1x64` (R responses up to 2000 clocks late) overran the window, and it was withdrawn. |
 | CI time (misses its target) | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. This is the second attempt at it. The runner now compiles the per-clock C++ at `-O1` from Verilator's files one by one (`--output-groups 0`), drops the objects after a build, and builds the 16x16, 32x32 and window-depth testbenches without coverage. A top-level testbench now takes 240 to 420 s of CPU time to build instead of 935 to 2,433 s, but the unit testbenches build slower from single files (`das_hann_32x32` took 532 s instead of 368 s), and the runs did not get faster. `.ci/run` on commit `f747724`, on 8 cores shared with a layout on four cores and a gate-level build, gave 15,022 s of CPU time for `make test` (builds 8,012 s, runs 7,010 s, 3,064 s of wall time) and 124 s for `make lint`. On the release's RTL, `make mutants` took 3,775 s of CPU time (1,151 s of wall time), `make elab` 89 s and `make formal` 382 s (289 s of wall time). That is about 323 minutes of CPU time and 78 minutes of wall time, so both figures miss the target. The best figure of the first attempt was about 400 minutes of CPU time. |
 | Literals and hand-written structures left | The geometry pipeline of gbf_txd_gen keeps about 100 literal widths of its fixed-point intermediates. Some named widths still take their value from a literal of a format or a rule: `GBF_Q4_FRAC_W`, `WORD_VOXELS` in gbf_scv_plane, `ROOM_LINE_SHIFT` and `ROOM_MARGIN` (the 4 L + 64 rule) in gbf_txd, and the product and coefficient widths of gbf_rxd and gbf_rxd_ap. The sequencer's record queue compares its level with `2'd2`, gbf_cmp declares its record wires as `[43:0]`, and the checker gbf_txd_chk declares the queue counts as `[5:0]`. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). |
-| Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. After its own B error, gbf_cmp_axi can still present the AW that it issued in the clock of the error, and `cmp_axi_cpd_error` allows it. The read-ahead limit of two chunks rests on the worst-case count in doc/compounding_protocol.rst, because `cmp_rate` and `cmp_rate_newest` also pass with three (the assertion `a_cpd_read_ahead` fails on three). The memory and trigger models skip their reset checks in the first clock of every core reset, not only of the first reset, so a response flop that missed a reset in mid-run would go unseen for one clock. `make equiv` tries eqy's `sat` strategy before `sby`. In another set-up, the `sat` strategy with the reset tied off passed a planted change in gbf_cmp_cpd_write, so a partition that `sat` proves is not proven again with `sby`, though the planted faults of `make equiv` were found. |
+| Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. After its own B error, gbf_cmp_axi can still present the AW that it issued in the clock of the error, and `cmp_axi_cpd_error` allows it. The memory and trigger models skip their reset checks in the first clock of every core reset, not only of the first reset, so a response flop that missed a reset in mid-run would go unseen for one clock. `make equiv` tries eqy's `sat` strategy before `sby`. In another set-up, the `sat` strategy with the reset tied off passed a planted change in gbf_cmp_cpd_write, so a partition that `sat` proves is not proven again with `sby`, though the planted faults of `make equiv` were found. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
