@@ -29,6 +29,11 @@ split_args() {
   [ "$1" = "-" ] || tr ',' '\n' <<<"$1"
 }
 
+# Tell whether a row's Verilator arguments hold nocoverage
+nocoverage_row() {
+  [[ ",$1," == *,nocoverage,* ]]
+}
+
 plan_field() {
   awk -F '\t' -v key="$1" -v col="$2" '$1 == key { print $col; exit }' "$out/plan.tsv"
 }
@@ -59,12 +64,12 @@ build_one() {
   if [ ! -f "$filelist" ]; then
     echo "missing file list $filelist" >"$dir/status"
   else
-    local args=(-MAKEFLAGS "OPT_FAST=$opt_fast" -MAKEFLAGS "OPT_SLOW=$opt_slow") row=() item cover=$coverage
+    local args=(-MAKEFLAGS "OPT_FAST=$opt_fast" -MAKEFLAGS "OPT_SLOW=$opt_slow") row=() item
     mapfile -t row < <(split_args "$vargs")
     for item in "${row[@]}"; do
-      if [ "$item" = nocoverage ]; then cover=0; else args+=("$item"); fi
+      [ "$item" = nocoverage ] || args+=("$item")
     done
-    [ "$cover" = 1 ] && args+=(--coverage-line --coverage-user)
+    [ "$coverage" = 1 ] && ! nocoverage_row "$vargs" && args+=(--coverage-line --coverage-user)
     timed "$dir/cpu" timeout -k 10 "$timeout" verilator --binary --timing --assert -Wall \
       --x-assign unique --x-initial unique --timescale 1ps/1ps -j "$build_jobs" --output-groups 0 \
       --Mdir "$dir" -o sim --top-module "$top" "$waivers" -f "$filelist" "${args[@]}" \
@@ -116,7 +121,7 @@ run_one() {
       reason=$build_status
       [ -f "$out/obj/$key/build.log" ] && reason="$reason, see $out/obj/$key/build.log"
     else
-      [ "$coverage" = 1 ] && [[ ",$vargs," != *,nocoverage,* ]] && args+=("+verilator+coverage+file+$dir/coverage.dat")
+      [ "$coverage" = 1 ] && ! nocoverage_row "$vargs" && args+=("+verilator+coverage+file+$dir/coverage.dat")
       timed "$dir/cpu" timeout -k 10 "$timeout" "$out/obj/$key/sim" +verilator+rand+reset+2 \
         "+verilator+seed+${SEED:-1}" ${SEED:+"+seed=$SEED"} "+test=$name" "${args[@]}" \
         >"$dir/run.log" 2>&1 </dev/null
