@@ -50,3 +50,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# Put the pins on two layers of each edge
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
+# Size the die of a unit whose ports need more edge than its cell area
+# gives. A listed side leaves about 0.75 um of edge for each pin on each
+# pin layer (port bits x 0.75 / 8). The unlisted units are sized by
+# CORE_UTILIZATION, because their cell and macro area gives the longer edge.
+GBF_DIE_SIDE.gbf_reg = 190 # 2068 port bits, 3754 um2 of cells
+GBF_DIE_SIDE.gbf_das = 205 # 2182 port bits, about 6000 um2 of cells
+GBF_DIE_SIDE := $(strip $(GBF_DIE_SIDE.$(DESIGN_NAME)))
+ifneq ($(GBF_DIE_SIDE),)
+  export CORE_UTILIZATION =
+  export DIE_AREA = 0 0 $(GBF_DIE_SIDE) $(GBF_DIE_SIDE)
+  export CORE_AREA = 2 2 $(shell echo $$(($(GBF_DIE_SIDE) - 2))) $(shell echo $$(($(GBF_DIE_SIDE) - 2)))
+endif
