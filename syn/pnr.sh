@@ -86,7 +86,7 @@ run_unit() {
   local verdict=PASS
   [ $status -eq 0 ] || verdict=FAIL
   record "$top" "$variant" "$2" "$4" "$6" "$8" "${10}" "${11}" "${13}" "${14}" "${16}" "$minutes" "$commit" "$verdict"
-  echo "pnr: $top, $2 cells, slack WC ${10}/${11} BC ${13}/${14} ps, $16 DRC ($verdict)"
+  echo "pnr: $top, $2 cells, slack WC ${10}/${11} BC ${13}/${14} ps, ${16} DRC ($verdict)"
   [ "$verdict" = PASS ]
 }
 
