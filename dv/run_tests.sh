@@ -213,13 +213,23 @@ keys=$(for name in "${selected[@]}"; do
     print ($4 == "tb_top" ? 0 : 1) "\t" (100000 - rows * cols) "\t" $8
   }' "$out/plan.tsv"
 done | sort -u | sort -k1,1n -k2,2n | cut -f3 | uniq)
+# Keep a finished build only when the caller sets REUSE_BUILDS=1, because the
+# key does not cover the sources. The mutant runner sets it between the tests
+# of one mutant.
+build_keys=""
 for key in $keys; do
+  if [ "${REUSE_BUILDS:-0}" = 1 ] && [ "$(cat "$out/obj/$key/status" 2>/dev/null)" = ok ] &&
+    [ -x "$out/obj/$key/sim" ]; then
+    echo "build  $key reused from an earlier run into $out"
+    continue
+  fi
   rm -f "$out/obj/$key/status"
+  build_keys="$build_keys $key"
 done
 BUILD_WAIT=$(awk -F '\t' -v wait="$build_timeout" '$7 > wait { wait = $7 } END { print wait + 600 }' "$out/plan.tsv")
 export BUILD_WAIT
 {
-  for key in $keys; do
+  for key in $build_keys; do
     echo "--build $key"
   done
   for name in "${selected[@]}"; do
@@ -268,7 +278,7 @@ cpu_of() {
   tail -n 1 "$1" 2>/dev/null | awk 'NF == 3 { printf "%.0f\t%.0f", $1 + $2, $3 }'
 }
 : >"$out/times.tsv"
-for key in $keys; do
+for key in $build_keys; do
   t=$(cpu_of "$out/obj/$key/cpu")
   [ -n "$t" ] && printf 'build\t%s\t%s\t%s\n' "$key" "$t" "$(awk -F '\t' -v key="$key" '$8 == key { print $1; exit }' "$out/plan.tsv")" >>"$out/times.tsv"
 done
@@ -288,6 +298,19 @@ if [ -s "$out/times.tsv" ]; then
       printf "CPU time (user and system): builds %d s, runs %d s, in all %d s\n", build_cpu, run_cpu, build_cpu + run_cpu
       if (via != "") printf "longest build and test: %d s wall (the build of %s and its longest test)\n", path, via
     }' "$out/times.tsv"
+
+  # List the builds and runs by CPU time, each build with the tests that share it
+  echo "CPU time of each build (s):"
+  printf '  %7s %7s  %s\n' CPU wall tests
+  awk -F '\t' '
+    $1 == "build" { cpu[$2] = $3; wall[$2] = $4 }
+    $1 == "run" { tests[$5] = tests[$5] (tests[$5] == "" ? "" : " ") $2 }
+    END { for (key in cpu) printf "%d\t%d\t%s\n", cpu[key], wall[key], tests[key] }
+  ' "$out/times.tsv" | sort -t $'\t' -k1,1nr -k3,3 | awk -F '\t' '{ printf "  %7d %7d  %s\n", $1, $2, $3 }'
+  echo "CPU time of each run (s):"
+  printf '  %7s %7s  %s\n' CPU wall test
+  awk -F '\t' '$1 == "run" { printf "%d\t%d\t%s\n", $3, $4, $2 }' "$out/times.tsv" |
+    sort -t $'\t' -k1,1nr -k3,3 | awk -F '\t' '{ printf "  %7d %7d  %s\n", $1, $2, $3 }'
   echo "times in $out/times.tsv"
 fi
 if [ -s "$figures" ]; then
