@@ -74,14 +74,15 @@ run_one() {
   fi
   diff "$file" "$dir/$file" >"$dir/change.diff"
 
-  # Run the tests one at a time and stop at the first kill. A rebuild of the
-  # same mutant for the next test is served by ccache.
+  # Run the tests one at a time and stop at the first kill. The next test
+  # reuses the build of the same mutant when its file list, top and arguments
+  # are equal, and ccache serves the rest.
   local start=$SECONDS
   : >"$dir/tests.tsv"
   : >"$dir/run.log"
   for test in ${tests//,/ }; do
     (cd "$dir" && COVERAGE=0 TEST_LIST=build/tests.list OUT=build/tests FIGURES=build/figures.txt \
-      TESTS=$test JOBS=1 BUILD_JOBS=1 bash dv/run_tests.sh >>run.log 2>&1)
+      TESTS=$test JOBS=1 BUILD_JOBS=1 REUSE_BUILDS=1 bash dv/run_tests.sh >>run.log 2>&1)
     judge "$test" "$dir/build/tests/results.tsv" "$dir/build/tests" >>"$dir/tests.tsv"
     [ "$(tail -n 1 "$dir/tests.tsv" | cut -f1)" = killed ] && break
   done
@@ -105,6 +106,8 @@ run_one() {
     killed | survived) find "$dir/build/tests/obj" -mindepth 2 ! -name build.log ! -name status -delete 2>/dev/null ;;
   esac
   count_cpu "$dir/times"
+  printf '%s\t%s\t%s\t%s\n' "$cpu" "$((SECONDS - start))" "$(wc -l <"$dir/tests.tsv")" \
+    "$(tail -n 1 "$dir/tests.tsv" | cut -f2 | cut -d: -f1)" >"$dir/cpu"
   echo "$id $verdict ($((SECONDS - start)) s, $cpu s CPU): $(cut -c1-120 <<<"$detail")"
 }
 
@@ -262,6 +265,7 @@ if [ -n "$tests" ]; then
   COVERAGE=0 TEST_LIST=$out/tests.list OUT=$out/baseline FIGURES=$out/baseline/figures.txt TESTS=$tests \
     bash dv/run_tests.sh >"$out/baseline.log" 2>&1
   count_cpu "$out/times"
+  baseline_cpu=$cpu
   echo "mutants: baseline done ($SECONDS s, $cpu s CPU)"
   if grep -q -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null || [ ! -s "$out/baseline/results.tsv" ]; then
     echo "FAIL mutants: the tests do not pass on the unchanged RTL, see $out/baseline.log"
@@ -300,6 +304,19 @@ while IFS=$'\t' read -r id file line old new tests; do
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail" >>"$out/results.tsv"
   printf '%-5s %-10s %-34s %s -> %s\n' "$id" "$verdict" "$file:$line" "$old" "$new"
 done <"$out/selected.tsv"
+
+# List the mutants by CPU time, with the number of tests run and the last one
+if [ -n "${baseline_cpu:-}" ]; then
+  echo
+  echo "mutants: CPU time of each mutant (s), baseline $baseline_cpu s:"
+  printf '  %-5s %7s %7s %6s  %s\n' id CPU wall tests "last test"
+  for id in $(cut -f1 "$out/selected.tsv"); do
+    [ -n "${early[$id]+set}" ] && continue
+    [ -f "$out/$id/cpu" ] && printf '%s\t%s\n' "$id" "$(cat "$out/$id/cpu")"
+  done | sort -t $'\t' -k2,2nr -k1,1 | awk -F '\t' '
+    { printf "  %-5s %7d %7d %6d  %s\n", $1, $2, $3, $4, $5; cpu += $2 }
+    END { printf "  %-5s %7d\n", "all", cpu }'
+fi
 
 # Record what was run for --update
 if [ "$tree" = clean ] && ! git diff --quiet "$commit" -- rtl dv ':!dv/mutants' 2>/dev/null; then
