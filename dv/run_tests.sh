@@ -205,7 +205,8 @@ echo "running ${#selected[@]} tests on $jobs jobs"
 
 # Build the simulators, then run the tests. Start the top-level testbenches
 # and the largest arrays first, and the tests with the longest time-outs
-# first, because they set the critical path.
+# first, because they set the critical path. Among equal time-outs the
+# top-level tests go first, so that short unit tests fill the last slots.
 keys=$(for name in "${selected[@]}"; do
   awk -F '\t' -v name="$name" '$1 == name && $8 != "-" {
     if (match($5, /GBF_ARRAY_ROWS=[0-9]+/)) rows = substr($5, RSTART + 15, RLENGTH - 15); else rows = 32
@@ -233,8 +234,8 @@ export BUILD_WAIT
     echo "--build $key"
   done
   for name in "${selected[@]}"; do
-    printf '%s\t%s\n' "$(plan_field "$name" 7)" "$name"
-  done | sort -s -k1,1nr | cut -f2 | sed 's/^/--run /'
+    printf '%s\t%s\t%s\n' "$(plan_field "$name" 7)" "$([ "$(plan_field "$name" 4)" = tb_top ] && echo 0 || echo 1)" "$name"
+  done | sort -s -k1,1nr -k2,2n | cut -f3 | sed 's/^/--run /'
 } | xargs -P "$jobs" -L 1 bash "$0"
 
 # Collect verdicts and figures
