@@ -22,7 +22,8 @@ DEFINES.64 := $(DEFINES.1024) +define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64
 
 .PHONY: ci lint lint.1024 lint.64 lint.format test test-full coverage elab mutants model gate equiv clean
 
-# Run the CI targets in order and print the wall and CPU time of each
+# Run the CI targets in order and print the wall and CPU time of each. The lint
+# builds and the proofs run JOBS at a time, with each log kept in one piece.
 CI_TARGETS := lint test coverage elab formal mutants
 ci:
 	@command -v /usr/bin/time >/dev/null || { echo "FAIL ci: /usr/bin/time not found (Debian package time)"; exit 1; }
@@ -30,7 +31,7 @@ ci:
 	@: >build/ci_times.txt
 	@status=0; \
 	for target in $(CI_TARGETS); do \
-	  flags=; [ $$target = formal ] && flags=-j4; \
+	  flags=; case $$target in lint | formal) flags="-j$(JOBS) --output-sync=target" ;; esac; \
 	  coverage=$${COVERAGE:-1}; [ $$target = mutants ] && coverage=0; \
 	  echo "ci: make $$target"; \
 	  COVERAGE=$$coverage /usr/bin/time -a -o build/ci_times.txt -f "$$target %e %U %S" \
