@@ -2,8 +2,9 @@
 `timescale 1ps / 1ps
 
 // Errors are forced onto the write ports of the RAM wrappers, whose insides the testbench does
-// not know, so ASSIGNIN is waived here. The paths are those of the 1x64 build, and only the
-// tests that inject RAM errors define GBF_TB_INJECT, so no other build resolves them.
+// not know, so ASSIGNIN is waived here. The paths are those of the 1x64 build, so only the 1x64
+// rows define GBF_TB_INJECT. Every 1x64 test shares that build, and the taps wait for
+// +ram_inject so that the other tests do not pay for them on every clock.
 /* verilator lint_off ASSIGNIN */
 module tb_ram_inject (
     input wire clk,
@@ -12,6 +13,8 @@ module tb_ram_inject (
   import tb_pkg::*;
 
 `ifdef GBF_TB_INJECT
+
+  bit enabled = $test$plusargs("ram_inject") != 0;
 
   // Table load to corrupt
   int table_armed = -1;
@@ -26,6 +29,7 @@ module tb_ram_inject (
 
   initial begin
     current.valid = 1'b0;
+    wait (enabled);
     forever begin
       @(posedge clk);
       if (tx_trigger === 1'b1 && armed.valid) begin
@@ -36,6 +40,8 @@ module tb_ram_inject (
   end
 
   task automatic arm_table(int table_id, int word);
+    if (!enabled)
+      error($sformatf("table %0d word %0d: RAM injection needs +ram_inject", table_id, word));
     table_armed = table_id;
     table_word = word;
     table_loads = 0;
@@ -57,6 +63,7 @@ module tb_ram_inject (
       writes = 0;
       fault = -1;
       watching = 1'b0;
+      wait (enabled);
       forever begin
         @(negedge clk);
 
@@ -115,6 +122,7 @@ module tb_ram_inject (
   `define TB_TABLE_TAP(ID, PATH) \
     initial begin \
       bit [1:0] flipped; \
+      wait (enabled); \
       forever begin \
         @(negedge clk); \
         if (table_armed == ID && PATH.ld_en === 1'b1) begin \

@@ -532,7 +532,10 @@ module tb_top;
         win.nappe = decimal_word(words[7]);
         win.done = 1'b0;
         win_faults.push_back(win);
-`ifndef GBF_TB_INJECT
+`ifdef GBF_TB_INJECT
+        if (!$test$plusargs("ram_inject"))
+          fail_now("faults.txt has a window fault, which needs +ram_inject");
+`else
         fail_now("faults.txt has a window fault, which needs a build with GBF_TB_INJECT");
 `endif
       end else if (words.size() == 3 && words[0] == "AXI" &&
