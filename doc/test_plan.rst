@@ -371,11 +371,73 @@ Top-level tests
        and ``m_axis_tready`` high in the first clock after it, then the run
        again from its first plane
 
-The RAM error tests are built with ``GBF_TB_INJECT``, which adds the
+Every 1x64 top-level test is built with ``GBF_TB_INJECT``, which adds the
 forces on the window bank and table RAM write ports of the 1x64 build
-(dv/tb/tb_ram_inject.sv). A record's latency is measured from the first read
+(dv/tb/tb_ram_inject.sv). The forces stay idle unless the test passes
+``+ram_inject``, as the RAM error tests do, so all of these tests share one
+build. A record's latency is measured from the first read
 that returns the corrupted word (``rd_data`` of the bank, ``rd_dbe`` of the
 table RAM) to the first ``FAULT_STATUS`` poll that shows it.
+
+Running the regression
+----------------------
+
+dv/run_tests.sh reads the test list into a plan and builds one simulator for
+every set of tests that share a file list, a top module and Verilator
+arguments. Tests that differ only by plusargs therefore share a build. The
+builds start first, top-level testbenches and larger arrays ahead of the rest,
+and the runs follow in the order of their time limits, longest first. At the
+end you get the verdicts, the figures and two tables of CPU time, one per
+build with the tests that share it and one per run, each sorted by CPU time.
+The same figures are in ``times.tsv`` of the output folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Effect
+   * - ``TESTS``
+     - Runs the named tests only (comma-separated)
+   * - ``JOBS``, ``BUILD_JOBS``
+     - Parallel jobs of the runner (``nproc`` if unset) and compiler jobs of
+       each build (2 if unset)
+   * - ``COVERAGE``
+     - ``0`` builds and runs without coverage
+   * - ``OUT``
+     - Output folder, build/tests if unset
+   * - ``REUSE_BUILDS``
+     - ``1`` keeps a finished build in ``OUT`` from an earlier run. The build
+       key does not cover the sources, so only the mutant runner sets it,
+       between the tests of one mutant
+
+``make ci`` runs ``make lint``, ``make test``, ``make coverage``,
+``make elab``, ``make formal`` and ``make mutants`` in turn, with ``JOBS``
+set to the number of cores that the process may use. The lint builds and the
+proofs also run ``JOBS`` at a time.
+
+The following top-level tests run in ``make test-full`` (dv/tests_full.list)
+instead of ``make test``, so that CI fits a machine with two cores. Each runs
+at another size a kind of volume that the 1x64 and 8x8 tests of
+``make test`` already run, and none of them measures a target or counts for
+coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason it runs outside CI
+   * - ``siri_16x16``, ``zone_16x16``, ``compound_16x16``
+     - The 16x16 build runs the SIRI, zone and compound volumes that
+       ``siri_8x8``, ``zone_8x8`` and ``cpd_avg_8x8`` run on one port, on
+       four ports. ``siri_32x32`` keeps a build of several ports in CI
+   * - ``siri_8x8_d256``, ``siri_8x8_d1024``
+     - The window-depth builds repeat ``siri_8x8`` with the span at the
+       window budget. The unit tests ``win_1x64_d256``, ``win_1x64_d1024``,
+       ``win_16x16_d256`` and ``win_16x16_d1024`` still check both depths in
+       CI
+
+Run ``make test-full`` before a release, and whenever the port count or the
+window depth handling changes.
 
 Reference model tests
 ---------------------
@@ -536,7 +598,10 @@ table only if its mutant does not build or its line is gone.
 Every row runs in its own copy, after a baseline run has shown that its tests
 pass on the unchanged RTL. The row's tests run one at a time in the listed
 order, and the row stops at its first kill. A mutant that hangs would
-otherwise run every test into the cycle watchdog.
+otherwise run every test into the cycle watchdog. A test that shares its
+build with an earlier test of the same row reuses that build. At the end the
+runner prints the CPU time of the baseline and of each mutant, with the
+number of tests run and the last of them.
 
 Finding the line
 ~~~~~~~~~~~~~~~~
