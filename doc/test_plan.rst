@@ -386,7 +386,8 @@ dv/run_tests.sh reads the test list into a plan and builds one simulator for
 every set of tests that share a file list, a top module and Verilator
 arguments. Tests that differ only by plusargs therefore share a build. The
 builds start first, top-level testbenches and larger arrays ahead of the rest,
-and the runs follow in the order of their time limits, longest first. At the
+and the runs follow in the order of their time limits, longest first, with
+the top-level tests ahead of the unit tests of the same limit. At the
 end you get the verdicts, the figures and two tables of CPU time, one per
 build with the tests that share it and one per run, each sorted by CPU time.
 The same figures are in ``times.tsv`` of the output folder.
@@ -460,8 +461,9 @@ Coverage
 Every testbench of ``make test`` is built with Verilator's
 ``--coverage-line`` and ``--coverage-user``, and every simulation test writes
 its own coverage file next to its log. The exceptions are the rows whose
-Verilator arguments hold ``nocoverage``: the 16x16, 32x32 and window-depth
-builds, which run cases of the 1x64 and 8x8 builds at other sizes. Coverage
+Verilator arguments hold ``nocoverage``: the 32x32 build, and in
+``make test-full`` the 16x16 and window-depth builds, which run cases of the
+1x64 and 8x8 builds at other sizes. Coverage
 makes the 8x8 top-level testbench take 1.7 times as long to build and
 ``siri_8x8`` 1.8 times as long to run, so these builds run without it and
 their tests are not counted. ``make coverage`` merges these files
