@@ -25,11 +25,7 @@ final-gold-match u_buf_ram.*.u_macro u_write.u_buf_ram.\1.u_macro
 
 [collect *]
 
-[strategy sat]
-use sat
-depth 5
-
-[strategy sby]
+[strategy pdr]
 use sby
-depth 10
-engine smtbmc bitwuzla
+engine abc pdr
+timeout 600
