@@ -638,19 +638,99 @@ runs outside CI. Each line of dv/equiv/proofs.list names a proof, the commit
 before the change (gold) and the commit after it (gate), and
 dv/equiv/<name>.eqy reads the unit from both commits in the 64-channel build,
 flattened, with its RAM macros as black boxes. Yosys eqy matches the nets of
-the two designs by name, cuts the designs into partitions at the matched nets
-and proves each partition from any state of its registers (SAT induction to
-depth 5, then SymbiYosys k-induction to depth 10).
+the two designs by name and cuts the designs into partitions at the matched
+nets.
 
-A partition whose state encoding changed cannot be proved that way, because
-its registers can start out of step in the two designs. dv/equiv/run.sh then
-proves that partition again from reset with ABC's PDR engine, which gives an
-unbounded proof. The partition starts in the state that one clock of its reset
-leaves, its inputs are free after that, and a gold output that is still
-unknown (a queue entry that was never written) is not compared.
-``make equiv`` fails when eqy does not finish or a partition is proved by
-neither method. It took 935 s of wall time with two eqy jobs
-(``EQUIV_JOBS``) on a shared machine.
+Every partition is proved with SymbiYosys and ABC's PDR engine (the ``pdr``
+strategy of the .eqy file), with a limit of 600 s per partition. The gate's
+registers start in any state and the gold's start unknown, and a gold output
+that is unknown is not compared. A partition whose state encoding changed
+cannot be proved that way, because its registers can start out of step in the
+two designs. dv/equiv/run.sh then proves that partition again from reset with
+PDR, with the same limit (``EQUIV_RESET_TIMEOUT``). The partition starts in
+the state that one clock of its reset leaves, its inputs are free after that,
+and a gold output that is still unknown (a queue entry that was never written)
+is not compared.
+
+run.sh accepts only .eqy strategies that use sby. eqy's ``sat`` strategy is
+not used, because in another set-up, with the reset tied off, it passed a
+planted change in gbf_cmp_cpd_write. The summary line of each proof gives the
+number of partitions that each strategy proved and the number proved from
+reset. ``make equiv`` fails when eqy does not finish, a .eqy file has a
+strategy that does not use sby, a partition is proved by neither method, or a
+planted change below is not reported as not equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - ``make equiv``
+     - Runs every proof and then every planted change, with two eqy jobs
+   * - ``EQUIV=cpd make equiv``
+     - Runs the named proofs and their planted changes only
+   * - ``EQUIV_JOBS=1 make equiv``
+     - Runs one partition at a time, for a shared machine
+
+Planted changes
+~~~~~~~~~~~~~~~
+
+Every run of ``make equiv`` checks its own method against the planted changes
+of dv/equiv/controls.list. Each line names a change and its proof, and
+dv/equiv/controls/<name>.patch holds the change as a patch against the gate's
+rtl/ tree. run.sh applies the patch to a copy of the gate sources in
+build/equiv/src/, partitions the changed gate against the proof's gold, and
+selects the partitions whose logic differs from those of the proof. Yosys's
+numbered internal names are renamed in order of use before the comparison. On
+each selected partition run.sh then runs eqy's ``sat`` strategy (SAT
+induction to depth 5), sby k-induction to depth 10 with Bitwuzla, the proof's
+own strategies and the proof from reset. A planted change is found when one of
+its partitions is proved by none of the proof's own strategies and fails from
+reset with a counterexample. The ``sat`` and k-induction results are only
+reported, to show what those strategies would accept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Planted in
+     - ``sat``
+     - k-induction
+     - ``pdr``
+     - From reset
+   * - ``cpd_aw_block_reset``
+     - gbf_cmp_cpd_write resets ``cpd_aw_block`` to all ones
+     - UNKNOWN
+     - FAIL
+     - FAIL
+     - FAIL
+   * - ``cpd_wq_count_skip``
+     - gbf_cmp_cpd_write drops the skip term from the decrement of
+       ``cpd_wq_count``
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``lnk_slot_erase``
+     - gbf_lnk_port erases a slot in a clock without an emit
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``lnk_vq_last_written``
+     - gbf_fifo of the verified-slot queue reads the last entry written,
+       which differs only with two or more entries queued, several clocks
+       after reset
+     - not run
+     - not run
+     - not run
+     - not run
+
+An UNKNOWN leaves the partition unproved, so that strategy would not have
+passed the change either.
+
+Results
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -661,14 +741,16 @@ neither method. It took 935 s of wall time with two eqy jobs
    * - ``lnk``
      - gbf_lnk with the verified-slot queue of gbf_lnk_port moved onto
        gbf_fifo (``27b5795`` to ``ca497e5``)
-     - All 2497 partitions proved. eqy proves 2495. ``lnk_vq_empty`` and
-       ``lnk_vq_head[0]`` depend on the queue pointers, which changed from
-       two 4-bit pointers to two 3-bit pointers and a level, and are proved
-       from reset
+     - Not yet run with the current method. With the earlier method (eqy's
+       ``sat`` strategy, then sby k-induction) all 2497 partitions were
+       proved, 2495 by eqy. ``lnk_vq_empty`` and ``lnk_vq_head[0]`` depend
+       on the queue pointers, which changed from two 4-bit pointers to two
+       3-bit pointers and a level, and were proved from reset
    * - ``cpd``
      - gbf_cmp_cpd split into gbf_cmp_cpd, gbf_cmp_cpd_issue and
        gbf_cmp_cpd_write (``d94e244`` to ``8335073``)
-     - All 372 partitions proved by eqy
+     - Not yet run with the current method. With the earlier method all 372
+       partitions were proved by eqy
 
 The match rules of cpd.eqy map a gold ``cpd_*`` name that the gate's top does
 not have to the same name under ``u_issue`` or ``u_write``, and the macros of

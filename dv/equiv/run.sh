@@ -112,8 +112,8 @@ run_proof() {
   local name=$1 gold=$2 gate=$3 config=$root/dv/equiv/$1.eqy dir=$work/$1 start=$SECONDS status total
   echo "equiv: $name, gold $gold, gate $gate"
 
-  # Accept only strategies that use sby. eqy's sat strategy is left out because
-  # it has passed a planted change that sby finds.
+  # Accept only strategies that use sby. eqy's sat strategy is left out, because
+  # with the reset tied off it has passed a planted change in gbf_cmp_cpd_write.
   local strategy accepted
   accepted=" $(sby_strategies "$config" | tr '\n' ' ') "
   for strategy in $(strategy_names "$config"); do
