@@ -653,12 +653,12 @@ and a gold output that is still unknown (a queue entry that was never written)
 is not compared.
 
 run.sh accepts only .eqy strategies that use sby. eqy's ``sat`` strategy is
-not used, because in another set-up, with the reset tied off, it passed a
-planted change in gbf_cmp_cpd_write. The summary line of each proof gives the
-number of partitions that each strategy proved and the number proved from
-reset. ``make equiv`` fails when eqy does not finish, a .eqy file has a
-strategy that does not use sby, a partition is proved by neither method, or a
-planted change below is not reported as not equivalent.
+not used, because it passed the planted change ``lnk_slot_erase`` below. The
+summary line of each proof gives the number of partitions that each strategy
+proved and the number proved from reset. ``make equiv`` fails when eqy does
+not finish, a .eqy file has a strategy that does not use sby, a partition is
+proved by neither method, or a planted change below is not reported as not
+equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -675,7 +675,7 @@ planted change below is not reported as not equivalent.
 Planted changes
 ~~~~~~~~~~~~~~~
 
-Every run of ``make equiv`` checks its own method against the planted changes
+Every run of ``make equiv`` checks the method against the planted changes
 of dv/equiv/controls.list. Each line names a change and its proof, and
 dv/equiv/controls/<name>.patch holds the change as a patch against the gate's
 rtl/ tree. run.sh applies the patch to a copy of the gate sources in
@@ -686,8 +686,9 @@ each selected partition run.sh then runs eqy's ``sat`` strategy (SAT
 induction to depth 5), sby k-induction to depth 10 with Bitwuzla, the proof's
 own strategies and the proof from reset. A planted change is found when one of
 its partitions is proved by none of the proof's own strategies and fails from
-reset with a counterexample. The ``sat`` and k-induction results are only
-reported, to show what those strategies would accept.
+reset with a counterexample, and run.sh stops at that partition. The ``sat``
+and k-induction results are only reported, to show what those strategies
+would accept.
 
 .. list-table::
    :header-rows: 1
@@ -707,27 +708,41 @@ reported, to show what those strategies would accept.
    * - ``cpd_wq_count_skip``
      - gbf_cmp_cpd_write drops the skip term from the decrement of
        ``cpd_wq_count``
-     - not run
-     - not run
-     - not run
-     - not run
+     - UNKNOWN
+     - FAIL
+     - FAIL
+     - FAIL
    * - ``lnk_slot_erase``
      - gbf_lnk_port erases a slot in a clock without an emit
-     - not run
-     - not run
-     - not run
-     - not run
+     - PASS
+     - FAIL
+     - FAIL
+     - FAIL
    * - ``lnk_vq_last_written``
      - gbf_fifo of the verified-slot queue reads the last entry written,
        which differs only with two or more entries queued, several clocks
        after reset
-     - not run
-     - not run
-     - not run
-     - not run
+     - UNKNOWN
+     - FAIL
+     - FAIL
+     - FAIL
 
-An UNKNOWN leaves the partition unproved, so that strategy would not have
-passed the change either.
+The table gives the verdict on the partition that the change reaches
+(``cpd_aw_block.0``, ``cpd_wq_count.0``, ``lnk_slot_erase_s2`` and
+``lnk_vq_head.0``). The other selected partitions that ran, which read the
+changed net and were rebuilt with it, were proved by every strategy. An
+UNKNOWN leaves the partition unproved, so that strategy would not have passed
+the change either. eqy's ``sat`` strategy passed ``lnk_slot_erase`` after a
+base case of one clock.
+
+The cpd results come from ``EQUIV=cpd EQUIV_JOBS=1 make equiv``, which was
+stopped during ``cpd_wq_count_skip`` after that partition's verdicts, so the
+run gave no final verdict and no total wall time. The change reaches 53
+partitions, and run.sh did not yet stop at the first partition found not
+equivalent, so it went on through the rest. The stop has not been run since.
+``cpd_aw_block_reset`` took 573 s, most of it in the partitioning. The lnk
+results come from run.sh with the lnk proof cut short after its partitioning,
+and each change took about 50 s.
 
 Results
 ~~~~~~~
@@ -741,16 +756,16 @@ Results
    * - ``lnk``
      - gbf_lnk with the verified-slot queue of gbf_lnk_port moved onto
        gbf_fifo (``27b5795`` to ``ca497e5``)
-     - Not yet run with the current method. With the earlier method (eqy's
-       ``sat`` strategy, then sby k-induction) all 2497 partitions were
-       proved, 2495 by eqy. ``lnk_vq_empty`` and ``lnk_vq_head[0]`` depend
+     - Not yet run with the current method, only its planted changes. With
+       the earlier method (eqy's ``sat`` strategy, then sby k-induction) all
+       2497 partitions were proved, 2495 by eqy. ``lnk_vq_empty`` and ``lnk_vq_head[0]`` depend
        on the queue pointers, which changed from two 4-bit pointers to two
        3-bit pointers and a level, and were proved from reset
    * - ``cpd``
      - gbf_cmp_cpd split into gbf_cmp_cpd, gbf_cmp_cpd_issue and
        gbf_cmp_cpd_write (``d94e244`` to ``8335073``)
-     - Not yet run with the current method. With the earlier method all 372
-       partitions were proved by eqy
+     - All 372 partitions proved by ``pdr``, none from reset. The proof took
+       2106 s of wall time with one eqy job on a shared machine
 
 The match rules of cpd.eqy map a gold ``cpd_*`` name that the gate's top does
 not have to the same name under ``u_issue`` or ``u_write``, and the macros of

@@ -113,7 +113,7 @@ run_proof() {
   echo "equiv: $name, gold $gold, gate $gate"
 
   # Accept only strategies that use sby. eqy's sat strategy is left out, because
-  # with the reset tied off it has passed a planted change in gbf_cmp_cpd_write.
+  # it passed the planted change lnk_slot_erase.
   local strategy accepted
   accepted=" $(sby_strategies "$config" | tr '\n' ' ') "
   for strategy in $(strategy_names "$config"); do
@@ -272,7 +272,12 @@ run_control() {
     verdict=$(prove_from_reset "$dir" "$partition")
     echo "equiv: control $name, $partition, from reset: $verdict"
     [ "$verdict" = FAIL ] && [[ " ${caught[*]} " != *" reset "* ]] && caught+=(reset)
-    [ -z "$proved_by" ] && [ "$verdict" = FAIL ] && detected=$partition
+    # Stop at the first partition found not equivalent, because a change can
+    # reach dozens of partitions that only read the changed net
+    if [ -z "$proved_by" ] && [ "$verdict" = FAIL ]; then
+      detected=$partition
+      break
+    fi
   done
 
   local missed=()
