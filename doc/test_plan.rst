@@ -739,10 +739,11 @@ The cpd results come from ``EQUIV=cpd EQUIV_JOBS=1 make equiv``, which was
 stopped during ``cpd_wq_count_skip`` after that partition's verdicts, so the
 run gave no final verdict and no total wall time. The change reaches 53
 partitions, and run.sh did not yet stop at the first partition found not
-equivalent, so it went on through the rest. The stop has not been run since.
-``cpd_aw_block_reset`` took 573 s, most of it in the partitioning. The lnk
-results come from run.sh with the lnk proof cut short after its partitioning,
-and each change took about 50 s.
+equivalent, so it went on through the rest. ``cpd_aw_block_reset`` took
+573 s, most of it in the partitioning. The lnk results come from run.sh with
+the lnk proof cut short after its partitioning. They were run before and
+after the stop was added, with the same verdicts, and each change took 50 s
+to 80 s.
 
 Results
 ~~~~~~~
