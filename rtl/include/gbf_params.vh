@@ -45,3 +45,5 @@ localparam integer GBF_WIN_RD_LATENCY = 2;
 localparam integer GBF_CMP_FIFO_DEPTH = 1024;
 localparam integer GBF_RXD_LATENCY = 8;
 localparam integer GBF_CMP_ROOM_W = `GBF_CMP_ROOM_W;
+localparam integer GBF_ROOM_LINE_VOXELS = 4;
+localparam integer GBF_ROOM_MARGIN = 64;

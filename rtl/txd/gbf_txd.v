@@ -60,6 +60,7 @@ module gbf_txd (
   localparam integer FRAC_W = GBF_Q4_FRAC_W;
   localparam integer STEP_W = `GBF_STEP_W;
   localparam integer ACC_W = GBF_NAPPE_W + STEP_W;
+  // Keep two carry bits for the sums with lo_0 and SPAN
   localparam integer LO_W = ACC_W - FRAC_W + 2;
   localparam integer LO0_W = `GBF_LO0_W;
   localparam integer SPAN_W = `GBF_SPAN_W;
@@ -69,11 +70,11 @@ module gbf_txd (
   localparam integer LINES_W = `GBF_LINES_W;
   localparam integer NAPPES_W = `GBF_NAPPES_W;
   localparam integer COUNT_W = `GBF_COUNT_W;
-  localparam integer ROOM_LINE_SHIFT = 2;
+  localparam integer ROOM_LINE_SHIFT = $clog2(GBF_ROOM_LINE_VOXELS);
   localparam integer ROOM_NEED_W = LINES_W + ROOM_LINE_SHIFT;
   localparam integer READ_STAGES = GBF_RXD_LATENCY;
   localparam [QUEUE_AW:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_AW:0];
-  localparam [ROOM_NEED_W-1:0] ROOM_MARGIN = 64;
+  localparam [ROOM_NEED_W-1:0] ROOM_MARGIN = GBF_ROOM_MARGIN;
   localparam [LINES_W-1:0] LINES_ONE = 1;
   localparam [NAPPES_W-1:0] NAPPES_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
