@@ -1,58 +1,75 @@
 // Issue gate checker
+`include "gbf_build.vh"
 
-module gbf_txd_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        seq_evt_start,
-    input wire        seq_evt_abort,
-    input wire [ 7:0] seq_evt_id,
-    input wire [ 7:0] cfg_lines,
-    input wire [ 9:0] cfg_nappes,
-    input wire [13:0] cfg_samples,
-    input wire [10:0] cfg_span,
-    input wire [14:0] win_commit,
-    input wire        rxd_row_ready,
-    input wire [10:0] cmp_room,
-    input wire        txd_fp_valid,
-    input wire [ 8:0] txd_fp_nappe,
-    input wire [ 6:0] txd_fp_line,
-    input wire        txd_fp_first,
-    input wire        txd_fp_last,
-    input wire [ 7:0] txd_fp_evt_id,
-    input wire [13:0] txd_fp_lo,
-    input wire [ 8:0] txd_next_nappe,
-    input wire [13:0] txd_lo_pending,
-    input wire        txd_reads_done,
-    input wire [31:0] txd_busy_cycles,
-    input wire [31:0] txd_budget_cycles,
-    input wire [ 5:0] txd_q_count,
-    input wire [ 5:0] txd_q_space,
-    input wire        txd_push,
-    input wire        txd_issue
+module gbf_txd_chk #(
+    parameter integer QUEUE_AW = 5
+) (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       seq_evt_start,
+    input wire                       seq_evt_abort,
+    input wire [  `GBF_EVT_ID_W-1:0] seq_evt_id,
+    input wire [   `GBF_LINES_W-1:0] cfg_lines,
+    input wire [  `GBF_NAPPES_W-1:0] cfg_nappes,
+    input wire [     `GBF_IDX_W-1:0] cfg_samples,
+    input wire [    `GBF_SPAN_W-1:0] cfg_span,
+    input wire [  `GBF_COMMIT_W-1:0] win_commit,
+    input wire                       rxd_row_ready,
+    input wire [`GBF_CMP_ROOM_W-1:0] cmp_room,
+    input wire                       txd_fp_valid,
+    input wire [   `GBF_NAPPE_W-1:0] txd_fp_nappe,
+    input wire [    `GBF_LINE_W-1:0] txd_fp_line,
+    input wire                       txd_fp_first,
+    input wire                       txd_fp_last,
+    input wire [  `GBF_EVT_ID_W-1:0] txd_fp_evt_id,
+    input wire [     `GBF_IDX_W-1:0] txd_fp_lo,
+    input wire [   `GBF_NAPPE_W-1:0] txd_next_nappe,
+    input wire [     `GBF_IDX_W-1:0] txd_lo_pending,
+    input wire                       txd_reads_done,
+    input wire [   `GBF_COUNT_W-1:0] txd_busy_cycles,
+    input wire [   `GBF_COUNT_W-1:0] txd_budget_cycles,
+    input wire [         QUEUE_AW:0] txd_q_count,
+    input wire [         QUEUE_AW:0] txd_q_space,
+    input wire                       txd_push,
+    input wire                       txd_issue
 );
 
-  localparam [6:0] QUEUE_DEPTH = 7'd32;
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+
+  localparam integer LINES_W = `GBF_LINES_W;
+  localparam integer NAPPES_W = `GBF_NAPPES_W;
+  localparam integer COMMIT_W = `GBF_COMMIT_W;
+  localparam integer SPAN_W = `GBF_SPAN_W;
+  localparam integer LIMIT_W = COMMIT_W + 1;
+  localparam integer ROOM_LINE_SHIFT = $clog2(GBF_ROOM_LINE_VOXELS);
+  localparam [QUEUE_AW+1:0] QUEUE_DEPTH = 1 << QUEUE_AW;
+  localparam [GBF_CMP_ROOM_W-1:0] ROOM_MARGIN = GBF_ROOM_MARGIN;
+  localparam [GBF_LINE_W-1:0] LINE_ONE = 1;
+  localparam [GBF_NAPPE_W-1:0] NAPPE_ONE = 1;
+  localparam [LINES_W-1:0] LINES_ONE = 1;
+  localparam [NAPPES_W-1:0] NAPPES_ONE = 1;
 
   // The checker samples the asynchronous reset only to disable its
   // properties, which is not a second flop on the reset net.
   /* verilator lint_off SYNCASYNCNET */
 
-  reg       chk_stopped;
-  reg       chk_seen;
-  reg [8:0] chk_nappe;
-  reg [6:0] chk_line;
-  reg       chk_all;
-  reg [7:0] chk_id;
+  reg                    chk_stopped;
+  reg                    chk_seen;
+  reg [ GBF_NAPPE_W-1:0] chk_nappe;
+  reg [  GBF_LINE_W-1:0] chk_line;
+  reg                    chk_all;
+  reg [GBF_EVT_ID_W-1:0] chk_id;
 
   // Track the abort and the last issued point
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_stopped <= 1'b1;
       chk_seen    <= 1'b0;
-      chk_nappe   <= 9'd0;
-      chk_line    <= 7'd0;
+      chk_nappe   <= {GBF_NAPPE_W{1'b0}};
+      chk_line    <= {GBF_LINE_W{1'b0}};
       chk_all     <= 1'b0;
-      chk_id      <= 8'd0;
+      chk_id      <= {GBF_EVT_ID_W{1'b0}};
     end else begin
       if (seq_evt_start) chk_id <= seq_evt_id;
       if (seq_evt_start) chk_all <= 1'b0;
@@ -72,9 +89,10 @@ module gbf_txd_chk (
   a_commit_rule :
   assert property (@(posedge clk) disable iff (!rst_n) txd_fp_valid |-> {1'b0, $past(
       win_commit
-  )} >= {2'b00, txd_fp_lo} + {5'd0, cfg_span} || $past(
+  )} >= {{(LIMIT_W - GBF_IDX_W) {1'b0}}, txd_fp_lo} + {{(LIMIT_W - SPAN_W) {1'b0}}, cfg_span} ||
+      $past(
       win_commit
-  ) == {1'b0, cfg_samples})
+  ) == {{(COMMIT_W - GBF_IDX_W) {1'b0}}, cfg_samples})
   else
     $error(
         "gbf_txd: nappe %0d issued with commit %0d below lo %0d + SPAN",
@@ -98,7 +116,8 @@ module gbf_txd_chk (
   a_room_rule :
   assert property (@(posedge clk) disable iff (!rst_n) txd_fp_valid |-> $past(
       cmp_room
-  ) >= {1'b0, cfg_lines, 2'b00} + 11'd64)
+  ) >= {{(GBF_CMP_ROOM_W - LINES_W - ROOM_LINE_SHIFT) {1'b0}}, cfg_lines, {ROOM_LINE_SHIFT{1'b0}}} +
+      ROOM_MARGIN)
   else $error("gbf_txd: point issued with room %0d", $past(cmp_room));
 
   // Nothing after an abort
@@ -114,9 +133,9 @@ module gbf_txd_chk (
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       txd_fp_valid && !txd_fp_first |-> chk_seen &&
-      ((txd_fp_nappe == chk_nappe && txd_fp_line == chk_line + 7'd1) ||
-       (txd_fp_nappe == chk_nappe + 9'd1 && txd_fp_line == 7'd0 &&
-        {1'b0, chk_line} == cfg_lines - 8'd1)))
+      ((txd_fp_nappe == chk_nappe && txd_fp_line == chk_line + LINE_ONE) ||
+       (txd_fp_nappe == chk_nappe + NAPPE_ONE && txd_fp_line == {GBF_LINE_W{1'b0}} &&
+        {1'b0, chk_line} == cfg_lines - LINES_ONE)))
   else
     $error(
         "gbf_txd: point %0d/%0d follows %0d/%0d", txd_fp_nappe, txd_fp_line, chk_nappe, chk_line
@@ -124,7 +143,7 @@ module gbf_txd_chk (
 
   a_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      txd_fp_valid && txd_fp_first |-> txd_fp_nappe == 9'd0 && txd_fp_line == 7'd0)
+      txd_fp_valid && txd_fp_first |-> txd_fp_nappe == {GBF_NAPPE_W{1'b0}} && txd_fp_line == {GBF_LINE_W{1'b0}})
   else $error("gbf_txd: first flag on point %0d/%0d", txd_fp_nappe, txd_fp_line);
 
   // Each point once: first after the start, none after the last, last flag on N-1/L-1
@@ -138,8 +157,8 @@ module gbf_txd_chk (
 
   a_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      txd_fp_valid |-> txd_fp_last == ({1'b0, txd_fp_nappe} == cfg_nappes - 10'd1 &&
-                                       {1'b0, txd_fp_line} == cfg_lines - 8'd1))
+      txd_fp_valid |-> txd_fp_last == ({1'b0, txd_fp_nappe} == cfg_nappes - NAPPES_ONE &&
+                                       {1'b0, txd_fp_line} == cfg_lines - LINES_ONE))
   else $error("gbf_txd: last flag %0d on point %0d/%0d", txd_fp_last, txd_fp_nappe, txd_fp_line);
 
   a_event_id :
@@ -184,14 +203,16 @@ module gbf_txd_chk (
   else $error("gbf_txd: push into a full queue");
 
   a_issue_from_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) txd_issue |-> txd_q_count != 6'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) txd_issue |-> txd_q_count != {(QUEUE_AW + 1) {1'b0}})
   else $error("gbf_txd: issue from an empty queue");
 
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
-bind gbf_txd gbf_txd_chk u_gbf_txd_chk (
+bind gbf_txd gbf_txd_chk #(
+    .QUEUE_AW(QUEUE_AW)
+) u_gbf_txd_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .seq_evt_start    (seq_evt_start),
