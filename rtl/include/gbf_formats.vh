@@ -123,6 +123,7 @@ localparam integer GBF_LV_NSCALE_FRAC_W = 14;
 localparam integer GBF_LV_CORDIC_STEPS = 16;
 localparam integer GBF_LV_GAIN_INV = 39797;
 localparam integer GBF_LV_GAIN_FRAC_W = 16;
+localparam integer GBF_LV_WORD_W = 64;
 localparam integer GBF_LV_GEOM_W = 2 * `GBF_ANGLE_W + 2 * `GBF_LINE_W;
 localparam integer GBF_LV_GEOM_AZ0_LSB = 0;
 localparam integer GBF_LV_GEOM_EL0_LSB = GBF_LV_GEOM_AZ0_LSB + `GBF_ANGLE_W;

@@ -22,8 +22,8 @@ module gbf_scv_plane (
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
-  localparam integer WORD_VOXELS = 8;
-  localparam integer WORD_W = WORD_VOXELS * GBF_VOX_W;
+  localparam integer WORD_W = GBF_LV_WORD_W;
+  localparam integer WORD_VOXELS = WORD_W / GBF_VOX_W;
   localparam integer BYTE_W = $clog2(WORD_VOXELS);
   localparam integer NAPPE_ADDR_W = GBF_NAPPE_W - 1;
   localparam integer LINE_ADDR_W = GBF_LV_LINE_W - 1;
