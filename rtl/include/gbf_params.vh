@@ -14,6 +14,8 @@ localparam integer GBF_QCOLS = (GBF_COLS + 1) / 2;
 localparam integer GBF_QROWS = (GBF_ROWS + 1) / 2;
 localparam integer GBF_QUAD = GBF_QCOLS * GBF_QROWS;
 localparam integer GBF_QUAD_W = (GBF_QUAD > 1) ? $clog2(GBF_QUAD) : 1;
+localparam integer GBF_MAX_COLS = 64;
+localparam integer GBF_CX_W = $clog2(2 * GBF_MAX_COLS) + 1;
 
 // Window
 localparam integer GBF_D = `GBF_WIN_DEPTH;

@@ -58,9 +58,11 @@ module gbf_rxd (
   localparam integer SB_LINE_LSB = SB_EVT_LSB + GBF_EVT_ID_W;
   localparam integer SB_NAPPE_LSB = SB_LINE_LSB + GBF_LINE_W;
   localparam integer SB_W = SB_NAPPE_LSB + GBF_NAPPE_W;
-  localparam integer COEF_W = 8;
-  localparam integer PROD_W = 22;
-  localparam integer PROD_FRAC_W = 8;
+  localparam integer COEF_W = GBF_CX_W;
+  // Size the products for coefficients below GBF_MAX_COLS in magnitude, and
+  // drop one more fraction bit because a coefficient counts half pitches.
+  localparam integer PROD_W = STEER_W + $clog2(GBF_MAX_COLS);
+  localparam integer PROD_FRAC_W = GBF_STEER_FRAC_W + 1 - FRAC_W;
   localparam integer T_W = PROD_W - PROD_FRAC_W;
   localparam integer TX8_W = GBF_Q4_W + 1;
   localparam integer BOUND_W = GBF_Q4_W + 2;

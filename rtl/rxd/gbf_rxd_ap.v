@@ -18,18 +18,19 @@ module gbf_rxd_ap #(
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
-  localparam integer G_W = 20;
+  localparam integer G_FRAC_W = GBF_AP_G_FRAC_W;
+  // The factor is at most 2^19, so it needs no integer bits
+  localparam integer G_W = G_FRAC_W;
   localparam integer G_HALF_W = G_W / 2;
-  localparam integer G_FRAC_W = 20;
-  localparam integer M_W = 13;
-  localparam integer C_W = 27;
+  localparam integer M_W = 2 * $clog2(GBF_MAX_COLS) + 1;
   localparam integer PITCH_W = `GBF_PITCH_W;
   localparam integer FNUM_W = `GBF_FNUM_W;
   localparam integer FNUM_CODES = 1 << FNUM_W;
   localparam integer P2_W = 2 * PITCH_W;
   localparam integer MP_W = M_W + P2_W;
-  localparam integer CEIL_SHIFT = MP_W - C_W;
-  localparam integer ODD_W = 8;
+  localparam integer CEIL_SHIFT = GBF_AP_SHIFT;
+  localparam integer C_W = MP_W - CEIL_SHIFT;
+  localparam integer ODD_W = GBF_CX_W;
   localparam integer PG_W = `GBF_RADIUS_W + G_HALF_W;
   localparam integer ROUND_W = PG_W + G_HALF_W;
   localparam integer W_SHIFT = G_FRAC_W - GBF_Q4_FRAC_W;
