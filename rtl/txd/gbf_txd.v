@@ -74,7 +74,7 @@ module gbf_txd (
   localparam integer ROOM_NEED_W = LINES_W + ROOM_LINE_SHIFT;
   localparam integer READ_STAGES = GBF_RXD_LATENCY;
   localparam [QUEUE_AW:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_AW:0];
-  localparam [ROOM_NEED_W-1:0] ROOM_MARGIN = GBF_ROOM_MARGIN;
+  localparam [ROOM_NEED_W-1:0] ROOM_MARGIN = GBF_ROOM_MARGIN[ROOM_NEED_W-1:0];
   localparam [LINES_W-1:0] LINES_ONE = 1;
   localparam [NAPPES_W-1:0] NAPPES_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
