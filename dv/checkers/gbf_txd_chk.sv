@@ -44,7 +44,7 @@ module gbf_txd_chk #(
   localparam integer LIMIT_W = COMMIT_W + 1;
   localparam integer ROOM_LINE_SHIFT = $clog2(GBF_ROOM_LINE_VOXELS);
   localparam [QUEUE_AW+1:0] QUEUE_DEPTH = 1 << QUEUE_AW;
-  localparam [GBF_CMP_ROOM_W-1:0] ROOM_MARGIN = GBF_ROOM_MARGIN;
+  localparam [GBF_CMP_ROOM_W-1:0] ROOM_MARGIN = GBF_ROOM_MARGIN[GBF_CMP_ROOM_W-1:0];
   localparam [GBF_LINE_W-1:0] LINE_ONE = 1;
   localparam [GBF_NAPPE_W-1:0] NAPPE_ONE = 1;
   localparam [LINES_W-1:0] LINES_ONE = 1;
