@@ -42,6 +42,9 @@ module tb_cmp_bfm (
     output logic         m_axi_arready,
     input  logic [  3:0] m_axi_arid,
     input  logic [ 31:0] m_axi_araddr,
+    input  logic [  7:0] m_axi_arlen,
+    input  logic [  2:0] m_axi_arsize,
+    input  logic [  1:0] m_axi_arburst,
     output logic         m_axi_rvalid,
     input  logic         m_axi_rready,
     output logic [  3:0] m_axi_rid,
@@ -129,6 +132,17 @@ module tb_cmp_bfm (
   int stall_left;
   int aw_hold_left;
   bit aw_waiting;
+
+  // Requests seen valid and not taken at the last edge
+  bit aw_pending;
+  bit [3:0] aw_pending_id;
+  bit [31:0] aw_pending_addr;
+  bit w_pending;
+  bit [127:0] w_pending_data;
+  bit w_pending_last;
+  bit ar_pending;
+  bit [3:0] ar_pending_id;
+  bit [31:0] ar_pending_addr;
 
   // Counts and the events the testbench looks at. Each testbench reads its own subset.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -296,7 +310,9 @@ module tb_cmp_bfm (
     return candidates[random_in(0, candidates.size() - 1)];
   endfunction
 
-  // Pick a due read, oldest first within an ID, so that beats of different IDs interleave
+  // Pick a due read beat from the oldest read of each ID. A started read stays the oldest of its
+  // ID, so reads of one ID complete in AR order without interleaving, while beats of different
+  // IDs interleave at random.
   function automatic int pick_read();
     int candidates[$];
     bit [15:0] seen;
@@ -355,6 +371,9 @@ module tb_cmp_bfm (
       r_busy = 0;
       outstanding = 0;
       aw_waiting = 0;
+      aw_pending = 0;
+      w_pending = 0;
+      ar_pending = 0;
       aw_hold_left = 0;
       stall_left = 0;
     end else begin
@@ -364,6 +383,36 @@ module tb_cmp_bfm (
         stop_test($sformatf("AW to %08x presented after the error response", m_axi_awaddr));
       end
       aw_waiting = m_axi_awvalid && !m_axi_awready;
+
+      // Check requests held and stable until taken
+      if (aw_pending && !(m_axi_awvalid && m_axi_awid == aw_pending_id && m_axi_awaddr == aw_pending_addr)) begin
+        stop_test($sformatf("AW to %08x withdrawn or changed before awready", aw_pending_addr));
+      end
+      if (w_pending && !(m_axi_wvalid && m_axi_wdata == w_pending_data && m_axi_wlast == w_pending_last)) begin
+        stop_test($sformatf("W beat %0d withdrawn or changed before wready", w_beat));
+      end
+      if (ar_pending && !(m_axi_arvalid && m_axi_arid == ar_pending_id && m_axi_araddr == ar_pending_addr)) begin
+        stop_test($sformatf("AR of %08x withdrawn or changed before arready", ar_pending_addr));
+      end
+      aw_pending = m_axi_awvalid && !m_axi_awready;
+      aw_pending_id = m_axi_awid;
+      aw_pending_addr = m_axi_awaddr;
+      w_pending = m_axi_wvalid && !m_axi_wready;
+      w_pending_data = m_axi_wdata;
+      w_pending_last = m_axi_wlast;
+      ar_pending = m_axi_arvalid && !m_axi_arready;
+      ar_pending_id = m_axi_arid;
+      ar_pending_addr = m_axi_araddr;
+
+      // Check bursts cover one aligned block, which the memory assumes
+      if (m_axi_awvalid && (m_axi_awlen != 8'd15 || m_axi_awsize != 3'd4 || m_axi_awburst != 2'b01 ||
+                            m_axi_awaddr[7:0] != 8'd0)) begin
+        stop_test($sformatf("AW at %08x is not one INCR burst of 16 beats over a block", m_axi_awaddr));
+      end
+      if (m_axi_arvalid && (m_axi_arlen != 8'd15 || m_axi_arsize != 3'd4 || m_axi_arburst != 2'b01 ||
+                            m_axi_araddr[7:0] != 8'd0)) begin
+        stop_test($sformatf("AR at %08x is not one INCR burst of 16 beats over a block", m_axi_araddr));
+      end
 
       // AW
       if (check_shape && m_axi_awvalid &&
