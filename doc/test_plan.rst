@@ -94,12 +94,15 @@ Unit tests
        invalid
    * - gbf_cmp
      - ``cmp_volume``, ``cmp_abort_retry``, ``cmp_slverr``, ``cmp_decerr``,
-       ``cmp_backpressure``, ``cmp_reset``, ``cmp_axi_cpd_error``
+       ``cmp_backpressure``, ``cmp_reset``, ``cmp_axi_cpd_error``,
+       ``cmp_axi_aw_at_b_error``
      - Brick placement, 256-byte bursts, header order, aborted events and
        retries, AXI errors with the drain and the next volume, backpressure,
        and gbf_cmp_axi alone killing every chunk without an AW when the
        compounding engine's error flag rises, with AW or W held, in the
-       clock of its own SLVERR or DECERR and after it
+       clock of its own SLVERR or DECERR and after it. gbf_cmp_axi alone
+       also gets a B error before, in and after the clock in which it issues
+       the next AW, with ``awready`` then held low for 1 to 40 clocks
    * - gbf_cmp compounding
      - ``cmp_operators``, ``cmp_retries`` and one test per case of
        doc/compounding_protocol.rst (``cmp_abort_wdata`` to

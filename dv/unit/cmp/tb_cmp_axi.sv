@@ -11,6 +11,9 @@ module tb_cmp_axi;
   localparam int RUNS = 16;
   localparam int REC_LIMIT = 64;
   localparam int CLEAN_CHUNKS = 8;
+  localparam int B_DELAYS = 8;
+  localparam int B_EARLIEST = 12;
+  localparam int AW_HOLD_MAX = 40;
 
   // Design ports
   logic clk;
@@ -182,6 +185,10 @@ module tb_cmp_axi;
   int killed_total;
   int late_closed_total;
   int written_total;
+  int aw_before_error;
+  int aw_with_error;
+  int aw_issued_at_error;
+  int aw_dropped;
 
   function automatic int urand(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -520,6 +527,142 @@ module tb_cmp_axi;
     if (killed_total == 0 || late_closed_total == 0) fail("no chunk was killed");
   endtask
 
+  // The B error of one burst is released a set number of clocks after the next chunk starts to
+  // fill, so that over the runs it falls before, in and after the clock in which that chunk's AW
+  // is issued
+  task automatic run_aw_at_error_volume(int run);
+    int base;
+    int start;
+    int delay;
+    int hold;
+    int offset;
+    bit [7:0] first_id;
+    bit [7:0] late_id;
+    bit [15:0] first_mask;
+    bit [15:0] late_mask;
+    bit [31:0] first_addr;
+    bit [31:0] late_addr;
+    bit [31:0] after_addr;
+    bit [7:0] want_type;
+    bit late_shown;
+
+    // Set up a memory that answers at once
+    u_bfm.aw_ready_pct = 100;
+    u_bfm.w_ready_pct = 100;
+    u_bfm.b_lat_min = 1;
+    u_bfm.b_lat_max = 1;
+    u_bfm.b_err_resp = (urand(0, 1) == 1) ? 2'b11 : 2'b10;
+    case (urand(0, 2))
+      0: u_bfm.b_next_resp = 2'b00;
+      1: u_bfm.b_next_resp = 2'b10;
+      default: u_bfm.b_next_resp = 2'b11;
+    endcase
+    delay = B_EARLIEST + run % B_DELAYS;
+    start_volume();
+    $display("[%0d] run %0d: B error %0d clocks after the next chunk starts, its own B response %0d", cycle,
+             run, delay, u_bfm.b_next_resp);
+
+    // Write the first chunk and keep its B error back
+    base = u_bfm.aw_count;
+    u_bfm.b_err_index = base;
+    u_bfm.b_err_hold = 1;
+    first_id = 8'($urandom);
+    late_id = first_id + 8'd1;
+    first_mask = 16'($urandom);
+    late_mask = 16'($urandom);
+    first_addr = chunk_addr(1'b0, 16'd0);
+    late_addr = chunk_addr(1'b0, 16'd1);
+    after_addr = chunk_addr(1'b0, 16'd2);
+    close_chunk(1'b0, 16'd0, first_mask, first_id);
+    start = cycle;
+    while (u_bfm.aw_count <= base || u_bfm.w_bursts <= base) begin
+      clocks(1);
+      if (cycle - start > WAIT_LIMIT) fail("first chunk not written");
+    end
+
+    // Close the next chunk with AWREADY low, and release the error meanwhile
+    u_bfm.aw_hold_until = HOLD_LONG;
+    fork
+      begin
+        clocks(delay);
+        u_bfm.b_err_hold = 0;
+      end
+    join_none
+    close_chunk(1'b0, 16'd1, late_mask, late_id);
+    while (own_err_cycle < 0) begin
+      clocks(1);
+      if (cycle > WATCHDOG) fail("no error response");
+    end
+
+    // Hold AWREADY low for a random time after the error
+    hold = urand(1, AW_HOLD_MAX);
+    u_bfm.aw_hold_until = cycle + hold;
+
+    // Close one more chunk, which must be dropped
+    clocks(urand(0, 2));
+    if (cmp_slot_free) close_chunk(1'b0, 16'd2, 16'($urandom), late_id);
+    wait_idle("the error");
+
+    // Classify the chunk closed before the error
+    late_shown = chunk_shown.exists(late_addr);
+    offset = late_shown ? chunk_shown[late_addr] - own_err_cycle : 0;
+    if (!late_shown) aw_dropped++;
+    else if (offset < 0) aw_before_error++;
+    else if (offset == 0) aw_with_error++;
+    else aw_issued_at_error++;
+    $display("[%0d] run %0d: error seen at %0d, next AW %s, AWREADY low for %0d clocks after the error", cycle,
+             run, own_err_cycle, late_shown ? $sformatf("presented at %0d", chunk_shown[late_addr]) : "dropped", hold);
+
+    // Check the drain: every presented burst accepted, written and answered
+    if (u_bfm.aw_count != base + 1 + int'(late_shown)) begin
+      fail($sformatf("%0d AWs accepted at idle, %0d presented", u_bfm.aw_count - base, 1 + int'(late_shown)));
+    end
+    if (u_bfm.w_bursts != u_bfm.aw_count) fail($sformatf("%0d W bursts for %0d AWs at idle", u_bfm.w_bursts, u_bfm.aw_count));
+    if (u_bfm.b_count != u_bfm.aw_count) fail($sformatf("%0d B responses for %0d AWs at idle", u_bfm.b_count, u_bfm.aw_count));
+    if (chunk_shown.exists(after_addr)) fail("AW presented for the chunk closed after the error");
+
+    // Check one record, for the first error only
+    want_type = u_bfm.b_err_resp[0] ? 8'h41 : 8'h40;
+    if (u_bfm.err_addr != first_addr) fail($sformatf("first error at %08x, expected %08x", u_bfm.err_addr, first_addr));
+    if (pulses != 1 || records.size() != 1) begin
+      fail($sformatf("%0d pulses and %0d records for one error", pulses, records.size()));
+    end else begin
+      if (records[0][43:36] != want_type || records[0][15:0] != first_addr[23:8] || records[0][23:16] != first_id) begin
+        fail($sformatf("record %011x, expected type %02x block %04x event %02x", records[0], want_type,
+                       first_addr[23:8], first_id));
+      end
+      if (rec_cycles[0] - own_err_cycle > REC_LIMIT) fail("record later than 64 clocks");
+    end
+
+    // Check memory: the burst issued with the error holds its data when its B was OKAY
+    end_volume();
+    if (u_bfm.mem.exists(first_addr)) fail("chunk with the error response is in memory");
+    if (late_shown && u_bfm.b_next_resp == 2'b00) begin
+      for (int i = 0; i < 256; i++) begin
+        if (!u_bfm.mem.exists(late_addr + i) || u_bfm.mem[late_addr+i] !== chunk_data[late_addr][i]) begin
+          fail($sformatf("chunk %08x byte %0d: got %02x expected %02x", late_addr, i,
+                         u_bfm.mem.exists(late_addr + i) ? u_bfm.mem[late_addr+i] : 8'hxx, chunk_data[late_addr][i]));
+        end
+      end
+    end
+    if (!late_shown && u_bfm.mem.exists(late_addr)) fail("dropped chunk is in memory");
+    if (u_bfm.mem.exists(after_addr)) fail("chunk closed after the error is in memory");
+    u_bfm.b_err_index = -1;
+    u_bfm.b_next_resp = 2'b00;
+    release_bus();
+  endtask
+
+  task automatic scenario_aw_at_b_error();
+    for (int run = 0; run < RUNS; run++) begin
+      run_aw_at_error_volume(run);
+      run_clean_volume(run);
+    end
+    $display("aw_at_b_error: %0d runs, next AW presented before the error %0d, with it %0d, from the clock after it %0d, dropped %0d",
+             RUNS, aw_before_error, aw_with_error, aw_issued_at_error, aw_dropped);
+    if (aw_issued_at_error == 0) fail("no AW was issued in the clock of the B error");
+    if (aw_with_error == 0) fail("no AW was presented in the clock of the B error");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -540,6 +683,10 @@ module tb_cmp_axi;
     killed_total = 0;
     late_closed_total = 0;
     written_total = 0;
+    aw_before_error = 0;
+    aw_with_error = 0;
+    aw_issued_at_error = 0;
+    aw_dropped = 0;
     ext_flag = 1'b0;
     ext_on_b_error = 1'b0;
     cmp_vol_block = 24'd0;
@@ -562,6 +709,7 @@ module tb_cmp_axi;
     clocks(3);
 
     if (scenario == "cpd_error") scenario_cpd_error();
+    else if (scenario == "aw_at_b_error") scenario_aw_at_b_error();
     else fail({"unknown scenario ", scenario});
 
     clocks(20);

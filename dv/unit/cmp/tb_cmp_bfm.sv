@@ -104,6 +104,8 @@ module tb_cmp_bfm (
   int w_hold_after_aw;
   int w_hold_len;
   int b_err_index;
+  bit b_err_hold;
+  bit [1:0] b_next_resp;
   bit [1:0] b_err_resp;
   int b_slow_index;
   int b_slow_latency;
@@ -227,6 +229,8 @@ module tb_cmp_bfm (
     w_hold_after_aw = -1;
     w_hold_len = 0;
     b_err_index = -1;
+    b_err_hold = 0;
+    b_next_resp = 2'b00;
     b_err_resp = 2'b10;
     b_slow_index = -1;
     b_slow_latency = 0;
@@ -286,7 +290,7 @@ module tb_cmp_bfm (
       job.id = aw.id;
       job.addr = aw.addr;
       job.index = aw.index;
-      job.resp = (aw.index == b_err_index) ? b_err_resp : 2'b00;
+      job.resp = (aw.index == b_err_index) ? b_err_resp : (aw.index == b_err_index + 1) ? b_next_resp : 2'b00;
       job.due = cycle + ((aw.index == b_slow_index) ? b_slow_latency : random_in(b_lat_min, b_lat_max));
       job.data = w_data_q[0];
       w_data_q.delete(0);
@@ -303,7 +307,7 @@ module tb_cmp_bfm (
     foreach (jobs[i]) begin
       if (!seen[jobs[i].id]) begin
         seen[jobs[i].id] = 1'b1;
-        if (jobs[i].due <= cycle) candidates.push_back(i);
+        if (jobs[i].due <= cycle && !(b_err_hold && jobs[i].index == b_err_index)) candidates.push_back(i);
       end
     end
     if (candidates.size() == 0) return -1;
@@ -377,8 +381,9 @@ module tb_cmp_bfm (
       aw_hold_left = 0;
       stall_left = 0;
     end else begin
-      // No new AW after an error response, except the header
-      if (check_after_err && m_axi_awvalid && !aw_waiting && err_cycle >= 0 &&
+      // Check no new AW after an error response but the header. The AW issued in the clock of the
+      // error is presented one clock later and is allowed.
+      if (check_after_err && m_axi_awvalid && !aw_waiting && err_cycle >= 0 && cycle > err_cycle + 1 &&
           m_axi_awaddr != hdr_addr) begin
         stop_test($sformatf("AW to %08x presented after the error response", m_axi_awaddr));
       end
