@@ -1464,6 +1464,26 @@ complete and waiting for its AW. The buffer of an aborted volume therefore
 holds a mix of old data and the bursts that completed before the error, so you
 should use the header's status to decide whether to read it.
 
+In a single-pass volume the error is taken in the clock in which ``bvalid``
+carries an SLVERR or DECERR for an outstanding write. In that clock the memory
+writer can still issue one more AW, which is presented from the next clock.
+That burst is completed like every write whose AW was presented before the
+error:
+
+* ``awvalid`` stays high with ``awid`` and ``awaddr`` unchanged until
+  ``awready``;
+* all 16 W beats follow with the chunk's data (zero in beats that hold no
+  voxel) and ``wlast`` on the 16th beat;
+* no other AW follows it in the volume, except the header's;
+* the record is the one of the first error, with the address and event ID of
+  the burst that returned it, queued whatever the later burst returns;
+* the drain waits for the B response of that burst, and the header, with the
+  aborted status, is written only after it;
+* an SLVERR or DECERR in that B response, or in the B response of any other
+  write that is drained, writes no second record.
+
+A compounding pass issues no AW in the clock of an error.
+
 Fault records
 -------------
 
