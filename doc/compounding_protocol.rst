@@ -108,16 +108,15 @@ output chunk leaves the head of the open order. A pass whose chunks are read
 also waits at its start for the read of its first chunk, unless the issue
 stage read it during the pass before.
 
-A middle pass can also wait for its second chunk. The issue stage presents
-the reads of up to 16 chunks at the start of the pass, and a memory that
-interleaves their R beats can complete the second read more than 64 clocks
-after the first. The merge then waits with a voxel offered. ``cmp_rate``
-fails on the seeds where this happens, and it is listed as a known issue.
+The issue stage presents the reads of up to 16 chunks at the start of a
+pass. Because they share one ID, the memory returns them in chunk order, so
+the second chunk is complete before the merge has taken the 64 voxels of the
+first.
 
 You measure the rate with ``make test TESTS=cmp_rate``, which prints it per
 pass for one event of 64 lines and 64 nappes with every AXI ready high. The
-table gives the range over seeds 1 to 16 (``SEED=1`` to ``SEED=16``), each
-run up to its first failing pass.
+table gives the range over seeds 1 to 16 (``SEED=1`` to ``SEED=16``), which
+all pass.
 
 .. list-table:: Voxel rate from ``cmp_rate``
    :header-rows: 1
@@ -129,23 +128,34 @@ run up to its first failing pass.
      - 0 clocks
      - 1.0000
    * - middle, first one
-     - 116 to 237 clocks (16 reads with interleaved R beats)
-     - 0.9875 to 1.0000
+     - 0 to 2 clocks
+     - 1.0000
    * - middle, second one (``C = 4``)
-     - 0 to 78 clocks
-     - 0.9910 to 1.0000
+     - 0 to 1 clocks
+     - 1.0000
    * - last
-     - 1 to 79 clocks
+     - 0 to 2 clocks
      - 0.9964 (15 turnarounds in 4,111 clocks)
 
 Bursts
 ------
 
-gbf_cmp drives ``arid`` and ``awid`` with the index of the chunk's table
-entry. R beats of different chunks can therefore interleave and B responses
-can come back in any order, and each entry counts its own R beats. The table
-rule alone keeps the data correct for any ID assignment. The message model
-checks this with the ID of every burst chosen freely from two values.
+Every read of a compounding pass carries the same ``arid`` (0,
+``GBF_CMP_RD_ID``). AXI returns the reads of one ID in the order of their AR
+handshakes and never interleaves their R beats, so the reads complete in the
+order in which the issue stage opened their chunks. This is the order in
+which the merge consumes them. gbf_cmp keeps the table entry of every accepted
+read in a 16-entry read queue, pushed at the AR handshake and popped at
+``rlast``. The R beats fill the entry at the head of the queue, and ``rid`` is
+not decoded. Every read holds a table entry, so at most 16 reads are
+outstanding and the queue cannot overflow.
+
+Writes carry the index of the chunk's table entry as ``awid``. Their B
+responses can therefore come back in any order, and each one releases the
+entry that ``bid`` names. The table rule alone keeps the data correct for any
+order of B responses and for any order between reads and writes. The message
+model checks this with every read on one ID and the ID of every write chosen
+freely from two values.
 
 A chunk is merged only after the last beat of its read has arrived with every
 beat OKAY. Its AW is presented only when all 16 beats of its data are in the
@@ -298,8 +308,9 @@ the gbf_cmp unit testbench.
 
 The following points are decided here without a counterexample:
 
-* ``arid`` and ``awid`` name the table entry, and no order between bursts
-  is assumed.
+* Every read carries one ``arid``, so reads complete in the order of their
+  chunks. ``awid`` names the table entry, and no order between writes, or
+  between reads and writes, is assumed.
 * A chunk is merged only after ``rlast``, so no data of an erroneous burst is
   ever merged.
 * A partial chunk is dropped, never written with partial strobes.
@@ -320,9 +331,10 @@ tool. The generated files and logs are in build/protocol. Set
 
 cmp_msg.m models the messages between gbf_cmp, the interconnect and memory.
 AR, R beats with OKAY or SLVERR, AW, W beats and B responses are separate
-messages. Responses of one ID are returned in order and responses of
-different IDs in any order, with R beats of different IDs interleaved. Reads
-and writes are not ordered with each other. Memory is sampled at each R beat
+messages. Every read carries one ID, so memory returns the reads in order, with
+the beats of each burst together. B responses of one ID are returned in order
+and those of different IDs in any order. Reads and writes are not ordered with
+each other. Memory is sampled at each R beat
 and written when a write completes. gbf_cmp is modelled one message at a time,
 and every message that its state does not expect (an R beat or B response with
 nothing outstanding or out of order, ``rlast`` in the wrong place, a W beat
@@ -367,8 +379,8 @@ Both models run one volume at the smallest size at which requests collide.
      - any
      - 1, on any R beat or B response
    * - IDs
-     - 1 read, 1 write
-     - 2 each, chosen freely (cmp_msg), 1 each (cmp_pipe)
+     - 1 read, 16 write (the table entry)
+     - 1 read and 2 write, chosen freely (cmp_msg), 1 each (cmp_pipe)
    * - Input FIFO
      - ``GBF_CMP_FIFO_DEPTH`` (1,024)
      - 3 voxels (cmp_pipe)

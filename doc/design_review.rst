@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. Every finding below was fixed in the plan and the specification,
-or is listed with the reason it is not fixed yet. Rows C1 to C15 are faults
+or is listed with the reason it is not fixed yet. Rows C1 to C16 are faults
 found later in the design itself, each with its failing case. The last column
 names the test that covers it. A row whose test is not written yet says so.
 
@@ -341,3 +341,16 @@ names the test that covers it. A row whose test is not written yet says so.
      - ``cmp_axi_cpd_error`` (fails before the fix with an AW presented after
        the error), ``make formal`` (``cmp.chunk``, no AW but the header's
        after either flag), ``cmp_read_error_queued``
+   * - C16
+     - Every compounding read carried its table entry as ``arid``, so a
+       memory that interleaves the R beats of different IDs completed the
+       second chunk's read of a middle pass late. The merge, which takes
+       chunks in voxel order, stalled with a voxel offered for 11 to 52
+       clocks on 7 of seeds 1 to 16.
+     - moderate
+     - Every compounding read carries ``arid`` 0, so AXI returns the reads in
+       order and without interleaving. A 16-entry read queue holds the table
+       entry of each accepted read, and the R beats fill the entry at its
+       head. Writes keep the entry as ``awid``.
+     - ``cmp_rate`` (seeds 1 to 16), ``make model`` (``cmp_msg`` with one
+       read ID)

@@ -145,6 +145,11 @@ The AXI4 master uses ``awsize = arsize = 4`` (16 bytes), ``awburst = arburst =
 INCR``, ``awlen = arlen = 15`` and full write strobes. Every burst covers one
 aligned 256-byte block.
 
+Every read carries ``arid`` 0, and the memory must return the reads in order
+with the beats of each burst together, as AXI requires for one ID. ``rid`` is
+not decoded. Every write carries as ``awid`` the index of its in-flight table
+entry (0 to 15), and B responses of different IDs can come back in any order.
+
 Link frames
 -----------
 

@@ -28,6 +28,7 @@ module gbf_cmp_chk (
     input wire [  1:0] m_axi_arburst,
     input wire         m_axi_rvalid,
     input wire         m_axi_rready,
+    input wire [  3:0] m_axi_rid,
     input wire         m_axi_rlast,
     input wire         cmp_rec_valid,
     input wire         cmp_rec_ready,
@@ -52,6 +53,11 @@ module gbf_cmp_chk (
     input wire [  7:0] cpd_open_id,
     input wire [ 23:0] cpd_open_block,
     input wire [  3:0] cpd_free_low,
+    input wire [  3:0] cpd_ar_entry,
+    input wire         cpd_rq_push,
+    input wire         cpd_rq_pop,
+    input wire [  4:0] cpd_rq_level,
+    input wire [  3:0] cpd_r_entry,
     input wire [  4:0] cpd_evq_count,
     input wire         cpd_take,
     input wire [  3:0] cpd_take_entry,
@@ -68,8 +74,10 @@ module gbf_cmp_chk (
 );
 
   `include "gbf_params.vh"
+  `include "gbf_formats.vh"
 
   localparam [5:0] MAX_BURSTS = 6'd16;
+  localparam [4:0] READ_QUEUE_DEPTH = 5'd16;
 
   // The checker samples the asynchronous reset only to disable its
   // properties, which is not a second flop on the reset net.
@@ -252,9 +260,41 @@ module gbf_cmp_chk (
 
   a_cpd_read_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid |-> cpd_valid[m_axi_arid] && cpd_rd_busy[m_axi_arid] &&
-      cpd_addr[24*m_axi_arid+:24] == m_axi_araddr[31:8])
+      m_axi_arvalid |-> cpd_valid[cpd_ar_entry] && cpd_rd_busy[cpd_ar_entry] &&
+      cpd_addr[24*cpd_ar_entry+:24] == m_axi_araddr[31:8])
   else $error("gbf_cmp: read of block 0x%06x without its open chunk", m_axi_araddr[31:8]);
+
+  // Every read carries one ID, and its entry waits in the read queue until RLAST
+  a_cpd_read_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid == GBF_CMP_RD_ID)
+  else $error("gbf_cmp: read issued with ARID %0d", m_axi_arid);
+
+  a_cpd_read_rid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> m_axi_rid == GBF_CMP_RD_ID)
+  else $error("gbf_cmp: R beat returned with RID %0d", m_axi_rid);
+
+  a_cpd_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpd_rq_push |-> cpd_rq_level < READ_QUEUE_DEPTH)
+  else $error("gbf_cmp: read queue overflow");
+
+  a_cpd_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cpd_rq_pop |-> cpd_rq_level != 5'd0)
+  else $error("gbf_cmp: read queue underflow");
+
+  a_cpd_queue_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpd_rq_level == reads_open[4:0] && reads_open <= MAX_BURSTS)
+  else $error("gbf_cmp: read queue holds %0d entries for %0d reads", cpd_rq_level, reads_open);
+
+  a_cpd_r_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rvalid |-> cpd_rq_level != 5'd0)
+  else $error("gbf_cmp: R beat with no read outstanding");
+
+  a_cpd_r_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && cpd_rq_level != 5'd0 |-> cpd_valid[cpd_r_entry] && cpd_rd_busy[cpd_r_entry])
+  else $error("gbf_cmp: R beat for entry %0d, which is not reading", cpd_r_entry);
 
   a_cpd_no_aborted_open :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -271,7 +311,7 @@ module gbf_cmp_chk (
   // The output chunk opens in the clock of its first record read
   a_cpd_pair_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpd_open && cpd_pair |-> !cpd_first ##1 (m_axi_arvalid && m_axi_arid == $past(cpd_free_low)))
+      cpd_open && cpd_pair |-> !cpd_first ##1 (m_axi_arvalid && cpd_ar_entry == $past(cpd_free_low)))
   else $error("gbf_cmp: output chunk opened without the read of its first record chunk");
 
   a_cpd_event_room :
@@ -405,6 +445,7 @@ bind gbf_cmp gbf_cmp_chk u_cmp_chk (
     .m_axi_arburst   (m_axi_arburst),
     .m_axi_rvalid    (m_axi_rvalid),
     .m_axi_rready    (m_axi_rready),
+    .m_axi_rid       (m_axi_rid),
     .m_axi_rlast     (m_axi_rlast),
     .cmp_rec_valid   (cmp_rec_valid),
     .cmp_rec_ready   (cmp_rec_ready),
@@ -434,6 +475,11 @@ bind gbf_cmp gbf_cmp_chk u_cmp_chk (
     .cpd_open_id     (u_cpd.cpd_iss_id),
     .cpd_open_block  (u_cpd.cpd_iss_rec),
     .cpd_free_low    (u_cpd.cpd_free_low),
+    .cpd_ar_entry    (u_cpd.cpd_ar_entry),
+    .cpd_rq_push     (u_cpd.cpd_rq_push),
+    .cpd_rq_pop      (u_cpd.cpd_rq_pop),
+    .cpd_rq_level    (u_cpd.cpd_rq_level),
+    .cpd_r_entry     (u_cpd.cpd_r_entry),
     .cpd_evq_count   (u_cpd.cpd_evq_count),
     .cpd_take        (u_cpd.cpd_merge_take),
     .cpd_take_entry  (u_cpd.cpd_ord_head),

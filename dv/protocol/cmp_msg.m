@@ -95,7 +95,7 @@ var
   table: array [entry_t] of table_entry_t;
   buffer_rec: array [entry_t] of array [beat_t] of record_t;
   buffer_out: array [entry_t] of array [out_t] of set_t;
-  read_order: array [id_t] of entry_queue_t;
+  read_queue: entry_queue_t;
   resp_order: array [id_t] of entry_queue_t;
   data_order: entry_queue_t;
   data_sent: beat_count_t;
@@ -112,7 +112,7 @@ var
   aw_channel: write_queue_t;
   w_beats: 0..ENTRIES*BEATS;
   w_taken: beat_count_t;
-  slave_reads: array [id_t] of read_queue_t;
+  slave_reads: read_queue_t;
   slave_writes: array [id_t] of write_queue_t;
   rec_mem: array [chunk_t] of array [beat_t] of record_t;
   out_mem: array [out_t] of set_t;
@@ -404,11 +404,11 @@ begin
   for s: entry_t do
     table[s].valid := false;
   end;
-  undefine read_order;
+  undefine read_queue;
   undefine resp_order;
   undefine data_order;
+  read_queue.count := 0;
   for i: id_t do
-    read_order[i].count := 0;
     resp_order[i].count := 0;
   end;
   data_order.count := 0;
@@ -428,8 +428,8 @@ begin
   w_taken := 0;
   undefine slave_reads;
   undefine slave_writes;
+  slave_reads.count := 0;
   for i: id_t do
-    slave_reads[i].count := 0;
     slave_writes[i].count := 0;
   end;
 
@@ -494,36 +494,34 @@ begin
   issue_chunk := issue_chunk + 1;
 end;
 
--- gbf_cmp: open read chunks in stream order and issue their reads
-ruleset id: id_t do
-  rule "issue read"
-    !abort & issue_event <= seq_event & issue_event != failed_event
-    & issue_chunk < CHUNKS & kind_of_pass(pass_of(issue_event)) != K_FIRST
-    & free_entries() > 0 & address_free(issue_chunk)
-    & (kind_of_pass(pass_of(issue_event)) != K_LAST | issue_chunk != 0
-       | (free_entries() > 1 & address_free(OUT_ADDR)))
-  ==>
-  var s: entry_t;
-      q: entry_count_t;
-      k: kind_t;
-  begin
-    -- Open the output chunk with the read of its first record chunk
-    if kind_of_pass(pass_of(issue_event)) = K_LAST & issue_chunk = 0 then
-      open_entry(first_free_entry(), issue_event, K_OUT, OUT_ADDR, P_MERGE);
-    end;
-
-    s := first_free_entry();
-    k := kind_of_pass(pass_of(issue_event));
-    open_entry(s, issue_event, k, issue_chunk, P_READ);
-    entry_push(read_order[id], s);
-    q := slave_reads[id].count;
-    assert q < ENTRIES "read queue overflow";
-    slave_reads[id].req[q].addr := issue_chunk;
-    slave_reads[id].req[q].beat := 0;
-    slave_reads[id].req[q].entry := s;
-    slave_reads[id].count := q + 1;
-    issue_chunk := issue_chunk + 1;
+-- gbf_cmp: open read chunks in stream order and issue their reads, all with one ID
+rule "issue read"
+  !abort & issue_event <= seq_event & issue_event != failed_event
+  & issue_chunk < CHUNKS & kind_of_pass(pass_of(issue_event)) != K_FIRST
+  & free_entries() > 0 & address_free(issue_chunk)
+  & (kind_of_pass(pass_of(issue_event)) != K_LAST | issue_chunk != 0
+     | (free_entries() > 1 & address_free(OUT_ADDR)))
+==>
+var s: entry_t;
+    q: entry_count_t;
+    k: kind_t;
+begin
+  -- Open the output chunk with the read of its first record chunk
+  if kind_of_pass(pass_of(issue_event)) = K_LAST & issue_chunk = 0 then
+    open_entry(first_free_entry(), issue_event, K_OUT, OUT_ADDR, P_MERGE);
   end;
+
+  s := first_free_entry();
+  k := kind_of_pass(pass_of(issue_event));
+  open_entry(s, issue_event, k, issue_chunk, P_READ);
+  assert read_queue.count < ENTRIES "read queue overflow";
+  entry_push(read_queue, s);
+  q := slave_reads.count;
+  slave_reads.req[q].addr := issue_chunk;
+  slave_reads.req[q].beat := 0;
+  slave_reads.req[q].entry := s;
+  slave_reads.count := q + 1;
+  issue_chunk := issue_chunk + 1;
 end;
 
 -- gbf_cmp: move the issue stage to the next started event
@@ -687,17 +685,17 @@ begin
   end;
 end;
 
--- Memory: return a read beat, in order within one ID
-ruleset id: id_t; resp: resp_t do
+-- Memory: return the reads in order, each burst's beats together
+ruleset resp: resp_t do
   rule "return read beat"
-    slave_reads[id].count > 0 & (resp = OKAY | !error_used)
+    slave_reads.count > 0 & (resp = OKAY | !error_used)
   ==>
   var req: read_req_t;
       beat: record_t;
       last: boolean;
       s: entry_t;
   begin
-    req := slave_reads[id].req[0];
+    req := slave_reads.req[0];
 
     -- Check read-after-write order at the memory
     assert !write_pending(aw_channel, req.addr) "read overtakes write";
@@ -715,16 +713,16 @@ ruleset id: id_t; resp: resp_t do
     end;
     last := req.beat = BEATS - 1;
     if last then
-      read_pop(slave_reads[id]);
+      read_pop(slave_reads);
     else
-      slave_reads[id].req[0].beat := req.beat + 1;
+      slave_reads.req[0].beat := req.beat + 1;
     end;
 
     -- gbf_cmp takes the beat
-    if read_order[id].count = 0 then
+    if read_queue.count = 0 then
       error "read beat with no read outstanding";
     end;
-    s := read_order[id].entry[0];
+    s := read_queue.entry[0];
     if s != req.entry then
       error "read beat out of order";
     end;
@@ -740,7 +738,7 @@ ruleset id: id_t; resp: resp_t do
       start_abort();
     end;
     if last then
-      entry_pop(read_order[id]);
+      entry_pop(read_queue);
       if table[s].phase = P_DRAIN then
         release(s);
       else

@@ -505,6 +505,7 @@ ruleset source: source_t; arready: boolean; rresp: resp_t;
 
     -- Accept the pending read address
     if arready then
+      assert read_count < ENTRIES "read queue overflow";
       read_queue[read_count] := ar_entry;
       read_count := read_count + 1;
       ar_valid := false;

@@ -51,7 +51,9 @@ module gbf_cmp_cpd (
     output wire [ `GBF_AXI_ADDR_W-1:0] m_axi_araddr,
     input  wire                        m_axi_rvalid,
     output wire                        m_axi_rready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `GBF_AXI_ID_W-1:0] m_axi_rid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ `GBF_AXI_DATA_W-1:0] m_axi_rdata,
     input  wire [ `GBF_AXI_RESP_W-1:0] m_axi_rresp,
     input  wire                        m_axi_rlast,
@@ -142,13 +144,19 @@ module gbf_cmp_cpd (
 
   // AXI channel registers
   reg                   cpd_ar_valid;
-  reg     [  IDX_W-1:0] cpd_ar_id;
+  reg     [  IDX_W-1:0] cpd_ar_entry;
   reg     [BLOCK_W-1:0] cpd_ar_block;
   wire                  cpd_aw_valid;
   wire    [  IDX_W-1:0] cpd_aw_id;
   wire    [BLOCK_W-1:0] cpd_aw_block;
   wire                  cpd_r_fire;
   wire                  cpd_b_fire;
+
+  // Entries of the accepted reads, in AR order
+  wire                  cpd_rq_push;
+  wire                  cpd_rq_pop;
+  wire    [  IDX_W-1:0] cpd_r_entry;
+  wire    [    IDX_W:0] cpd_rq_level;
 
   // W stage
   wire                  cpd_src_valid;
@@ -290,12 +298,12 @@ module gbf_cmp_cpd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpd_ar_valid <= 1'b0;
-      cpd_ar_id <= {IDX_W{1'b0}};
+      cpd_ar_entry <= {IDX_W{1'b0}};
       cpd_ar_block <= {BLOCK_W{1'b0}};
     end else begin
       if (cpd_iss_open && !cpd_iss_first) begin
         cpd_ar_valid <= 1'b1;
-        cpd_ar_id <= cpd_free_low;
+        cpd_ar_entry <= cpd_free_low;
         cpd_ar_block <= cpd_iss_rec;
       end else if (m_axi_arready) begin
         cpd_ar_valid <= 1'b0;
@@ -303,9 +311,29 @@ module gbf_cmp_cpd (
     end
   end
 
-  // R beats go straight into the buffer unless the merge writes it this clock
-  assign cpd_r_fire = m_axi_rvalid && !cpd_merge_wr;
-  assign cpd_r_error = cpd_r_fire && m_axi_rresp[GBF_AXI_RESP_ERR] && cpd_tbl_valid[m_axi_rid];
+  // Queue the entry of every accepted read. Every read carries GBF_CMP_RD_ID, so the R beats
+  // come back in AR order and the queue head names the entry that they fill.
+  assign cpd_rq_push = cpd_ar_valid && m_axi_arready;
+  assign cpd_rq_pop  = cpd_r_fire && m_axi_rlast;
+
+  gbf_fifo #(
+      .WIDTH (IDX_W),
+      .ADDR_W(IDX_W)
+  ) u_read_queue (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (1'b0),
+      .wr_en  (cpd_rq_push),
+      .wr_data(cpd_ar_entry),
+      .rd_en  (cpd_rq_pop),
+      .rd_data(cpd_r_entry),
+      .level  (cpd_rq_level)
+  );
+
+  // R beats go straight into the buffer unless the merge writes it this clock. A beat with no
+  // read outstanding is taken and ignored.
+  assign cpd_r_fire = m_axi_rvalid && !cpd_merge_wr && (cpd_rq_level != 0);
+  assign cpd_r_error = cpd_r_fire && m_axi_rresp[GBF_AXI_RESP_ERR] && cpd_tbl_valid[cpd_r_entry];
   assign cpd_b_fire = m_axi_bvalid;
   assign cpd_b_error = cpd_b_fire && m_axi_bresp[GBF_AXI_RESP_ERR] && cpd_tbl_valid[m_axi_bid];
   assign cpd_err_now = cpd_r_error || cpd_b_error;
@@ -440,8 +468,8 @@ module gbf_cmp_cpd (
       .cpd_mrg_out_done (cpd_mrg_out_done),
       .cpd_mrg_out_entry(cpd_mrg_out_entry),
       .cpd_r_fire       (cpd_r_fire),
-      .cpd_r_beat       (cpd_tbl_rbeat[m_axi_rid]),
-      .m_axi_rid        (m_axi_rid),
+      .cpd_r_beat       (cpd_tbl_rbeat[cpd_r_entry]),
+      .cpd_r_entry      (cpd_r_entry),
       .m_axi_rdata      (m_axi_rdata),
       .m_axi_awready    (m_axi_awready),
       .m_axi_wready     (m_axi_wready),
@@ -535,10 +563,10 @@ module gbf_cmp_cpd (
 
       // R beats fill the chunk, and its last beat hands it to the merge
       if (cpd_r_fire) begin
-        cpd_tbl_rbeat[m_axi_rid] <= cpd_tbl_rbeat[m_axi_rid] + 4'd1;
+        cpd_tbl_rbeat[cpd_r_entry] <= cpd_tbl_rbeat[cpd_r_entry] + 4'd1;
         if (m_axi_rlast) begin
-          cpd_tbl_rd_busy[m_axi_rid] <= 1'b0;
-          if (cpd_tbl_phase[m_axi_rid] == PH_READ) cpd_tbl_phase[m_axi_rid] <= PH_MERGE;
+          cpd_tbl_rd_busy[cpd_r_entry] <= 1'b0;
+          if (cpd_tbl_phase[cpd_r_entry] == PH_READ) cpd_tbl_phase[cpd_r_entry] <= PH_MERGE;
         end
       end
 
@@ -589,7 +617,7 @@ module gbf_cmp_cpd (
   // Errors
   // ---------------------------------------------------------------------------
 
-  assign cpd_err_entry = cpd_b_error ? m_axi_bid : m_axi_rid;
+  assign cpd_err_entry = cpd_b_error ? m_axi_bid : cpd_r_entry;
   assign cpd_err_new = !cpd_vol_clear && cpd_err_now && !cpd_err_r;
   assign cpd_err_word = {
     (cpd_b_error ? m_axi_bresp[GBF_AXI_RESP_DEC] : m_axi_rresp[GBF_AXI_RESP_DEC]) ?
@@ -692,7 +720,7 @@ module gbf_cmp_cpd (
   assign cpd_wvalid = cpd_w_valid;
   assign cpd_wlast = cpd_w_last;
   assign m_axi_arvalid = cpd_ar_valid;
-  assign m_axi_arid = cpd_ar_id;
+  assign m_axi_arid = GBF_CMP_RD_ID;
   assign m_axi_araddr = {cpd_ar_block, {(`GBF_AXI_ADDR_W - BLOCK_W) {1'b0}}};
   assign m_axi_rready = !cpd_merge_wr;
 

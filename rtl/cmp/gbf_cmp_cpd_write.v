@@ -22,7 +22,7 @@ module gbf_cmp_cpd_write (
     input  wire [         `GBF_CMP_ENTRY_W-1:0] cpd_mrg_out_entry,
     input  wire                                 cpd_r_fire,
     input  wire [          `GBF_CMP_BEAT_W-1:0] cpd_r_beat,
-    input  wire [            `GBF_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [         `GBF_CMP_ENTRY_W-1:0] cpd_r_entry,
     input  wire [          `GBF_AXI_DATA_W-1:0] m_axi_rdata,
     input  wire                                 m_axi_awready,
     input  wire                                 m_axi_wready,
@@ -84,7 +84,7 @@ module gbf_cmp_cpd_write (
 
   always @(*) begin
     cpd_buf_wr_en   = 1'b0;
-    cpd_buf_wr_addr = {m_axi_rid, cpd_r_beat};
+    cpd_buf_wr_addr = {cpd_r_entry, cpd_r_beat};
     cpd_buf_wr_data = m_axi_rdata;
     if (cpd_merge_wr) begin
       cpd_buf_wr_en   = cpd_mrg_wr_en;

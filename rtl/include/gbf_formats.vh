@@ -61,6 +61,7 @@ localparam [`GBF_AXI_CACHE_W-1:0] GBF_AXI_CACHE_BUFFERABLE = 4'b0011;
 localparam [`GBF_AXI_PROT_W-1:0] GBF_AXI_PROT_DATA = 3'b000;
 localparam integer GBF_AXI_RESP_ERR = 1;
 localparam integer GBF_AXI_RESP_DEC = 0;
+localparam [`GBF_AXI_ID_W-1:0] GBF_CMP_RD_ID = 4'd0;
 
 // Channel health statistics, one lane of a main word
 localparam integer GBF_HS_SUM_W = 27;
