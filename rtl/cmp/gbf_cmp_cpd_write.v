@@ -49,26 +49,30 @@ module gbf_cmp_cpd_write (
   localparam integer ENTRIES = 1 << IDX_W;
   localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
   localparam integer BEAT_W = `GBF_AXI_DATA_W;
-  localparam [3:0] LAST_BEAT = 4'd15;
+  localparam integer BEATS = `GBF_CMP_BEATS;
+  localparam integer BEAT_INDEX_W = `GBF_CMP_BEAT_W;
+  localparam integer BUF_ADDR_W = `GBF_CMP_MRG_ADDR_W;
+  localparam integer LAST_BEAT_INDEX = BEATS - 1;
+  localparam [BEAT_INDEX_W-1:0] LAST_BEAT = LAST_BEAT_INDEX[BEAT_INDEX_W-1:0];
 
   // Buffer ports
-  reg               cpd_buf_rd_en;
-  reg  [       7:0] cpd_buf_rd_addr;
-  reg               cpd_buf_wr_en;
-  reg  [       7:0] cpd_buf_wr_addr;
-  reg  [BEAT_W-1:0] cpd_buf_wr_data;
+  reg                   cpd_buf_rd_en;
+  reg  [BUF_ADDR_W-1:0] cpd_buf_rd_addr;
+  reg                   cpd_buf_wr_en;
+  reg  [BUF_ADDR_W-1:0] cpd_buf_wr_addr;
+  reg  [    BEAT_W-1:0] cpd_buf_wr_data;
 
   // Chunks waiting for their AW, then for their W beats
-  wire              cpd_wq_pop;
-  wire [ IDX_W-1:0] cpd_wf_head;
+  wire                  cpd_wq_pop;
+  wire [     IDX_W-1:0] cpd_wf_head;
 
   // W stage
-  reg               cpd_w_fresh;
-  reg               cpd_w_keep;
-  reg  [BEAT_W-1:0] cpd_w_hold;
-  wire              cpd_w_fire;
-  wire              cpd_w_fetch;
-  wire              cpd_src_load;
+  reg                   cpd_w_fresh;
+  reg                   cpd_w_keep;
+  reg  [    BEAT_W-1:0] cpd_w_hold;
+  wire                  cpd_w_fire;
+  wire                  cpd_w_fetch;
+  wire                  cpd_src_load;
 
   // The merge reads once per beat and goes first, and W beats take the other clocks
   always @(*) begin
@@ -97,7 +101,7 @@ module gbf_cmp_cpd_write (
 
   gbf_ram_1r1w #(
       .WIDTH(BEAT_W),
-      .DEPTH(ENTRIES * 16)
+      .DEPTH(ENTRIES * BEATS)
   ) u_buf_ram (
       .clk    (clk),
       .wr_en  (cpd_buf_wr_en),
@@ -174,7 +178,7 @@ module gbf_cmp_cpd_write (
     if (!rst_n) begin
       cpd_src_valid <= 1'b0;
       cpd_src_entry <= {IDX_W{1'b0}};
-      cpd_src_beat <= 4'd0;
+      cpd_src_beat <= {BEAT_INDEX_W{1'b0}};
       cpd_w_valid <= 1'b0;
       cpd_w_fresh <= 1'b0;
       cpd_w_keep <= 1'b0;
@@ -184,9 +188,9 @@ module gbf_cmp_cpd_write (
       if (cpd_src_load) begin
         cpd_src_valid <= 1'b1;
         cpd_src_entry <= cpd_wf_head;
-        cpd_src_beat  <= 4'd0;
+        cpd_src_beat  <= {BEAT_INDEX_W{1'b0}};
       end else if (cpd_w_fetch) begin
-        cpd_src_beat <= cpd_src_beat + 4'd1;
+        cpd_src_beat <= cpd_src_beat + 1'b1;
         if (cpd_src_beat == LAST_BEAT) cpd_src_valid <= 1'b0;
       end
 
