@@ -1,0 +1,30 @@
+[options]
+splitnets on
+insbuf off
+
+[gold]
+read_slang -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_ASAP7_MACROS -I src/cpdwrite_gold/rtl/include --blackboxed-module fakeregfile_32x46 --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_128x64 src/cpdwrite_gold/rtl/common/macros/fakeregfile_32x46.v src/cpdwrite_gold/rtl/common/macros/fakeregfile_64x64.v src/cpdwrite_gold/rtl/common/macros/fakeregfile_128x64.v src/cpdwrite_gold/rtl/common/gbf_ram_1r1w_macro.v src/cpdwrite_gold/rtl/common/gbf_ram_1r1w.v src/cpdwrite_gold/rtl/common/gbf_fifo.v src/cpdwrite_gold/rtl/cmp/gbf_cmp_cpd_write.v --top gbf_cmp_cpd_write
+prep -top gbf_cmp_cpd_write
+flatten
+memory_map
+opt_clean
+
+[gate]
+read_slang -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_ASAP7_MACROS -I src/cpdwrite_gate/rtl/include --blackboxed-module fakeregfile_32x46 --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_128x64 src/cpdwrite_gate/rtl/common/macros/fakeregfile_32x46.v src/cpdwrite_gate/rtl/common/macros/fakeregfile_64x64.v src/cpdwrite_gate/rtl/common/macros/fakeregfile_128x64.v src/cpdwrite_gate/rtl/common/gbf_ram_1r1w_macro.v src/cpdwrite_gate/rtl/common/gbf_ram_1r1w.v src/cpdwrite_gate/rtl/common/gbf_fifo.v src/cpdwrite_gate/rtl/cmp/gbf_cmp_cpd_write.v --top gbf_cmp_cpd_write
+prep -top gbf_cmp_cpd_write
+flatten
+memory_map
+opt_clean
+
+[match *]
+
+[collect *]
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy sby]
+use sby
+depth 10
+engine smtbmc bitwuzla
