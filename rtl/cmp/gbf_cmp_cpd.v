@@ -75,160 +75,174 @@ module gbf_cmp_cpd (
   localparam integer REC_W = GBF_REC_W;
   localparam integer EVT_W = GBF_REC_EVT_W;
   localparam integer LOST_W = GBF_REC_DETAIL_W;
+  localparam integer PASS_W = `GBF_PASS_W;
+  localparam integer BEATS = `GBF_CMP_BEATS;
+  localparam integer BEAT_INDEX_W = `GBF_CMP_BEAT_W;
+  localparam integer STATE_W = `GBF_CMP_ISSUE_STATE_W;
+  localparam integer KIND_W = `GBF_CMP_KIND_W;
+  localparam integer PHASE_W = `GBF_CMP_PHASE_W;
+
+  // Byte of a voxel in its output chunk: {record chunk, beat, record in the beat}
+  localparam integer RECORD_W = `GBF_CMP_RECORD_SEL_W;
+  localparam integer CHUNK_BYTE_W = BEAT_INDEX_W + RECORD_W;
+
+  // Chunks opened in one clock
+  localparam [IDX_W:0] OPEN_ONE = 1;
+  localparam [IDX_W:0] OPEN_TWO = 2;
 
   // Entry phases
-  localparam [1:0] PH_READ = 2'd0;
-  localparam [1:0] PH_MERGE = 2'd1;
-  localparam [1:0] PH_READY = 2'd2;
-  localparam [1:0] PH_WRITE = 2'd3;
+  localparam [PHASE_W-1:0] PH_READ = 0;
+  localparam [PHASE_W-1:0] PH_MERGE = 1;
+  localparam [PHASE_W-1:0] PH_READY = 2;
+  localparam [PHASE_W-1:0] PH_WRITE = 3;
 
   // Issue state with no event loaded
-  localparam [1:0] ISS_IDLE = 2'd0;
+  localparam [STATE_W-1:0] ISS_IDLE = 0;
 
   // Pass kinds of a voxel
-  localparam [1:0] KIND_FIRST = 2'd0;
-  localparam [1:0] KIND_MIDDLE = 2'd1;
-  localparam [1:0] KIND_FINAL = 2'd2;
+  localparam [KIND_W-1:0] KIND_FIRST = 0;
+  localparam [KIND_W-1:0] KIND_MIDDLE = 1;
+  localparam [KIND_W-1:0] KIND_FINAL = 2;
 
   // Issue stage. The checker reads the record area.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [BLOCK_W-1:0] cpd_rec_area;
+  wire    [            BLOCK_W-1:0] cpd_rec_area;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [    IDX_W:0] cpd_evq_count;
-  wire    [        1:0] cpd_iss_state;
-  wire    [        7:0] cpd_iss_id;
-  wire    [BLOCK_W-1:0] cpd_iss_rec;
-  wire    [BLOCK_W-1:0] cpd_iss_out;
-  wire                  cpd_iss_first;
-  wire                  cpd_iss_pair;
-  wire                  cpd_iss_open;
-  wire                  cpd_ar_free;
+  wire    [                IDX_W:0] cpd_evq_count;
+  wire    [            STATE_W-1:0] cpd_iss_state;
+  wire    [              EVT_W-1:0] cpd_iss_id;
+  wire    [            BLOCK_W-1:0] cpd_iss_rec;
+  wire    [            BLOCK_W-1:0] cpd_iss_out;
+  wire                              cpd_iss_first;
+  wire                              cpd_iss_pair;
+  wire                              cpd_iss_open;
+  wire                              cpd_ar_free;
 
   // In-flight table
-  reg     [ENTRIES-1:0] cpd_tbl_valid;
-  reg     [ENTRIES-1:0] cpd_tbl_drop;
-  reg     [ENTRIES-1:0] cpd_tbl_rd_busy;
-  reg     [ENTRIES-1:0] cpd_tbl_in_open;
-  reg     [ENTRIES-1:0] cpd_tbl_in_wq;
-  reg     [ENTRIES-1:0] cpd_tbl_out;
-  reg     [        1:0] cpd_tbl_phase       [0:ENTRIES-1];
-  reg     [BLOCK_W-1:0] cpd_tbl_addr        [0:ENTRIES-1];
-  reg     [        7:0] cpd_tbl_evt         [0:ENTRIES-1];
-  reg     [       15:0] cpd_tbl_mask        [0:ENTRIES-1];
-  reg     [        3:0] cpd_tbl_rbeat       [0:ENTRIES-1];
-  reg     [ENTRIES-1:0] cpd_tbl_release;
-  reg                   cpd_free_any;
-  reg                   cpd_free_two;
-  reg     [  IDX_W-1:0] cpd_free_low;
-  reg     [  IDX_W-1:0] cpd_free_high;
-  reg                   cpd_hit_rec;
-  reg                   cpd_hit_out;
+  reg     [            ENTRIES-1:0] cpd_tbl_valid;
+  reg     [            ENTRIES-1:0] cpd_tbl_drop;
+  reg     [            ENTRIES-1:0] cpd_tbl_rd_busy;
+  reg     [            ENTRIES-1:0] cpd_tbl_in_open;
+  reg     [            ENTRIES-1:0] cpd_tbl_in_wq;
+  reg     [            ENTRIES-1:0] cpd_tbl_out;
+  reg     [            PHASE_W-1:0] cpd_tbl_phase       [0:ENTRIES-1];
+  reg     [            BLOCK_W-1:0] cpd_tbl_addr        [0:ENTRIES-1];
+  reg     [              EVT_W-1:0] cpd_tbl_evt         [0:ENTRIES-1];
+  reg     [              BEATS-1:0] cpd_tbl_mask        [0:ENTRIES-1];
+  reg     [       BEAT_INDEX_W-1:0] cpd_tbl_rbeat       [0:ENTRIES-1];
+  reg     [            ENTRIES-1:0] cpd_tbl_release;
+  reg                               cpd_free_any;
+  reg                               cpd_free_two;
+  reg     [              IDX_W-1:0] cpd_free_low;
+  reg     [              IDX_W-1:0] cpd_free_high;
+  reg                               cpd_hit_rec;
+  reg                               cpd_hit_out;
 
   // Order in which chunks were opened, for the merge stage
-  reg     [  IDX_W-1:0] cpd_ord             [0:ENTRIES-1];
-  reg     [  IDX_W-1:0] cpd_ord_rd;
-  reg     [  IDX_W-1:0] cpd_ord_wr;
-  reg     [    IDX_W:0] cpd_ord_count;
-  wire    [  IDX_W-1:0] cpd_ord_head;
-  wire                  cpd_ord_nonempty;
-  wire                  cpd_ord_pop;
+  reg     [              IDX_W-1:0] cpd_ord             [0:ENTRIES-1];
+  reg     [              IDX_W-1:0] cpd_ord_rd;
+  reg     [              IDX_W-1:0] cpd_ord_wr;
+  reg     [                IDX_W:0] cpd_ord_count;
+  wire    [              IDX_W-1:0] cpd_ord_head;
+  wire                              cpd_ord_nonempty;
+  wire                              cpd_ord_pop;
 
   // Chunks waiting for their AW, then for their W beats
-  wire    [    IDX_W:0] cpd_wq_count;
-  wire    [  IDX_W-1:0] cpd_wq_head;
-  wire                  cpd_wq_push;
-  wire    [  IDX_W-1:0] cpd_wq_push_idx;
-  wire                  cpd_wq_skip;
-  wire                  cpd_aw_issue;
-  wire    [    IDX_W:0] cpd_wf_count;
+  wire    [                IDX_W:0] cpd_wq_count;
+  wire    [              IDX_W-1:0] cpd_wq_head;
+  wire                              cpd_wq_push;
+  wire    [              IDX_W-1:0] cpd_wq_push_idx;
+  wire                              cpd_wq_skip;
+  wire                              cpd_aw_issue;
+  wire    [                IDX_W:0] cpd_wf_count;
 
   // AXI channel registers
-  reg                   cpd_ar_valid;
-  reg     [  IDX_W-1:0] cpd_ar_entry;
-  reg     [BLOCK_W-1:0] cpd_ar_block;
-  wire                  cpd_aw_valid;
-  wire    [  IDX_W-1:0] cpd_aw_id;
-  wire    [BLOCK_W-1:0] cpd_aw_block;
-  wire                  cpd_r_fire;
-  wire                  cpd_b_fire;
+  reg                               cpd_ar_valid;
+  reg     [              IDX_W-1:0] cpd_ar_entry;
+  reg     [            BLOCK_W-1:0] cpd_ar_block;
+  wire                              cpd_aw_valid;
+  wire    [              IDX_W-1:0] cpd_aw_id;
+  wire    [            BLOCK_W-1:0] cpd_aw_block;
+  wire                              cpd_r_fire;
+  wire                              cpd_b_fire;
 
   // Entries of the accepted reads, in AR order
-  wire                  cpd_rq_push;
-  wire                  cpd_rq_pop;
-  wire    [  IDX_W-1:0] cpd_r_entry;
-  wire    [    IDX_W:0] cpd_rq_level;
+  wire                              cpd_rq_push;
+  wire                              cpd_rq_pop;
+  wire    [              IDX_W-1:0] cpd_r_entry;
+  wire    [                IDX_W:0] cpd_rq_level;
 
   // W stage
-  wire                  cpd_src_valid;
-  wire    [  IDX_W-1:0] cpd_src_entry;
-  wire    [        3:0] cpd_src_beat;
-  wire                  cpd_w_valid;
-  wire                  cpd_w_last;
+  wire                              cpd_src_valid;
+  wire    [              IDX_W-1:0] cpd_src_entry;
+  wire    [       BEAT_INDEX_W-1:0] cpd_src_beat;
+  wire                              cpd_w_valid;
+  wire                              cpd_w_last;
 
   // Merge pipeline
-  wire                  cpd_head_kill;
-  wire                  cpd_head_kind_final;
-  wire    [        1:0] cpd_head_kind;
-  wire                  cpd_ord_dead;
-  wire                  cpd_ord_is_out;
-  wire                  cpd_merge_take;
-  wire                  cpd_head_ends_rec;
-  wire                  cpd_close;
-  wire    [  EVT_W-1:0] cpd_close_id;
-  wire                  cpd_end_now;
-  wire    [  EVT_W-1:0] cpd_end_id;
-  reg                   cpd_closed_valid;
-  reg     [  EVT_W-1:0] cpd_closed_id;
-  wire                  cpd_gone_valid;
-  wire    [  EVT_W-1:0] cpd_gone_id;
-  reg                   cpd_cur_out_valid;
-  reg     [  IDX_W-1:0] cpd_cur_out;
+  wire                              cpd_head_kill;
+  wire                              cpd_head_kind_final;
+  wire    [             KIND_W-1:0] cpd_head_kind;
+  wire                              cpd_ord_dead;
+  wire                              cpd_ord_is_out;
+  wire                              cpd_merge_take;
+  wire                              cpd_head_ends_rec;
+  wire                              cpd_close;
+  wire    [              EVT_W-1:0] cpd_close_id;
+  wire                              cpd_end_now;
+  wire    [              EVT_W-1:0] cpd_end_id;
+  reg                               cpd_closed_valid;
+  reg     [              EVT_W-1:0] cpd_closed_id;
+  wire                              cpd_gone_valid;
+  wire    [              EVT_W-1:0] cpd_gone_id;
+  reg                               cpd_cur_out_valid;
+  reg     [              IDX_W-1:0] cpd_cur_out;
   // Buffer ports
-  wire    [ BEAT_W-1:0] cpd_buf_rd_data;
-  wire                  cpd_merge_wr;
-  wire                  cpd_merge_read;
+  wire    [             BEAT_W-1:0] cpd_buf_rd_data;
+  wire                              cpd_merge_wr;
+  wire                              cpd_merge_read;
 
   // Merge results
-  wire                  cpd_mrg_wr_en;
-  wire    [        7:0] cpd_mrg_wr_addr;
-  wire    [ BEAT_W-1:0] cpd_mrg_wr_data;
-  wire                  cpd_mrg_mask_en;
-  wire    [  IDX_W-1:0] cpd_mrg_mask_entry;
-  wire    [        3:0] cpd_mrg_mask_beat;
-  wire                  cpd_mrg_rec_done;
-  wire                  cpd_mrg_final_done;
-  wire    [  IDX_W-1:0] cpd_mrg_rec_entry;
-  wire                  cpd_mrg_out_done;
-  wire    [  IDX_W-1:0] cpd_mrg_out_entry;
-  wire                  cpd_mrg_busy;
+  wire                              cpd_mrg_wr_en;
+  wire    [`GBF_CMP_MRG_ADDR_W-1:0] cpd_mrg_wr_addr;
+  wire    [             BEAT_W-1:0] cpd_mrg_wr_data;
+  wire                              cpd_mrg_mask_en;
+  wire    [              IDX_W-1:0] cpd_mrg_mask_entry;
+  wire    [       BEAT_INDEX_W-1:0] cpd_mrg_mask_beat;
+  wire                              cpd_mrg_rec_done;
+  wire                              cpd_mrg_final_done;
+  wire    [              IDX_W-1:0] cpd_mrg_rec_entry;
+  wire                              cpd_mrg_out_done;
+  wire    [              IDX_W-1:0] cpd_mrg_out_entry;
+  wire                              cpd_mrg_busy;
 
   // Errors
-  wire                  cpd_r_error;
-  wire                  cpd_b_error;
-  wire                  cpd_err_now;
-  reg                   cpd_err_r;
-  reg                   cpd_err_pulse_r;
-  reg                   cpd_rec_valid_r;
-  reg     [  REC_W-1:0] cpd_rec_data_r;
-  wire    [  IDX_W-1:0] cpd_err_entry;
-  wire    [  REC_W-1:0] cpd_err_word;
-  wire                  cpd_err_new;
-  reg                   cpd_err_wait;
-  reg     [  REC_W-1:0] cpd_err_wait_data;
+  wire                              cpd_r_error;
+  wire                              cpd_b_error;
+  wire                              cpd_err_now;
+  reg                               cpd_err_r;
+  reg                               cpd_err_pulse_r;
+  reg                               cpd_rec_valid_r;
+  reg     [              REC_W-1:0] cpd_rec_data_r;
+  wire    [              IDX_W-1:0] cpd_err_entry;
+  wire    [              REC_W-1:0] cpd_err_word;
+  wire                              cpd_err_new;
+  reg                               cpd_err_wait;
+  reg     [              REC_W-1:0] cpd_err_wait_data;
 
   // Lost voxels
-  wire                  cpd_lost_now;
-  reg     [    IDX_W:0] cpd_lost_chunks;
-  wire    [   LOST_W:0] cpd_lost_sum;
-  reg                   cpd_lost_wait;
-  reg     [  EVT_W-1:0] cpd_lost_id;
-  reg     [ LOST_W-1:0] cpd_lost_count;
-  wire    [ LOST_W-1:0] cpd_lost_detail;
-  wire                  cpd_offer_free;
-  wire                  cpd_offer_err;
-  wire                  cpd_offer_lost;
+  wire                              cpd_lost_now;
+  reg     [                IDX_W:0] cpd_lost_chunks;
+  wire    [               LOST_W:0] cpd_lost_sum;
+  reg                               cpd_lost_wait;
+  reg     [              EVT_W-1:0] cpd_lost_id;
+  reg     [             LOST_W-1:0] cpd_lost_count;
+  wire    [             LOST_W-1:0] cpd_lost_detail;
+  wire                              cpd_offer_free;
+  wire                              cpd_offer_err;
+  wire                              cpd_offer_lost;
 
-  integer               entry;
+  integer                           entry;
 
   // ---------------------------------------------------------------------------
   // Issue stage
@@ -351,10 +365,10 @@ module gbf_cmp_cpd (
   assign cpd_head_kill = cpd_err_r || cmp_in_aborted[cmp_in_head_id] ||
       (seq_evt_abort && seq_evt_id == cmp_in_head_id) ||
       (cpd_closed_valid && cpd_closed_id == cmp_in_head_id);
-  assign cpd_head_kind_final = cmp_in_head_pass == cfg_passes - 5'd1;
+  assign cpd_head_kind_final = cmp_in_head_pass == cfg_passes - 1'b1;
   assign cpd_head_kind = cpd_head_kind_final ? KIND_FINAL :
-      ((cmp_in_head_pass == 5'd0) ? KIND_FIRST : KIND_MIDDLE);
-  assign cpd_head_ends_rec = cmp_in_head_last || (&cmp_in_head_byte[5:0]);
+      ((cmp_in_head_pass == {PASS_W{1'b0}}) ? KIND_FIRST : KIND_MIDDLE);
+  assign cpd_head_ends_rec = cmp_in_head_last || (&cmp_in_head_byte[CHUNK_BYTE_W-1:0]);
 
   // Take a voxel when its record chunk heads the open order and has its data
   assign cpd_merge_take = cmp_in_head_valid && !cpd_head_kill && cpd_ord_nonempty &&
@@ -458,7 +472,7 @@ module gbf_cmp_cpd (
       .cpd_src_keep     (cpd_tbl_mask[cpd_src_entry][cpd_src_beat]),
       .cpd_merge_read   (cpd_merge_read),
       .cpd_ord_head     (cpd_ord_head),
-      .cpd_merge_beat   (cmp_in_head_byte[5:2]),
+      .cpd_merge_beat   (cmp_in_head_byte[CHUNK_BYTE_W-1:RECORD_W]),
       .cpd_merge_wr     (cpd_merge_wr),
       .cpd_mrg_wr_en    (cpd_mrg_wr_en),
       .cpd_mrg_wr_addr  (cpd_mrg_wr_addr),
@@ -506,7 +520,7 @@ module gbf_cmp_cpd (
         if (cpd_iss_pair) begin
           cpd_ord[cpd_ord_wr] <= cpd_free_high;
           cpd_ord[cpd_ord_wr+1'b1] <= cpd_free_low;
-          cpd_ord_wr <= cpd_ord_wr + 4'd2;
+          cpd_ord_wr <= cpd_ord_wr + OPEN_TWO[IDX_W-1:0];
         end else begin
           cpd_ord[cpd_ord_wr] <= cpd_free_low;
           cpd_ord_wr <= cpd_ord_wr + 1'b1;
@@ -514,7 +528,7 @@ module gbf_cmp_cpd (
       end
       if (cpd_ord_pop) cpd_ord_rd <= cpd_ord_rd + 1'b1;
       cpd_ord_count <= cpd_ord_count +
-          (cpd_iss_open ? (cpd_iss_pair ? 5'd2 : 5'd1) : 5'd0) - {{IDX_W{1'b0}}, cpd_ord_pop};
+          (cpd_iss_open ? (cpd_iss_pair ? OPEN_TWO : OPEN_ONE) : {(IDX_W + 1) {1'b0}}) - {{IDX_W{1'b0}}, cpd_ord_pop};
     end
   end
 
@@ -544,9 +558,9 @@ module gbf_cmp_cpd (
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         cpd_tbl_phase[entry] <= PH_READ;
         cpd_tbl_addr[entry]  <= {BLOCK_W{1'b0}};
-        cpd_tbl_evt[entry]   <= 8'd0;
-        cpd_tbl_mask[entry]  <= 16'd0;
-        cpd_tbl_rbeat[entry] <= 4'd0;
+        cpd_tbl_evt[entry]   <= {EVT_W{1'b0}};
+        cpd_tbl_mask[entry]  <= {BEATS{1'b0}};
+        cpd_tbl_rbeat[entry] <= {BEAT_INDEX_W{1'b0}};
       end
     end else begin
       // Releases, then drops, then new chunks, so that a reused entry starts clean
@@ -563,7 +577,7 @@ module gbf_cmp_cpd (
 
       // R beats fill the chunk, and its last beat hands it to the merge
       if (cpd_r_fire) begin
-        cpd_tbl_rbeat[cpd_r_entry] <= cpd_tbl_rbeat[cpd_r_entry] + 4'd1;
+        cpd_tbl_rbeat[cpd_r_entry] <= cpd_tbl_rbeat[cpd_r_entry] + 1'b1;
         if (m_axi_rlast) begin
           cpd_tbl_rd_busy[cpd_r_entry] <= 1'b0;
           if (cpd_tbl_phase[cpd_r_entry] == PH_READ) cpd_tbl_phase[cpd_r_entry] <= PH_MERGE;
@@ -594,8 +608,8 @@ module gbf_cmp_cpd (
         cpd_tbl_phase[cpd_free_low] <= cpd_iss_first ? PH_MERGE : PH_READ;
         cpd_tbl_addr[cpd_free_low] <= cpd_iss_rec;
         cpd_tbl_evt[cpd_free_low] <= cpd_iss_id;
-        cpd_tbl_mask[cpd_free_low] <= cpd_iss_first ? 16'd0 : 16'hffff;
-        cpd_tbl_rbeat[cpd_free_low] <= 4'd0;
+        cpd_tbl_mask[cpd_free_low] <= cpd_iss_first ? {BEATS{1'b0}} : {BEATS{1'b1}};
+        cpd_tbl_rbeat[cpd_free_low] <= {BEAT_INDEX_W{1'b0}};
         if (cpd_iss_pair) begin
           cpd_tbl_valid[cpd_free_high] <= 1'b1;
           cpd_tbl_drop[cpd_free_high] <= 1'b0;
@@ -606,8 +620,8 @@ module gbf_cmp_cpd (
           cpd_tbl_phase[cpd_free_high] <= PH_MERGE;
           cpd_tbl_addr[cpd_free_high] <= cpd_iss_out;
           cpd_tbl_evt[cpd_free_high] <= cpd_iss_id;
-          cpd_tbl_mask[cpd_free_high] <= 16'd0;
-          cpd_tbl_rbeat[cpd_free_high] <= 4'd0;
+          cpd_tbl_mask[cpd_free_high] <= {BEATS{1'b0}};
+          cpd_tbl_rbeat[cpd_free_high] <= {BEAT_INDEX_W{1'b0}};
         end
       end
     end

@@ -125,6 +125,8 @@
 `define GBF_CMP_ISSUE_STATE_W 2
 `define GBF_CMP_KIND_W 2
 `define GBF_CMP_MRG_ADDR_W 8
+`define GBF_CMP_PHASE_W 2
+`define GBF_CMP_RECORD_SEL_W 2
 
 // Sum, envelope and voxels
 `define GBF_WSMP_W 18
