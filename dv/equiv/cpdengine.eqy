@@ -1,0 +1,30 @@
+[options]
+splitnets on
+insbuf off
+
+[gold]
+read_slang -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_ASAP7_MACROS -I src/cpdengine_gold/rtl/include --blackboxed-module fakeregfile_32x46 --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_128x64 src/cpdengine_gold/rtl/common/macros/fakeregfile_32x46.v src/cpdengine_gold/rtl/common/macros/fakeregfile_64x64.v src/cpdengine_gold/rtl/common/macros/fakeregfile_128x64.v src/cpdengine_gold/rtl/common/gbf_ram_1r1w_macro.v src/cpdengine_gold/rtl/common/gbf_ram_1r1w.v src/cpdengine_gold/rtl/common/gbf_fifo.v src/cpdengine_gold/rtl/cmp/gbf_cmp_mrg.v src/cpdengine_gold/rtl/cmp/gbf_cmp_cpd_issue.v src/cpdengine_gold/rtl/cmp/gbf_cmp_cpd_write.v src/cpdengine_gold/rtl/cmp/gbf_cmp_cpd.v --top gbf_cmp_cpd
+prep -top gbf_cmp_cpd
+flatten
+memory_map
+opt_clean
+
+[gate]
+read_slang -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_ASAP7_MACROS -I src/cpdengine_gate/rtl/include --blackboxed-module fakeregfile_32x46 --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_128x64 src/cpdengine_gate/rtl/common/macros/fakeregfile_32x46.v src/cpdengine_gate/rtl/common/macros/fakeregfile_64x64.v src/cpdengine_gate/rtl/common/macros/fakeregfile_128x64.v src/cpdengine_gate/rtl/common/gbf_ram_1r1w_macro.v src/cpdengine_gate/rtl/common/gbf_ram_1r1w.v src/cpdengine_gate/rtl/common/gbf_fifo.v src/cpdengine_gate/rtl/cmp/gbf_cmp_mrg.v src/cpdengine_gate/rtl/cmp/gbf_cmp_cpd_issue.v src/cpdengine_gate/rtl/cmp/gbf_cmp_cpd_write.v src/cpdengine_gate/rtl/cmp/gbf_cmp_cpd.v --top gbf_cmp_cpd
+prep -top gbf_cmp_cpd
+flatten
+memory_map
+opt_clean
+
+[match *]
+
+[collect *]
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy sby]
+use sby
+depth 10
+engine smtbmc bitwuzla
