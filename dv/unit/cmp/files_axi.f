@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/cmp
 rtl/common/gbf_ram_1r1w_macro.v
 rtl/common/gbf_ram_1r1w.v
 rtl/cmp/gbf_cmp_axi.v

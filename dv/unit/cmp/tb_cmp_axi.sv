@@ -190,28 +190,11 @@ module tb_cmp_axi;
   int aw_issued_at_error;
   int aw_dropped;
 
-  function automatic int urand(int lo, int hi);
-    return lo + int'($urandom % (hi - lo + 1));
-  endfunction
-
-  task automatic fail(string reason);
-    if (!failed) begin
-      failed = 1;
-      $display("FAIL %s: %s", test_name, reason);
-      $fatal(1, "FAIL %s: %s", test_name, reason);
-    end
+  // Nothing of its own to print on a failure
+  task automatic show_state();
   endtask
 
-  // Clock and watchdog
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) fail($sformatf("watchdog at cycle %0d", cycle));
-  end
+  `include "tb_cmp_common.svh"
 
   // ---------------------------------------------------------------------------
   // Monitors

@@ -255,39 +255,22 @@ module tb_cmp_cpd;
   // Reference: the values of the attempt that completed, per pass and brick
   bit [7:0] pass_values[int][int][$];
 
-  function automatic int urand(int lo, int hi);
-    return lo + int'($urandom % (hi - lo + 1));
-  endfunction
-
-  task automatic fail(string reason);
-    if (!failed) begin
-      failed = 1;
-      $display("[%0d] table valid %04x drop %04x read %04x open %04x queued %04x, issue state %0d, events %0d, open order %0d, writes %0d",
-               cycle, u_cmp.u_cpd.cpd_tbl_valid, u_cmp.u_cpd.cpd_tbl_drop, u_cmp.u_cpd.cpd_tbl_rd_busy,
-               u_cmp.u_cpd.cpd_tbl_in_open, u_cmp.u_cpd.cpd_tbl_in_wq, u_cmp.u_cpd.cpd_iss_state,
-               u_cmp.u_cpd.cpd_evq_count, u_cmp.u_cpd.cpd_ord_count, u_cmp.u_cpd.cpd_wq_count);
-      for (int e = 0; e < 16; e++) begin
-        $display("  entry %0d: phase %0d addr %06x event %0d out %0d", e, u_cmp.u_cpd.cpd_tbl_phase[e],
-                 u_cmp.u_cpd.cpd_tbl_addr[e], u_cmp.u_cpd.cpd_tbl_evt[e], u_cmp.u_cpd.cpd_tbl_out[e]);
-      end
-      $display("  head valid %0d id %0d byte %0d pass %0d, order head %0d", u_cmp.cmp_in_head_valid,
-               u_cmp.cmp_in_head_id, u_cmp.cmp_in_head_byte, u_cmp.cmp_in_head_pass,
-               u_cmp.u_cpd.cpd_ord_head);
-      $display("FAIL %s: %s", test_name, reason);
-      $fatal(1, "FAIL %s: %s", test_name, reason);
+  // Print the compounding state before a failure
+  task automatic show_state();
+    $display("[%0d] table valid %04x drop %04x read %04x open %04x queued %04x, issue state %0d, events %0d, open order %0d, writes %0d",
+             cycle, u_cmp.u_cpd.cpd_tbl_valid, u_cmp.u_cpd.cpd_tbl_drop, u_cmp.u_cpd.cpd_tbl_rd_busy,
+             u_cmp.u_cpd.cpd_tbl_in_open, u_cmp.u_cpd.cpd_tbl_in_wq, u_cmp.u_cpd.cpd_iss_state,
+             u_cmp.u_cpd.cpd_evq_count, u_cmp.u_cpd.cpd_ord_count, u_cmp.u_cpd.cpd_wq_count);
+    for (int e = 0; e < 16; e++) begin
+      $display("  entry %0d: phase %0d addr %06x event %0d out %0d", e, u_cmp.u_cpd.cpd_tbl_phase[e],
+               u_cmp.u_cpd.cpd_tbl_addr[e], u_cmp.u_cpd.cpd_tbl_evt[e], u_cmp.u_cpd.cpd_tbl_out[e]);
     end
+    $display("  head valid %0d id %0d byte %0d pass %0d, order head %0d", u_cmp.cmp_in_head_valid,
+             u_cmp.cmp_in_head_id, u_cmp.cmp_in_head_byte, u_cmp.cmp_in_head_pass,
+             u_cmp.u_cpd.cpd_ord_head);
   endtask
 
-  // Clock and watchdog
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) fail($sformatf("watchdog at cycle %0d", cycle));
-  end
+  `include "tb_cmp_common.svh"
 
   // ---------------------------------------------------------------------------
   // Final voxel tap
