@@ -130,6 +130,46 @@ Unit tests
        saturated frames, erased and incomplete windows, mask clears, record
        loss, core reset in mid-event with an access in the first clock after
 
+Memory writer controls
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every compounding read carries one ARID, so gbf_cmp relies on the memory
+returning the reads of one ID in AR order with the beats of each burst
+together. The memory model of the unit testbenches keeps that order and
+interleaves or reorders only reads of different IDs. It also stops the test
+when the writer withdraws or changes a request before its handshake, or
+presents a burst other than 16 beats of 16 bytes over one aligned block.
+
+Two controls show that the compounding tests fail when same-ID order is
+broken. Each was run on a copy of the repository with the change below
+planted, never in rtl/ or dv/, on the RTL in which every read carries
+``arid`` 0. The copies were built with ``CXX_OPT=-O0`` and run on seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change planted in the copy
+     - Tests run
+     - Result
+   * - The memory model starts the youngest due read of an ID ahead of older
+       reads of that ID that have not started
+     - every test of dv/unit/cmp/files_cpd.f (16)
+     - 11 failed: ``cmp_rate``, ``cmp_operators``, ``cmp_retries``,
+       ``cmp_last_pass_table_full``, ``cmp_abort_at_rlast``,
+       ``cmp_abort_during_issue``, ``cmp_last_group_fails``,
+       ``cmp_slverr_middle_pass``, ``cmp_lost_voxels`` and
+       ``cmp_lost_voxel_record`` on merged data, ``cmp_read_error_queued`` on
+       the record's address. 5 passed, because they never hold two reads of
+       one ID due out of order: ``cmp_abort_wdata``, ``cmp_read_before_aw``,
+       ``cmp_retry_first_pass``, ``cmp_early_event_start`` and
+       ``cmp_slverr_mid_rmw``
+   * - gbf_cmp_cpd pops its read queue at every R beat instead of at
+       ``rlast`` (``cpd_rq_pop``)
+     - every test of dv/unit/cmp/files_cpd.f (16)
+     - All 16 failed on a gbf_cmp_chk assertion
+       (``a_cpd_queue_level`` or ``a_cpd_r_outstanding``), ``cmp_rate``
+       included
+
 Top-level tests
 ---------------
 
