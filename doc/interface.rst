@@ -145,6 +145,11 @@ The AXI4 master uses ``awsize = arsize = 4`` (16 bytes), ``awburst = arburst =
 INCR``, ``awlen = arlen = 15`` and full write strobes. Every burst covers one
 aligned 256-byte block.
 
+Every read carries ``arid`` 0, and the memory must return the reads in order
+with the beats of each burst together, as AXI requires for one ID. ``rid`` is
+not decoded. Every write carries as ``awid`` the index of its in-flight table
+entry (0 to 15), and B responses of different IDs can come back in any order.
+
 Link frames
 -----------
 
@@ -1463,6 +1468,26 @@ beats. Every other chunk is dropped and never written, also one that was
 complete and waiting for its AW. The buffer of an aborted volume therefore
 holds a mix of old data and the bursts that completed before the error, so you
 should use the header's status to decide whether to read it.
+
+In a single-pass volume the error is taken in the clock in which ``bvalid``
+carries an SLVERR or DECERR for an outstanding write. In that clock the memory
+writer can still issue one more AW, which is presented from the next clock.
+That burst is completed like every write whose AW was presented before the
+error:
+
+* ``awvalid`` stays high with ``awid`` and ``awaddr`` unchanged until
+  ``awready``;
+* all 16 W beats follow with the chunk's data (zero in beats that hold no
+  voxel) and ``wlast`` on the 16th beat;
+* no other AW follows it in the volume, except the header's;
+* the record is the one of the first error, with the address and event ID of
+  the burst that returned it, queued whatever the later burst returns;
+* the drain waits for the B response of that burst, and the header, with the
+  aborted status, is written only after it;
+* an SLVERR or DECERR in that B response, or in the B response of any other
+  write that is drained, writes no second record.
+
+A compounding pass issues no AW in the clock of an error.
 
 Fault records
 -------------
