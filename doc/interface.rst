@@ -1425,10 +1425,7 @@ table double-bit error, even when fewer event entries were loaded. A
 double-bit error in an entry that the checks do read stops the engine as a
 table fault, with no config record.
 
-The checks take ``E + 12`` clocks from ``START`` for ``E`` events, and in zone
-mode another ``256 + 3G + sum(H)`` clocks for ``G`` distinct line groups of
-heights ``H``. When the tables are not read they take 12 clocks at most.
-``STATUS.running`` is set during the checks.
+``STATUS.running`` is set while the checks run (see Check time below).
 
 A volume runs ``C`` passes over the event list. For every event attempt the
 engine issues a transmit request with a new event ID (incremented by one per
@@ -1463,6 +1460,90 @@ beats. Every other chunk is dropped and never written, also one that was
 complete and waiting for its AW. The buffer of an aborted volume therefore
 holds a mix of old data and the bursts that completed before the error, so you
 should use the header's status to decide whether to read it.
+
+Check time
+~~~~~~~~~~
+
+Every rule is evaluated in full on every ``START``, so the detail of a config
+record has the bit of each rule that fails, whatever the other rules give. In
+zone mode the zones check always tiles the whole grid once the tables are
+read, also when a group is already known to straddle a zone or to leave the
+grid. The time of the checks therefore depends only on the configuration and
+the tables, never on which rules fail.
+
+Clocks are counted from the clock in which the B response of the ``START``
+write becomes valid (clock 0). ``STATUS.running`` is set from clock 1 and is
+clear from clock ``T`` of the table below. A ``STATUS`` read samples the bit
+in the clock after its address is taken. When a rule fails, the config record
+is written to the sequencer's record queue in clock ``T``, and
+``STATUS`` bit 2 (config error) is set in the same clock.
+
+.. list-table:: Check time
+   :header-rows: 1
+
+   * - Configuration
+     - ``T``
+   * - Tables not read
+     - 9
+   * - Tables read, SIRI or compound mode
+     - ``E + 11``
+   * - Tables read, zone mode
+     - ``E + 268 + 3G + sum(H)``
+
+Here ``E`` is ``EVENTS``, ``G`` is the number of distinct line groups in the
+first ``E`` event entries, and ``H`` is the height field of each of these
+groups, counted once per group. A group with a width or height of 0 counts
+like any other. The times hold while the sequencer's record queue has room.
+That queue holds two records and is emptied into the fault queue, so a
+config record waits only while records of other units keep the fault queue
+busy, and ``T`` grows by the clocks that it waits.
+
+A double-bit error in a table entry that the checks read ends the checks early.
+The engine stops as a table fault, with no config record, no later than clock
+``T``.
+
+Detail bits
+~~~~~~~~~~~
+
+The detail of the config record is the OR of the bits below, one for each rule
+that fails. The engine starts the volume when the detail is 0.
+
+.. list-table:: Config record detail
+   :header-rows: 1
+
+   * - Bit
+     - Rule
+     - Set when
+   * - 0
+     - issue
+     - the issue inequality above fails
+   * - 1
+     - window
+     - the window inequality above fails
+   * - 2
+     - zones
+     - zone mode, the tables are read, and the used groups do not tile the
+       grid with each group in one zone
+   * - 3
+     - tables
+     - ``TBL_VALID`` is not 0xFF
+   * - 4
+     - range
+     - a field of the fields table is invalid, ``2 min(SPAN, SAMPLES) < L``,
+       ``R0 + (N - 1) DR >= 2^16``, or the tables are read and a used group
+       has ``W H`` other than ``L``
+
+The issue, window, tables and radius rules are evaluated from the registers
+alone, also when the tables are not read. The group sizes and the zones are
+evaluated only when the tables are read, so with an invalid field the zones
+bit is clear. The used groups tile the grid when every cell of the ``GRID``
+lines lies in exactly one used group and no used group reaches past the grid
+(``a + W`` above the azimuth lines or ``e + H`` above the elevation lines for
+a group of origin ``a``, ``e``). A group of azimuth origin ``a`` and width
+``W`` lies in one zone when ``floor(a Z / A)`` equals
+``floor((a + W - 1) Z / A)`` for ``A`` azimuth lines and ``Z`` zones per
+side, and the same holds in elevation. A group with a width or height of 0
+covers no cell and lies in every zone.
 
 Fault records
 -------------
