@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. Every finding below was fixed in the plan and the specification,
-or is listed with the reason it is not fixed yet. Rows C1 to C15 are faults
+or is listed with the reason it is not fixed yet. Rows C1 to C16 are faults
 found later in the design itself, each with its failing case. The last column
 names the test that covers it. A row whose test is not written yet says so.
 
@@ -341,3 +341,18 @@ names the test that covers it. A row whose test is not written yet says so.
      - ``cmp_axi_cpd_error`` (fails before the fix with an AW presented after
        the error), ``make formal`` (``cmp.chunk``, no AW but the header's
        after either flag), ``cmp_read_error_queued``
+   * - C16
+     - In zone mode a ``START`` whose line groups failed the zones check (a
+       group across a zone boundary or past the grid, or groups whose areas
+       did not add up to the grid) cleared ``STATUS.running`` about 14 clocks
+       after ``START``, because the tiling scan was skipped. An overlap also
+       ended the scan early. Software that polls ``STATUS.running`` could
+       not tell from the configuration alone when the checks would end.
+     - minor
+     - The tiling scan runs over every used group whenever the tables are
+       read in zone mode, and a group of height 0 takes four clocks like any
+       other. Every rule is still evaluated, so the detail keeps the bit of
+       each failing rule. The interface specification gives the exact clock
+       ``T`` of every outcome.
+     - ``seq_config`` (stop time within its bound), ``config_zone_time_1x64``
+       (top level)

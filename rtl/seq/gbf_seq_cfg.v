@@ -169,7 +169,9 @@ module gbf_seq_cfg (
   wire seq_evt_ready = seq_evt_pipe[TBL_READ-1];
   wire seq_grp_ready = seq_grp_pipe[TBL_READ-1];
 
-  // Scan the used groups for the tiling
+  // Scan the used groups for the tiling. The scan runs in full whenever the
+  // tables are read in zone mode, also after a straddle or an overlap, so the
+  // check time depends on the configuration alone.
   reg [8:0] seq_scan_group;
   reg [255:0] seq_used;
   wire seq_scan_used = seq_used[seq_scan_group[7:0]];
@@ -319,8 +321,9 @@ module gbf_seq_cfg (
   wire [63:0] seq_map_rd_data;
   wire [63:0] seq_map_old = seq_row_init[seq_map_row_s1] ? seq_map_rd_data : 64'd0;
   wire seq_map_rd = seq_phase == PH_ROWS;
-  wire        seq_tile_run = zone_mode && !seq_bounds_fail && !seq_straddle && !seq_field_fail &&
-      seq_area == {8'd0, seq_grid_area};
+  wire seq_tables_read = seq_walk_tables && !seq_field_fail;
+  wire seq_tile_run = zone_mode && seq_tables_read;
+  wire seq_tiled = !seq_bounds_fail && !seq_straddle && seq_area == {8'd0, seq_grid_area};
 
   gbf_ram_1r1w #(
       .WIDTH(64),
@@ -383,7 +386,7 @@ module gbf_seq_cfg (
           end
         end
         PH_SCAN: begin
-          if (seq_scan_group[8] || seq_overlap) begin
+          if (seq_scan_group[8]) begin
             seq_phase <= PH_DONE;
           end else if (seq_scan_used) begin
             seq_phase <= PH_WAIT;
@@ -400,7 +403,7 @@ module gbf_seq_cfg (
             seq_row <= grp_el0;
             seq_rows_left <= grp_height;
             seq_scan_group <= seq_scan_group + 9'd1;
-            seq_phase <= (grp_width == 7'd0 || grp_height == 7'd0) ? PH_SCAN : PH_ROWS;
+            seq_phase <= (grp_height == 7'd0) ? PH_FLUSH : PH_ROWS;
           end
         end
         PH_ROWS: begin
@@ -416,7 +419,7 @@ module gbf_seq_cfg (
           seq_chk_detail <= {
             seq_field_fail || seq_group_fail || seq_radius_fail,
             seq_tables_fail,
-            zone_mode && seq_walk_tables && !seq_field_fail && (!seq_tile_run || seq_overlap),
+            seq_tile_run && (!seq_tiled || seq_overlap),
             seq_window_fail,
             seq_issue_fail
           };
