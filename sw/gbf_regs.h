@@ -157,6 +157,16 @@
 #define GBF_OP_AVG_EXCL_MAX 0u
 #define GBF_OP_MAX 1u
 #define GBF_OP_MIN 2u
+#define GBF_ZONE_2X2 0u
+#define GBF_ZONE_4X4 1u
+#define GBF_ZONE_8X8 2u
+
+/* Valid field values of the configuration check */
+#define GBF_MAX_PASSES 25u
+#define GBF_MAX_GRID_LINES 64u
+#define GBF_MAX_ENV_SHIFT 10u
+#define GBF_MIN_VOL_RING 2u
+#define GBF_MAX_VOL_RING 4u
 
 /* Volume header */
 #define GBF_VOL_MAGIC 0x47424656u

@@ -142,3 +142,18 @@ localparam integer GBF_LNK_DL_W = `GBF_SKEW_W + 1;
 localparam integer GBF_LNK_REC_TYPE_W = 8;
 localparam integer GBF_LNK_REC_INDEX_W = 12;
 localparam integer GBF_LNK_REC_DETAIL_W = 16;
+
+// Sequencer tables: load word, stored entry and check bus fields
+localparam integer GBF_EVENT_GROUP_LSB = 0;
+localparam integer GBF_EVENT_ORIGIN_LSB = 8;
+localparam integer GBF_EVENT_ENTRY_W = GBF_EVENT_ORIGIN_LSB + `GBF_ORIGIN_W;
+localparam integer GBF_GROUP_WORD_AZ0_LSB = 0;
+localparam integer GBF_GROUP_WORD_EL0_LSB = 8;
+localparam integer GBF_GROUP_WORD_WIDTH_LSB = 16;
+localparam integer GBF_GROUP_WORD_HEIGHT_LSB = 24;
+localparam integer GBF_GROUP_AZ0_LSB = 0;
+localparam integer GBF_GROUP_EL0_LSB = GBF_GROUP_AZ0_LSB + `GBF_ANGLE_W;
+localparam integer GBF_GROUP_WIDTH_LSB = GBF_GROUP_EL0_LSB + `GBF_ANGLE_W;
+localparam integer GBF_GROUP_HEIGHT_LSB = GBF_GROUP_WIDTH_LSB + `GBF_LINE_W;
+localparam integer GBF_PLANES_CHECK_AZ_LSB = 0;
+localparam integer GBF_PLANES_CHECK_EL_LSB = GBF_PLANES_CHECK_AZ_LSB + `GBF_LV_LINE_W;

@@ -153,6 +153,16 @@ localparam [1:0] GBF_MODE_COMPOUND = 2'd2;
 localparam [1:0] GBF_OP_AVG_EXCL_MAX = 2'd0;
 localparam [1:0] GBF_OP_MAX = 2'd1;
 localparam [1:0] GBF_OP_MIN = 2'd2;
+localparam [1:0] GBF_ZONE_2X2 = 2'd0;
+localparam [1:0] GBF_ZONE_4X4 = 2'd1;
+localparam [1:0] GBF_ZONE_8X8 = 2'd2;
+
+// Valid field values of the configuration check
+localparam integer GBF_MAX_PASSES = 25;
+localparam integer GBF_MAX_GRID_LINES = 64;
+localparam integer GBF_MAX_ENV_SHIFT = 10;
+localparam integer GBF_MIN_VOL_RING = 2;
+localparam integer GBF_MAX_VOL_RING = 4;
 
 // Volume header
 localparam [31:0] GBF_VOL_MAGIC = 32'h4742_4656;

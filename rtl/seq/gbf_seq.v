@@ -83,9 +83,21 @@ module gbf_seq (
   `include "gbf_faults.vh"
   `include "gbf_regs.vh"
 
-  localparam integer EVT_W = 14;
-  localparam integer GRP_W = 27;
+  localparam integer EVT_W = GBF_EVENT_ENTRY_W;
+  localparam integer GRP_W = `GBF_GROUP_ROW_W + 1;
+  localparam integer QUIET_W = `GBF_IDX_W + 4;
+  localparam integer TIMER_W = `GBF_EVT_TIMEOUT_W;
   localparam [1:0] LAST_ATTEMPT = 2'd2;
+
+  // Unit steps of the counters
+  localparam [`GBF_EVENTS_W-1:0] ONE_EVENT = 1;
+  localparam [`GBF_EVENT_W-1:0] ONE_ENTRY = 1;
+  localparam [`GBF_PASS_W-1:0] ONE_PASS = 1;
+  localparam [`GBF_EVT_ID_W-1:0] ONE_ID = 1;
+  localparam [`GBF_VOL_W-1:0] ONE_VOLUME = 1;
+  localparam [TIMER_W-1:0] ONE_CLOCK = 1;
+  localparam [QUIET_W-1:0] ONE_QUIET = 1;
+  localparam [1:0] ONE_ATTEMPT = 1;
 
   // Engine states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -103,21 +115,23 @@ module gbf_seq (
   reg [3:0] seq_state;
 
   // Event list and line group tables
-  wire seq_evt_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_EVENT && tbl_ld_addr[17:8] == 10'd0;
-  wire seq_grp_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_GROUP && tbl_ld_addr[17:8] == 10'd0;
+  wire seq_evt_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_EVENT &&
+      ~|tbl_ld_addr[`GBF_TBL_ADDR_W-1:`GBF_EVENT_W];
+  wire seq_grp_ld = tbl_ld_en && tbl_ld_sel == GBF_TBL_GROUP &&
+      ~|tbl_ld_addr[`GBF_TBL_ADDR_W-1:`GBF_GROUP_W];
   wire seq_chk_evt_rd;
-  wire [7:0] seq_chk_evt_addr;
+  wire [`GBF_EVENT_W-1:0] seq_chk_evt_addr;
   wire seq_chk_grp_rd;
-  wire [7:0] seq_chk_grp_addr;
+  wire [`GBF_GROUP_W-1:0] seq_chk_grp_addr;
   reg seq_fetch_evt_rd;
-  reg [7:0] seq_event;
+  reg [`GBF_EVENT_W-1:0] seq_event;
   reg [2:0] seq_fetch_step;
   wire seq_fetch_grp_rd;
   wire seq_checking = seq_state == ST_CHECK;
   wire seq_evt_rd = seq_checking ? seq_chk_evt_rd : seq_fetch_evt_rd;
-  wire [7:0] seq_evt_addr = seq_checking ? seq_chk_evt_addr : seq_event;
+  wire [`GBF_EVENT_W-1:0] seq_evt_addr = seq_checking ? seq_chk_evt_addr : seq_event;
   wire seq_grp_rd = seq_checking ? seq_chk_grp_rd : seq_fetch_grp_rd;
-  wire [7:0] seq_grp_addr;
+  wire [`GBF_GROUP_W-1:0] seq_grp_addr;
   wire seq_evt_rd_valid;
   wire [EVT_W-1:0] seq_evt_rd_data;
   wire seq_evt_rd_sbe;
@@ -136,7 +150,7 @@ module gbf_seq (
       .clk     (clk),
       .rst_n   (rst_n),
       .ld_en   (seq_evt_ld),
-      .ld_addr (tbl_ld_addr[7:0]),
+      .ld_addr (tbl_ld_addr[`GBF_EVENT_W-1:0]),
       .ld_data (tbl_ld_data[EVT_W-1:0]),
       .rd_en   (seq_evt_rd),
       .rd_addr (seq_evt_addr),
@@ -156,8 +170,14 @@ module gbf_seq (
       .clk(clk),
       .rst_n(rst_n),
       .ld_en(seq_grp_ld),
-      .ld_addr(tbl_ld_addr[7:0]),
-      .ld_data({1'b0, tbl_ld_data[30:24], tbl_ld_data[22:16], tbl_ld_data[13:8], tbl_ld_data[5:0]}),
+      .ld_addr(tbl_ld_addr[`GBF_GROUP_W-1:0]),
+      .ld_data({
+        1'b0,
+        tbl_ld_data[GBF_GROUP_WORD_HEIGHT_LSB+:`GBF_LINE_W],
+        tbl_ld_data[GBF_GROUP_WORD_WIDTH_LSB+:`GBF_LINE_W],
+        tbl_ld_data[GBF_GROUP_WORD_EL0_LSB+:`GBF_ANGLE_W],
+        tbl_ld_data[GBF_GROUP_WORD_AZ0_LSB+:`GBF_ANGLE_W]
+      }),
       .rd_en(seq_grp_rd),
       .rd_addr(seq_grp_addr),
       .rd_valid(seq_grp_rd_valid),
@@ -174,116 +194,118 @@ module gbf_seq (
   // Configuration check
   reg seq_chk_start;
   wire seq_chk_done;
-  wire [4:0] seq_chk_detail;
+  wire [`GBF_CE_W-1:0] seq_chk_detail;
   wire seq_chk_dbe;
 
   gbf_seq_cfg u_cfg (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .seq_chk_start   (seq_chk_start),
-      .cfg_mode        (cfg_mode),
-      .cfg_op          (cfg_op),
-      .cfg_zone        (cfg_zone),
-      .cfg_passes      (cfg_passes),
-      .cfg_events      (cfg_events),
-      .cfg_lines       (cfg_lines),
-      .cfg_nappes      (cfg_nappes),
-      .cfg_samples     (cfg_samples),
-      .cfg_step        (cfg_step),
-      .cfg_span        (cfg_span),
-      .cfg_r0          (cfg_r0),
-      .cfg_dr          (cfg_dr),
-      .cfg_skew        (cfg_skew),
-      .cfg_vol_ring    (cfg_vol_ring),
-      .cfg_grid        (cfg_grid),
-      .cfg_env_shift   (cfg_env_shift),
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_chk_start(seq_chk_start),
+      .cfg_mode(cfg_mode),
+      .cfg_op(cfg_op),
+      .cfg_zone(cfg_zone),
+      .cfg_passes(cfg_passes),
+      .cfg_events(cfg_events),
+      .cfg_lines(cfg_lines),
+      .cfg_nappes(cfg_nappes),
+      .cfg_samples(cfg_samples),
+      .cfg_step(cfg_step),
+      .cfg_span(cfg_span),
+      .cfg_r0(cfg_r0),
+      .cfg_dr(cfg_dr),
+      .cfg_skew(cfg_skew),
+      .cfg_vol_ring(cfg_vol_ring),
+      .cfg_grid(cfg_grid),
+      .cfg_env_shift(cfg_env_shift),
       .cfg_trig_timeout(cfg_trig_timeout),
-      .cfg_evt_timeout (cfg_evt_timeout),
-      .cfg_vol_low     (cfg_vol_base[7:0] | cfg_vol_stride[7:0]),
-      .cfg_planes      ({cfg_planes[13:8], cfg_planes[5:0]}),
-      .reg_tbl_valid   (reg_tbl_valid),
-      .seq_chk_evt_rd  (seq_chk_evt_rd),
+      .cfg_evt_timeout(cfg_evt_timeout),
+      .cfg_vol_low(cfg_vol_base[`GBF_VOL_LOW_W-1:0] | cfg_vol_stride[`GBF_VOL_LOW_W-1:0]),
+      .cfg_planes({
+        cfg_planes[GBF_PLANES_EL_LSB+:`GBF_LV_LINE_W], cfg_planes[GBF_PLANES_AZ_LSB+:`GBF_LV_LINE_W]
+      }),
+      .reg_tbl_valid(reg_tbl_valid),
+      .seq_chk_evt_rd(seq_chk_evt_rd),
       .seq_chk_evt_addr(seq_chk_evt_addr),
-      .seq_evt_rd_data (seq_evt_rd_data[7:0]),
-      .seq_evt_rd_dbe  (seq_evt_rd_dbe),
-      .seq_chk_grp_rd  (seq_chk_grp_rd),
+      .seq_evt_rd_data(seq_evt_rd_data[GBF_EVENT_GROUP_LSB+:`GBF_GROUP_W]),
+      .seq_evt_rd_dbe(seq_evt_rd_dbe),
+      .seq_chk_grp_rd(seq_chk_grp_rd),
       .seq_chk_grp_addr(seq_chk_grp_addr),
-      .seq_grp_rd_data (seq_grp_rd_data[25:0]),
-      .seq_grp_rd_dbe  (seq_grp_rd_dbe),
-      .seq_chk_done    (seq_chk_done),
-      .seq_chk_detail  (seq_chk_detail),
-      .seq_chk_dbe     (seq_chk_dbe)
+      .seq_grp_rd_data(seq_grp_rd_data[`GBF_GROUP_ROW_W-1:0]),
+      .seq_grp_rd_dbe(seq_grp_rd_dbe),
+      .seq_chk_done(seq_chk_done),
+      .seq_chk_detail(seq_chk_detail),
+      .seq_chk_dbe(seq_chk_dbe)
   );
 
   // Fetch the entry of the next event
   assign seq_fetch_grp_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd2;
-  assign seq_grp_addr     = seq_checking ? seq_chk_grp_addr : seq_evt_rd_data[7:0];
+  assign seq_grp_addr     = seq_checking ? seq_chk_grp_addr : seq_evt_rd_data[GBF_EVENT_GROUP_LSB+:`GBF_GROUP_W];
 
   // Engine state and event fields
-  reg          seq_swap_r;
-  reg          seq_running_r;
-  reg          seq_stop_req;
-  reg          seq_cfg_error_r;
-  reg          seq_table_fault_r;
-  reg          seq_abort_req;
-  reg          seq_dbe_stop;
-  reg  [  4:0] seq_pass;
-  reg  [  1:0] seq_attempt;
-  reg          seq_failed;
-  reg  [  7:0] seq_next_id;
-  reg  [  7:0] seq_att_id;
-  reg  [ 31:0] seq_timer;
-  reg          seq_txr_valid_r;
-  reg  [  7:0] seq_nxt_group;
-  reg  [  5:0] seq_nxt_origin;
-  reg  [  5:0] seq_nxt_az0;
-  reg  [  5:0] seq_nxt_el0;
-  reg  [  6:0] seq_nxt_width;
-  reg  [  6:0] seq_nxt_height;
-  reg          seq_evt_start_r;
-  reg          seq_evt_active_r;
-  reg          seq_evt_abort_r;
-  reg  [  7:0] seq_evt_id_r;
-  reg  [  5:0] seq_evt_origin_r;
-  reg  [  5:0] seq_evt_az0_r;
-  reg  [  5:0] seq_evt_el0_r;
-  reg  [  6:0] seq_evt_width_r;
-  reg  [  6:0] seq_evt_height_r;
-  reg  [  7:0] seq_evt_brick_r;
-  reg  [  4:0] seq_evt_pass_r;
-  reg  [  7:0] seq_evt_index_r;
-  reg          seq_vol_start_r;
-  reg  [ 15:0] seq_vol_number_r;
-  reg  [ 15:0] seq_vol_next;
-  reg          seq_vol_end_r;
-  reg          seq_vol_aborted_r;
-  reg  [255:0] seq_valid_groups;
-  reg  [255:0] seq_failed_groups;
-  reg  [ 15:0] seq_vol_count_r;
-  reg          seq_irq_vol_done_r;
-  reg          seq_irq_stopped_r;
-  reg          seq_chk_held;
-  wire         seq_armed = seq_state == ST_ARMED;
-  wire         seq_trig_ok = seq_armed && tx_trigger && seq_timer != 32'd0;
-  wire         seq_volume_open = seq_state >= ST_VSTART && seq_state <= ST_RESOLVE;
-  wire         seq_last_event = {1'b0, seq_event} + 9'd1 >= cfg_events;
-  wire         seq_last_pass = seq_pass + 5'd1 >= cfg_passes;
-  wire         seq_fail_now = lnk_lost || win_overrun || (seq_timer == 32'd0 && !txd_reads_done);
-  wire [  5:0] seq_pass_origin = {1'b0, seq_pass};
-  wire [  5:0] seq_entry_origin = seq_evt_rd_data[13:8];
+  reg seq_swap_r;
+  reg seq_running_r;
+  reg seq_stop_req;
+  reg seq_cfg_error_r;
+  reg seq_table_fault_r;
+  reg seq_abort_req;
+  reg seq_dbe_stop;
+  reg [`GBF_PASS_W-1:0] seq_pass;
+  reg [1:0] seq_attempt;
+  reg seq_failed;
+  reg [`GBF_EVT_ID_W-1:0] seq_next_id;
+  reg [`GBF_EVT_ID_W-1:0] seq_att_id;
+  reg [TIMER_W-1:0] seq_timer;
+  reg seq_txr_valid_r;
+  reg [`GBF_GROUP_W-1:0] seq_nxt_group;
+  reg [`GBF_ORIGIN_W-1:0] seq_nxt_origin;
+  reg [`GBF_ANGLE_W-1:0] seq_nxt_az0;
+  reg [`GBF_ANGLE_W-1:0] seq_nxt_el0;
+  reg [`GBF_LINE_W-1:0] seq_nxt_width;
+  reg [`GBF_LINE_W-1:0] seq_nxt_height;
+  reg seq_evt_start_r;
+  reg seq_evt_active_r;
+  reg seq_evt_abort_r;
+  reg [`GBF_EVT_ID_W-1:0] seq_evt_id_r;
+  reg [`GBF_ORIGIN_W-1:0] seq_evt_origin_r;
+  reg [`GBF_ANGLE_W-1:0] seq_evt_az0_r;
+  reg [`GBF_ANGLE_W-1:0] seq_evt_el0_r;
+  reg [`GBF_LINE_W-1:0] seq_evt_width_r;
+  reg [`GBF_LINE_W-1:0] seq_evt_height_r;
+  reg [`GBF_GROUP_W-1:0] seq_evt_brick_r;
+  reg [`GBF_PASS_W-1:0] seq_evt_pass_r;
+  reg [`GBF_EVENT_W-1:0] seq_evt_index_r;
+  reg seq_vol_start_r;
+  reg [`GBF_VOL_W-1:0] seq_vol_number_r;
+  reg [`GBF_VOL_W-1:0] seq_vol_next;
+  reg seq_vol_end_r;
+  reg seq_vol_aborted_r;
+  reg [`GBF_MAX_GROUPS-1:0] seq_valid_groups;
+  reg [`GBF_MAX_GROUPS-1:0] seq_failed_groups;
+  reg [`GBF_VOL_W-1:0] seq_vol_count_r;
+  reg seq_irq_vol_done_r;
+  reg seq_irq_stopped_r;
+  reg seq_chk_held;
+  wire seq_armed = seq_state == ST_ARMED;
+  wire seq_trig_ok = seq_armed && tx_trigger && |seq_timer;
+  wire seq_volume_open = seq_state >= ST_VSTART && seq_state <= ST_RESOLVE;
+  wire seq_last_event = {1'b0, seq_event} + ONE_EVENT >= cfg_events;
+  wire seq_last_pass = seq_pass + ONE_PASS >= cfg_passes;
+  wire seq_fail_now = lnk_lost || win_overrun || (~|seq_timer && !txd_reads_done);
+  wire [`GBF_ORIGIN_W-1:0] seq_pass_origin = {{`GBF_ORIGIN_W - `GBF_PASS_W{1'b0}}, seq_pass};
+  wire [`GBF_ORIGIN_W-1:0] seq_entry_origin = seq_evt_rd_data[GBF_EVENT_ORIGIN_LSB+:`GBF_ORIGIN_W];
 
   // Hold the next request until the echoes of the last transmit are in,
   // which is the deadline of its last frame. An aborted event ends early,
   // and the probe must not fire again while it still receives.
-  reg  [ 17:0] seq_quiet;
+  reg [QUIET_W-1:0] seq_quiet;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_quiet <= 18'd0;
+      seq_quiet <= {QUIET_W{1'b0}};
     end else if (seq_trig_ok) begin
-      seq_quiet <= {1'b0, cfg_samples, 3'd0} + {10'd0, cfg_skew};
-    end else if (seq_quiet != 18'd0) begin
-      seq_quiet <= seq_quiet - 18'd1;
+      seq_quiet <= {1'b0, cfg_samples, 3'b000} + {{QUIET_W - `GBF_SKEW_W{1'b0}}, cfg_skew};
+    end else if (|seq_quiet) begin
+      seq_quiet <= seq_quiet - ONE_QUIET;
     end
   end
 
@@ -343,41 +365,41 @@ module gbf_seq (
       seq_table_fault_r <= 1'b0;
       seq_abort_req <= 1'b0;
       seq_dbe_stop <= 1'b0;
-      seq_pass <= 5'd0;
-      seq_event <= 8'd0;
+      seq_pass <= {`GBF_PASS_W{1'b0}};
+      seq_event <= {`GBF_EVENT_W{1'b0}};
       seq_fetch_step <= 3'd0;
       seq_attempt <= 2'd0;
       seq_failed <= 1'b0;
-      seq_next_id <= 8'd0;
-      seq_att_id <= 8'd0;
-      seq_timer <= 32'd0;
+      seq_next_id <= {`GBF_EVT_ID_W{1'b0}};
+      seq_att_id <= {`GBF_EVT_ID_W{1'b0}};
+      seq_timer <= {TIMER_W{1'b0}};
       seq_txr_valid_r <= 1'b0;
-      seq_nxt_group <= 8'd0;
-      seq_nxt_origin <= 6'd0;
-      seq_nxt_az0 <= 6'd0;
-      seq_nxt_el0 <= 6'd0;
-      seq_nxt_width <= 7'd0;
-      seq_nxt_height <= 7'd0;
+      seq_nxt_group <= {`GBF_GROUP_W{1'b0}};
+      seq_nxt_origin <= {`GBF_ORIGIN_W{1'b0}};
+      seq_nxt_az0 <= {`GBF_ANGLE_W{1'b0}};
+      seq_nxt_el0 <= {`GBF_ANGLE_W{1'b0}};
+      seq_nxt_width <= {`GBF_LINE_W{1'b0}};
+      seq_nxt_height <= {`GBF_LINE_W{1'b0}};
       seq_evt_start_r <= 1'b0;
       seq_evt_active_r <= 1'b0;
       seq_evt_abort_r <= 1'b0;
-      seq_evt_id_r <= 8'd0;
-      seq_evt_origin_r <= 6'd0;
-      seq_evt_az0_r <= 6'd0;
-      seq_evt_el0_r <= 6'd0;
-      seq_evt_width_r <= 7'd0;
-      seq_evt_height_r <= 7'd0;
-      seq_evt_brick_r <= 8'd0;
-      seq_evt_pass_r <= 5'd0;
-      seq_evt_index_r <= 8'd0;
+      seq_evt_id_r <= {`GBF_EVT_ID_W{1'b0}};
+      seq_evt_origin_r <= {`GBF_ORIGIN_W{1'b0}};
+      seq_evt_az0_r <= {`GBF_ANGLE_W{1'b0}};
+      seq_evt_el0_r <= {`GBF_ANGLE_W{1'b0}};
+      seq_evt_width_r <= {`GBF_LINE_W{1'b0}};
+      seq_evt_height_r <= {`GBF_LINE_W{1'b0}};
+      seq_evt_brick_r <= {`GBF_GROUP_W{1'b0}};
+      seq_evt_pass_r <= {`GBF_PASS_W{1'b0}};
+      seq_evt_index_r <= {`GBF_EVENT_W{1'b0}};
       seq_vol_start_r <= 1'b0;
-      seq_vol_number_r <= 16'd0;
-      seq_vol_next <= 16'd0;
+      seq_vol_number_r <= {`GBF_VOL_W{1'b0}};
+      seq_vol_next <= {`GBF_VOL_W{1'b0}};
       seq_vol_end_r <= 1'b0;
       seq_vol_aborted_r <= 1'b0;
-      seq_valid_groups <= 256'd0;
-      seq_failed_groups <= 256'd0;
-      seq_vol_count_r <= 16'd0;
+      seq_valid_groups <= {`GBF_MAX_GROUPS{1'b0}};
+      seq_failed_groups <= {`GBF_MAX_GROUPS{1'b0}};
+      seq_vol_count_r <= {`GBF_VOL_W{1'b0}};
       seq_irq_vol_done_r <= 1'b0;
       seq_irq_stopped_r <= 1'b0;
       seq_fsm_rec <= 1'b0;
@@ -426,17 +448,23 @@ module gbf_seq (
         // Keep a failed check until its record has room
         ST_CHECK: begin
           if (seq_chk_done) seq_chk_held <= 1'b1;
-          if ((seq_chk_done || seq_chk_held) && (seq_fsm_room || seq_chk_dbe || seq_chk_detail == 5'd0)) begin
+          if ((seq_chk_done || seq_chk_held) && (seq_fsm_room || seq_chk_dbe || ~|seq_chk_detail)) begin
             seq_chk_held <= 1'b0;
             if (seq_chk_dbe) begin
               seq_table_fault_r <= 1'b1;
               seq_state <= ST_IDLE;
               seq_running_r <= 1'b0;
               seq_irq_stopped_r <= 1'b1;
-            end else if (seq_chk_detail != 5'd0) begin
+            end else if (|seq_chk_detail) begin
               seq_cfg_error_r <= 1'b1;
               seq_fsm_rec <= 1'b1;
-              seq_fsm_rec_data <= {GBF_FT_CONFIG, 12'd0, seq_evt_id_r, 11'd0, seq_chk_detail};
+              seq_fsm_rec_data <= {
+                GBF_FT_CONFIG,
+                {GBF_REC_INDEX_W{1'b0}},
+                seq_evt_id_r,
+                {GBF_REC_DETAIL_W - `GBF_CE_W{1'b0}},
+                seq_chk_detail
+              };
               seq_state <= ST_IDLE;
               seq_running_r <= 1'b0;
               seq_irq_stopped_r <= 1'b1;
@@ -450,12 +478,12 @@ module gbf_seq (
         ST_VSTART: begin
           seq_vol_start_r <= 1'b1;
           seq_vol_number_r <= seq_vol_next;
-          seq_vol_next <= seq_vol_next + 16'd1;
+          seq_vol_next <= seq_vol_next + ONE_VOLUME;
           seq_vol_aborted_r <= 1'b0;
-          seq_valid_groups <= 256'd0;
-          seq_failed_groups <= 256'd0;
-          seq_pass <= 5'd0;
-          seq_event <= 8'd0;
+          seq_valid_groups <= {`GBF_MAX_GROUPS{1'b0}};
+          seq_failed_groups <= {`GBF_MAX_GROUPS{1'b0}};
+          seq_pass <= {`GBF_PASS_W{1'b0}};
+          seq_event <= {`GBF_EVENT_W{1'b0}};
           seq_fetch_step <= 3'd0;
           seq_state <= ST_FETCH;
         end
@@ -466,17 +494,17 @@ module gbf_seq (
           if (seq_abort_req || seq_own_dbe) begin
             seq_state <= ST_VEND;
           end else if (seq_fetch_step == 3'd2) begin
-            seq_nxt_group <= seq_evt_rd_data[7:0];
+            seq_nxt_group <= seq_evt_rd_data[GBF_EVENT_GROUP_LSB+:`GBF_GROUP_W];
             case (cfg_mode)
               GBF_MODE_ZONE: seq_nxt_origin <= seq_entry_origin;
               GBF_MODE_COMPOUND: seq_nxt_origin <= seq_pass_origin;
-              default: seq_nxt_origin <= 6'd0;
+              default: seq_nxt_origin <= {`GBF_ORIGIN_W{1'b0}};
             endcase
           end else if (seq_fetch_step == 3'd4) begin
-            seq_nxt_az0 <= seq_grp_rd_data[5:0];
-            seq_nxt_el0 <= seq_grp_rd_data[11:6];
-            seq_nxt_width <= seq_grp_rd_data[18:12];
-            seq_nxt_height <= seq_grp_rd_data[25:19];
+            seq_nxt_az0 <= seq_grp_rd_data[GBF_GROUP_AZ0_LSB+:`GBF_ANGLE_W];
+            seq_nxt_el0 <= seq_grp_rd_data[GBF_GROUP_EL0_LSB+:`GBF_ANGLE_W];
+            seq_nxt_width <= seq_grp_rd_data[GBF_GROUP_WIDTH_LSB+:`GBF_LINE_W];
+            seq_nxt_height <= seq_grp_rd_data[GBF_GROUP_HEIGHT_LSB+:`GBF_LINE_W];
             seq_attempt <= 2'd0;
             seq_att_id <= seq_next_id;
             seq_state <= ST_REQ;
@@ -487,11 +515,11 @@ module gbf_seq (
         ST_REQ: begin
           if (!seq_txr_valid_r) begin
             if (seq_abort_req) seq_state <= ST_VEND;
-            else if (seq_quiet == 18'd0) seq_txr_valid_r <= 1'b1;
+            else if (~|seq_quiet) seq_txr_valid_r <= 1'b1;
           end else if (txr_ready) begin
             seq_txr_valid_r <= 1'b0;
-            seq_next_id <= seq_next_id + 8'd1;
-            seq_timer <= {8'd0, cfg_trig_timeout};
+            seq_next_id <= seq_next_id + ONE_ID;
+            seq_timer <= {{TIMER_W - `GBF_TRIG_TIMEOUT_W{1'b0}}, cfg_trig_timeout};
             seq_state <= ST_ARMED;
           end
         end
@@ -516,21 +544,27 @@ module gbf_seq (
               seq_timer <= cfg_evt_timeout;
               seq_state <= ST_RUN;
             end
-          end else if (seq_timer <= 32'd1) begin
+          end else if (seq_timer <= ONE_CLOCK) begin
             if (seq_fsm_room) begin
               seq_fsm_rec <= 1'b1;
-              seq_fsm_rec_data <= {GBF_FT_TRIG_LOST, 12'd0, seq_att_id, 8'd0, seq_event};
+              seq_fsm_rec_data <= {
+                GBF_FT_TRIG_LOST,
+                {GBF_REC_INDEX_W{1'b0}},
+                seq_att_id,
+                {GBF_REC_DETAIL_W - `GBF_EVENT_W{1'b0}},
+                seq_event
+              };
               seq_failed <= 1'b1;
               seq_state <= seq_abort_req ? ST_VEND : ST_RESOLVE;
             end
           end else begin
-            seq_timer <= seq_timer - 32'd1;
+            seq_timer <= seq_timer - ONE_CLOCK;
           end
         end
 
         // Run the event until its last window read or a failure
         ST_RUN: begin
-          if (seq_timer != 32'd0) seq_timer <= seq_timer - 32'd1;
+          if (|seq_timer) seq_timer <= seq_timer - ONE_CLOCK;
           if (seq_abort_req) begin
             seq_evt_abort_r <= 1'b1;
             seq_evt_active_r <= 1'b0;
@@ -543,7 +577,12 @@ module gbf_seq (
             if (!lnk_lost && !win_overrun) begin
               seq_fsm_rec <= 1'b1;
               seq_fsm_rec_data <= {
-                GBF_FT_EVT_WDOG, 4'd0, seq_nxt_group, seq_att_id, 8'd0, seq_event
+                GBF_FT_EVT_WDOG,
+                {GBF_REC_INDEX_W - `GBF_GROUP_W{1'b0}},
+                seq_nxt_group,
+                seq_att_id,
+                {GBF_REC_DETAIL_W - `GBF_EVENT_W{1'b0}},
+                seq_event
               };
             end
           end else if (txd_reads_done) begin
@@ -560,14 +599,19 @@ module gbf_seq (
           end else if (seq_failed && seq_attempt == LAST_ATTEMPT && !seq_fsm_room) begin
             seq_state <= ST_RESOLVE;
           end else if (seq_failed && seq_attempt != LAST_ATTEMPT) begin
-            seq_attempt <= seq_attempt + 2'd1;
+            seq_attempt <= seq_attempt + ONE_ATTEMPT;
             seq_att_id  <= seq_next_id;
             seq_state   <= ST_REQ;
           end else begin
             if (seq_failed) begin
               seq_fsm_rec <= 1'b1;
               seq_fsm_rec_data <= {
-                GBF_FT_EVT_FAILED, 4'd0, seq_nxt_group, seq_att_id, 8'd0, seq_event
+                GBF_FT_EVT_FAILED,
+                {GBF_REC_INDEX_W - `GBF_GROUP_W{1'b0}},
+                seq_nxt_group,
+                seq_att_id,
+                {GBF_REC_DETAIL_W - `GBF_EVENT_W{1'b0}},
+                seq_event
               };
               seq_failed_groups[seq_nxt_group] <= 1'b1;
               seq_valid_groups[seq_nxt_group] <= 1'b0;
@@ -576,11 +620,11 @@ module gbf_seq (
             end
             seq_fetch_step <= 3'd0;
             if (!seq_last_event) begin
-              seq_event <= seq_event + 8'd1;
+              seq_event <= seq_event + ONE_ENTRY;
               seq_state <= ST_FETCH;
             end else if (!seq_last_pass) begin
-              seq_event <= 8'd0;
-              seq_pass  <= seq_pass + 5'd1;
+              seq_event <= {`GBF_EVENT_W{1'b0}};
+              seq_pass  <= seq_pass + ONE_PASS;
               seq_state <= ST_FETCH;
             end else begin
               seq_state <= ST_VEND;
@@ -599,7 +643,7 @@ module gbf_seq (
           if (cmp_vol_done) begin
             seq_abort_req <= 1'b0;
             seq_dbe_stop <= 1'b0;
-            seq_vol_count_r <= seq_vol_count_r + 16'd1;
+            seq_vol_count_r <= seq_vol_count_r + ONE_VOLUME;
             seq_irq_vol_done_r <= 1'b1;
             if (seq_stop_req || seq_dbe_stop || reg_tbl_dbe) begin
               seq_table_fault_r <= seq_dbe_stop || reg_tbl_dbe;
@@ -655,12 +699,12 @@ module gbf_seq (
   /* verilator lint_off UNUSEDSIGNAL */
   wire seq_unused = &{
     1'b0,
-    cfg_vol_base[31:8],
-    cfg_planes[7:6],
-    cfg_vol_stride[31:8],
-    tbl_ld_data[31],
-    tbl_ld_data[23],
-    tbl_ld_data[15:14],
+    cfg_vol_base[`GBF_AXI_ADDR_W-1:`GBF_VOL_LOW_W],
+    cfg_planes[GBF_PLANES_EL_LSB-1:GBF_PLANES_AZ_LSB+`GBF_LV_LINE_W],
+    cfg_vol_stride[`GBF_AXI_ADDR_W-1:`GBF_VOL_LOW_W],
+    tbl_ld_data[GBF_GROUP_WORD_HEIGHT_LSB+`GBF_LINE_W],
+    tbl_ld_data[GBF_GROUP_WORD_WIDTH_LSB+`GBF_LINE_W],
+    tbl_ld_data[GBF_GROUP_WORD_WIDTH_LSB-1:GBF_EVENT_ENTRY_W],
     seq_grp_rd_data[GRP_W-1]
   };
   /* verilator lint_on UNUSEDSIGNAL */

@@ -39,11 +39,12 @@ module gbf_seq_rec (
   // the queue has no room, so none is lost. A trigger record waits in its own
   // register, and a trigger that finds it still waiting is only counted.
   localparam integer REC_AW = `GBF_SEQ_REC_COUNT_W - 1;
-  localparam [`GBF_SEQ_REC_COUNT_W-1:0] REC_FULL = 2'd2;
+  localparam [`GBF_SEQ_REC_COUNT_W-1:0] REC_FULL = 2;
+  localparam [`GBF_SEQ_REC_COUNT_W-1:0] REC_EMPTY = 0;
   wire [GBF_REC_W-1:0] seq_fsm_head;
   reg [GBF_REC_W-1:0] seq_trig_pending_data;
   reg seq_last_fsm;
-  wire seq_fsm_ready = seq_rec_count != 2'd0;
+  wire seq_fsm_ready = seq_rec_count != REC_EMPTY;
   reg seq_offer_open;
   reg seq_offer_fsm;
 
@@ -52,10 +53,12 @@ module gbf_seq_rec (
 
   always @(*) begin
     seq_trig_rec = tx_trigger && !seq_trig_ok;
-    seq_trig_rec_data = {GBF_FT_TRIG_UNEXP, 12'd0, seq_evt_id, 16'd0};
+    seq_trig_rec_data = {
+      GBF_FT_TRIG_UNEXP, {GBF_REC_INDEX_W{1'b0}}, seq_evt_id, {GBF_REC_DETAIL_W{1'b0}}
+    };
   end
 
-  assign seq_fsm_room = seq_rec_count + {1'b0, seq_fsm_rec} < REC_FULL;
+  assign seq_fsm_room = seq_rec_count + {{REC_AW{1'b0}}, seq_fsm_rec} < REC_FULL;
 
   // Keep the source of an offer until it is taken, then alternate
   wire seq_out_fsm = seq_offer_open ? seq_offer_fsm :
@@ -116,39 +119,41 @@ module gbf_seq_rec (
   assign seq_rec_data  = seq_out_fsm ? seq_fsm_head : seq_trig_pending_data;
 
   // Report table errors with the failing address
-  reg [7:0] seq_evt_addr_s1;
-  reg [7:0] seq_evt_addr_s2;
-  reg [7:0] seq_grp_addr_s1;
-  reg [7:0] seq_grp_addr_s2;
-  reg [15:0] seq_tbl_sbe_r;
-  reg [15:0] seq_tbl_dbe_r;
-  reg [15:0] seq_tbl_err_addr_r;
+  reg [`GBF_EVENT_W-1:0] seq_evt_addr_s1;
+  reg [`GBF_EVENT_W-1:0] seq_evt_addr_s2;
+  reg [`GBF_GROUP_W-1:0] seq_grp_addr_s1;
+  reg [`GBF_GROUP_W-1:0] seq_grp_addr_s2;
+  reg [`GBF_TBL_ERR_W-1:0] seq_tbl_sbe_r;
+  reg [`GBF_TBL_ERR_W-1:0] seq_tbl_dbe_r;
+  reg [`GBF_TBL_ERR_W-1:0] seq_tbl_err_addr_r;
   wire seq_evt_err = seq_evt_rd_valid && (seq_evt_rd_sbe || seq_evt_rd_dbe);
   wire seq_grp_err = seq_grp_rd_valid && (seq_grp_rd_sbe || seq_grp_rd_dbe);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_evt_addr_s1 <= 8'd0;
-      seq_evt_addr_s2 <= 8'd0;
-      seq_grp_addr_s1 <= 8'd0;
-      seq_grp_addr_s2 <= 8'd0;
-      seq_tbl_sbe_r <= 16'd0;
-      seq_tbl_dbe_r <= 16'd0;
-      seq_tbl_err_addr_r <= 16'd0;
+      seq_evt_addr_s1 <= {`GBF_EVENT_W{1'b0}};
+      seq_evt_addr_s2 <= {`GBF_EVENT_W{1'b0}};
+      seq_grp_addr_s1 <= {`GBF_GROUP_W{1'b0}};
+      seq_grp_addr_s2 <= {`GBF_GROUP_W{1'b0}};
+      seq_tbl_sbe_r <= {`GBF_TBL_ERR_W{1'b0}};
+      seq_tbl_dbe_r <= {`GBF_TBL_ERR_W{1'b0}};
+      seq_tbl_err_addr_r <= {`GBF_TBL_ERR_W{1'b0}};
     end else begin
       seq_evt_addr_s1 <= seq_evt_addr;
       seq_evt_addr_s2 <= seq_evt_addr_s1;
       seq_grp_addr_s1 <= seq_grp_addr;
       seq_grp_addr_s2 <= seq_grp_addr_s1;
-      seq_tbl_sbe_r <= 16'd0;
-      seq_tbl_dbe_r <= 16'd0;
+      seq_tbl_sbe_r <= {`GBF_TBL_ERR_W{1'b0}};
+      seq_tbl_dbe_r <= {`GBF_TBL_ERR_W{1'b0}};
       seq_tbl_sbe_r[GBF_TBL_EVENT] <= seq_evt_rd_valid && seq_evt_rd_sbe;
       seq_tbl_dbe_r[GBF_TBL_EVENT] <= seq_evt_rd_valid && seq_evt_rd_dbe;
       seq_tbl_sbe_r[GBF_TBL_GROUP] <= seq_grp_rd_valid && seq_grp_rd_sbe;
       seq_tbl_dbe_r[GBF_TBL_GROUP] <= seq_grp_rd_valid && seq_grp_rd_dbe;
-      if (seq_evt_err) seq_tbl_err_addr_r <= {8'd0, seq_evt_addr_s2};
-      else if (seq_grp_err) seq_tbl_err_addr_r <= {8'd0, seq_grp_addr_s2};
-      else seq_tbl_err_addr_r <= 16'd0;
+      if (seq_evt_err)
+        seq_tbl_err_addr_r <= {{`GBF_TBL_ERR_W - `GBF_EVENT_W{1'b0}}, seq_evt_addr_s2};
+      else if (seq_grp_err)
+        seq_tbl_err_addr_r <= {{`GBF_TBL_ERR_W - `GBF_GROUP_W{1'b0}}, seq_grp_addr_s2};
+      else seq_tbl_err_addr_r <= {`GBF_TBL_ERR_W{1'b0}};
     end
   end
 
