@@ -653,37 +653,55 @@ module tb_selftest (
     check(bad == 0, $sformatf("%0d write bursts not OKAY", bad));
     check(u_mem.b_reordered > 0, "no write response came out of order");
 
-    // Reads on four IDs, data checked beat by beat
-    fork
-      for (int burst = 0; burst < BURSTS; burst++)
-        send_ar(4'(burst % 4), 32'h1000 + 32'(burst * 256));
-      begin
-        int beats[16];
-        int bursts_done;
-        foreach (beats[index]) beats[index] = 0;
-        m_rready = 1'b1;
-        bursts_done = 0;
-        while (bursts_done < BURSTS) begin
-          @(posedge clk);
-          if (m_rvalid === 1'b1 && m_rready) begin
-            bit [31:0] address;
-            address = order[m_rid][0];
-            if (m_rdata != pattern(address, beats[m_rid]) || m_rresp != 2'b00 ||
-                m_rlast != (beats[m_rid] == 15))
-              bad++;
-            beats[m_rid]++;
-            if (beats[m_rid] == 16) begin
-              beats[m_rid] = 0;
-              void'(order[m_rid].pop_front());
-              bursts_done++;
+    // Reads on four IDs, data checked beat by beat, first whole bursts and then interleaved
+    // beats. A burst of one ID must never be cut by another burst of that ID.
+    for (int interleave = 0; interleave < 2; interleave++) begin
+      bit [31:0] pending[16][$];
+      int switches;
+      pending = order;
+      switches = 0;
+      u_mem.interleave = interleave[0];
+      fork
+        for (int burst = 0; burst < BURSTS; burst++)
+          send_ar(4'(burst % 4), 32'h1000 + 32'(burst * 256));
+        begin
+          int beats[16];
+          int bursts_done;
+          int last_id;
+          foreach (beats[index]) beats[index] = 0;
+          m_rready = 1'b1;
+          bursts_done = 0;
+          last_id = -1;
+          while (bursts_done < BURSTS) begin
+            @(posedge clk);
+            if (m_rvalid === 1'b1 && m_rready) begin
+              bit [31:0] address;
+              if (last_id >= 0 && last_id != int'(m_rid) && beats[last_id] != 0) switches++;
+              last_id = int'(m_rid);
+              address = pending[m_rid][0];
+              if (m_rdata != pattern(address, beats[m_rid]) || m_rresp != 2'b00 ||
+                  m_rlast != (beats[m_rid] == 15))
+                bad++;
+              beats[m_rid]++;
+              if (beats[m_rid] == 16) begin
+                beats[m_rid] = 0;
+                void'(pending[m_rid].pop_front());
+                bursts_done++;
+              end
             end
+            #1;
+            m_rready = $urandom_range(0, 3) != 0;
           end
-          #1;
-          m_rready = $urandom_range(0, 3) != 0;
+          m_rready = 1'b0;
         end
-        m_rready = 1'b0;
-      end
-    join
+      join
+      if (interleave == 0)
+        check(switches == 0, $sformatf("%0d bursts cut by another ID without interleaving", switches));
+      else check(switches > 0, "no read beats of different IDs interleaved");
+      $display("self-test: memory model, reads with interleaving %0d, %0d bursts cut by another ID",
+               interleave, switches);
+    end
+    u_mem.interleave = 1'b0;
     check(bad == 0, $sformatf("%0d read beats differ from what was written", bad));
     check(u_mem.r_reordered > 0, "no read burst came out of order");
     u_mem.b_latency_min = 1;
