@@ -12,11 +12,11 @@ watchdog.
 
 Note that a simulation whose synchronized core reset starts low sees no
 falling edge on it, so a flop with an asynchronous reset keeps its random
-start value until the first clock. The top-level testbench's memory and
-trigger models therefore check that nothing is offered during a core reset
-from its second clock on. The AXI4-Lite host model skips only the first clock
-of the run, because a core reset asserted later reaches the design as a
-falling edge.
+start value until the first clock of the first reset. The memory, trigger and
+AXI4-Lite host models of the top-level testbench therefore skip their reset
+checks in that one clock only. A core reset asserted later reaches the design
+as a falling edge, so every valid and response output must be low from the
+first clock of such a reset on.
 
 Unit tests
 ----------

@@ -431,10 +431,20 @@ module tb_axi_mem #(
   assert property (request_held(arvalid, arready, {arid, araddr, arlen, arsize, arburst, arcache, arprot}))
   else violation("AR request changed before arready");
 
-  // Nothing offered while the core is in reset, from its second clock: a
-  // simulation that starts with the reset low sees no falling edge
+  // Nothing offered while the core is in reset. Skip only the first clock of the
+  // first reset, because the design's flops hold their random start values until
+  // that edge when the synchronized reset starts low and shows no falling edge.
+  bit reset_clocked;
+  initial begin
+    reset_clocked = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n !== 1'b1) reset_clocked <= 1'b1;
+    end
+  end
+
   property quiet_in_reset;
-    @(posedge clk) (rst_n !== 1'b1) ##1 (rst_n !== 1'b1) |-> !(awvalid || wvalid || arvalid);
+    @(posedge clk) (rst_n !== 1'b1) && reset_clocked |-> !(awvalid || wvalid || arvalid);
   endproperty
   assert property (quiet_in_reset)
   else violation("request offered during core reset");

@@ -795,6 +795,16 @@ module tb_selftest (
     m_arvalid = 1'b0;
     tick();
     check(u_mem.violations > count_before, "request during reset not flagged");
+    local_reset();
+
+    // Offer a request in the first clock of a later reset only
+    count_before = u_mem.violations;
+    rst_n = 1'b0;
+    m_arvalid = 1'b1;
+    tick();
+    m_arvalid = 1'b0;
+    tick();
+    check(u_mem.violations > count_before, "request in the first clock of a reset not flagged");
     u_mem.expect_violations = 1'b0;
     $display("self-test: memory protocol checks flagged %0d injected violations", u_mem.violations);
   endtask

@@ -150,8 +150,19 @@ module tb_trigger #(
   assert property (request_held)
   else complain("txr_valid or its fields changed before txr_ready");
 
+  // Skip only the first clock of the first reset, where the design's flops may still
+  // hold their random start values
+  bit reset_clocked;
+  initial begin
+    reset_clocked = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rst_n !== 1'b1) reset_clocked <= 1'b1;
+    end
+  end
+
   property quiet_in_reset;
-    @(posedge clk) (rst_n !== 1'b1) ##1 (rst_n !== 1'b1) |-> !txr_valid;
+    @(posedge clk) (rst_n !== 1'b1) && reset_clocked |-> !txr_valid;
   endproperty
   assert property (quiet_in_reset)
   else complain("txr_valid asserted during core reset");
