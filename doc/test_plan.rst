@@ -18,6 +18,16 @@ checks in that one clock only. A core reset asserted later reaches the design
 as a falling edge, so every valid and response output must be low from the
 first clock of such a reset on.
 
+A planted fault in a copy of the testbench shows that such a miss is caught.
+The copy holds ``m_axi_awvalid`` high at the memory model from the falling
+edge of the mid-run core reset to the first clock edge in it, as an AW valid
+flop would that the reset reaches only through the clock. ``reset_core_1x64``
+(seed 1) then fails with ``AXI4 request offered during core reset`` in that
+clock. The copy was not run against the earlier form of the check, which
+skipped the first clock of every reset. The self-test (``tb_selftest``) also
+offers a read request in the first clock of a later reset and expects the
+memory model to flag it.
+
 Unit tests
 ----------
 
