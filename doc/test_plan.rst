@@ -232,20 +232,25 @@ Top-level tests
        against groups of 8 lines) or straddle the zones of zone mode, and
        the record must still show only the range or the tables bit. Read
        after three other reads (12 clocks or more), ``STATUS`` must show the
-       engine stopped, where a table read of 256 entries would take 268
+       engine stopped, where a table read of 256 entries would take 267
        clocks. No table record,
        stop, corrected table word or table interrupt may follow. Two starts
        that do read the tables (nappe radius out of range, and zones that do
        not fit) show the group sizes and the zones bit checked within
-       ``E + 12`` and ``E + 12 + 256 + 3G + sum(H)`` clocks. Two volumes then
+       ``E + 11`` and ``E + 268 + 3G + sum(H)`` clocks. Two volumes then
        run bit for bit
    * - ``config_zone_time_1x64``
-     - In zone mode, before the first volume, a ``START`` whose zones pass
-       but whose ``STEP`` fails the issue check, one whose groups straddle
-       the zones of the 8x8 zone grid and one whose single event leaves half
-       the line grid uncovered. ``STATUS`` must show the engine running for
-       ``floor(T / 16)`` reads and stopped after ``ceil(T / 4)``, where
-       ``T = E + 12 + 256 + 3G + sum(H)``
+     - In zone mode, before the first volume, seven failing configurations,
+       each started twice: one whose zones pass but whose ``STEP`` fails the
+       issue check, one whose groups straddle the zones of the 8x8 zone grid,
+       one whose single event leaves half the line grid uncovered, and four
+       with several failing rules (issue and zones, zones and range, issue,
+       window and zones, and all four). In the first start a ``STATUS`` read
+       whose address is taken ``T - 2`` clocks after the B response of
+       ``START`` must show the engine running. In the second start a read
+       taken ``T - 1`` clocks after it must show the engine stopped with the
+       config error, where ``T = E + 268 + 3G + sum(H)`` (278 and 273 here).
+       Every record must carry the detail bit of each failing rule
    * - ``lines128_reject_8x8``
      - A 128-line group with a span of 53, which breaks
        ``2 min(SPAN, SAMPLES) >= L``. The first ``START`` must write one

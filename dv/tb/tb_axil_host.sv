@@ -41,6 +41,12 @@ module tb_axil_host #(
   bit writes_open;
   bit reads_open;
 
+  // Clocks of the last B response becoming valid and of the last read address taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  longint b_valid_cycle;
+  longint ar_taken_cycle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic void complain(string message);
     if (!(DESIGN && design_idle)) error(message);
   endfunction
@@ -60,6 +66,8 @@ module tb_axil_host #(
     rready = 1'b0;
     writes_open = 1'b0;
     reads_open = 1'b0;
+    b_valid_cycle = -1;
+    ar_taken_cycle = -1;
   endtask
 
   // Wait some clocks, ending 1 ps after a rising edge where the outputs change
@@ -129,6 +137,7 @@ module tb_axil_host #(
     do begin
       @(posedge clk);
       taken = arready === 1'b1;
+      if (taken) ar_taken_cycle = core_cycle;
       #1;
     end while (!taken);
     arvalid = 1'b0;
@@ -145,6 +154,13 @@ module tb_axil_host #(
     rready = 1'b0;
     reads_open = 1'b0;
     reads++;
+  endtask
+
+  // Read with the address offered so that it can be taken in a given clock
+  task automatic read_at(input bit [11:0] address, input longint cycle, output bit [31:0] data,
+                         output bit [1:0] response);
+    while (core_cycle < cycle - 1) pause(1);
+    read(address, data, response, 1'b1);
   endtask
 
   // Write that must get OKAY
@@ -190,9 +206,13 @@ module tb_axil_host #(
   // Responses only to open requests, and nothing accepted or offered in reset
   initial begin
     bit clocked;
+    bit bvalid_before;
     clocked = 1'b0;
+    bvalid_before = 1'b0;
     forever begin
       @(posedge clk);
+      if (rst_n === 1'b1 && bvalid === 1'b1 && !bvalid_before) b_valid_cycle = core_cycle;
+      bvalid_before = rst_n === 1'b1 && bvalid === 1'b1;
       if (rst_n === 1'b1) begin
         if (bvalid === 1'b1 && !writes_open) complain("AXI4-Lite bvalid with no write open");
         if (rvalid === 1'b1 && !reads_open) complain("AXI4-Lite rvalid with no read open");

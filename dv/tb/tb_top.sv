@@ -14,6 +14,7 @@ module tb_top;
     bit [31:0] address;
     bit [31:0] data;
     bit [31:0] mask;
+    int clocks;
     int line;
   } host_action_t;
 
@@ -614,10 +615,12 @@ module tb_top;
       action.address = (words.size() > 1) ? hex_word(words[1]) : 0;
       action.data = (words.size() > 2) ? hex_word(words[2]) : 0;
       action.mask = (words.size() > 3) ? hex_word(words[3]) : 0;
+      action.clocks = (words.size() > 4) ? int'(hex_word(words[4])) : 0;
       action.line = line_number;
       if (!((action.command == "W" && words.size() == 3) ||
             (action.command == "WE" && words.size() == 3) ||
             (action.command == "R" && words.size() == 4) ||
+            (action.command == "READ_AT" && words.size() == 5) ||
             (action.command == "WAIT_VOLUME" && words.size() == 2) ||
             (action.command == "WAIT_STOPPED" && words.size() == 1) ||
             (action.command == "INJECT_TBL" && words.size() == 3) ||
@@ -1005,6 +1008,29 @@ module tb_top;
           else if ((data & action.mask) != (action.data & action.mask))
             error($sformatf("host.txt line %0d: read %03h returned %08h, expected %08h under mask %08h",
                             action.line, action.address, data, action.data, action.mask));
+        end
+        "READ_AT": begin
+          bit [1:0] response;
+          longint wanted;
+          wanted = u_host.b_valid_cycle + longint'(action.clocks);
+          if (u_host.b_valid_cycle < 0 || core_cycle >= wanted)
+            error($sformatf("host.txt line %0d: clock %0d after the B response is already past",
+                            action.line, action.clocks));
+          u_host.read_at(action.address[11:0], wanted, data, response);
+          if (u_host.ar_taken_cycle != wanted)
+            error($sformatf("host.txt line %0d: read %03h taken %0d clocks after the B response, not %0d",
+                            action.line, action.address, u_host.ar_taken_cycle - u_host.b_valid_cycle,
+                            action.clocks));
+          else if (response != 2'b00)
+            error($sformatf("host.txt line %0d: read %03h got response %0d", action.line,
+                            action.address, response));
+          else if ((data & action.mask) != (action.data & action.mask))
+            error($sformatf("host.txt line %0d: read %03h taken %0d clocks after the B response returned %08h, expected %08h under mask %08h",
+                            action.line, action.address, action.clocks, data, action.data,
+                            action.mask));
+          else
+            $display("[%0d] host: %03h read %0d clocks after the B response, %08h as expected",
+                     core_cycle, action.address, action.clocks, data);
         end
         "WAIT_VOLUME", "WAIT_STOPPED": host_wait(action);
         "WAIT_STREAM": wait_stream(int'(action.address));

@@ -428,7 +428,8 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             raise ValueError("rejects_first cannot be combined with table_dbe")
         early = []
         for change in spec.get("rejects", []):
-            reject_actions(setup, actions, early, change, fill=False, volumes_done=0)
+            reject_actions(setup, actions, early, change, fill=False, volumes_done=0,
+                           exact=spec.get("exact_check_time", False))
             actions.read(regs["FAULT_STATUS"], len(early), 0xFFFF003F)
             actions.read(regs["TBL_SBE_COUNT"], 0)
             actions.read(regs["IRQ_STATUS"], 0, 1 << 4)
@@ -486,7 +487,7 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     # Start configurations that the checks reject
     if not spec.get("rejects_first"):
         for change in spec.get("rejects", []):
-            reject_actions(setup, actions, records, change)
+            reject_actions(setup, actions, records, change, exact=spec.get("exact_check_time", False))
 
     # Drain the fault queue
     queued = min(len(records), 32)
@@ -522,12 +523,13 @@ def reject_overrides(setup, change):
     return overrides
 
 
-def reject_actions(setup, actions, records, change, fill=True, volumes_done=None):
+def reject_actions(setup, actions, records, change, fill=True, volumes_done=None, exact=False):
     """Write one configuration, START it, expect the config record of the model and restore the setup.
 
     Without fill, the event table keeps only the entries that the case loads. The checks must then
     read no entry past them, which holds only when they read no table. volumes_done, when given, is
-    the volume count that STATUS must still show.
+    the volume count that STATUS must still show. With exact, the configuration is started twice,
+    and STATUS is read in the last clock of the check time T and in clock T.
     """
     regs = host.REG
     overrides = reject_overrides(setup, change)
@@ -559,24 +561,38 @@ def reject_actions(setup, actions, records, change, fill=True, volumes_done=None
     if table is not None:
         actions.write(regs["TBL_SEL"], table)
         actions.read(regs["TBL_VALID"], tables_valid, 0xFF)
-    actions.write(regs["CTRL"], host.CTRL_START)
-
-    # Read STATUS while long checks run and as soon as the checks must have ended. A read takes four
-    # clocks at least, three to its data and one to the next address, so these reads cover the check
-    # time. With running, the engine must show running for T / 16 reads, of 16 clocks at most each.
-    reads = -(-clocks // 4)
-    held = clocks // 16 if change.get("running") else int(clocks >= 64)
-    for _ in range(held):
-        actions.read(regs["STATUS"], 1, 0x1)
-    actions.delay(reads - held)
     if volumes_done is None:
-        actions.read(regs["STATUS"], 1 << 2, 0x1F)
+        ended, ended_mask = 1 << 2, 0x1F
     else:
-        actions.read(regs["STATUS"], (volumes_done << 16) | (1 << 2), 0xFFFF001F)
-    records.append(volume.record(fixed.FT_CONFIG, None, 0, None, None, detail))
+        ended, ended_mask = (volumes_done << 16) | (1 << 2), 0xFFFF001F
 
-    # Give the record its 64 clocks to reach the queue
-    actions.delay(16)
+    # Start once and read STATUS in clock T - 1, where only running is fixed, then start again and
+    # read it in clock T, where running is clear and the config error set. A read samples STATUS in
+    # the clock after its address is taken.
+    if exact:
+        for sampled, value, mask in ((clocks - 1, 1, 0x1), (clocks, 1 << 2, 0x5)):
+            actions.write(regs["CTRL"], host.CTRL_START)
+            actions.read_at(regs["STATUS"], value, mask, sampled - 1)
+            actions.read(regs["STATUS"], ended, ended_mask)
+            records.append(volume.record(fixed.FT_CONFIG, None, 0, None, None, detail))
+            actions.delay(16)
+
+    else:
+        # Read STATUS while long checks run and as soon as the checks must have ended. A read takes
+        # four clocks at least, three to its data and one to the next address, so these reads cover
+        # the check time. With running, the engine must show running for T / 16 reads, of 16 clocks
+        # at most each.
+        actions.write(regs["CTRL"], host.CTRL_START)
+        reads = -(-clocks // 4)
+        held = clocks // 16 if change.get("running") else int(clocks >= 64)
+        for _ in range(held):
+            actions.read(regs["STATUS"], 1, 0x1)
+        actions.delay(reads - held)
+        actions.read(regs["STATUS"], ended, ended_mask)
+        records.append(volume.record(fixed.FT_CONFIG, None, 0, None, None, detail))
+
+        # Give the record its 64 clocks to reach the queue
+        actions.delay(16)
 
     # Restore the working values
     shadow = dict(host.shadow_values(setup))

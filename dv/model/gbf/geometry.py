@@ -388,15 +388,16 @@ def check_config(setup, tables_valid=0xFF, overrides=None):
 
 
 def check_clocks(setup, fields, tables_valid=0xFF):
-    """Clocks from START to the end of the checks ("Operation").
+    """Check time T of a START ("Operation", "Check time").
 
-    E + 12 for E events when the tables are read, with the zone pass in zone
-    mode, and 12 at most when they are not.
+    Counted from the clock in which the B response of the START write is
+    valid: 9 when the tables are not read, E + 11 when they are, and
+    E + 268 + 3G + sum(H) in zone mode for the G distinct groups of the first
+    E entries, each height H counted once.
     """
     if not tables_read(setup, fields, tables_valid):
-        return 12
-    clocks = fields["events"] + 12
-    if fields["mode"] == MODES["zone"]:
-        groups = set(used_groups(setup, fields["events"]))
-        clocks += 256 + 3 * len(groups) + sum(setup.groups[group][3] for group in groups)
-    return clocks
+        return 9
+    if fields["mode"] != MODES["zone"]:
+        return fields["events"] + 11
+    groups = set(used_groups(setup, fields["events"]))
+    return fields["events"] + 268 + 3 * len(groups) + sum(setup.groups[group][3] for group in groups)

@@ -107,6 +107,10 @@ class HostList:
     def read(self, offset, value, mask=0xFFFFFFFF):
         self.lines.append(f"R {offset:03x} {value & mask:08x} {mask:08x}")
 
+    def read_at(self, offset, value, mask, clocks):
+        """Read with the address taken exactly clocks after the B response of the last write is valid."""
+        self.lines.append(f"READ_AT {offset:03x} {value & mask:08x} {mask:08x} {clocks:x}")
+
     def delay(self, count):
         for _ in range(count):
             self.read(REG["STATUS"], 0, 0)

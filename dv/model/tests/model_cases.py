@@ -19,6 +19,7 @@ HOST_PATTERNS = [
     re.compile(r"^W [0-9a-f]{3} [0-9a-f]{8}$"),
     re.compile(r"^WE [0-9a-f]{3} [0-9a-f]{8}$"),
     re.compile(r"^R [0-9a-f]{3} [0-9a-f]{8} [0-9a-f]{8}$"),
+    re.compile(r"^READ_AT [0-9a-f]{3} [0-9a-f]{8} [0-9a-f]{8} [0-9a-f]+$"),
     re.compile(r"^WAIT_VOLUME [0-9a-f]+$"),
     re.compile(r"^WAIT_STOPPED$"),
     re.compile(r"^WAIT_STREAM [0-9a-f]+$"),

@@ -423,20 +423,20 @@ def check_config_rules():
         check(detail == bit, f"{outside} gives detail {detail:#x}, not {bit:#x}")
     check(geometry.check_config(setup, tables_valid=0x7F) == fixed.CE_TABLES, "a table without its valid flag")
 
-    # Check no group size or zone without a table read, and take 12 clocks for it
+    # Check no group size or zone without a table read, and take 9 clocks for it
     zoned = {"MODE": 0x121}
     unread = [
-        ({"LINES": 4}, 0xFF, fixed.CE_RANGE, 14),
-        ({"LINES": 4}, 0xBF, fixed.CE_TABLES, 12),
-        ({"LINES": 4}, 0x7F, fixed.CE_TABLES, 12),
-        ({"LINES": 4}, 0xFE, fixed.CE_TABLES | fixed.CE_RANGE, 14),
-        ({"LINES": 4, "ENV_SHIFT": 11, "EVENTS": 256}, 0xFF, fixed.CE_RANGE, 12),
-        ({"LINES": 16, "SPAN": 7, "EVENTS": 256}, 0xFF, fixed.CE_RANGE, 12),
-        ({"LINES": 4, "NAPPE_R0": r0_limit + 1}, 0xFF, fixed.CE_RANGE, 14),
+        ({"LINES": 4}, 0xFF, fixed.CE_RANGE, 13),
+        ({"LINES": 4}, 0xBF, fixed.CE_TABLES, 9),
+        ({"LINES": 4}, 0x7F, fixed.CE_TABLES, 9),
+        ({"LINES": 4}, 0xFE, fixed.CE_TABLES | fixed.CE_RANGE, 13),
+        ({"LINES": 4, "ENV_SHIFT": 11, "EVENTS": 256}, 0xFF, fixed.CE_RANGE, 9),
+        ({"LINES": 16, "SPAN": 7, "EVENTS": 256}, 0xFF, fixed.CE_RANGE, 9),
+        ({"LINES": 4, "NAPPE_R0": r0_limit + 1}, 0xFF, fixed.CE_RANGE, 13),
         (zoned, 0xFF, fixed.CE_ZONES, 278),
-        (dict(zoned, VOL_RING=1), 0xFF, fixed.CE_RANGE, 12),
-        (dict(zoned, GRID=16), 0xFF, fixed.CE_RANGE, 12),
-        (zoned, 0x7F, fixed.CE_TABLES, 12),
+        (dict(zoned, VOL_RING=1), 0xFF, fixed.CE_RANGE, 9),
+        (dict(zoned, GRID=16), 0xFF, fixed.CE_RANGE, 9),
+        (zoned, 0x7F, fixed.CE_TABLES, 9),
         (dict(zoned, NAPPE_R0=r0_limit + 1), 0xFF, fixed.CE_ZONES | fixed.CE_RANGE, 278),
     ]
     print(f"{NAME}: configuration checks, {len(unread)} starts with and without a table read", flush=True)
