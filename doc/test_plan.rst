@@ -12,11 +12,21 @@ watchdog.
 
 Note that a simulation whose synchronized core reset starts low sees no
 falling edge on it, so a flop with an asynchronous reset keeps its random
-start value until the first clock. The top-level testbench's memory and
-trigger models therefore check that nothing is offered during a core reset
-from its second clock on. The AXI4-Lite host model skips only the first clock
-of the run, because a core reset asserted later reaches the design as a
-falling edge.
+start value until the first clock of the first reset. The memory, trigger and
+AXI4-Lite host models of the top-level testbench therefore skip their reset
+checks in that one clock only. A core reset asserted later reaches the design
+as a falling edge, so every valid and response output must be low from the
+first clock of such a reset on.
+
+A planted fault in a copy of the testbench shows that such a miss is caught.
+The copy holds ``m_axi_awvalid`` high at the memory model from the falling
+edge of the mid-run core reset to the first clock edge in it, as an AW valid
+flop would that the reset reaches only through the clock. ``reset_core_1x64``
+(seed 1) then fails with ``AXI4 request offered during core reset`` in that
+clock. The copy was not run against the earlier form of the check, which
+skipped the first clock of every reset. The self-test (``tb_selftest``) also
+offers a read request in the first clock of a later reset and expects the
+memory model to flag it.
 
 Unit tests
 ----------
@@ -265,20 +275,25 @@ Top-level tests
        against groups of 8 lines) or straddle the zones of zone mode, and
        the record must still show only the range or the tables bit. Read
        after three other reads (12 clocks or more), ``STATUS`` must show the
-       engine stopped, where a table read of 256 entries would take 268
+       engine stopped, where a table read of 256 entries would take 267
        clocks. No table record,
        stop, corrected table word or table interrupt may follow. Two starts
        that do read the tables (nappe radius out of range, and zones that do
        not fit) show the group sizes and the zones bit checked within
-       ``E + 12`` and ``E + 12 + 256 + 3G + sum(H)`` clocks. Two volumes then
+       ``E + 11`` and ``E + 268 + 3G + sum(H)`` clocks. Two volumes then
        run bit for bit
    * - ``config_zone_time_1x64``
-     - In zone mode, before the first volume, a ``START`` whose zones pass
-       but whose ``STEP`` fails the issue check, one whose groups straddle
-       the zones of the 8x8 zone grid and one whose single event leaves half
-       the line grid uncovered. ``STATUS`` must show the engine running for
-       ``floor(T / 16)`` reads and stopped after ``ceil(T / 4)``, where
-       ``T = E + 12 + 256 + 3G + sum(H)``
+     - In zone mode, before the first volume, seven failing configurations,
+       each started twice: one whose zones pass but whose ``STEP`` fails the
+       issue check, one whose groups straddle the zones of the 8x8 zone grid,
+       one whose single event leaves half the line grid uncovered, and four
+       with several failing rules (issue and zones, zones and range, issue,
+       window and zones, and all four). In the first start a ``STATUS`` read
+       whose address is taken ``T - 2`` clocks after the B response of
+       ``START`` must show the engine running. In the second start a read
+       taken ``T - 1`` clocks after it must show the engine stopped with the
+       config error, where ``T = E + 268 + 3G + sum(H)`` (278 and 273 here).
+       Every record must carry the detail bit of each failing rule
    * - ``lines128_reject_8x8``
      - A 128-line group with a span of 53, which breaks
        ``2 min(SPAN, SAMPLES) >= L``. The first ``START`` must write one
