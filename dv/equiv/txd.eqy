@@ -17,11 +17,7 @@ opt_clean
 
 [collect *]
 
-[strategy sat]
-use sat
-depth 5
-
-[strategy sby]
+[strategy pdr]
 use sby
-depth 10
-engine smtbmc bitwuzla
+engine abc pdr
+timeout 600
