@@ -109,14 +109,13 @@ also waits at its start for the read of its first chunk, unless the issue
 stage read it during the pass before.
 
 The issue stage presents the reads of up to 16 chunks at the start of a
-pass. Because they share one ID, the memory returns them in chunk order, so
-the second chunk is complete before the merge has taken the 64 voxels of the
-first.
+pass. Because they share one ID, the memory returns them in chunk order, and
+the read of a chunk is never held up by the beats of a later chunk.
 
 You measure the rate with ``make test TESTS=cmp_rate``, which prints it per
 pass for one event of 64 lines and 64 nappes with every AXI ready high. The
-table gives the range over seeds 1 to 16 (``SEED=1`` to ``SEED=16``), which
-all pass.
+table gives the range over seeds 1 to 16 (``SEED=1`` to ``SEED=16``). All 16
+seeds pass.
 
 .. list-table:: Voxel rate from ``cmp_rate``
    :header-rows: 1
@@ -131,7 +130,7 @@ all pass.
      - 0 to 2 clocks
      - 1.0000
    * - middle, second one (``C = 4``)
-     - 0 to 1 clocks
+     - 0 or 1 clock
      - 1.0000
    * - last
      - 0 to 2 clocks
