@@ -417,13 +417,13 @@ The models check these properties:
      - Rules fired
      - Check time
    * - cmp_msg
-     - 256,542
-     - 940,048
-     - 4 to 8 s
+     - 184,022
+     - 657,393
+     - 11 s
    * - cmp_pipe
      - 90,472
      - 745,592
-     - 29 to 57 s
+     - 70 s
 
 The times are from runs on a shared 8-core machine, and generating and
 compiling adds about 10 seconds per model. Both models were also run once by
@@ -447,6 +447,10 @@ hand at larger sizes, with no error:
    * - cmp_pipe, three record chunks per brick, four-voxel FIFO
      - 420,213
      - 214 s
+
+The cmp_msg runs at larger sizes were made with the read ID chosen freely
+from two values, before every read was given one ID, and they were not
+repeated with one read ID.
 
 The models leave out the following:
 
