@@ -109,14 +109,13 @@ also waits at its start for the read of its first chunk, unless the issue
 stage read it during the pass before.
 
 The issue stage presents the reads of up to 16 chunks at the start of a
-pass. Because they share one ID, the memory returns them in chunk order, so
-the second chunk is complete before the merge has taken the 64 voxels of the
-first.
+pass. Because they share one ID, the memory returns them in chunk order, and
+the read of a chunk is never held up by the beats of a later chunk.
 
 You measure the rate with ``make test TESTS=cmp_rate``, which prints it per
 pass for one event of 64 lines and 64 nappes with every AXI ready high. The
-table gives the range over seeds 1 to 16 (``SEED=1`` to ``SEED=16``), which
-all pass.
+table gives the range over seeds 1 to 16 (``SEED=1`` to ``SEED=16``). All 16
+seeds pass.
 
 .. list-table:: Voxel rate from ``cmp_rate``
    :header-rows: 1
@@ -131,7 +130,7 @@ all pass.
      - 0 to 2 clocks
      - 1.0000
    * - middle, second one (``C = 4``)
-     - 0 to 1 clocks
+     - 0 or 1 clock
      - 1.0000
    * - last
      - 0 to 2 clocks
@@ -418,13 +417,13 @@ The models check these properties:
      - Rules fired
      - Check time
    * - cmp_msg
-     - 256,542
-     - 940,048
-     - 4 to 8 s
+     - 184,022
+     - 657,393
+     - 11 s
    * - cmp_pipe
      - 90,472
      - 745,592
-     - 29 to 57 s
+     - 70 s
 
 The times are from runs on a shared 8-core machine, and generating and
 compiling adds about 10 seconds per model. Both models were also run once by
@@ -448,6 +447,10 @@ hand at larger sizes, with no error:
    * - cmp_pipe, three record chunks per brick, four-voxel FIFO
      - 420,213
      - 214 s
+
+The cmp_msg runs at larger sizes were made with the read ID chosen freely
+from two values, before every read was given one ID, and they were not
+repeated with one read ID.
 
 The models leave out the following:
 
