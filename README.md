@@ -62,7 +62,10 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
 - The memory writer: brick placement, full 256-byte bursts, the in-flight
   write table, the volume header, SIRI, zone and compound volumes with the
   average excluding the brightest, maximum and minimum operators at one voxel
-  per clock in every pass, event and volume ends that follow the sequencer
+  per clock in every pass, compounding reads that all carry one ARID, so the
+  memory returns them in chunk order, with up to 16 outstanding and an
+  in-order queue of the table entry each one fills, event and volume ends
+  that follow the sequencer
   (no timeout), the abort and drain on SLVERR or DECERR, and a voxels-lost
   record when a later event's voxel ends a compounding event.
 - Channel health: per-channel sum, energy of the upper 8 bits, saturation
@@ -84,7 +87,8 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
   loops, the transmit request, trigger and event watchdogs, two retries with
   new event IDs, invalid line groups, configuration checks of every field and
   of the issue and window budgets (the tables are read only when every field
-  is valid), and the stop on a table double-bit error.
+  is valid) that report every failing rule and take a time that depends on
+  the configuration alone, and the stop on a table double-bit error.
 - The register file: AXI4-Lite with backpressure, shadow registers with a
   commit bit, table loading with a CRC check, SECDED on every table with
   write-back at the next read of a corrected word, a 32-entry fault queue,
@@ -155,21 +159,27 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 The 64-channel build is `+define+GBF_ARRAY_ROWS=1 +define+GBF_ARRAY_COLS=64`,
 and the window depth is set with `GBF_WIN_DEPTH`. In `make test` the top-level
 tests run the 1x64 and 8x8 builds (one port) for most cases, 8x16 (two ports)
-for the health tests that need them, 16x16 (4 ports) in `siri_16x16`,
-`zone_16x16` and `compound_16x16`, window depths 256 and 1024 on 8x8, and 16,
-64 and 128 lines per group on 8x8. The shipped 32x32 build (16 ports) runs
-`siri_32x32` in `make test`, so every CI run builds and simulates it, and
-`compound_32x32`, `zone_32x32` and `lines64_32x32` in `make test-full`
-(dv/tests_full.list). The 16x16, 32x32 and window-depth builds repeat cases
-of the 1x64 and 8x8 builds at other sizes, so they are built without coverage
-(`nocoverage` in their rows), which nearly halves both their build and
-their run time. The runner compiles the code of every testbench that runs each clock
+for the health tests that need them, and 16, 64 and 128 lines per group on
+8x8. Every 1x64 top-level test shares one build, which also holds the RAM
+error taps of the window and table double-bit-error tests, and a test turns
+the taps on with `+ram_inject`. The shipped 32x32 build (16 ports) runs
+`siri_32x32` in `make test`, so every CI run builds and simulates it. `make
+test-full` (dv/tests_full.list) runs `compound_32x32`, `zone_32x32` and
+`lines64_32x32`, and the size sweep at 16x16 (`siri_16x16`, `zone_16x16`,
+`compound_16x16`) and at window depths 256 and 1024 (`siri_8x8_d256`,
+`siri_8x8_d1024`), whose cases repeat cases of the 1x64 and 8x8 builds at
+other sizes (doc/test_plan.rst). The 32x32 build is made without coverage
+(`nocoverage` in its row), which nearly halves both its build and its run
+time. The runner compiles the code of every testbench that runs each clock
 at `-O1` and the rest at `-O0` (`CXX_OPT` sets both), and the 32x32
 testbench wholly at `-O0`. Verilator is told not to group its C++ files
 (`--output-groups 0`), because `-O1` or `-Os` on a few large grouped files
 takes several times longer than on the files one by one. After a build only
 the simulator is kept. Every testbench build may take up to `BUILD_TIMEOUT`
 seconds (3600 unless set) or the test's own timeout, whichever is longer.
+At the end `make test` prints the CPU time of each build, with the tests
+that share it, and of each run, and `make mutants` prints the CPU time of
+each mutant.
 
 ## Measured results
 
@@ -196,6 +206,7 @@ from synthesis alone, without placement.
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all (table below) | `make synth` |
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 964.5 ps (inside gbf_wgt), worst path between two units 1052.3 ps (gbf_reg to gbf_txd), 518,061 cells and 333 macros, on the RTL of commit `a0ad726`, not run again on this release's RTL | `make synth-top` |
+| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other eleven units were not run (known issues) | `make pnr PNR_UNITS=reg` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of commit `a0ad726`, not of this release's RTL | `make gate GATE_CHECKS=reset` |
@@ -231,16 +242,14 @@ cells and area including the macros and the buffers of the repair step):
 | Three 1024-channel top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` run with `make test-full`, because each runs for 4 to 10 minutes and CI would pass its time budget. They were last run, and passed bit for bit, on commit `30b229f`, and were not run on the RTL of this revision. |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
-| Zone check time | In zone mode, a `START` whose groups fail the zones check (a group that straddles a zone, or a grid that the groups do not cover) clears `STATUS.running` about 14 clocks after `START`, where the specification gives `E + 12 + 256 + 3G + sum(H)` clocks (278 and 273 in `config_zone_time_1x64`). The record and its detail bits are right, and a `START` whose zones pass takes the full time. `config_zone_time_1x64` is listed in dv/known_issues.list. |
-| `cmp_rate` fails on some seeds | At the start of a middle pass the issue stage presents the reads of up to 16 record chunks. The memory model interleaves the R beats of different IDs at random, so the second chunk's read can end more than 64 clocks after the first, and the merge then waits with a voxel offered. Seeds 1, 5, 7, 11, 12, 14 and 16 of 1 to 16 lose 11 to 52 clocks in a middle pass, with the same log with and without coverage. Fewer reads at the start of a pass, or one ARID so that AXI returns the beats in order, could avoid the stall, but neither was tried. The test is listed in dv/known_issues.list, so `make test` reports it without failing. A limit of two record chunks read ahead of the merge was tried: it kept every middle pass of seeds 1 to 16 at one voxel per clock, but it left at most three reads outstanding, so `axi_reads_1x64` (R responses up to 2000 clocks late) overran the window, and it was withdrawn. |
 | CI time (misses its target) | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. This is the second attempt at it. The runner now compiles the per-clock C++ at `-O1` from Verilator's files one by one (`--output-groups 0`), drops the objects after a build, and builds the 16x16, 32x32 and window-depth testbenches without coverage. A top-level testbench now takes 240 to 420 s of CPU time to build instead of 935 to 2,433 s, but the unit testbenches build slower from single files (`das_hann_32x32` took 532 s instead of 368 s), and the runs did not get faster. `.ci/run` on commit `f747724`, on 8 cores shared with a layout on four cores and a gate-level build, gave 15,022 s of CPU time for `make test` (builds 8,012 s, runs 7,010 s, 3,064 s of wall time) and 124 s for `make lint`. On the release's RTL, `make mutants` took 3,775 s of CPU time (1,151 s of wall time), `make elab` 89 s and `make formal` 382 s (289 s of wall time). That is about 323 minutes of CPU time and 78 minutes of wall time, so both figures miss the target. The best figure of the first attempt was about 400 minutes of CPU time. |
-| Literals and hand-written structures left | The geometry pipeline of gbf_txd_gen keeps about 100 literal widths of its fixed-point intermediates. Some named widths still take their value from a literal of a format or a rule: `GBF_Q4_FRAC_W`, `WORD_VOXELS` in gbf_scv_plane, `ROOM_LINE_SHIFT` and `ROOM_MARGIN` (the 4 L + 64 rule) in gbf_txd, and the product and coefficient widths of gbf_rxd and gbf_rxd_ap. The sequencer's record queue compares its level with `2'd2`, gbf_cmp declares its record wires as `[43:0]`, and the checker gbf_txd_chk declares the queue counts as `[5:0]`. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). |
-| Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. After its own B error, gbf_cmp_axi can still present the AW that it issued in the clock of the error, and `cmp_axi_cpd_error` allows it. The memory and trigger models skip their reset checks in the first clock of every core reset, not only of the first reset, so a response flop that missed a reset in mid-run would go unseen for one clock. `make equiv` tries eqy's `sat` strategy before `sby`. In another set-up, the `sat` strategy with the reset tied off passed a planted change in gbf_cmp_cpd_write, so a partition that `sat` proves is not proven again with `sby`, though the planted faults of `make equiv` were found. |
+| Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. Six files of the memory writer are not swept yet: gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr (record wires of `[43:0]` and similar), and a sweep of gbf_cmp_axi rewrites the old text of mutants m02, m07 and m11, so the table needs their rows rewritten to the same faults. Literals left by choice in the swept files: the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
+| Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk and gbf_reg_chk skip their reset checks in the first clock of every reset, as the memory and trigger models did before. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| No unit is laid out (`make pnr` misses its target) | `make pnr` exists, but no unit has finished it, so the layout, hold after the clock tree and the routed timing at both corners are not shown. gbf_reg (26,524 cells after synthesis, the smallest unit) had two attempts, each on four cores of a machine shared with other builds. The first ran for 139 minutes and was stopped in detailed routing with 355 violations after the third router pass, the best figure, with a global-route estimate of 1267.9 ps of setup slack and 27.5 ps of hold slack. The second reached its limit of 10,000 s in the second router pass, with 7703 violations after the first and a global-route estimate of 1192.2 ps and 30.5 ps (syn/README.rst). The other eleven units were not run, because one layout at a time fits the machine and each is larger than gbf_reg. The check script of `make pnr` has not yet read the reports of a finished layout. |
+| Eleven units are not laid out (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge (syn/README.rst). The other eleven units were not run, because one layout at a time fits the machine and a layout and the two-core measurement of CI could not both run in the time that was left. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` (83,220 cells) and `gbf_txd` (63,846) may need a reduced build to fit 24 GB. |
 | Gate-level checks on an older netlist | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. `siri_1x64` passes on that module (both volumes bit for bit, 297 s of CPU time after a 3499 s build) and the Icarus reset test passes all 5472 checks, but both ran on the netlist of commit `a0ad726`, before this release's RTL changes, and neither was run through `make gate` itself on this release (syn/README.rst). |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. |
