@@ -367,5 +367,7 @@ names the test that covers it. A row whose test is not written yet says so.
        other. Every rule is still evaluated, so the detail keeps the bit of
        each failing rule. The interface specification gives the exact clock
        ``T`` of every outcome.
-     - ``seq_config`` (stop time within its bound), ``config_zone_time_1x64``
-       (top level)
+     - ``config_zone_time_1x64`` (top level, ``STATUS`` read in clocks
+       ``T - 1`` and ``T`` of every rejected ``START``, and the detail bits of
+       two, three and four failing rules), ``seq_config`` (stop time within
+       its bound)
