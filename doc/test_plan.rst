@@ -892,6 +892,51 @@ Results
        gbf_cmp_cpd_write (``d94e244`` to ``8335073``)
      - All 372 partitions proved by ``pdr``, none from reset. The proof took
        2106 s of wall time with one eqy job on a shared machine
+   * - ``txd_gen``
+     - named widths of the transmit delay geometry (``4ef24d6`` to ``f290749``)
+     - Proved with the earlier method (2041 partitions, 1x64 build), every partition by eqy and none
+       from reset. Not yet run with the current method
+   * - ``txd``
+     - room rule of the issue gate from the event limits (``f290749`` to ``3c41cb5``)
+     - Proved with the earlier method (345 partitions, 1x64 build, gbf_txd_tbl and gbf_txd_gen as black boxes), every partition by eqy and none
+       from reset. Not yet run with the current method
+   * - ``scv_map``
+     - named widths of the live view coordinate transform (``a72e078`` to ``f2e15b0``)
+     - Proved with the earlier method (1615 partitions, 1x64 build), every partition by eqy and none
+       from reset. Not yet run with the current method
+   * - ``scv_plane``
+     - voxels of a plane buffer word from the word width (``f2e15b0`` to ``826b35f``)
+     - Proved with the earlier method (218 partitions, 1x64 build, gbf_ram_1r1w as a black box), every partition by eqy and none
+       from reset. Not yet run with the current method
+   * - ``rxd``
+     - named coefficient, product and aperture widths of gbf_rxd and gbf_rxd_ap (``826b35f`` to ``a6a76c6``)
+     - Proved with the earlier method (5976 partitions, 8x8 build, gbf_rxd_ref as a black box, 2489 s), every partition by eqy and none
+       from reset. Not yet run with the current method
+   * - ``txd_margin``
+     - room margin of gbf_txd sliced to its width (``54fbde1`` to ``d11b235``)
+     - Proved with the earlier method (345 partitions, 1x64 build), every partition by eqy and none
+       from reset. Not yet run with the current method
+   * - ``cpdwrite``
+     - named widths of the compounding writer (``0844636`` to ``c4e7e56``)
+     - Proved with the earlier method (73 partitions, 19 s), every partition by eqy and none
+       from reset. Not yet run with the current method
+   * - ``cpdengine``
+     - named widths, phases and chunk byte fields of the compounding engine (``ff96002`` to ``2ea0088``)
+     - Proved with the earlier method (402 partitions, 314 s), every partition by eqy and none
+       from reset. Not yet run with the current method
+   * - ``seq``
+     - widths, fields and limits of gbf_seq, gbf_seq_cfg and gbf_seq_rec
+       from the include files (``59317c2`` to ``5c605a8``)
+     - Not proved. With the earlier method eqy proved 1093 of 5214
+       partitions and was stopped after 15 minutes in the multiply partition
+       ``u_cfg.seq_radius_step.0``. The sweep was tested instead by the
+       sequencer's unit tests and the top-level tests of make test
+
+The earlier method tried eqy's ``sat`` strategy before sby k-induction, so
+every partition of the proofs above that ``sat`` proved rests on ``sat``
+alone, and that strategy passed the planted change ``lnk_slot_erase``. Their
+.eqy files now name the ``pdr`` strategy only, so the next ``make equiv``
+proves them with the current method.
 
 The match rules of cpd.eqy map a gold ``cpd_*`` name that the gate's top does
 not have to the same name under ``u_issue`` or ``u_write``, and the macros of
