@@ -215,7 +215,7 @@ from synthesis alone, without placement.
 | Cover points of the test plan hit | all 57 | all 57, on the same run | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on the release's RTL (commit `33c8015`) | `make mutants` |
 | Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
-| Link verified-slot queue moved onto gbf_fifo, compounding engine split into three modules | equivalent | both proved equivalent, every eqy partition proved (2 of the link unit's 2497 from reset, unbounded) | `make equiv` |
+| Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay and compounding engine units) | equivalent | cpd proved with the current method (every partition by sby and PDR, planted changes caught). lnk and the eight sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and once passed a planted change, and were not run again. The sequencer sweep (`seq`) did not finish (1093 of 5214 partitions) and is not proved (doc/test_plan.rst) | `make equiv` |
 
 Full-size synthesis per unit (`make synth`, 1024-channel build, slow corner,
 cells and area including the macros and the buffers of the repair step):
