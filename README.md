@@ -197,7 +197,7 @@ from synthesis alone, without placement.
 | Live view pixels within one code of the double-precision conversion | 99.9% of in-sector pixels | 99.999% (1x64), 99.993% and 99.991% (16x16) | `make test` (`model_scv_target`) |
 | TVALID high with TREADY held high, per plane | at least 99% | 99.99% | `make test` (`scv_rate_8x8`, `scv_rate_1x64`, `scv_siri_8x8`) |
 | Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% (SIRI and a five-origin compound volume) | `make test` (`busy_1x64`, `compound_busy_1x64`) |
-| Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first pass) and 0.9964 (last pass). Middle passes 0.9875 to 1.0000 over seeds 1 to 16, below the target on 7 of them (known issues) | `make test` (`cmp_rate`, `SEED=1` to `SEED=16`) |
+| Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first and middle passes) and 0.9964 (last pass, one turnaround per output chunk) on every seed of 1 to 16, with a wait of 0 to 2 clocks for the first voxel of a pass | `make test` (`cmp_rate`, `SEED=1` to `SEED=16`) |
 | Window overruns in a 32-event volume with 50% AXI backpressure | none | none (SIRI and compound) | `make test` (`overrun_1x64`, `compound_overrun_1x64`) |
 | Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 30 clocks | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check | `make test` (`hlth_*` unit tests) |
@@ -207,14 +207,14 @@ from synthesis alone, without placement.
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all (table below) | `make synth` |
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 964.5 ps (inside gbf_wgt), worst path between two units 1052.3 ps (gbf_reg to gbf_txd), 518,061 cells and 333 macros, on the RTL of commit `a0ad726`, not run again on this release's RTL | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other eleven units were not run (known issues) | `make pnr PNR_UNITS=reg` |
-| Window safety, focal point emission, retry progress | proved | proved, unbounded | `make formal` |
-| In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of commit `a0ad726`, not of this release's RTL | `make gate GATE_CHECKS=reset` |
+| Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `03f319c` | `make formal` |
+| In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `03f319c`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of commit `a0ad726`, not of this revision's RTL | `make gate GATE_CHECKS=reset` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the netlist of commit `a0ad726` with this release's testbench, run with the commands of `make gate` | `make gate` (steps run one at a time) |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total, lowest unit gbf_cmp with 96.6% and 92.5%, on the run of commit `f747724`, before the read-ahead limit of the memory writer was withdrawn (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, on the same run | `make coverage` |
-| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on the release's RTL (commit `33c8015`) | `make mutants` |
-| Compounding protocol, two models | no error | no error (256,542 and 90,472 states) | `make model` |
+| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on commit `03f319c` (baseline 694 s and mutants 1865 s of CPU time) | `make mutants` |
+| Compounding protocol, two models, with one read ID for every compounding read | no error | no error (184,022 and 90,472 states) | `make model` |
 | Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay and compounding engine units) | equivalent | cpd proved with the current method (every partition by sby and PDR, planted changes caught). lnk and the eight sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and once passed a planted change, and were not run again. The sequencer sweep (`seq`) did not finish (1093 of 5214 partitions) and is not proved (doc/test_plan.rst) | `make equiv` |
 
 Full-size synthesis per unit (`make synth`, 1024-channel build, slow corner,
