@@ -98,22 +98,22 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
   gives the worst case of each source), and checker assertions bound each
   source's wait.
 
-## Release
+## Status
 
-This is release 1.0. Every feature above is in the RTL and runs in
-`make test`. The known issues at the end of this file are complete. None of
-them corrupts data or hangs the block, and the misses of the targets are
-listed there with their best figures: the sparsest SNR class, the memory
-writer's middle-pass rate on some seeds, the zone check time, the CI time
-and the layout, which no unit has finished.
+This revision is feature complete, and it is not yet release 1.0. Every
+feature above is in the RTL and runs in `make test`, and none of the known
+issues at the end of this file corrupts data or hangs the block. A release
+also needs every unit through `make pnr`, or listed with its miss after two
+attempts, and every figure of the results table measured on its own RTL.
+One of the twelve units (`gbf_reg`) has passed `make pnr`. The other eleven
+have not been run. The whole-top synthesis and timing and the gate-level
+checks still come from the netlist of commit `a0ad726`, and the full-size
+unit synthesis from the commits named in syn/README.rst.
 
-`make lint`, `make elab`, `make formal` and `make mutants` ran on the
-release's RTL, and so did the memory writer's unit tests and five top-level
-tests of the memory writer. The full `make test` and `make coverage` last ran
-one commit earlier, with a read-ahead limit in the memory writer that was then
-withdrawn, so only the memory writer's tests ran again on the release's RTL.
-The synthesis, whole-top timing and gate-level figures come from earlier
-commits, each named in its row.
+On commit `03f319c`, whose RTL is that of this revision, `make lint`,
+`make elab`, `make formal`, `make mutants`, `make test` (without coverage,
+on six cores), `make test-full` and `make coverage` were run. The results
+table names the commit of every figure that comes from another one.
 
 ## Build and test
 
@@ -189,7 +189,7 @@ from synthesis alone, without placement.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Top-level SIRI volume of the shipped 32x32 build (16 ports) bit for bit against the model | every voxel, header and record | match | `make test` (`siri_32x32`) |
-| Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build | every voxel, header and record | all three match on commit `30b229f`, not run on this revision | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`) |
+| Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build, and the size sweep at 16x16 and at window depths 256 and 1024 | every voxel, header and record | all nine tests match on commit `03f319c` (`COVERAGE=0`) | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`, `siri_32x32`, `siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`) |
 | Steering-based indices within one sample of the exact index beyond 2 cm (32x32, full sector) | at least 95% | 98.28% | `make test` (`model_index_target`) |
 | Beamformed SNR against the double-precision sum with the same indices, overall | at least 60 dB | 81.0 dB (1x64), 79.0 dB (16x16), 83.7 dB (16x16 near field) | `make test` (`model_snr_target`) |
 | Same, worst class of focal point by the share of elements included | at least 63 dB (60 dB and 3 dB margin) | 78.8 dB (1x64), 52.1 dB (16x16, below 5% of elements included) | `make test` (`model_snr_target`) |
@@ -239,7 +239,7 @@ cells and area including the macros and the buffers of the repair step):
 
 | Item | Reason |
 | --- | --- |
-| Three 1024-channel top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` run with `make test-full`, because each runs for 4 to 10 minutes and CI would pass its time budget. They were last run, and passed bit for bit, on commit `30b229f`, and were not run on the RTL of this revision. |
+| Eight top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. All nine passed on commit `03f319c`, whose RTL is that of this revision. |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | CI time (misses its target) | The target is at most 180 minutes of CPU time and 40 minutes of wall time for `.ci/run` on 8 cores. This is the second attempt at it. The runner now compiles the per-clock C++ at `-O1` from Verilator's files one by one (`--output-groups 0`), drops the objects after a build, and builds the 16x16, 32x32 and window-depth testbenches without coverage. A top-level testbench now takes 240 to 420 s of CPU time to build instead of 935 to 2,433 s, but the unit testbenches build slower from single files (`das_hann_32x32` took 532 s instead of 368 s), and the runs did not get faster. `.ci/run` on commit `f747724`, on 8 cores shared with a layout on four cores and a gate-level build, gave 15,022 s of CPU time for `make test` (builds 8,012 s, runs 7,010 s, 3,064 s of wall time) and 124 s for `make lint`. On the release's RTL, `make mutants` took 3,775 s of CPU time (1,151 s of wall time), `make elab` 89 s and `make formal` 382 s (289 s of wall time). That is about 323 minutes of CPU time and 78 minutes of wall time, so both figures miss the target. The best figure of the first attempt was about 400 minutes of CPU time. |
