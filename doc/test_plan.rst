@@ -498,6 +498,49 @@ coverage.
 Run ``make test-full`` before a release, and whenever the port count or the
 window depth handling changes.
 
+CI time
+~~~~~~~
+
+``.ci/run`` must finish within 100 minutes of wall time on two cores
+(``taskset -c 0,1``). It does not yet. The table gives the CPU time of each
+part on commit ``03f319c``, each measured on the machine named in its row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU time (s)
+     - Measured with
+   * - installs and ``make lint``
+     - 107
+     - ``.ci/run`` under ``taskset -c 0,1``
+   * - ``make test``, 51 builds with coverage
+     - 6302
+     - the same run, 53 minutes of wall time
+   * - ``make test``, 217 runs with coverage
+     - CPU_RUNS
+     - ``make test`` on eight cores
+   * - ``make test`` without coverage, builds and runs
+     - 5287 and 5787
+     - ``COVERAGE=0 make test`` on six cores
+   * - ``make formal``
+     - about 400
+     - ``make formal`` on six cores, 5.2 minutes of wall time, of which
+       ``seq.prove`` alone takes 311 s
+   * - ``make mutants``
+     - 694 (baseline) and 1865
+     - ``make mutants`` on six cores, 13.7 minutes of wall time
+
+Coverage makes a top-level run take 1.0 to 1.9 times as long as without it
+(``scv_reset_core_8x8`` 364 s against 196 s). The most expensive items are
+the coverage builds and runs of the top-level testbenches, the 32x32 build of
+``das_hann_32x32`` (620 s without coverage), ``model_cases`` (265 s) and the
+8x8 live-view runs (``lv_dropped_8x8``, ``scv_invalid_group_8x8``,
+``scv_reset_core_8x8``, about 200 s each without coverage). The next steps
+are to build with coverage only the tests that add coverage, which the
+per-test coverage files of a full run show, and to shorten the live-view and
+reset cases that repeat whole volumes of other tests.
+
 Reference model tests
 ---------------------
 
