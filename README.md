@@ -252,4 +252,5 @@ cells and area including the macros and the buffers of the repair step):
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
 | Eleven units are not laid out (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge (syn/README.rst). The other eleven units were not run, because one layout at a time fits the machine and a layout and the two-core measurement of CI could not both run in the time that was left. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` (83,220 cells) and `gbf_txd` (63,846) may need a reduced build to fit 24 GB. |
 | Gate-level checks on an older netlist | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. `siri_1x64` passes on that module (both volumes bit for bit, 297 s of CPU time after a 3499 s build) and the Icarus reset test passes all 5472 checks, but both ran on the netlist of commit `a0ad726`, before the RTL changes of this and earlier revisions, and neither was run through `make gate` itself on this revision (syn/README.rst). |
+| Equivalence proofs left | The sequencer's named-width sweep is not proven equivalent: eqy proved 1093 of its 5214 partitions and was stopped after 15 minutes in a multiply partition of the radius step. The sweep passed the sequencer's unit tests and the full `make test`. `lnk`, `txd_gen`, `scv_map` and `rxd` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone (doc/test_plan.rst). |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. |
