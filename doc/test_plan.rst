@@ -518,7 +518,7 @@ part on commit ``03f319c``, each measured on the machine named in its row.
      - 6302
      - the same run, 53 minutes of wall time
    * - ``make test``, 217 runs with coverage
-     - CPU_RUNS
+     - 8269
      - ``make test`` on eight cores
    * - ``make test`` without coverage, builds and runs
      - 5287 and 5787
@@ -608,11 +608,8 @@ build/coverage/misses.txt lists every line, branch and cover point that was
 not hit.
 
 The table gives the figures of ``make coverage`` over the full ``make test``
-of commit ``f747724`` (207 of 209 simulation tests with data, six tests built
-without coverage). ``config_zone_time_1x64`` failed as a known issue and
-``axi_reads_1x64`` failed because of a read-ahead limit in the memory writer,
-which was withdrawn in the next commit, so neither gave data. The coverage was
-not measured again after that change. gbf_top holds no procedural code and
+of commit ``03f319c`` on eight cores (209 of 209 simulation tests with data,
+``siri_32x32`` built without coverage). gbf_top holds no procedural code and
 has no points. Every cover point of dv/cover_points.list was hit.
 
 .. list-table::
@@ -625,7 +622,7 @@ has no points. Every cover point of dv/cover_points.list was hit.
      - 152 of 152 (100%)
      - 80 of 80 (100%)
    * - gbf_cmp
-     - 794 of 822 (96.6%)
+     - 787 of 815 (96.6%)
      - 344 of 372 (92.5%)
    * - gbf_das
      - 783 of 783 (100%)
@@ -646,10 +643,10 @@ has no points. Every cover point of dv/cover_points.list was hit.
      - 267 of 275 (97.1%)
      - 51 of 51 (100%)
    * - gbf_scv
-     - 402 of 402 (100%)
+     - 404 of 404 (100%)
      - 112 of 112 (100%)
    * - gbf_seq
-     - 479 of 485 (98.8%)
+     - 506 of 512 (98.8%)
      - 131 of 136 (96.3%)
    * - gbf_txd
      - 361 of 362 (99.7%)
@@ -661,7 +658,7 @@ has no points. Every cover point of dv/cover_points.list was hit.
      - 124 of 124 (100%)
      - 29 of 30 (96.7%)
    * - Total
-     - 5052 of 5105 (99.0%)
+     - 5074 of 5127 (99.0%)
      - 1975 of 2016 (98.0%)
 
 Mutation testing
