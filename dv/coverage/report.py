@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import hashlib
 import os
 import re
 import subprocess
@@ -82,6 +83,57 @@ def excluded(exclusions, path, line, kind=None):
     return False
 
 
+def fold_points(points, shipped, exclusions):
+    """Fold the instances of every point by its place in the source"""
+    lines = defaultdict(bool)
+    branches = defaultdict(bool)
+    users = defaultdict(bool)
+    for fields, count in points:
+        kind = fields.get("t")
+        path = fields.get("f", "")
+        if kind == "user":
+            users[fields.get("o", "")] |= count > 0
+            continue
+        if path not in shipped or kind not in ("line", "branch"):
+            continue
+        start = int(fields["l"])
+        arm = fields.get("o", "")
+        if excluded(exclusions, path, start, arm):
+            continue
+        span = parse_span(fields.get("S", ""))
+        for line in span:
+            if not excluded(exclusions, path, line):
+                lines[(path, line)] |= count > 0
+        if kind == "branch" or arm == "case":
+            branches[(path, start, fields.get("n", ""), arm)] |= count > 0
+    return lines, branches, users
+
+
+def simulation_rows(path):
+    """Yield the fields of every sv row of a test list"""
+    for _, text in rows(path):
+        fields = text.split()
+        if len(fields) > 4 and fields[1] == "sv":
+            yield fields
+
+
+def shipped_files(path):
+    return [text for _, text in rows(path) if not text.startswith(("+", "-"))]
+
+
+def rtl_digest(file_list):
+    """Hash the files of the file list and every RTL source and include file"""
+    digest = hashlib.sha256()
+    paths = set(shipped_files(file_list))
+    for folder, _, names in os.walk("rtl"):
+        paths.update(os.path.join(folder, name) for name in names if name.endswith((".v", ".vh")))
+    for path in sorted(paths):
+        digest.update(path.encode() + b"\0")
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()[:16]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", default="build/tests")
@@ -106,15 +158,12 @@ def main():
         for _, text in rows(args.known):
             name, _, reason = text.partition(" ")
             known[name] = reason.strip()
-    shipped = [text for _, text in rows(args.file_list) if not text.startswith(("+", "-"))]
+    shipped = shipped_files(args.file_list)
     exclusions = read_exclusions(args.exclusions)
     cover_points = [text.split(None, 1)[0] for _, text in rows(args.cover_points)]
     tests = []
     uncovered = []
-    for _, text in rows(args.test_list):
-        fields = text.split()
-        if fields[1] != "sv":
-            continue
+    for fields in simulation_rows(args.test_list):
         if "nocoverage" in fields[4].split(","):
             uncovered.append(fields[0])
         else:
@@ -159,27 +208,7 @@ def main():
         return 1
 
     # Fold the instances of every point
-    lines = defaultdict(bool)
-    branches = defaultdict(bool)
-    users = defaultdict(bool)
-    for fields, count in read_points(merged):
-        kind = fields.get("t")
-        path = fields.get("f", "")
-        if kind == "user":
-            users[fields.get("o", "")] |= count > 0
-            continue
-        if path not in shipped or kind not in ("line", "branch"):
-            continue
-        start = int(fields["l"])
-        arm = fields.get("o", "")
-        if excluded(exclusions, path, start, arm):
-            continue
-        span = parse_span(fields.get("S", ""))
-        for line in span:
-            if not excluded(exclusions, path, line):
-                lines[(path, line)] |= count > 0
-        if kind == "branch" or arm == "case":
-            branches[(path, start, fields.get("n", ""), arm)] |= count > 0
+    lines, branches, users = fold_points(read_points(merged), shipped, exclusions)
     if not lines:
         print(f"FAIL coverage: no points of the files in {args.file_list} in the data")
         return 1
