@@ -8,6 +8,7 @@ import os
 import re
 import subprocess
 import sys
+import textwrap
 from collections import defaultdict
 
 TARGET = 90.0
@@ -134,6 +135,29 @@ def rtl_digest(file_list):
     return digest.hexdigest()[:16]
 
 
+def read_selection(path):
+    """Return the checked and unchecked tests of a selection record and its RTL digest"""
+    checked, unchecked, digest = set(), set(), None
+    if not os.path.isfile(path):
+        return checked, unchecked, digest
+    for number, text in rows(path):
+        key, _, value = text.partition(" ")
+        if key == "rtl":
+            digest = value.strip()
+        elif key == "checked":
+            checked.add(value.strip())
+        elif key == "unchecked":
+            unchecked.add(value.strip())
+        else:
+            sys.exit(f"FAIL coverage: line {number} of {path} is malformed: {text}")
+    return checked, unchecked, digest
+
+
+def print_names(title, names):
+    text = textwrap.fill(" ".join(names), width=100, initial_indent="  ", subsequent_indent="  ")
+    print(f"coverage: {title}:\n{text}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tests", default="build/tests")
@@ -142,6 +166,7 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.list")
     parser.add_argument("--cover-points", default="dv/cover_points.list")
     parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--selection", default="dv/coverage/selection.txt")
     parser.add_argument("--out", default="build/coverage")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
@@ -178,10 +203,12 @@ def main():
 
     # Gather the coverage data of every test
     data = []
+    merged_names = []
     for name in tests:
         path = os.path.join(args.tests, name, "coverage.dat")
         if os.path.isfile(path) and os.path.getsize(path) > 0 and name in results:
             data.append(path)
+            merged_names.append(name)
         elif name not in results:
             failures.append(f"{name}: not in the last make test run ({results_path})")
         elif results[name] != "PASS" and name in known:
@@ -189,8 +216,24 @@ def main():
         else:
             failures.append(f"{name}: no coverage data ({results[name]})")
     print(f"coverage: {len(data)} of {len(tests)} simulation tests have coverage data")
+    print_names("merged the files of", merged_names)
     if uncovered:
         print(f"coverage: {len(uncovered)} tests are built without coverage (nocoverage in {args.test_list})")
+        print_names("built without coverage", uncovered)
+
+    # Check that every test without coverage was shown to add no point
+    checked, unchecked, digest = read_selection(args.selection)
+    for name in uncovered:
+        if name in unchecked:
+            print(f"coverage: {name} was left out when {args.selection} was written, its points are never counted")
+        elif name not in checked:
+            failures.append(f"{name} is built without coverage, but {args.selection} does not list it as checked")
+    if uncovered and digest is not None:
+        if digest == rtl_digest(args.file_list):
+            print(f"coverage: {args.selection} was written on this RTL")
+        else:
+            print(f"coverage: {args.selection} was written on other RTL, so the tests without coverage may now "
+                  "add points. Check them with python3 dv/coverage/contribution.py --rerun")
     if not data:
         for text in failures[:10]:
             print(f"  FAIL coverage: {text}")
