@@ -39,17 +39,20 @@ def build_group(fields):
     return "|".join((fields[2], fields[3], ",".join(arguments) or "-"))
 
 
-def read_times(path):
-    """Return the CPU seconds of every run and build of a times.tsv"""
+def read_times(paths):
+    """Return the CPU seconds of every run and build of some times.tsv files, the last one winning"""
     runs, builds, keys = {}, {}, {}
-    with open(path) as handle:
-        for text in handle:
-            fields = text.rstrip("\n").split("\t")
-            if fields[0] == "run":
-                runs[fields[1]] = int(fields[2])
-                keys[fields[1]] = fields[4]
-            elif fields[0] == "build":
-                builds[fields[1]] = int(fields[2])
+    for path in paths:
+        if not os.path.isfile(path):
+            sys.exit(f"FAIL contribution: the times table {path} is not found")
+        with open(path) as handle:
+            for text in handle:
+                fields = text.rstrip("\n").split("\t")
+                if fields[0] == "run":
+                    runs[fields[1]] = int(fields[2])
+                    keys[fields[1]] = fields[4]
+                elif fields[0] == "build":
+                    builds[fields[1]] = int(fields[2])
     return runs, builds, keys
 
 
@@ -146,9 +149,8 @@ def cover(hit, base, candidates, cost):
 
 def plan(args, tests, known, hit):
     """Split every top-level build into tests with and without coverage"""
-    for path in (args.times, args.fast_times):
-        if not path or not os.path.isfile(path):
-            sys.exit(f"FAIL contribution: the times table {path} is not found (give --times and --fast-times)")
+    if not args.times or not args.fast_times:
+        sys.exit("FAIL contribution: --plan needs --times and --fast-times")
     slow_runs, slow_builds, slow_keys = read_times(args.times)
     fast_runs, fast_builds, fast_keys = read_times(args.fast_times)
     top = [name for name in hit if tests[name][3] == args.top]
@@ -163,13 +165,15 @@ def plan(args, tests, known, hit):
     for group, names in groups.items():
         for name in names:
             if name not in slow_runs or name not in fast_runs:
-                sys.exit(f"FAIL contribution: {name} has no run time in {args.times} and {args.fast_times}")
+                sys.exit(f"FAIL contribution: {name} has no run time in both tables")
             saving[name] = max(slow_runs[name] - fast_runs[name], 1)
-        slow = {slow_builds.get(slow_keys[name]) for name in names} - {None}
-        fast = {fast_builds.get(fast_keys[name]) for name in names} - {None}
-        if len(slow) != 1 or len(fast) != 1:
-            sys.exit(f"FAIL contribution: no single build time for {group}")
-        build_cost[group] = (slow.pop(), fast.pop())
+
+        # Average the builds of a group, which has two once it is split
+        slow = [slow_builds[key] for key in {slow_keys[name] for name in names} if key in slow_builds]
+        fast = [fast_builds[key] for key in {fast_keys[name] for name in names} if key in fast_builds]
+        if not slow or not fast:
+            sys.exit(f"FAIL contribution: no build time for {group}")
+        build_cost[group] = (round(sum(slow) / len(slow)), round(sum(fast) / len(fast)))
 
     # Try every choice of groups that run without coverage altogether
     every_hit = set().union(*hit.values())
@@ -268,8 +272,8 @@ def main():
     parser.add_argument("--selection", default="dv/coverage/selection.txt", help="where --record writes")
     parser.add_argument("--plan", action="store_true", help="choose the top-level tests that keep coverage")
     parser.add_argument("--top", default="tb_top")
-    parser.add_argument("--times", help="times.tsv of a run with coverage")
-    parser.add_argument("--fast-times", help="times.tsv of a run without coverage")
+    parser.add_argument("--times", action="append", help="times.tsv of runs with coverage, the last one winning")
+    parser.add_argument("--fast-times", action="append", help="times.tsv of a run with COVERAGE=0")
     args = parser.parse_args()
     args.without = [name for name in args.without.split(",") if name]
     if args.record and (args.plan or args.keep):
