@@ -562,16 +562,14 @@ Coverage
 Every testbench of ``make test`` is built with Verilator's
 ``--coverage-line`` and ``--coverage-user``, and every simulation test writes
 its own coverage file next to its log. The exceptions are the rows whose
-Verilator arguments hold ``nocoverage``: the 32x32 build, and in
-``make test-full`` the 16x16 and window-depth builds, which run cases of the
-1x64 and 8x8 builds at other sizes. Coverage
-makes the 8x8 top-level testbench take 1.7 times as long to build and
-``siri_8x8`` 1.8 times as long to run, so these builds run without it and
-their tests are not counted. ``make coverage`` merges these files
-with ``verilator_coverage`` and checks the result, so the suite runs once for
-both targets. Run ``make test`` on the whole list first, because a test that
-is missing from the last run fails ``make coverage``. Set ``COVERAGE=0`` to
-build and run without coverage (the mutant runner does so).
+Verilator arguments hold ``nocoverage``: the 32x32 build, the top-level tests
+of `Top-level tests without coverage`_, and in ``make test-full`` the 16x16 and
+window-depth builds, which run cases of the 1x64 and 8x8 builds at other
+sizes. Their tests are not counted. ``make coverage`` merges the coverage
+files with ``verilator_coverage`` and checks the result, so the suite runs
+once for both targets. Run ``make test`` on the whole list first, because a
+test that is missing from the last run fails ``make coverage``. Set
+``COVERAGE=0`` to build and run without coverage (the mutant runner does so).
 
 Only the files of rtl/gbf.f are counted. The testbenches, the checkers and the
 simulation models of the ASAP7 macros are not. Verilator gives every
@@ -605,12 +603,15 @@ was not hit or is not in the data. A miss that dv/known_issues.list lists
 whole design, or ``cover:<label>``) is reported but does not fail, in the same
 way as a listed failing test. Its line gives the reason and the best figure.
 build/coverage/misses.txt lists every line, branch and cover point that was
-not hit.
+not hit. The report names the tests whose files were merged and the tests
+built without coverage.
 
 The table gives the figures of ``make coverage`` over the full ``make test``
 of commit ``03f319c`` on eight cores (209 of 209 simulation tests with data,
-``siri_32x32`` built without coverage). gbf_top holds no procedural code and
-has no points. Every cover point of dv/cover_points.list was hit.
+``siri_32x32`` built without coverage). Merging only the files of the 151
+tests that keep coverage in the current list gives the same figures and the
+same misses. gbf_top holds no procedural code and has no points. Every cover
+point of dv/cover_points.list was hit.
 
 .. list-table::
    :header-rows: 1
@@ -660,6 +661,89 @@ has no points. Every cover point of dv/cover_points.list was hit.
    * - Total
      - 5074 of 5127 (99.0%)
      - 1975 of 2016 (98.0%)
+
+Top-level tests without coverage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Coverage makes a top-level build take 1.5 to 1.6 times as long and a
+top-level run up to 1.9 times as long. Most top-level tests hit no point that the unit
+tests and the other top-level tests miss, so 58 of them are built without
+coverage. They run in ``make test`` with the same plusargs and checks as
+before, from a second build of the same testbench. On commit ``03f319c`` the
+log and the figures of every top-level test were the same with and without
+coverage, apart from Verilator's closing lines with the wall and CPU time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests with coverage
+     - Points that no other test with coverage hits
+   * - 1x64
+     - ``tbl_dbe_origin_1x64``, ``tbl_dbe_az_1x64``, ``tbl_dbe_el_1x64``
+     - The table error lines of gbf_txd_tbl.v and one branch of gbf_seq.v
+   * - 1x64
+     - ``cpd_decerr_rmw_1x64``, ``cpd_single_max_1x64``,
+       ``cpd_single_min_1x64``, ``cpd_five_max_1x64``
+     - ``cp_cmp_write_decerr_rmw``, ``cp_cpd_avg_five``, ``cp_cpd_max_one``,
+       ``cp_cpd_min_one`` and ``cp_cpd_max_five``
+   * - 1x64
+     - ``axi_writes_1x64``, ``lv_stall_1x64``
+     - ``cp_cmp_bursts_16`` and ``cp_scv_tready_low_row``
+   * - 8x8
+     - ``cpd_max_8x8``
+     - One ``case`` item of gbf_cmp_mrg.v
+   * - 8x16
+     - ``hlth_short_fault_8x16``, ``hlth_crc_8x16``
+     - One branch of gbf_hlth_port.v, which either test hits. Both keep
+       coverage, because a second 8x16 build (225 s) costs more than coverage
+       adds to their runs (40 s)
+
+Every other top-level test of ``make test`` is built without coverage: the
+other 38 tests of the 1x64 build and the other 20 of the 8x8 build. On
+commit ``03f319c`` this saves about 1,450 s of CPU time. The runs of the 58
+tests take 1,825 s less, and the second builds without coverage take 202 s
+(1x64) and 178 s (8x8).
+
+A top-level test may be built without coverage only when it adds no line,
+branch or cover point to the merged coverage of the other tests on the RTL of
+this revision. dv/coverage/contribution.py checks this from the coverage file
+of every test. It also fails when a point of any test, hit or not, would leave
+the data, because the figures would then change. Its result is
+dv/coverage/selection.txt, which it writes with a digest of the RTL and which
+is not edited by hand. ``make coverage`` fails when a row holds
+``nocoverage`` but selection.txt does not list it, and it says when
+selection.txt was written on other RTL. ``siri_32x32`` was already built
+without coverage for its build time. It is left out of the check, so its
+points are never counted.
+
+The selection must be checked again whenever the RTL, a top-level test or its
+case changes. After a full ``make test`` with coverage, run:
+
+.. code-block:: sh
+
+   python3 dv/coverage/contribution.py --rerun --without siri_32x32 --record
+
+It runs the tests built without coverage once more, with coverage, into
+build/tests_uncovered (about 6,700 s of CPU time on commit ``03f319c``), then
+checks the list and rewrites selection.txt if nothing is lost. When it lists
+lost points, each with the tests that hit it, remove ``nocoverage`` from one of
+those tests.
+
+To choose the tests again from measured times, you also need a full
+``COVERAGE=0`` run into another folder (``OUT=build/tests_fast``). Then run:
+
+.. code-block:: sh
+
+   python3 dv/coverage/contribution.py --plan --without siri_32x32 \
+     --data build/tests --data build/tests_uncovered \
+     --times build/tests/times.tsv --times build/tests_uncovered/times.tsv \
+     --fast-times build/tests_fast/times.tsv
+
+It picks, greedily by points per second of coverage cost, the top-level tests
+that keep coverage, and splits a build only when the runs save more than the
+second build costs. It prints the arithmetic of every build and the tests to
+mark with ``nocoverage``.
 
 Mutation testing
 ----------------
