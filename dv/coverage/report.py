@@ -3,10 +3,12 @@
 
 import argparse
 import fnmatch
+import hashlib
 import os
 import re
 import subprocess
 import sys
+import textwrap
 from collections import defaultdict
 
 TARGET = 90.0
@@ -82,87 +84,12 @@ def excluded(exclusions, path, line, kind=None):
     return False
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--tests", default="build/tests")
-    parser.add_argument("--test-list", default="dv/tests.list")
-    parser.add_argument("--file-list", default="rtl/gbf.f")
-    parser.add_argument("--exclusions", default="dv/coverage/exclusions.list")
-    parser.add_argument("--cover-points", default="dv/cover_points.list")
-    parser.add_argument("--known", default="dv/known_issues.list")
-    parser.add_argument("--out", default="build/coverage")
-    args = parser.parse_args()
-    os.makedirs(args.out, exist_ok=True)
-    failures = []
-    known_missed = []
-    known_used = set()
-
-    # Read the lists
-    for path in (args.test_list, args.file_list, args.exclusions, args.cover_points):
-        if not os.path.isfile(path):
-            sys.exit(f"FAIL coverage: {path} not found")
-    known = {}
-    if os.path.isfile(args.known):
-        for _, text in rows(args.known):
-            name, _, reason = text.partition(" ")
-            known[name] = reason.strip()
-    shipped = [text for _, text in rows(args.file_list) if not text.startswith(("+", "-"))]
-    exclusions = read_exclusions(args.exclusions)
-    cover_points = [text.split(None, 1)[0] for _, text in rows(args.cover_points)]
-    tests = []
-    uncovered = []
-    for _, text in rows(args.test_list):
-        fields = text.split()
-        if fields[1] != "sv":
-            continue
-        if "nocoverage" in fields[4].split(","):
-            uncovered.append(fields[0])
-        else:
-            tests.append(fields[0])
-    results = {}
-    results_path = os.path.join(args.tests, "results.tsv")
-    if os.path.isfile(results_path):
-        with open(results_path) as handle:
-            for text in handle:
-                fields = text.rstrip("\n").split("\t")
-                results[fields[0]] = fields[1]
-
-    # Gather the coverage data of every test
-    data = []
-    for name in tests:
-        path = os.path.join(args.tests, name, "coverage.dat")
-        if os.path.isfile(path) and os.path.getsize(path) > 0 and name in results:
-            data.append(path)
-        elif name not in results:
-            failures.append(f"{name}: not in the last make test run ({results_path})")
-        elif results[name] != "PASS" and name in known:
-            known_missed.append(f"{name}: no coverage data, the test fails ({known[name]})")
-        else:
-            failures.append(f"{name}: no coverage data ({results[name]})")
-    print(f"coverage: {len(data)} of {len(tests)} simulation tests have coverage data")
-    if uncovered:
-        print(f"coverage: {len(uncovered)} tests are built without coverage (nocoverage in {args.test_list})")
-    if not data:
-        for text in failures[:10]:
-            print(f"  FAIL coverage: {text}")
-        print("FAIL coverage: no coverage data")
-        return 1
-
-    # Merge with verilator_coverage
-    merged = os.path.join(args.out, "merged.dat")
-    print(f"coverage: merging into {merged}")
-    status = subprocess.run(["verilator_coverage", "--write", merged] + data,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    if status.returncode != 0 or not os.path.isfile(merged):
-        print(status.stdout[-2000:])
-        print("FAIL coverage: verilator_coverage could not merge the data")
-        return 1
-
-    # Fold the instances of every point
+def fold_points(points, shipped, exclusions):
+    """Fold the instances of every point by its place in the source"""
     lines = defaultdict(bool)
     branches = defaultdict(bool)
     users = defaultdict(bool)
-    for fields, count in read_points(merged):
+    for fields, count in points:
         kind = fields.get("t")
         path = fields.get("f", "")
         if kind == "user":
@@ -180,6 +107,151 @@ def main():
                 lines[(path, line)] |= count > 0
         if kind == "branch" or arm == "case":
             branches[(path, start, fields.get("n", ""), arm)] |= count > 0
+    return lines, branches, users
+
+
+def simulation_rows(path):
+    """Yield the fields of every sv row of a test list"""
+    for _, text in rows(path):
+        fields = text.split()
+        if len(fields) > 4 and fields[1] == "sv":
+            yield fields
+
+
+def shipped_files(path):
+    return [text for _, text in rows(path) if not text.startswith(("+", "-"))]
+
+
+def rtl_digest(file_list):
+    """Hash the files of the file list and every RTL source and include file"""
+    digest = hashlib.sha256()
+    paths = set(shipped_files(file_list))
+    for folder, _, names in os.walk("rtl"):
+        paths.update(os.path.join(folder, name) for name in names if name.endswith((".v", ".vh")))
+    for path in sorted(paths):
+        digest.update(path.encode() + b"\0")
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()[:16]
+
+
+def read_selection(path):
+    """Return the checked and unchecked tests of a selection record and its RTL digest"""
+    checked, unchecked, digest = set(), set(), None
+    if not os.path.isfile(path):
+        return checked, unchecked, digest
+    for number, text in rows(path):
+        key, _, value = text.partition(" ")
+        if key == "rtl":
+            digest = value.strip()
+        elif key == "checked":
+            checked.add(value.strip())
+        elif key == "unchecked":
+            unchecked.add(value.strip())
+        else:
+            sys.exit(f"FAIL coverage: line {number} of {path} is malformed: {text}")
+    return checked, unchecked, digest
+
+
+def print_names(title, names):
+    text = textwrap.fill(" ".join(names), width=100, initial_indent="  ", subsequent_indent="  ")
+    print(f"coverage: {title}:\n{text}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", default="build/tests")
+    parser.add_argument("--test-list", default="dv/tests.list")
+    parser.add_argument("--file-list", default="rtl/gbf.f")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.list")
+    parser.add_argument("--cover-points", default="dv/cover_points.list")
+    parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--selection", default="dv/coverage/selection.txt")
+    parser.add_argument("--out", default="build/coverage")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    failures = []
+    known_missed = []
+    known_used = set()
+
+    # Read the lists
+    for path in (args.test_list, args.file_list, args.exclusions, args.cover_points):
+        if not os.path.isfile(path):
+            sys.exit(f"FAIL coverage: {path} not found")
+    known = {}
+    if os.path.isfile(args.known):
+        for _, text in rows(args.known):
+            name, _, reason = text.partition(" ")
+            known[name] = reason.strip()
+    shipped = shipped_files(args.file_list)
+    exclusions = read_exclusions(args.exclusions)
+    cover_points = [text.split(None, 1)[0] for _, text in rows(args.cover_points)]
+    tests = []
+    uncovered = []
+    for fields in simulation_rows(args.test_list):
+        if "nocoverage" in fields[4].split(","):
+            uncovered.append(fields[0])
+        else:
+            tests.append(fields[0])
+    results = {}
+    results_path = os.path.join(args.tests, "results.tsv")
+    if os.path.isfile(results_path):
+        with open(results_path) as handle:
+            for text in handle:
+                fields = text.rstrip("\n").split("\t")
+                results[fields[0]] = fields[1]
+
+    # Gather the coverage data of every test
+    data = []
+    merged_names = []
+    for name in tests:
+        path = os.path.join(args.tests, name, "coverage.dat")
+        if os.path.isfile(path) and os.path.getsize(path) > 0 and name in results:
+            data.append(path)
+            merged_names.append(name)
+        elif name not in results:
+            failures.append(f"{name}: not in the last make test run ({results_path})")
+        elif results[name] != "PASS" and name in known:
+            known_missed.append(f"{name}: no coverage data, the test fails ({known[name]})")
+        else:
+            failures.append(f"{name}: no coverage data ({results[name]})")
+    print(f"coverage: {len(data)} of {len(tests)} simulation tests have coverage data")
+    print_names("merged the files of", merged_names)
+    if uncovered:
+        print(f"coverage: {len(uncovered)} tests are built without coverage (nocoverage in {args.test_list})")
+        print_names("built without coverage", uncovered)
+
+    # Check that every test without coverage was shown to add no point
+    checked, unchecked, digest = read_selection(args.selection)
+    for name in uncovered:
+        if name in unchecked:
+            print(f"coverage: {name} was left out when {args.selection} was written, its points are never counted")
+        elif name not in checked:
+            failures.append(f"{name} is built without coverage, but {args.selection} does not list it as checked")
+    if uncovered and digest is not None:
+        if digest == rtl_digest(args.file_list):
+            print(f"coverage: {args.selection} was written on this RTL")
+        else:
+            print(f"coverage: {args.selection} was written on other RTL, so the tests without coverage may now "
+                  "add points. Check them with python3 dv/coverage/contribution.py --rerun")
+    if not data:
+        for text in failures[:10]:
+            print(f"  FAIL coverage: {text}")
+        print("FAIL coverage: no coverage data")
+        return 1
+
+    # Merge with verilator_coverage
+    merged = os.path.join(args.out, "merged.dat")
+    print(f"coverage: merging into {merged}")
+    status = subprocess.run(["verilator_coverage", "--write", merged] + data,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if status.returncode != 0 or not os.path.isfile(merged):
+        print(status.stdout[-2000:])
+        print("FAIL coverage: verilator_coverage could not merge the data")
+        return 1
+
+    # Fold the instances of every point
+    lines, branches, users = fold_points(read_points(merged), shipped, exclusions)
     if not lines:
         print(f"FAIL coverage: no points of the files in {args.file_list} in the data")
         return 1
