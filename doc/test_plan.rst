@@ -207,13 +207,16 @@ Top-level tests
      - SLVERR or DECERR midway through a volume, the aborted header, the next
        volume bit for bit
    * - ``cpd_slverr_rmw_1x64``, ``cpd_decerr_rmw_1x64``
-     - Five compound passes with SLVERR on a record write of the third pass,
-       or DECERR on one of the second pass, in mid read-modify-write. The
-       aborted header and the next volume bit for bit
+     - Five compound passes with SLVERR on the third record write of the
+       middle line group in the third pass (write burst 30), or DECERR on the
+       second record write of the middle group in the second pass (burst 17),
+       in mid read-modify-write. The record, the aborted header and the next
+       volume bit for bit
    * - ``cpd_retry_exhaust_1x64``
-     - Three compound passes in which the last line group fails all three
-       attempts of the last pass, so it is invalid in the header, and the
-       next volume bit for bit
+     - Three compound passes in which the last of the three line groups
+       fails all three attempts of the last pass (lost trigger, every port
+       silent, lost trigger), so it is invalid in the header, and the next
+       volume bit for bit
    * - ``win_dbe_1x64``
      - Double-bit errors written into two window words through the bank
        wrapper's write port. One is read at nappe 10 and its address is
@@ -235,7 +238,9 @@ Top-level tests
      - A single compound origin under the average excluding the brightest
    * - ``zone_4x4_8x8``, ``zone_8x8z_8x8``
      - 4x4 zones and 8x8 zones (64 groups of one line) stitched into one
-       volume, with ``zone_8x8`` for 2x2
+       volume, with ``zone_8x8`` for 2x2. ``zone_8x8z_8x8`` images 24 nappes
+       to 6 mm with 100 speckle scatterers, so that its 128 events and 64
+       transmit origins stay short in the simulator and in the model
    * - ``nearfield_wide_1x64``
      - No aperture, +-60 degrees steering from 3.4 mm, with the span below
        what the elements need, so about two thirds of the indices fall
@@ -333,8 +338,9 @@ Top-level tests
      - The maximum and the minimum with one compound origin and with five
        (0, +-10 and +-20 degrees in azimuth), bit for bit
    * - ``cpd_rd_slverr_1x64``, ``cpd_rd_decerr_1x64``
-     - Five compound passes with SLVERR on a record read of the third pass,
-       or DECERR on one of the last pass, in mid read-modify-write. The
+     - Five compound passes with SLVERR on the second record read of the
+       middle line group in the third pass (read burst 17), or DECERR on the
+       same read in the last pass (burst 41), in mid read-modify-write. The
        record, the aborted header and the next volume bit for bit
    * - ``axi_writes_1x64``
      - SIRI events of 128 lines with B responses up to 8000 clocks late, so
@@ -436,6 +442,16 @@ forces on the window bank and table RAM write ports of the 1x64 build
 build. A record's latency is measured from the first read
 that returns the corrupted word (``rd_data`` of the bank, ``rd_dbe`` of the
 table RAM) to the first ``FAULT_STATUS`` poll that shows it.
+
+The compounding cases of the 1x64 build (``compound_1x64``,
+``cpd_five_*_1x64``, ``cpd_*_rmw_1x64``, ``cpd_rd_*_1x64`` and
+``cpd_retry_exhaust_1x64``) image 24 azimuth lines in three groups of eight
+over 32 nappes to 16 mm, with the point targets at 4.8 to 14.4 mm. An event
+takes about 8,300 clocks, 8 for each of its 1,024 samples, so a five-pass
+volume of 15 events runs in about 125,000 clocks. Each AXI error falls on the
+middle group of its pass, so one event of that pass has completed before it
+and another is still to come. The rest of the volume is skipped after the
+abort.
 
 Running the regression
 ----------------------
