@@ -417,9 +417,9 @@ Top-level tests
        volumes may appear on the stream, each pixel for pixel
    * - ``lv_group_twice_8x8``
      - The line group crossing both centre planes is the first and the last
-       event of the list. In the second volume its first event succeeds and
-       its last loses every trigger, so the header marks it invalid and its
-       lines must be zero in both planes
+       event of the list. Its first event succeeds and its last loses every
+       trigger, so the header marks it invalid and its lines must be zero in
+       both planes
    * - ``scv_depth_change_8x8``
      - ``NAPPES`` and the live view geometry committed while the first volume
        runs: the first volume is drawn at the old scale and the second at the
