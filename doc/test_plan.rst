@@ -425,9 +425,9 @@ Top-level tests
        runs: the first volume is drawn at the old scale and the second at the
        new one
    * - ``scv_reset_core_8x8``
-     - A core reset in the middle of the second plane, an ``LV_STATUS`` read
-       and ``m_axis_tready`` high in the first clock after it, then the run
-       again from its first plane
+     - One SIRI volume with a core reset in row 39 of the second plane, an
+       ``LV_STATUS`` read and ``m_axis_tready`` high in the first clock after
+       it, then the run again from its first plane
 
 Every 1x64 top-level test is built with ``GBF_TB_INJECT``, which adds the
 forces on the window bank and table RAM write ports of the 1x64 build
