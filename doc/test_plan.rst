@@ -401,8 +401,11 @@ Top-level tests
        a plane and the first pixel must come within 64 clocks of the header
        write response
    * - ``scv_compound_1x64``
-     - The azimuth plane of three-pass compound volumes (the only plane of
-       the 1x64 build), also measured with ``m_axis_tready`` held high
+     - The azimuth plane of a three-pass compound volume (the only plane of
+       the 1x64 build), pixel for pixel with ``m_axis_tready`` held high.
+       ``m_axis_tvalid`` must be high on at least 99 % of the clocks of the
+       plane, and the first pixel must come within 64 clocks of the header
+       write response
    * - ``scv_invalid_group_8x8``
      - The line group that crosses both centre planes loses every trigger in
        the second volume: its lines are zero and the rest of the planes are
