@@ -346,9 +346,9 @@ Top-level tests
        window, which the specification allows and the model does not follow,
        so the range stays at 2000
    * - ``lv_stall_1x64``
-     - The live view plane of two SIRI volumes with ``m_axis_tready`` held
-       low for 1200 clocks in mid-row, for 1500 clocks on the last pixel of
-       a row and for 700 clocks on the second pixel of a plane, pixel for
+     - The live view plane of one SIRI volume with ``m_axis_tready`` held
+       low for 700 clocks on the second pixel of the plane, for 1200 clocks
+       in mid-row and for 1500 clocks on the last pixel of a row, pixel for
        pixel
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, and an AXI4-Lite
