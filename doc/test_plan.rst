@@ -432,6 +432,14 @@ Top-level tests
        ``LV_STATUS`` read and ``m_axis_tready`` high in the first clock after
        it, then the run again from its first plane
 
+A live view plane is always 512 x 512 pixels, so it takes at least 262,144
+clocks to send, several times as long as a SIRI volume of 4 events takes to
+form. The live view tests therefore send only the volumes that their
+behaviour needs. Outside the holds, stalls and planes with ``m_axis_tready``
+held high that a test is about, ``lv_*`` and ``scv_*`` tests other than
+``scv_siri_8x8`` draw ``m_axis_tready`` high on 90 % of the clocks, which
+keeps random backpressure on every plane at a small cost.
+
 Every 1x64 top-level test is built with ``GBF_TB_INJECT``, which adds the
 forces on the window bank and table RAM write ports of the 1x64 build
 (dv/tb/tb_ram_inject.sv). The forces stay idle unless the test passes
