@@ -352,9 +352,9 @@ Top-level tests
        window, which the specification allows and the model does not follow,
        so the range stays at 2000
    * - ``lv_stall_1x64``
-     - The live view plane of two SIRI volumes with ``m_axis_tready`` held
-       low for 1200 clocks in mid-row, for 1500 clocks on the last pixel of
-       a row and for 700 clocks on the second pixel of a plane, pixel for
+     - The live view plane of one SIRI volume with ``m_axis_tready`` held
+       low for 700 clocks on the second pixel of the plane, for 1200 clocks
+       in mid-row and for 1500 clocks on the last pixel of a row, pixel for
        pixel
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, and an AXI4-Lite
@@ -407,8 +407,11 @@ Top-level tests
        a plane and the first pixel must come within 64 clocks of the header
        write response
    * - ``scv_compound_1x64``
-     - The azimuth plane of three-pass compound volumes (the only plane of
-       the 1x64 build), also measured with ``m_axis_tready`` held high
+     - The azimuth plane of a three-pass compound volume (the only plane of
+       the 1x64 build), pixel for pixel with ``m_axis_tready`` held high.
+       ``m_axis_tvalid`` must be high on at least 99 % of the clocks of the
+       plane, and the first pixel must come within 64 clocks of the header
+       write response
    * - ``scv_invalid_group_8x8``
      - The line group that crosses both centre planes loses every trigger in
        the second volume: its lines are zero and the rest of the planes are
@@ -423,17 +426,25 @@ Top-level tests
        volumes may appear on the stream, each pixel for pixel
    * - ``lv_group_twice_8x8``
      - The line group crossing both centre planes is the first and the last
-       event of the list. In the second volume its first event succeeds and
-       its last loses every trigger, so the header marks it invalid and its
-       lines must be zero in both planes
+       event of the list. Its first event succeeds and its last loses every
+       trigger, so the header marks it invalid and its lines must be zero in
+       both planes
    * - ``scv_depth_change_8x8``
      - ``NAPPES`` and the live view geometry committed while the first volume
        runs: the first volume is drawn at the old scale and the second at the
        new one
    * - ``scv_reset_core_8x8``
-     - A core reset in the middle of the second plane, an ``LV_STATUS`` read
-       and ``m_axis_tready`` high in the first clock after it, then the run
-       again from its first plane
+     - One SIRI volume with a core reset in row 39 of the second plane, an
+       ``LV_STATUS`` read and ``m_axis_tready`` high in the first clock after
+       it, then the run again from its first plane
+
+A live view plane is always 512 x 512 pixels, so it takes at least 262,144
+clocks to send, several times as long as a SIRI volume of 4 events takes to
+form. The live view tests therefore send only the volumes that their
+behaviour needs. Outside the holds, stalls and planes with ``m_axis_tready``
+held high that a test is about, ``lv_*`` and ``scv_*`` tests other than
+``scv_siri_8x8`` draw ``m_axis_tready`` high on 90 % of the clocks, which
+keeps random backpressure on every plane at a small cost.
 
 Every 1x64 top-level test is built with ``GBF_TB_INJECT``, which adds the
 forces on the window bank and table RAM write ports of the 1x64 build
