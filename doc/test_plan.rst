@@ -197,15 +197,17 @@ Top-level tests
    * - ``compound_1x64``
      - Three compound passes, average excluding the brightest
    * - ``faults_1x64``
-     - CRC failure in an event's last frame and in mid-event, sequence gap,
-       stale ID, corrupted index, lost trigger with retry, unexpected
-       trigger, and in the second volume an event that fails all three
-       attempts (lost trigger, every port silent, lost trigger), so its line
-       group is invalid in the header and the third volume is checked bit for
-       bit. Each record within 64 clocks
+     - Three volumes of four events to 20 mm (75 frames). CRC failure in an
+       event's last frame and in mid-event, sequence gap, stale ID, corrupted
+       index, lost trigger with retry, unexpected trigger, and in the second
+       volume an event that fails all three attempts (lost trigger, every
+       port silent, lost trigger), so its line group is invalid in the header
+       and the third volume is checked bit for bit. Each record within 64
+       clocks
    * - ``axi_slverr_1x64``, ``axi_decerr_1x64``
-     - SLVERR or DECERR midway through a volume, the aborted header, the next
-       volume bit for bit
+     - SLVERR or DECERR on the second burst of the second or the third of the
+       four events of a volume, the aborted header, the next volume bit for
+       bit
    * - ``cpd_slverr_rmw_1x64``, ``cpd_decerr_rmw_1x64``
      - Five compound passes with SLVERR on a record write of the third pass,
        or DECERR on one of the second pass, in mid read-modify-write. The
@@ -223,19 +225,20 @@ Top-level tests
        within 64 clocks of the read and counts in ``WIN_DBE_COUNT``
    * - ``tbl_dbe_apod_1x64`` to ``tbl_dbe_event_1x64``
      - One test per table (APOD, TGC, REF, ORIGIN, AZ, EL, GROUP, EVENT).
-       After two clean volumes the table is reloaded with a double-bit error
+       Every volume has two events of 8 lines to 20 mm. After two clean
+       volumes the table is reloaded with a double-bit error
        stored in one word, and ``START`` runs into it: the stop, the table
        record within 64 clocks of the read, ``STATUS`` bit 3 and the table
        interrupt. The table is reloaded, the interrupt cleared, the engine
        started again, and the next two volumes are checked bit for bit
    * - ``cpd_avg_8x8``, ``cpd_max_8x8``, ``cpd_min_8x8``
      - Nine compound origins (0, +-10 and +-20 degrees in azimuth and in
-       elevation) with each operator on an 8x8 build
+       elevation) with each operator on an 8x8 build, to 12.5 mm
    * - ``cpd_single_avg_1x64``
      - A single compound origin under the average excluding the brightest
    * - ``zone_4x4_8x8``, ``zone_8x8z_8x8``
-     - 4x4 zones and 8x8 zones (64 groups of one line) stitched into one
-       volume, with ``zone_8x8`` for 2x2
+     - 4x4 zones (to 12.5 mm) and 8x8 zones (64 groups of one line) stitched
+       into one volume, with ``zone_8x8`` for 2x2
    * - ``nearfield_wide_1x64``
      - No aperture, +-60 degrees steering from 3.4 mm, with the span below
        what the elements need, so about two thirds of the indices fall
@@ -308,26 +311,29 @@ Top-level tests
        the limit would end about 512 clocks later and trip the event
        watchdog, but no slowed design has been run against these tests
    * - ``link_edges_1x64``
-     - A CRC failure, a corrupted index, a lost frame (sequence gap) and a
-       frame with the wrong event ID in the first, a middle and the last
-       frame of an event, a lost frame just before the last one, and the
-       only port silent from frame 130. Each record within 64 clocks, the
-       link counters, every volume bit for bit
+     - Two volumes of eight events to 20 mm, 75 frames each. A CRC failure,
+       a corrupted index, a lost frame (sequence gap) and a frame with the
+       wrong event ID in the first, a middle and the last frame of an event,
+       a lost frame just before the last one, and the only port silent for
+       the last 12 frames of an event (from frame 63). Each record within 64
+       clocks, the link counters, every volume bit for bit
    * - ``link_overflow_1x64``
      - The only port sends the header and payload of a frame on consecutive
        clocks of a link clock at twice its nominal rate, and the trailer 64
        link clocks later. The 32-word port FIFO must then drop 16 payload
        words at least, a bound that the testbench works out from the core
        clocks of the burst and checks. Bursts in the first frame, in two
-       frames in a row, in the last frame and just before a CRC failure.
+       frames in a row, in the last frame and just before a CRC failure,
+       over two volumes of four events.
        Each must give a wrong-length record within 64 clocks, and the link
        counters, ``LINK_FIFO_HWM`` at 32 and every volume bit for bit show
        that the frames after it are verified
    * - ``queue_full_1x64``
-     - 48 CRC failures over two volumes with no pop until the end. The first
-       32 records are queued, the other 16 are counted in ``FAULT_STATUS``
-       and ``REC_LOST_TOTAL`` and raise ``IRQ_STATUS`` bit 3, and the count
-       clears with ``FAULT_POP`` bit 1 while the total stays
+     - 48 CRC failures, six in every event of two volumes of four events,
+       with no pop until the end. The first 32 records are queued, the other
+       16 are counted in ``FAULT_STATUS`` and ``REC_LOST_TOTAL`` and raise
+       ``IRQ_STATUS`` bit 3, and the count clears with ``FAULT_POP`` bit 1
+       while the total stays
    * - ``cpd_single_max_1x64``, ``cpd_single_min_1x64``,
        ``cpd_five_max_1x64``, ``cpd_five_min_1x64``
      - The maximum and the minimum with one compound origin and with five
@@ -351,10 +357,14 @@ Top-level tests
        a row and for 700 clocks on the second pixel of a plane, pixel for
        pixel
    * - ``reset_core_1x64``, ``reset_link_1x64``
-     - A reset of each clock domain alone in mid-traffic, and an AXI4-Lite
-       access in the first core clock after it ends (the first host action
-       after the core reset, a ``STATUS`` read after the link reset). The
-       link reset also ends with a frame header in the first link clock
+     - A reset of each clock domain alone in mid-traffic, in the second event
+       of a SIRI case of two volumes of two events
+       (dv/tests/cases/reset_1x64.json), and an AXI4-Lite access in the first
+       core clock after it ends (the first host action after the core reset,
+       a ``STATUS`` read after the link reset). After the core reset the
+       whole case runs again, and after the link reset the run goes on.
+       Either way every volume is checked bit for bit. The link reset also
+       ends with a frame header in the first link clock
    * - ``siri_32x32``, ``compound_32x32``
      - The shipped 1024-channel build with 16 ports, a short SIRI scan and a
        two-origin compound volume. ``siri_32x32`` runs in ``make test``, so
