@@ -324,7 +324,7 @@ Top-level tests
        words at least, a bound that the testbench works out from the core
        clocks of the burst and checks. Bursts in the first frame, in two
        frames in a row, in the last frame and just before a CRC failure,
-       over two volumes of four events.
+       over two volumes of four events to 20 mm (75 frames).
        Each must give a wrong-length record within 64 clocks, and the link
        counters, ``LINK_FIFO_HWM`` at 32 and every volume bit for bit show
        that the frames after it are verified
