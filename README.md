@@ -105,8 +105,8 @@ feature above is in the RTL and runs in `make test`, and none of the known
 issues at the end of this file corrupts data or hangs the block. A release
 also needs every unit through `make pnr`, or listed with its miss after two
 attempts, and every figure of the results table measured on its own RTL.
-One of the twelve units (`gbf_reg`) has passed `make pnr`. The other eleven
-have not been run. The whole-top synthesis and timing and the gate-level
+Two of the twelve units (`gbf_reg` and `gbf_lnk`) have passed `make pnr`.
+The other ten have not been run. The whole-top synthesis and timing and the gate-level
 checks still come from the netlist of commit `a0ad726`, and the full-size
 unit synthesis from the commits named in syn/README.rst.
 
@@ -209,7 +209,8 @@ from synthesis alone, without placement.
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all (table below) | `make synth` |
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 964.5 ps (inside gbf_wgt), worst path between two units 1052.3 ps (gbf_reg to gbf_txd), 518,061 cells and 333 macros, on the RTL of commit `a0ad726`, not run again on this revision's RTL | `make synth-top` |
-| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other eleven units were not run (known issues) | `make pnr PNR_UNITS=reg` |
+| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other ten units were not run (known issues) | `make pnr PNR_UNITS=reg` |
+| Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `03f319c` | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `03f319c`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of commit `a0ad726`, not of this revision's RTL | `make gate GATE_CHECKS=reset` |
@@ -253,7 +254,7 @@ cells and area including the macros and the buffers of the repair step):
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| Eleven units are not laid out (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge (syn/README.rst). The other eleven units were not run, because one layout at a time fits the machine and a layout and the two-core measurement of CI could not both run in the time that was left. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` (83,220 cells) and `gbf_txd` (63,846) may need a reduced build to fit 24 GB. |
+| Ten units are not laid out (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk` on a die sized for 40% utilization (syn/README.rst). The other ten units were not run, because one layout at a time fits the machine, and a layout cannot run beside the two-core measurement of CI or the synthesis of the whole top. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` (83,220 cells) and `gbf_txd` (63,846) may need a reduced build to fit 24 GB. |
 | Gate-level checks on an older netlist | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. `siri_1x64` passes on that module (both volumes bit for bit, 297 s of CPU time after a 3499 s build) and the Icarus reset test passes all 5472 checks, but both ran on the netlist of commit `a0ad726`, before the RTL changes of this and earlier revisions, and neither was run through `make gate` itself on this revision (syn/README.rst). |
 | Equivalence proofs left | The sequencer's named-width sweep is not proven equivalent: eqy proved 1093 of its 5214 partitions and was stopped after 15 minutes in a multiply partition of the radius step. The sweep passed the sequencer's unit tests and the full `make test`. `lnk`, `txd_gen`, `scv_map` and `rxd` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone (doc/test_plan.rst). |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. |
