@@ -1525,7 +1525,8 @@ busy, and ``T`` grows by the clocks that it waits.
 
 A double-bit error in a table entry that the checks read ends the checks early.
 The engine stops as a table fault, with no config record, no later than clock
-``T``.
+``T``. The line group named by an event entry with a double-bit error is not
+read, so that group never gives a table record of its own.
 
 Detail bits
 ~~~~~~~~~~~

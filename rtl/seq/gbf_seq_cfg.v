@@ -235,7 +235,10 @@ module gbf_seq_cfg (
 
   assign seq_chk_evt_rd = seq_walk_issue;
   assign seq_chk_evt_addr = seq_walk_index[`GBF_EVENT_W-1:0];
-  assign seq_chk_grp_rd = seq_evt_ready || (seq_phase == PH_SCAN && !scan_done && seq_scan_used);
+  // Read no group through an event entry with a double-bit error, because its
+  // group field may name a word that the configuration never loaded
+  assign seq_chk_grp_rd = (seq_evt_ready && !seq_evt_rd_dbe) ||
+      (seq_phase == PH_SCAN && !scan_done && seq_scan_used);
   assign seq_chk_grp_addr = seq_evt_ready ? seq_evt_rd_data[GBF_EVENT_GROUP_LSB+:`GBF_GROUP_W] : scan_group;
 
   always @(posedge clk or negedge rst_n) begin
