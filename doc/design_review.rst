@@ -34,7 +34,7 @@ names the test that covers it. A row whose test is not written yet says so.
      - Every frame has an absolute deadline after the trigger. A missed
        deadline erases the slot and writes a record. An event watchdog bounds
        the event.
-     - ``lnk_stop_1x64`` (the only port stops at frame 100 and the event completes with its slots erased), ``lnk_link_reset_16x16``, ``reset_link_1x64`` (top level), ``link_edges_1x64`` (the only port of the 1x64 build silent from frame 130, and in its last frame: the slots are erased at their deadlines and the events complete), ``seq_retry`` (event watchdog)
+     - ``lnk_stop_1x64`` (the only port stops at frame 100 and the event completes with its slots erased), ``lnk_link_reset_16x16``, ``reset_link_1x64`` (top level), ``link_edges_1x64`` (the only port of the 1x64 build silent from frame 63 of 75, and in its last frame: the slots are erased at their deadlines and the events complete), ``seq_retry`` (event watchdog)
    * - R3
      - With 16 lines per group the reference row for the next nappe is not
        fetched in time at two entries per clock, so back-to-back nappes use
