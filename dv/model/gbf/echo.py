@@ -3,12 +3,16 @@
 import math
 
 import numpy as np
-from scipy import signal
 
 from .geometry import CENTER_FREQ, SAMPLE_RATE, elements, mm
 
 PULSE_BANDWIDTH = 0.6
 PULSE_HALF = 24
+PULSE_BLOCK = 1 << 16
+
+# Pulse constants as scipy.signal.gausspulse forms them for bw 0.6 and bwr -6 dB
+PULSE_EXPONENT = (np.pi * CENTER_FREQ * PULSE_BANDWIDTH) ** 2 / (4.0 * np.log(pow(10.0, -6 / 20.0)))
+PULSE_PHASE = 2 * np.pi * CENTER_FREQ
 
 
 def scatterers(setup, scene, rng):
@@ -41,37 +45,70 @@ def scatterers(setup, scene, rng):
     return np.array(positions, dtype=np.float64).reshape(-1, 3), np.array(amplitudes, dtype=np.float64)
 
 
-def pulse(offsets):
-    """Gaussian-modulated 3.5 MHz pulse at offsets given in samples."""
-    return signal.gausspulse(offsets / SAMPLE_RATE, fc=CENTER_FREQ, bw=PULSE_BANDWIDTH)
+def pulse(time):
+    """Gaussian-modulated 3.5 MHz pulse at times in seconds, computed in place over time.
+
+    The operations and their order are those of scipy.signal.gausspulse, so the
+    values are the same to the last bit. Its quadrature output is not needed.
+    """
+    envelope = np.multiply(time, PULSE_EXPONENT)
+    envelope *= time
+    np.exp(envelope, out=envelope)
+    time *= PULSE_PHASE
+    np.cos(time, out=time)
+    time *= envelope
+    return time
 
 
-def clean_echo(setup, origin, positions, amplitudes):
-    """Noise-free echoes of one transmit, in arbitrary units, shape (samples, elements)."""
+def receive_paths(setup, positions, amplitudes):
+    """Receive path length and gain of every (scatterer, element), shared by every transmit."""
     elem = elements(setup)
-    out = np.zeros(setup.samples * setup.n_ch)
+    dx = positions[:, 0, None] - elem.x[None, :]
+    dy = positions[:, 1, None] - elem.y[None, :]
+    dz = positions[:, 2, None]
+    receive = np.sqrt(dx * dx + dy * dy + dz * dz)
+
+    # Spherical spreading, mild, and element obliquity
+    gain = amplitudes[:, None] * (dz / receive) / (1 + receive / 1000.0)
+    return receive, gain
+
+
+def clean_echo(setup, origin, positions, amplitudes, paths=None):
+    """Noise-free echoes of one transmit, in arbitrary units, shape (samples, elements).
+
+    paths, from receive_paths, saves recomputing the receive side for each transmit.
+    """
+    out = np.zeros((setup.samples, setup.n_ch))
     if len(positions) == 0:
-        return out.reshape(setup.samples, setup.n_ch)
+        return out
+    receive, gain = receive_paths(setup, positions, amplitudes) if paths is None else paths
     source = setup.origin_pos[origin]
     transmit = np.linalg.norm(positions - source, axis=-1) - setup.origin_start[origin]
+    delay = transmit[:, None] + receive
+    base = np.floor(delay).astype(np.int64)
     offsets = np.arange(-PULSE_HALF, PULSE_HALF + 1)
-    for first in range(0, setup.n_ch, 16):
-        chan = np.arange(first, min(first + 16, setup.n_ch))
-        dx = positions[:, 0, None] - elem.x[None, chan]
-        dy = positions[:, 1, None] - elem.y[None, chan]
-        dz = positions[:, 2, None]
-        receive = np.sqrt(dx * dx + dy * dy + dz * dz)
-        delay = transmit[:, None] + receive
 
-        # Spherical spreading, mild, and element obliquity
-        gain = amplitudes[:, None] * (dz / receive) / (1 + receive / 1000.0)
-        base = np.floor(delay).astype(np.int64)
-        index = base[:, :, None] + offsets[None, None, :]
-        value = gain[:, :, None] * pulse(index - delay[:, :, None])
-        valid = (index >= 0) & (index < setup.samples)
-        flat = index * setup.n_ch + chan[None, :, None]
-        out += np.bincount(flat[valid], weights=value[valid], minlength=out.size)
-    return out.reshape(setup.samples, setup.n_ch)
+    # Sum each block of elements over every scatterer at once. Splitting the scatterers
+    # would change the order of the additions into a sample, and so its rounding.
+    width = max(1, PULSE_BLOCK // (len(positions) * len(offsets)))
+    for first in range(0, setup.n_ch, width):
+        chan = slice(first, min(first + width, setup.n_ch))
+        count = chan.stop - first
+        index = base[:, chan, None] + offsets
+        time = np.subtract(index, delay[:, chan, None])
+        time /= SAMPLE_RATE
+        value = pulse(time)
+        value *= gain[:, chan, None]
+        flat = index * count + np.arange(count)[None, :, None]
+        lowest = int(base[:, chan].min()) - PULSE_HALF
+        highest = int(base[:, chan].max()) + PULSE_HALF
+        if lowest < 0 or highest >= setup.samples:
+            valid = (index >= 0) & (index < setup.samples)
+            flat = flat[valid]
+            value = value[valid]
+        summed = np.bincount(flat.reshape(-1), weights=value.reshape(-1), minlength=setup.samples * count)
+        out[:, chan] = summed.reshape(setup.samples, count)
+    return out
 
 
 def quantize(clean, scale, noise, rng):
