@@ -31,9 +31,9 @@ def transmit_delay(setup, origin, az_index, el_index, nappes=None):
     return fixed.isqrt_array(np.maximum(d2, 0)) - int(start[origin])
 
 
-def receive_index(setup, origin, az_index, el_index, nappes=None, ref=None, lo=None):
+def receive_index(setup, origin, az_index, el_index, nappes=None, ref=None, lo=None, elem=None):
     """Bit-accurate rel and idx of every (nappe, line, element)."""
-    elem = elements(setup)
+    elem = elements(setup) if elem is None else elem
     nappes = np.arange(setup.nappes) if nappes is None else np.asarray(nappes)
     ref = setup.ref_table if ref is None else ref
     if lo is None:
@@ -83,25 +83,33 @@ def weighted_samples(setup, echo):
     return fixed.weight(echo, setup.apod[None, :], gain[:, None])
 
 
-def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1 << 22, bad_words=(),
-                   masked=None):
+def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1 << 16, bad_words=(),
+                   masked=None, same=True):
     """Beamform one event.
 
     Returns the bit-accurate values b[n][l] with empty flags, the double-precision
     sum over the same indices and mask, and the double-precision sum over exact
     indices with the same mask. bad_words lists (channel, sample) window words with
     a double-bit error; "dbe" gives the first nappe that reads each and the reads.
+    Without same, the double-precision sum over the same indices is left at zero.
     """
     elem = elements(setup)
     az_index, el_index = setup.line_angles(group)
     lines = len(az_index)
-    weighted = weighted_samples(setup, echo)
-    raw = echo.astype(np.float64)
+    weighted = weighted_samples(setup, echo).reshape(-1)
+    raw = echo.astype(np.float64).reshape(-1)
     gain = setup.tgc.astype(np.float64)
     apod = setup.apod.astype(np.float64)
     total_weight = int(setup.apod.sum())
     if erased is None:
         erased = np.zeros((setup.ports, setup.samples // 16), dtype=bool)
+    ref = setup.ref_table
+    lo = setup.lo(origin)
+    aperture = aperture_mask(setup)
+    excluded = setup.chmask if masked is None else setup.chmask | masked
+    slots = erased.shape[1]
+    erased_flat = erased[elem.port].reshape(-1)
+    channel = np.arange(setup.n_ch)
 
     out = {"b": np.zeros((setup.nappes, lines), dtype=np.int64),
            "empty": np.zeros((setup.nappes, lines), dtype=bool),
@@ -113,42 +121,45 @@ def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1
     per_nappe = max(1, chunk // (lines * setup.n_ch))
     for first in range(0, setup.nappes, per_nappe):
         nappes = np.arange(first, min(first + per_nappe, setup.nappes))
-        rel, idx = receive_index(setup, origin, az_index, el_index, nappes)
+        rel, idx = receive_index(setup, origin, az_index, el_index, nappes, ref=ref, lo=lo[nappes], elem=elem)
         inside = (rel >= 0) & (rel < setup.span) & (idx < setup.samples)
         clipped = np.clip(idx, 0, setup.samples - 1)
-        slot_erased = erased[elem.port[None, None, :], clipped >> 4]
-        excluded = setup.chmask if masked is None else setup.chmask | masked
-        include = (inside & aperture_mask(setup, nappes)[:, None, :] & ~excluded[None, None, :]
-                   & ~slot_erased)
+        slot_erased = erased_flat[channel * slots + (clipped >> 4)]
+        include = inside & aperture[nappes][:, None, :]
+        include &= ~excluded
+        include &= ~slot_erased
 
         # Drop the reads of words with a double-bit error
-        for number, (channel, sample) in enumerate(bad_words):
-            hit = include[:, :, channel] & (idx[:, :, channel] == sample)
+        for number, (bad_channel, sample) in enumerate(bad_words):
+            hit = include[:, :, bad_channel] & (idx[:, :, bad_channel] == sample)
             if hit.any() and out["dbe"][number][0] is None:
                 out["dbe"][number][0] = int(nappes[np.argmax(hit.any(axis=1))])
             out["dbe"][number][1] += int(hit.sum())
-            include[:, :, channel] &= ~hit
-        column = np.broadcast_to(np.arange(setup.n_ch), idx.shape)
+            include[:, :, bad_channel] &= ~hit
+        position = clipped * setup.n_ch + channel
 
         # Sum and renormalize bit-accurately
-        total = np.where(include, weighted[clipped, column], 0).sum(axis=-1)
-        winc = np.where(include, setup.apod[None, None, :], 0).sum(axis=-1)
+        total = np.where(include, weighted[position], 0).sum(axis=-1)
+        winc = np.where(include, setup.apod, 0).sum(axis=-1)
         value, empty = fixed.renormalize(total, winc, total_weight)
         out["b"][nappes] = value
         out["empty"][nappes] = empty
-        out["included"][nappes] = include.sum(axis=-1)
+        out["included"][nappes] = np.count_nonzero(include, axis=-1)
         out["partial"][nappes] = winc != total_weight
+        if not (same or exact):
+            continue
 
         # Sum in double precision over the same indices
         scale = np.where(winc > 0, total_weight / np.maximum(winc, 1), 0.0)
-        contrib = raw[clipped, column] * apod[None, None, :] * gain[clipped >> 4] / (1 << 24)
-        out["same"][nappes] = np.where(include, contrib, 0).sum(axis=-1) * scale
+        if same:
+            contrib = raw[position] * apod[None, None, :] * gain[clipped >> 4] / (1 << 24)
+            out["same"][nappes] = np.where(include, contrib, 0).sum(axis=-1) * scale
 
         # Sum in double precision over exact indices
         if exact:
             ideal = np.floor(exact_index(setup, origin, az_index, el_index, nappes) + 0.5).astype(np.int64)
             ideal = np.clip(ideal, 0, setup.samples - 1)
-            contrib = raw[ideal, column] * apod[None, None, :] * gain[ideal >> 4] / (1 << 24)
+            contrib = raw[ideal * setup.n_ch + channel] * apod[None, None, :] * gain[ideal >> 4] / (1 << 24)
             out["exact"][nappes] = np.where(include, contrib, 0).sum(axis=-1) * scale
     return out
 

@@ -15,6 +15,10 @@ TABLES_READ_AT_START = (geometry.TABLE_GROUP, geometry.TABLE_EVENT)
 DEFAULT_TIMING = {"trig_delay": 32, "frame_latency_max": 48, "link_clk_mhz": 340, "core_clk_mhz": 320,
                   "max_port_skew": 12}
 
+# Echo words as text, 4 hex digits and a space each
+ECHO_WORDS = np.frombuffer("".join(f"{value:04x} " for value in range(1 << 14)).encode(),
+                           dtype=np.uint8).reshape(1 << 14, 5)
+
 
 def log(message):
     print(message, flush=True)
@@ -176,8 +180,7 @@ def choose_envelope(setup, values, spec):
 
 def echo_text(samples):
     """One line per sample index, 4-digit hex words separated by spaces."""
-    table = np.array([list(f"{value:04x} ".encode()) for value in range(1 << 14)], dtype=np.uint8)
-    text = table[samples & 0x3FFF].reshape(samples.shape[0], -1)
+    text = ECHO_WORDS[samples & 0x3FFF].reshape(samples.shape[0], -1)
     text[:, -1] = ord("\n")
     return text.tobytes()
 
@@ -230,11 +233,12 @@ def generate(case_path, outdir):
     # Simulate the echoes of every event
     rng = np.random.default_rng(seed)
     positions, amplitudes = echo.scatterers(setup, spec.get("scene", {}), rng)
+    paths = echo.receive_paths(setup, positions, amplitudes) if len(positions) else None
     clean = {}
 
     def clean_of(origin):
         if origin not in clean:
-            clean[origin] = echo.clean_echo(setup, origin, positions, amplitudes)
+            clean[origin] = echo.clean_echo(setup, origin, positions, amplitudes, paths)
         return clean[origin]
 
     scale = spec.get("peak", 4000) / max(np.abs(clean_of(0)).max(), 1e-12)
@@ -295,7 +299,7 @@ def generate(case_path, outdir):
                          if (v, p, e) == key]
             result = beamform.beamform_event(setups[run.number], echoes[key], origin, setup.events[event][0],
                                              erased, bad_words=bad_words,
-                                             masked=run.masks.get((pass_index, event)))
+                                             masked=run.masks.get((pass_index, event)), same=False)
             values[key] = result
             for number, (nappe, reads) in enumerate(result["dbe"]):
                 channel, sample = bad_words[number]
