@@ -99,15 +99,15 @@ def clean_echo(setup, origin, positions, amplitudes, paths=None):
         time /= SAMPLE_RATE
         value = pulse(time)
         value *= gain[:, chan, None]
-        flat = index * count + np.arange(count)[None, :, None]
+        bins = index if count == 1 else index * count + np.arange(count)[None, :, None]
         lowest = int(base[:, chan].min()) - PULSE_HALF
         highest = int(base[:, chan].max()) + PULSE_HALF
         if lowest < 0 or highest >= setup.samples:
             valid = (index >= 0) & (index < setup.samples)
-            flat = flat[valid]
+            bins = bins[valid]
             value = value[valid]
-        summed = np.bincount(flat.reshape(-1), weights=value.reshape(-1), minlength=setup.samples * count)
-        out[:, chan] = summed.reshape(setup.samples, count)
+        summed = np.bincount(bins.reshape(-1), weights=value.reshape(-1), minlength=setup.samples * count)
+        out[:, chan] += summed.reshape(setup.samples, count)
     return out
 
 
