@@ -43,9 +43,10 @@ def receive_index(setup, origin, az_index, el_index, nappes=None, ref=None, lo=N
     column_term = fixed.rnd(elem.cx[None, :] * kt[:, None], 8)
     row_term = -fixed.rnd(elem.cy[None, :] * kp[:, None], 8)
     base = tx - 16 * lo[:, None]
-    total = (ref[nappes][:, elem.quad][:, None, :] + base[:, :, None]
-             - column_term[None, :, :] + row_term[None, :, :])
-    rel = (total + 8) >> 4
+    rel = ref[nappes][:, elem.quad][:, None, :] + base[:, :, None]
+    rel += row_term - column_term
+    rel += 8
+    rel >>= 4
     return rel, lo[:, None, None] + rel
 
 

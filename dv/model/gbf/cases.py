@@ -127,15 +127,22 @@ def fit_window(setup, spec):
     highest = np.full((count, setup.nappes), -(1 << 30), dtype=np.int64)
     inside = beamform.aperture_mask(setup)
     zero_lo = np.zeros(setup.nappes, dtype=np.int64)
+    ref = setup.ref_table
+    elem = geometry.elements(setup)
+    per_nappe = max(1, (1 << 16) // (setup.lines * setup.n_ch))
     for pass_index in range(setup.passes):
         for event in range(len(setup.events)):
             origin = setup.origin_of(pass_index, event)
             az_index, el_index = setup.line_angles(setup.events[event][0])
-            _, idx = beamform.receive_index(setup, origin, az_index, el_index, lo=zero_lo)
-            masked_low = np.where(inside[:, None, :], idx, 1 << 30).min(axis=(1, 2))
-            masked_high = np.where(inside[:, None, :], idx, -(1 << 30)).max(axis=(1, 2))
-            lowest[origin] = np.minimum(lowest[origin], masked_low)
-            highest[origin] = np.maximum(highest[origin], masked_high)
+            for first in range(0, setup.nappes, per_nappe):
+                nappes = np.arange(first, min(first + per_nappe, setup.nappes))
+                _, idx = beamform.receive_index(setup, origin, az_index, el_index, nappes, ref=ref,
+                                                lo=zero_lo[nappes], elem=elem)
+                outside = ~inside[nappes][:, None, :]
+                masked_low = np.where(outside, 1 << 30, idx).min(axis=(1, 2))
+                masked_high = np.where(outside, -(1 << 30), idx).max(axis=(1, 2))
+                lowest[origin, nappes] = np.minimum(lowest[origin, nappes], masked_low)
+                highest[origin, nappes] = np.maximum(highest[origin, nappes], masked_high)
 
     used = highest.max(axis=1) > -(1 << 30)
     if "samples" in spec:
