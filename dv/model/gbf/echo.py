@@ -48,8 +48,8 @@ def scatterers(setup, scene, rng):
 def pulse(time):
     """Gaussian-modulated 3.5 MHz pulse at times in seconds, computed in place over time.
 
-    The operations and their order are those of scipy.signal.gausspulse, so the
-    values are the same to the last bit. Its quadrature output is not needed.
+    Keep the operations and their order those of scipy.signal.gausspulse, because a
+    change in the last bit can move a rounded echo sample.
     """
     envelope = np.multiply(time, PULSE_EXPONENT)
     envelope *= time
@@ -99,6 +99,8 @@ def clean_echo(setup, origin, positions, amplitudes, paths=None):
         time /= SAMPLE_RATE
         value = pulse(time)
         value *= gain[:, chan, None]
+
+        # Drop the samples outside the record
         bins = index if count == 1 else index * count + np.arange(count)[None, :, None]
         lowest = int(base[:, chan].min()) - PULSE_HALF
         highest = int(base[:, chan].max()) + PULSE_HALF
@@ -106,6 +108,8 @@ def clean_echo(setup, origin, positions, amplitudes, paths=None):
             valid = (index >= 0) & (index < setup.samples)
             bins = bins[valid]
             value = value[valid]
+
+        # Add in scatterer order
         summed = np.bincount(bins.reshape(-1), weights=value.reshape(-1), minlength=setup.samples * count)
         out[:, chan] += summed.reshape(setup.samples, count)
     return out
