@@ -556,6 +556,13 @@ of the double-precision conversion. ``model_cases`` generates every case.
 ``sw_regs_header`` checks that sw/gbf_regs.h matches the register include
 file.
 
+The generated files hold the expected results of the top-level tests, so a
+change that only makes the model faster must leave every one of them equal.
+To check such a change, generate every case before and after it into two
+folders (``GBF_CASES_OUT=FOLDER python3 dv/model/tests/model_cases.py``) and
+compare them with ``diff -r``. Note that a floating-point sum must keep its
+order of additions, because the echo samples are rounded from it.
+
 Coverage
 --------
 
