@@ -31,20 +31,33 @@ def transmit_delay(setup, origin, az_index, el_index, nappes=None):
     return fixed.isqrt_array(np.maximum(d2, 0)) - int(start[origin])
 
 
-def receive_index(setup, origin, az_index, el_index, nappes=None, ref=None, lo=None, elem=None):
-    """Bit-accurate rel and idx of every (nappe, line, element)."""
+def steering_delay(setup, az_index, el_index, elem=None):
+    """Steering term of every (line, element) in Q.4, the row term less the column term."""
+    elem = elements(setup) if elem is None else elem
+    _, _, _, kt, kp = line_terms(setup, az_index, el_index)
+    column_term = fixed.rnd(elem.cx[None, :] * kt[:, None], 8)
+    row_term = -fixed.rnd(elem.cy[None, :] * kp[:, None], 8)
+    return row_term - column_term
+
+
+def receive_index(setup, origin, az_index, el_index, nappes=None, ref=None, lo=None, elem=None, tx=None,
+                  steering=None):
+    """Bit-accurate rel and idx of every (nappe, line, element).
+
+    tx, of the nappes given, and steering save recomputing them for each chunk of nappes.
+    """
     elem = elements(setup) if elem is None else elem
     nappes = np.arange(setup.nappes) if nappes is None else np.asarray(nappes)
     ref = setup.ref_table if ref is None else ref
     if lo is None:
         lo = setup.lo(origin)[nappes]
-    tx = transmit_delay(setup, origin, az_index, el_index, nappes)
-    _, _, _, kt, kp = line_terms(setup, az_index, el_index)
-    column_term = fixed.rnd(elem.cx[None, :] * kt[:, None], 8)
-    row_term = -fixed.rnd(elem.cy[None, :] * kp[:, None], 8)
+    if tx is None:
+        tx = transmit_delay(setup, origin, az_index, el_index, nappes)
+    if steering is None:
+        steering = steering_delay(setup, az_index, el_index, elem)
     base = tx - 16 * lo[:, None]
     rel = ref[nappes][:, elem.quad][:, None, :] + base[:, :, None]
-    rel += row_term - column_term
+    rel += steering
     rel += 8
     rel >>= 4
     return rel, lo[:, None, None] + rel
@@ -111,6 +124,8 @@ def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1
     slots = erased.shape[1]
     erased_flat = erased[elem.port].reshape(-1)
     channel = np.arange(setup.n_ch)
+    tx = transmit_delay(setup, origin, az_index, el_index)
+    steering = steering_delay(setup, az_index, el_index, elem)
 
     out = {"b": np.zeros((setup.nappes, lines), dtype=np.int64),
            "empty": np.zeros((setup.nappes, lines), dtype=bool),
@@ -122,7 +137,8 @@ def beamform_event(setup, echo, origin, group, erased=None, exact=False, chunk=1
     per_nappe = max(1, chunk // (lines * setup.n_ch))
     for first in range(0, setup.nappes, per_nappe):
         nappes = np.arange(first, min(first + per_nappe, setup.nappes))
-        rel, idx = receive_index(setup, origin, az_index, el_index, nappes, ref=ref, lo=lo[nappes], elem=elem)
+        rel, idx = receive_index(setup, origin, az_index, el_index, nappes, ref=ref, lo=lo[nappes], elem=elem,
+                                 tx=tx[nappes], steering=steering)
         inside = (rel >= 0) & (rel < setup.span) & (idx < setup.samples)
         clipped = np.clip(idx, 0, setup.samples - 1)
         slot_erased = erased_flat[channel * slots + (clipped >> 4)]

@@ -134,10 +134,12 @@ def fit_window(setup, spec):
         for event in range(len(setup.events)):
             origin = setup.origin_of(pass_index, event)
             az_index, el_index = setup.line_angles(setup.events[event][0])
+            tx = beamform.transmit_delay(setup, origin, az_index, el_index)
+            steering = beamform.steering_delay(setup, az_index, el_index, elem)
             for first in range(0, setup.nappes, per_nappe):
                 nappes = np.arange(first, min(first + per_nappe, setup.nappes))
                 _, idx = beamform.receive_index(setup, origin, az_index, el_index, nappes, ref=ref,
-                                                lo=zero_lo[nappes], elem=elem)
+                                                lo=zero_lo[nappes], elem=elem, tx=tx[nappes], steering=steering)
                 outside = ~inside[nappes][:, None, :]
                 masked_low = np.where(outside, 1 << 30, idx).min(axis=(1, 2))
                 masked_high = np.where(outside, -(1 << 30), idx).max(axis=(1, 2))
