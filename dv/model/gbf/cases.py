@@ -15,6 +15,10 @@ TABLES_READ_AT_START = (geometry.TABLE_GROUP, geometry.TABLE_EVENT)
 DEFAULT_TIMING = {"trig_delay": 32, "frame_latency_max": 48, "link_clk_mhz": 340, "core_clk_mhz": 320,
                   "max_port_skew": 12}
 
+# Echo words as text, 4 hex digits and a space each
+ECHO_WORDS = np.frombuffer("".join(f"{value:04x} " for value in range(1 << 14)).encode(),
+                           dtype=np.uint8).reshape(1 << 14, 5)
+
 
 def log(message):
     print(message, flush=True)
@@ -123,15 +127,24 @@ def fit_window(setup, spec):
     highest = np.full((count, setup.nappes), -(1 << 30), dtype=np.int64)
     inside = beamform.aperture_mask(setup)
     zero_lo = np.zeros(setup.nappes, dtype=np.int64)
+    ref = setup.ref_table
+    elem = geometry.elements(setup)
+    per_nappe = max(1, (1 << 16) // (setup.lines * setup.n_ch))
     for pass_index in range(setup.passes):
         for event in range(len(setup.events)):
             origin = setup.origin_of(pass_index, event)
             az_index, el_index = setup.line_angles(setup.events[event][0])
-            _, idx = beamform.receive_index(setup, origin, az_index, el_index, lo=zero_lo)
-            masked_low = np.where(inside[:, None, :], idx, 1 << 30).min(axis=(1, 2))
-            masked_high = np.where(inside[:, None, :], idx, -(1 << 30)).max(axis=(1, 2))
-            lowest[origin] = np.minimum(lowest[origin], masked_low)
-            highest[origin] = np.maximum(highest[origin], masked_high)
+            tx = beamform.transmit_delay(setup, origin, az_index, el_index)
+            steering = beamform.steering_delay(setup, az_index, el_index, elem)
+            for first in range(0, setup.nappes, per_nappe):
+                nappes = np.arange(first, min(first + per_nappe, setup.nappes))
+                _, idx = beamform.receive_index(setup, origin, az_index, el_index, nappes, ref=ref,
+                                                lo=zero_lo[nappes], elem=elem, tx=tx[nappes], steering=steering)
+                outside = ~inside[nappes][:, None, :]
+                masked_low = np.where(outside, 1 << 30, idx).min(axis=(1, 2))
+                masked_high = np.where(outside, -(1 << 30), idx).max(axis=(1, 2))
+                lowest[origin, nappes] = np.minimum(lowest[origin, nappes], masked_low)
+                highest[origin, nappes] = np.maximum(highest[origin, nappes], masked_high)
 
     used = highest.max(axis=1) > -(1 << 30)
     if "samples" in spec:
@@ -176,8 +189,7 @@ def choose_envelope(setup, values, spec):
 
 def echo_text(samples):
     """One line per sample index, 4-digit hex words separated by spaces."""
-    table = np.array([list(f"{value:04x} ".encode()) for value in range(1 << 14)], dtype=np.uint8)
-    text = table[samples & 0x3FFF].reshape(samples.shape[0], -1)
+    text = ECHO_WORDS[samples & 0x3FFF].reshape(samples.shape[0], -1)
     text[:, -1] = ord("\n")
     return text.tobytes()
 
@@ -230,11 +242,12 @@ def generate(case_path, outdir):
     # Simulate the echoes of every event
     rng = np.random.default_rng(seed)
     positions, amplitudes = echo.scatterers(setup, spec.get("scene", {}), rng)
+    paths = echo.receive_paths(setup, positions, amplitudes) if len(positions) else None
     clean = {}
 
     def clean_of(origin):
         if origin not in clean:
-            clean[origin] = echo.clean_echo(setup, origin, positions, amplitudes)
+            clean[origin] = echo.clean_echo(setup, origin, positions, amplitudes, paths)
         return clean[origin]
 
     scale = spec.get("peak", 4000) / max(np.abs(clean_of(0)).max(), 1e-12)
@@ -295,7 +308,7 @@ def generate(case_path, outdir):
                          if (v, p, e) == key]
             result = beamform.beamform_event(setups[run.number], echoes[key], origin, setup.events[event][0],
                                              erased, bad_words=bad_words,
-                                             masked=run.masks.get((pass_index, event)))
+                                             masked=run.masks.get((pass_index, event)), same=False)
             values[key] = result
             for number, (nappe, reads) in enumerate(result["dbe"]):
                 channel, sample = bad_words[number]
