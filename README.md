@@ -136,7 +136,7 @@ targets and the cover points of dv/cover_points.list), `make elab` (Yosys
 elaboration checks), `make formal` and `make mutants` (the mutation table in
 dv/mutants/), and prints the wall and CPU time of each. `bash .ci/run`
 installs the Debian packages time and ccache when they are missing and NumPy
-and SciPy into build/pydeps, and then runs `make ci`. Coverage counts the
+into build/pydeps, and then runs `make ci`. Coverage counts the
 files of rtl/gbf.f from Verilator's points. A line is a source line inside
 the span of a line or branch point and is covered when one of those points was
 hit in any instance and any test, and a branch is an `if` or `else` arm or a
