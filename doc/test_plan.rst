@@ -468,6 +468,11 @@ The same figures are in ``times.tsv`` of the output folder.
      - ``1`` keeps a finished build in ``OUT`` from an earlier run. The build
        key does not cover the sources, so only the mutant runner sets it,
        between the tests of one mutant
+   * - ``CXX_OPT``
+     - C++ optimization of both halves of every build, for example ``-O0``.
+       A row's own ``-MAKEFLAGS`` still takes precedence
+   * - ``KEEP_OBJECTS``
+     - ``1`` keeps the generated C++ and the objects of every build
 
 ``make ci`` runs ``make lint``, ``make test``, ``make coverage``,
 ``make elab``, ``make formal`` and ``make mutants`` in turn, with ``JOBS``
@@ -497,6 +502,82 @@ coverage.
 
 Run ``make test-full`` before a release, and whenever the port count or the
 window depth handling changes.
+
+Compiler options
+~~~~~~~~~~~~~~~~
+
+Verilator's makefile compiles the generated C++ in two halves, the code that
+runs every clock (``OPT_FAST``) and the code that runs once at the start
+(``OPT_SLOW``). The runner passes ``OPT_FAST=-O1`` and ``OPT_SLOW=-O0``. The
+Verilator runtime library keeps Verilator's ``-Os``, and ccache serves it to
+every build after the first. A row overrides the runner with
+``-MAKEFLAGS,OPT_FAST=<level>`` among its Verilator arguments, and every row
+of one build must carry the same arguments, or it gets a build of its own.
+
+Most unit tests run for a second or two, so their build is nearly all of
+their cost. Their rows compile the whole testbench at ``-O0``, which takes a
+quarter to a half of the CPU time of ``-O1``, while a run takes 4 to 9 times
+as long. The window (``win_*``) and live-view (``scv_*``) builds keep
+``-O1``, because their runs take tens of seconds. The 16x16 link build
+(``lnk_*_16x16``) keeps ``-O1`` too, as it has not been measured at ``-O0``.
+The top-level testbench also keeps ``-O1``, because its runs take
+10 to 20 times as long as its build. The level does not change what is
+simulated. The logs of the 108 tests at ``-O0``, apart from Verilator's
+closing report, match those at ``-O1`` line for line, and so do the coverage
+files of the 19 tests run with coverage.
+
+The table gives the CPU time in seconds of the largest unit builds and of all
+their runs without coverage. The ``-O1`` figures come from
+``COVERAGE=0 make test`` on commit ``03f319c``, whose ccache may have served
+some files, and the ``-O0`` figures from runs of the same sources one build at
+a time, with an empty ccache for the first build. With coverage,
+``tb_cmp_cpd`` takes 66 s to build at ``-O0`` against 411 s at ``-O1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Tests
+     - Build at ``-O1``
+     - Build at ``-O0``
+     - Runs at ``-O1``
+     - Runs at ``-O0``
+   * - ``das_hann_32x32``
+     - 1
+     - 620
+     - 217
+     - 2
+     - 19
+   * - ``tb_cmp_cpd``
+     - 16
+     - 304
+     - 68
+     - 3
+     - 11
+   * - ``tb_cmp``
+     - 6
+     - 253
+     - 60
+     - 1
+     - 6
+   * - ``das_random_16x16``
+     - 1
+     - 229
+     - 88
+     - 1
+     - 8
+   * - ``das_random_8x16``
+     - 1
+     - 172
+     - 66
+     - 0
+     - 3
+   * - 36 unit builds at ``-O0``
+     - 108
+     - 3474
+     - 1407
+     - 17
+     - 99
 
 CI time
 ~~~~~~~

@@ -174,8 +174,10 @@ test-full` (dv/tests_full.list) runs `compound_32x32`, `zone_32x32` and
 other sizes (doc/test_plan.rst). The 32x32 build is made without coverage
 (`nocoverage` in its row), which nearly halves both its build and its run
 time. The runner compiles the code of every testbench that runs each clock
-at `-O1` and the rest at `-O0` (`CXX_OPT` sets both), and the 32x32
-testbench wholly at `-O0`. Verilator is told not to group its C++ files
+at `-O1` and the rest at `-O0` (`CXX_OPT` sets both). The 32x32
+testbench and the unit testbenches whose tests run for seconds are compiled
+wholly at `-O0`, where a large unit build takes a quarter to a half of its
+CPU time at `-O1` (doc/test_plan.rst). Verilator is told not to group its C++ files
 (`--output-groups 0`), because `-O1` or `-Os` on a few large grouped files
 takes several times longer than on the files one by one. After a build only
 the simulator is kept. Every testbench build may take up to `BUILD_TIMEOUT`
