@@ -521,7 +521,8 @@ as long. The window (``win_*``) and live-view (``scv_*``) builds keep
 ``-O1``, because their runs take tens of seconds. The 16x16 link build
 (``lnk_*_16x16``) keeps ``-O1`` too, as it has not been measured at ``-O0``.
 The top-level testbench also keeps ``-O1``, because its runs take
-10 to 20 times as long as its build. The level does not change what is
+10 to 20 times as long as its build. At ``-O0`` the 1x64 build took 123 s
+against 168 s, and ``siri_1x64`` ran for 163 s against 39 s. The level does not change what is
 simulated. The logs of the 108 tests at ``-O0``, apart from Verilator's
 closing report, match those at ``-O1`` line for line, and so do the coverage
 files of the 19 tests run with coverage.
