@@ -106,9 +106,10 @@ issues at the end of this file corrupts data or hangs the block. A release
 also needs every unit through `make pnr`, or listed with its miss after two
 attempts, and every figure of the results table measured on its own RTL.
 Two of the twelve units (`gbf_reg` and `gbf_lnk`) have passed `make pnr`.
-The other ten have not been run. The whole-top synthesis and timing and the gate-level
-checks still come from the netlist of commit `a0ad726`, and the full-size
-unit synthesis from the commits named in syn/README.rst.
+The other ten have not been run. The whole-top synthesis and timing come
+from this revision's RTL, the gate-level checks still from the netlist of
+commit `a0ad726`, and the full-size unit synthesis from the commits named in
+syn/README.rst.
 
 On commit `03f319c`, whose RTL is that of this revision, `make lint`,
 `make elab`, `make formal`, `make mutants`, `make test` (with coverage on
@@ -210,7 +211,7 @@ from synthesis alone, without placement.
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all (table below) | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 964.5 ps (inside gbf_wgt), worst path between two units 1052.3 ps (gbf_reg to gbf_txd), 518,061 cells and 333 macros, on the RTL of commit `a0ad726`, not run again on this revision's RTL | `make synth-top` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 735.3 ps (inside gbf_env, FIR to log), worst path between two units 1045.3 ps (gbf_reg to gbf_env), 516,690 cells and 333 macros, on commit `bb9e643`, whose RTL is that of this revision | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other ten units were not run (known issues) | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `03f319c` | `make formal` |
