@@ -107,9 +107,8 @@ also needs every unit through `make pnr`, or listed with its miss after two
 attempts, and every figure of the results table measured on its own RTL.
 Two of the twelve units (`gbf_reg` and `gbf_lnk`) have passed `make pnr`.
 The other ten have not been run. The whole-top synthesis and timing come
-from this revision's RTL, the gate-level checks still from the netlist of
-commit `a0ad726`, and the full-size unit synthesis from the commits named in
-syn/README.rst.
+from this revision's RTL, as do the gate-level checks, and the full-size unit
+synthesis from the commits named in syn/README.rst.
 
 On commit `03f319c`, whose RTL is that of this revision, `make lint`,
 `make elab`, `make formal`, `make mutants`, `make test` (with coverage on
@@ -216,8 +215,8 @@ from synthesis alone, without placement.
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `03f319c` | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `03f319c`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of commit `a0ad726`, not of this revision's RTL | `make gate GATE_CHECKS=reset` |
-| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the netlist of commit `a0ad726` with the testbench of an earlier revision, run with the commands of `make gate` | `make gate` (steps run one at a time) |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, whose RTL is that of this revision | `make gate` |
+| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 515 s of CPU time for the run), on the same netlist, with the Verilator build of an earlier `make gate` call reused (syn/README.rst) | `make gate` |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total, lowest unit gbf_cmp with 96.6% and 92.5%, on commit `03f319c` (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, on commit `03f319c` | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on commit `03f319c` (baseline 694 s and mutants 1865 s of CPU time) | `make mutants` |
@@ -258,6 +257,6 @@ cells and area including the macros and the buffers of the repair step):
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
 | Ten units are not laid out (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk` on a die sized for 40% utilization (syn/README.rst). The other ten units were not run, because one layout at a time fits the machine, and a layout cannot run beside the two-core measurement of CI or the synthesis of the whole top. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` (83,220 cells) and `gbf_txd` (63,846) may need a reduced build to fit 24 GB. |
-| Gate-level checks on an older netlist | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. `siri_1x64` passes on that module (both volumes bit for bit, 297 s of CPU time after a 3499 s build) and the Icarus reset test passes all 5472 checks, but both ran on the netlist of commit `a0ad726`, before the RTL changes of this and earlier revisions, and neither was run through `make gate` itself on this revision (syn/README.rst). |
+| Gate-level checks reuse a build | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. Both checks pass on the netlist of this revision's RTL (commit `bb9e643`). The Verilator build of the flat module took 1233 s (3844 s of CPU time) in a first `make gate` call, whose `siri_1x64` run failed before its first clock because the checkout had no NumPy and SciPy for the case generator. The passing call was `REUSE_BUILDS=1 make gate`, which wrote the flat module again and reused that build (syn/README.rst). |
 | Equivalence proofs left | The sequencer's named-width sweep is not proven equivalent: eqy proved 1093 of its 5214 partitions and was stopped after 15 minutes in a multiply partition of the radius step. The sweep passed the sequencer's unit tests and the full `make test`. `lnk`, `txd_gen`, `scv_map` and `rxd` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone (doc/test_plan.rst). |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. |
