@@ -110,13 +110,12 @@ The other ten have not been run. The whole-top synthesis and timing come
 from this revision's RTL, as do the gate-level checks, and the full-size unit
 synthesis from the commits named in syn/README.rst.
 
-On commit `03f319c`, whose RTL is that of this revision, `make lint`,
-`make elab`, `make formal`, `make mutants`, `make test` (with coverage on
-eight cores, and without it on six), `make test-full` and `make coverage`
-were run, each on its own, and all passed but for the known issues. No full
-`.ci/run` passed on it: one run under `taskset -c 0,1` was stopped during
-`make test` (known issues). The results
-table names the commit of every figure that comes from another one.
+On commit `3692c18`, whose tests and RTL are those of this revision,
+`.ci/run` passed under `taskset -c 0,1` (`make lint`, `make test`, `make
+coverage`, `make elab`, `make formal` and `make mutants`), with only the
+known issues failing. `make test-full` last ran on commit `03f319c`, before
+the sequencer's last RTL change. The results table names the commit of every
+figure.
 
 ## Build and test
 
@@ -194,7 +193,7 @@ from synthesis alone, without placement.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Top-level SIRI volume of the shipped 32x32 build (16 ports) bit for bit against the model | every voxel, header and record | match | `make test` (`siri_32x32`) |
-| Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build, and the size sweep at 16x16 and at window depths 256 and 1024 | every voxel, header and record | all nine tests match on commit `03f319c` (`COVERAGE=0`) | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`, `siri_32x32`, `siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`) |
+| Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build, and the size sweep at 16x16 and at window depths 256 and 1024 | every voxel, header and record | all nine tests match on commit `03f319c` (`COVERAGE=0`), before the sequencer's last change, not run again on this revision's RTL | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`, `siri_32x32`, `siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`) |
 | Steering-based indices within one sample of the exact index beyond 2 cm (32x32, full sector) | at least 95% | 98.28% | `make test` (`model_index_target`) |
 | Beamformed SNR against the double-precision sum with the same indices, overall | at least 60 dB | 81.0 dB (1x64), 79.0 dB (16x16), 83.7 dB (16x16 near field) | `make test` (`model_snr_target`) |
 | Same, worst class of focal point by the share of elements included | at least 63 dB (60 dB and 3 dB margin) | 78.8 dB (1x64), 52.1 dB (16x16, below 5% of elements included) | `make test` (`model_snr_target`) |
@@ -204,7 +203,7 @@ from synthesis alone, without placement.
 | Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% (SIRI and a five-origin compound volume) | `make test` (`busy_1x64`, `compound_busy_1x64`) |
 | Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first and middle passes) and 0.9964 (last pass, one turnaround per output chunk) on every seed of 1 to 16, with a wait of 0 to 2 clocks for the first voxel of a pass | `make test` (`cmp_rate`, `SEED=1` to `SEED=16`) |
 | Window overruns in a 32-event volume with 50% AXI backpressure | none | none (SIRI and compound) | `make test` (`overrun_1x64`, `compound_overrun_1x64`) |
-| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 30 clocks | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
+| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 26 clocks, on commit `3692c18` | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check | `make test` (`hlth_*` unit tests) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB | `make test` (`das_hann_32x32`) |
@@ -213,13 +212,13 @@ from synthesis alone, without placement.
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 735.3 ps (inside gbf_env, FIR to log), worst path between two units 1045.3 ps (gbf_reg to gbf_env), 516,690 cells and 333 macros, on commit `bb9e643`, whose RTL is that of this revision | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other ten units were not run (known issues) | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
-| Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `03f319c` | `make formal` |
-| In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `03f319c`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
+| Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `3692c18` | `make formal` |
+| In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `3692c18`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, whose RTL is that of this revision | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 515 s of CPU time for the run), on the same netlist, with the Verilator build of an earlier `make gate` call reused (syn/README.rst) | `make gate` |
-| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total, lowest unit gbf_cmp with 96.6% and 92.5%, on commit `03f319c` (doc/test_plan.rst) | `make coverage` |
-| Cover points of the test plan hit | all 57 | all 57, on commit `03f319c` | `make coverage` |
-| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on commit `03f319c` (baseline 694 s and mutants 1865 s of CPU time) | `make mutants` |
+| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total, lowest unit gbf_cmp with 96.6% and 92.5%, on commit `3692c18`, with 58 top-level tests built without coverage (doc/test_plan.rst) | `make coverage` |
+| Cover points of the test plan hit | all 57 | all 57, on commit `3692c18` | `make coverage` |
+| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on commit `3692c18` (baseline 952 s and mutants 2123 s of CPU time on two cores) | `make mutants` |
 | Compounding protocol, two models, with one read ID for every compounding read | no error | no error (184,022 and 90,472 states) | `make model` |
 | Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay and compounding engine units) | equivalent | cpd proved with the current method (every partition by sby and PDR, planted changes caught). lnk and the eight sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and once passed a planted change, and were not run again. The sequencer sweep (`seq`) did not finish (1093 of 5214 partitions) and is not proved (doc/test_plan.rst) | `make equiv` |
 
@@ -245,10 +244,11 @@ cells and area including the macros and the buffers of the repair step):
 
 | Item | Reason |
 | --- | --- |
-| Eight top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. All nine passed on commit `03f319c`, whose RTL is that of this revision. |
+| Eight top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. All nine passed on commit `03f319c` and were not run again after the sequencer change of this revision (a group read that a table double-bit error now suppresses). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
-| CI time on two cores (misses its target) | The target is `.ci/run` within 100 minutes of wall time under `taskset -c 0,1`, because a session's machine may have only two cores and a landing fails past 120 minutes. This is the first attempt at it. The runner now prints the CPU time of each build and run and the mutant runner that of each mutant, every 1x64 top-level test shares one build with the RAM error taps (turned on by `+ram_inject`), the 16x16 and window-depth top-level tests run in `make test-full`, a mutant reuses its build between tests, and lint and formal run as many jobs as there are cores. `.ci/run` under `taskset -c 0,1` with an empty HOME on commit `03f319c`, while the other six cores ran other builds, took 2 minutes for the installs and `make lint` (107 s of CPU time), 53 minutes of wall time for the 51 builds of `make test` (6,302 s of CPU time), and in the next 26 minutes 14 runs finished (2,740 s). It was stopped there, because the rest could not finish within the session. The parts measured on more cores on the same commit add up to about 18,200 s of CPU time for `.ci/run` (`make test` with coverage 14,995 s on eight cores, `make mutants` 2,559 s, `make formal` about 400 s, lint and elab about 200 s), which is about 150 minutes on two cores, so CI would not land from a two-core machine. The largest items are the coverage builds and runs of the top-level tests, the 32x32 unit build of `das_hann_32x32` (620 s) and the long 8x8 live-view runs (doc/test_plan.rst). |
+| Test weaknesses found while shortening CI | The 58 top-level tests built without coverage were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL differs from the one the selection was checked on; a change of a case or of the testbench is not detected at all. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. The shortened live-view cases no longer swap the live view buffers of the 1x64 build in any top-level test (`lv_stall_1x64` sends one volume), no longer send a compound plane under random `m_axis_tready` (`scv_compound_1x64` holds it high), and only `lv_dropped_8x8` and `lv_group_twice_8x8` check that stale samples of a buffer used before read as zero. Stopping the test runner leaves its running builds behind, because `timeout` puts each in a process group of its own. |
+| CI time on two cores is at its limit | The target is `.ci/run` within 100 minutes of wall time under `taskset -c 0,1`, because a session's machine may have only two cores and a landing fails past 120 minutes. On commit `3692c18`, whose tests and RTL are those of this revision, `.ci/run` under `taskset -c 0,1` with an empty HOME passed in 5982 s (99.7 minutes, 11,425 s of CPU time) while the other six cores ran `make synth-top` and `make gate`: `make lint` 88 s, `make test` 3974 s (7,936 s of CPU time), `make coverage` 2 s, `make elab` 42 s, `make formal` 152 s and `make mutants` 1718 s (3,105 s of CPU time). That meets the target by 18 s, so any growth of the suite breaks it. The first attempt, on commit `03f319c`, was stopped after 81 minutes during `make test` and was estimated at about 150 minutes. The time came down because 58 top-level tests that add no coverage point are built without coverage, the unit testbenches whose tests run for seconds compile at `-O0`, 29 top-level cases are shorter, and the case generator takes half its CPU time (doc/test_plan.rst). The largest items left are the mutants (m52 alone runs 482 s until the cycle watchdog of `scv_stream_8x8` ends it at `-O0`, and the mutant baseline takes 952 s of CPU time), the 32x32 build (424 s) and the runs that measure targets (`compound_overrun_1x64` 240 s, `siri_32x32` 238 s, `overrun_1x64` 191 s, `compound_busy_1x64` 151 s). |
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. Six files of the memory writer are not swept yet: gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr (record wires of `[43:0]` and similar), and a sweep of gbf_cmp_axi rewrites the old text of mutants m02, m07 and m11, so the table needs their rows rewritten to the same faults. Literals left by choice in the swept files: the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk and gbf_reg_chk skip their reset checks in the first clock of every reset, as the memory and trigger models did before. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
