@@ -621,44 +621,61 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` must finish within 100 minutes of wall time on two cores
-(``taskset -c 0,1``). It does not yet. The table gives the CPU time of each
-part on commit ``03f319c``, each measured on the machine named in its row.
+(``taskset -c 0,1``). On commit ``3692c18`` it passed in 5982 s (99.7
+minutes) under ``taskset -c 0,1`` with an empty HOME, while the other six
+cores of the machine ran ``make synth-top`` and ``make gate``. The table gives
+each target as ``make ci`` printed it.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Target
+     - Wall time (s)
      - CPU time (s)
-     - Measured with
-   * - installs and ``make lint``
-     - 107
-     - ``.ci/run`` under ``taskset -c 0,1``
-   * - ``make test``, 51 builds with coverage
-     - 6302
-     - the same run, 53 minutes of wall time
-   * - ``make test``, 217 runs with coverage
-     - 8269
-     - ``make test`` on eight cores
-   * - ``make test`` without coverage, builds and runs
-     - 5287 and 5787
-     - ``COVERAGE=0 make test`` on six cores
+   * - ``make lint``
+     - 88
+     - 101
+   * - ``make test``, 53 builds and 217 runs
+     - 3974
+     - 7936
+   * - ``make coverage``
+     - 2
+     - 2
+   * - ``make elab``
+     - 42
+     - 68
    * - ``make formal``
-     - about 400
-     - ``make formal`` on six cores, 5.2 minutes of wall time, of which
-       ``seq.prove`` alone takes 311 s
-   * - ``make mutants``
-     - 694 (baseline) and 1865
-     - ``make mutants`` on six cores, 13.7 minutes of wall time
+     - 152
+     - 213
+   * - ``make mutants``, baseline and 51 rows
+     - 1718
+     - 3105
+   * - all
+     - 5976
+     - 11425
 
-Coverage makes a top-level run take 1.0 to 1.9 times as long as without it
-(``scv_reset_core_8x8`` 364 s against 196 s). The most expensive items are
-the coverage builds and runs of the top-level testbenches, the 32x32 build of
-``das_hann_32x32`` (620 s without coverage), ``model_cases`` (265 s) and the
-8x8 live-view runs (``lv_dropped_8x8``, ``scv_invalid_group_8x8``,
-``scv_reset_core_8x8``, about 200 s each without coverage). The next steps
-are to build with coverage only the tests that add coverage, which the
-per-test coverage files of a full run show, and to shorten the live-view and
-reset cases that repeat whole volumes of other tests.
+``make test`` took 4157 s of CPU time for its builds and 3752 s for its runs.
+Against the first measurement on commit ``03f319c`` (14,995 s for ``make
+test`` with coverage), four changes account for the difference:
+
+- The 58 top-level tests that add no coverage point are built without
+  coverage (`Top-level tests without coverage`_).
+- The unit testbenches whose tests run for seconds compile at ``-O0``
+  (`Compiler options`_).
+- 29 top-level cases send fewer or shallower volumes, place their faults and
+  resets earlier, or draw ``m_axis_tready`` high more often, with every check
+  kept (the tables of tests above). No test that measures a target was
+  shortened.
+- The case generator takes half its former CPU time with the same output, so
+  ``model_cases`` takes 97 s instead of 265 s.
+
+The margin is 18 s, so the suite cannot grow without another cut. The
+largest items left are the mutants (m52 runs 482 s until the cycle watchdog
+of ``scv_stream_8x8`` ends it, because the mutant runner compiles at
+``-O0``, and the baseline takes 952 s), the 32x32 build of ``siri_32x32``
+(424 s) and the runs that measure targets (``compound_overrun_1x64`` 240 s,
+``siri_32x32`` 238 s, ``overrun_1x64`` 191 s, ``compound_busy_1x64``
+151 s).
 
 Reference model tests
 ---------------------
