@@ -662,8 +662,8 @@ test`` with coverage), four changes account for the difference:
   coverage (`Top-level tests without coverage`_).
 - The unit testbenches whose tests run for seconds compile at ``-O0``
   (`Compiler options`_).
-- 29 top-level cases send fewer or shallower volumes, place their faults and
-  resets earlier, or draw ``m_axis_tready`` high more often, with every check
+- 36 top-level tests run cases with fewer or shallower volumes, faults and
+  resets placed earlier, or ``m_axis_tready`` high more often, with every check
   kept (the tables of tests above). No test that measures a target was
   shortened.
 - The case generator takes half its former CPU time with the same output, so
