@@ -664,8 +664,10 @@ test`` with coverage), four changes account for the difference:
   (`Compiler options`_).
 - 36 top-level tests run cases with fewer or shallower volumes, faults and
   resets placed earlier, or ``m_axis_tready`` high more often, with every check
-  kept (the tables of tests above). No test that measures a target was
-  shortened.
+  kept (the tables of tests above). The tests of the busy, overrun,
+  compounding rate and live view rate targets were left as they were, and
+  the shortened fault tests still measure the record latency of every fault
+  they inject.
 - The case generator takes half its former CPU time with the same output, so
   ``model_cases`` takes 97 s instead of 265 s.
 
