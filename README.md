@@ -247,6 +247,7 @@ cells and area including the macros and the buffers of the repair step):
 | Eight top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. All nine passed on commit `03f319c` and were not run again after the sequencer change of this revision (a group read that a table double-bit error now suppresses). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
+| Group read through a corrupted event entry while a volume runs | The configuration check no longer reads the line group that an event entry with a double-bit error names. The event fetch of a running volume has the same hazard and was not changed: `gbf_seq` issues the group read in the clock in which the event data, and its double-bit error, arrive (`seq_fetch_grp_rd` in fetch step 2), so the group word that the corrupted entry names is read as the volume aborts, and it can add a second table record or count a single-bit error of a word that no event uses. Found by reading, with no test yet; the fix is to gate that read with the event word's double-bit error, as the check now does. |
 | Test weaknesses found while shortening CI | The 58 top-level tests built without coverage were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL differs from the one the selection was checked on; a change of a case or of the testbench is not detected at all. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. The shortened live-view cases no longer swap the live view buffers of the 1x64 build in any top-level test (`lv_stall_1x64` sends one volume), no longer send a compound plane under random `m_axis_tready` (`scv_compound_1x64` holds it high), and only `lv_dropped_8x8` and `lv_group_twice_8x8` check that stale samples of a buffer used before read as zero. Stopping the test runner leaves its running builds behind, because `timeout` puts each in a process group of its own. |
 | CI time on two cores is at its limit | The target is `.ci/run` within 100 minutes of wall time under `taskset -c 0,1`, because a session's machine may have only two cores and a landing fails past 120 minutes. On commit `3692c18`, whose tests and RTL are those of this revision, `.ci/run` under `taskset -c 0,1` with an empty HOME passed in 5982 s (99.7 minutes, 11,425 s of CPU time) while the other six cores ran `make synth-top` and `make gate`: `make lint` 88 s, `make test` 3974 s (7,936 s of CPU time), `make coverage` 2 s, `make elab` 42 s, `make formal` 152 s and `make mutants` 1718 s (3,105 s of CPU time). That meets the target by 18 s, so any growth of the suite breaks it. The first attempt, on commit `03f319c`, was stopped after 81 minutes during `make test` and was estimated at about 150 minutes. The time came down because 58 top-level tests that add no coverage point are built without coverage, the unit testbenches whose tests run for seconds compile at `-O0`, 36 top-level tests run shorter cases, and the case generator takes half its CPU time (doc/test_plan.rst). The largest items left are the mutants (m52 alone runs 482 s until the cycle watchdog of `scv_stream_8x8` ends it at `-O0`, and the mutant baseline takes 952 s of CPU time), the 32x32 build (424 s) and the runs that measure targets (`compound_overrun_1x64` 240 s, `siri_32x32` 238 s, `overrun_1x64` 191 s, `compound_busy_1x64` 151 s). |
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. Six files of the memory writer are not swept yet: gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr (record wires of `[43:0]` and similar), and a sweep of gbf_cmp_axi rewrites the old text of mutants m02, m07 and m11, so the table needs their rows rewritten to the same faults. Literals left by choice in the swept files: the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
