@@ -1450,7 +1450,10 @@ and the volume goes on. A trigger while no event is armed is recorded and
 ignored.
 
 An event that is running when an AXI error or a table double-bit error
-comes is aborted and not retried. ``STATUS`` bits 31:16 count every volume
+comes is aborted and not retried. When the event entry fetched for the next
+event has a double-bit error, the volume ends there and the line group that
+the entry names is not read, so the volume gives one table record, for the
+event table. ``STATUS`` bits 31:16 count every volume
 whose header was written, aborted volumes included.
 
 An SLVERR or DECERR on the AXI4 master writes a record at once. The memory

@@ -99,7 +99,8 @@ Unit tests
        ``seq_compound``, ``seq_config`` (and ``_8x8`` builds),
        ``seq_unloaded``
      - Event loop, retries with new IDs, invalid line groups, watchdogs,
-       table double-bit stop, configuration checks at the budget boundaries,
+       table double-bit stop with no line group read through the corrupted
+       event entry, configuration checks at the budget boundaries,
        zone tiling, AXI error ending a volume, no table read when a field is
        invalid
    * - gbf_cmp
@@ -179,6 +180,17 @@ planted, never in rtl/ or dv/, on the RTL in which every read carries
      - All 16 failed on a gbf_cmp_chk assertion
        (``a_cpd_queue_level`` or ``a_cpd_r_outstanding``), ``cmp_rate``
        included
+
+Sequencer control
+~~~~~~~~~~~~~~~~~
+
+gbf_seq_chk asserts that no line group is read in the clock in which an
+event word with a double-bit error arrives (``a_no_group_after_event_dbe``),
+both in the configuration check and in the event fetch of a running volume.
+On a copy of the repository whose sequencer still issued the group read of
+the event fetch in that clock, ``seq_dbe`` failed on this assertion when
+its second part corrupts event entry 3 in mid-volume. On the current RTL the
+nine ``seq_*`` unit tests pass.
 
 Top-level tests
 ---------------

@@ -34,5 +34,8 @@ bind gbf_seq gbf_seq_chk u_seq_chk (
     .trig_rec        (seq_trig_rec),
     .trig_pending    (seq_trig_pending),
     .cfg_mode        (cfg_mode),
-    .cfg_zone        (cfg_zone)
+    .cfg_zone        (cfg_zone),
+    .grp_rd          (seq_grp_rd),
+    .evt_rd_valid    (seq_evt_rd_valid),
+    .evt_rd_dbe      (seq_evt_rd_dbe)
 );

@@ -34,7 +34,10 @@ module gbf_seq_chk (
     input logic       trig_rec,
     input logic       trig_pending,
     input logic [1:0] cfg_mode,
-    input logic [1:0] cfg_zone
+    input logic [1:0] cfg_zone,
+    input logic       grp_rd,
+    input logic       evt_rd_valid,
+    input logic       evt_rd_dbe
 );
 
   localparam logic [3:0] ST_FETCH = 4'd4;
@@ -186,6 +189,11 @@ module gbf_seq_chk (
   a_rec_backlog :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, fsm_rec_count} + {1'b0, trig_pending} <= 3'd3)
   else $error("seq: more than three records waiting");
+
+  // No line group is read through an event entry with a double-bit error,
+  // in the configuration check or in a volume's event fetch
+  a_no_group_after_event_dbe :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grp_rd && evt_rd_valid && evt_rd_dbe));
 
   // An unexpected trigger is offered in the next clock, or counted
   a_trig_offer :

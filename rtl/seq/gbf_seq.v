@@ -237,8 +237,10 @@ module gbf_seq (
       .seq_chk_dbe(seq_chk_dbe)
   );
 
-  // Fetch the entry of the next event
-  assign seq_fetch_grp_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd2;
+  // Fetch the entry of the next event. Read no group through an entry with a
+  // double-bit error, because the volume aborts on it and its group field may
+  // name a word that the configuration never loaded.
+  assign seq_fetch_grp_rd = seq_state == ST_FETCH && seq_fetch_step == 3'd2 && !seq_evt_rd_dbe;
   assign seq_grp_addr     = seq_checking ? seq_chk_grp_addr : seq_evt_rd_data[GBF_EVENT_GROUP_LSB+:`GBF_GROUP_W];
 
   // Engine state and event fields

@@ -222,6 +222,9 @@ module gbf_seq_cfg (
   reg [`GBF_GROUP_W-1:0] seq_grp_id_s1;
   reg [`GBF_GROUP_W-1:0] seq_grp_id_s2;
   wire seq_evt_ready = seq_evt_pipe[TBL_READ-1];
+  // Read no group through an event entry with a double-bit error, because its
+  // group field may name a word that the configuration never loaded
+  wire seq_evt_group_rd = seq_evt_ready && !seq_evt_rd_dbe;
   wire seq_grp_ready = seq_grp_pipe[TBL_READ-1];
 
   // Scan the used groups for the tiling. The scan runs in full whenever the
@@ -235,10 +238,7 @@ module gbf_seq_cfg (
 
   assign seq_chk_evt_rd = seq_walk_issue;
   assign seq_chk_evt_addr = seq_walk_index[`GBF_EVENT_W-1:0];
-  // Read no group through an event entry with a double-bit error, because its
-  // group field may name a word that the configuration never loaded
-  assign seq_chk_grp_rd = (seq_evt_ready && !seq_evt_rd_dbe) ||
-      (seq_phase == PH_SCAN && !scan_done && seq_scan_used);
+  assign seq_chk_grp_rd = seq_evt_group_rd || (seq_phase == PH_SCAN && !scan_done && seq_scan_used);
   assign seq_chk_grp_addr = seq_evt_ready ? seq_evt_rd_data[GBF_EVENT_GROUP_LSB+:`GBF_GROUP_W] : scan_group;
 
   always @(posedge clk or negedge rst_n) begin
@@ -261,7 +261,7 @@ module gbf_seq_cfg (
           seq_walk_issue <= 1'b0;
       end
       seq_evt_pipe  <= {seq_evt_pipe[TBL_READ-2:0], seq_walk_issue && seq_phase == PH_WALK};
-      seq_grp_pipe  <= {seq_grp_pipe[TBL_READ-2:0], seq_evt_ready && !seq_evt_rd_dbe};
+      seq_grp_pipe  <= {seq_grp_pipe[TBL_READ-2:0], seq_evt_group_rd};
       seq_grp_id_s1 <= seq_chk_grp_addr;
       seq_grp_id_s2 <= seq_grp_id_s1;
     end
