@@ -361,7 +361,10 @@ Top-level tests
      - The live view plane of one SIRI volume with ``m_axis_tready`` held
        low for 700 clocks on the second pixel of the plane, for 1200 clocks
        in mid-row and for 1500 clocks on the last pixel of a row, pixel for
-       pixel
+       pixel. Line group 1 is listed again as the fifth and last event and
+       loses every trigger there, so the header marks it invalid and its
+       eight lines must be drawn as zero, although the plane buffer holds
+       the samples of its first event. The stalls fall outside those lines
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, in the second event
        of a SIRI case of two volumes of two events
