@@ -442,6 +442,15 @@ Top-level tests
        event of the list. Its first event succeeds and its last loses every
        trigger, so the header marks it invalid and its lines must be zero in
        both planes
+   * - ``lv_swap_1x64``
+     - Three compound volumes of three passes, each started once the
+       previous plane has been sent, so the two plane buffers of the 1x64
+       build take turns and the third volume is captured into the buffer of
+       the first. ``m_axis_tready`` is high on 75 % of the clocks of every
+       plane. The last line group loses every trigger in the last pass of
+       the third volume, so its lines must be zero while that buffer still
+       holds the samples of the first volume. Every plane pixel for pixel,
+       and ``LV_STATUS`` counts three volumes sent and ``LV_DROPPED`` none
    * - ``scv_depth_change_8x8``
      - ``NAPPES`` and the live view geometry committed while the first volume
        runs: the first volume is drawn at the old scale and the second at the
@@ -456,8 +465,8 @@ clocks to send, several times as long as a SIRI volume of 4 events takes to
 form. The live view tests therefore send only the volumes that their
 behaviour needs. Outside the holds, stalls and planes with ``m_axis_tready``
 held high that a test is about, ``lv_*`` and ``scv_*`` tests other than
-``scv_siri_8x8`` draw ``m_axis_tready`` high on 90 % of the clocks, which
-keeps random backpressure on every plane at a small cost.
+``scv_siri_8x8`` and ``lv_swap_1x64`` draw ``m_axis_tready`` high on 90 % of
+the clocks, which keeps random backpressure on every plane at a small cost.
 
 Every 1x64 top-level test is built with ``GBF_TB_INJECT``, which adds the
 forces on the window bank and table RAM write ports of the 1x64 build
@@ -468,14 +477,14 @@ that returns the corrupted word (``rd_data`` of the bank, ``rd_dbe`` of the
 table RAM) to the first ``FAULT_STATUS`` poll that shows it.
 
 The compounding cases of the 1x64 build (``compound_1x64``,
-``cpd_five_*_1x64``, ``cpd_*_rmw_1x64``, ``cpd_rd_*_1x64`` and
-``cpd_retry_exhaust_1x64``) image 24 azimuth lines in three groups of eight
-over 32 nappes to 16 mm, with the point targets at 4.8 to 14.4 mm. An event
-takes about 8,300 clocks, 8 for each of its 1,024 samples, so a five-pass
-volume of 15 events runs in about 125,000 clocks. Each AXI error falls on the
-middle group of its pass, so one event of that pass has completed before it
-and another is still to come. The rest of the volume is skipped after the
-abort.
+``cpd_five_*_1x64``, ``cpd_*_rmw_1x64``, ``cpd_rd_*_1x64``,
+``cpd_retry_exhaust_1x64`` and ``lv_swap_1x64``) image 24 azimuth lines in
+three groups of eight over 32 nappes to 16 mm, with the point targets at 4.8
+to 14.4 mm. An event takes about 8,300 clocks, 8 for each of its 1,024
+samples, so a five-pass volume of 15 events runs in about 125,000 clocks.
+Each AXI error falls on the middle group of its pass, so one event of that
+pass has completed before it and another is still to come. The rest of the
+volume is skipped after the abort.
 
 Running the regression
 ----------------------
@@ -520,10 +529,11 @@ set to the number of cores that the process may use. The lint builds and the
 proofs also run ``JOBS`` at a time.
 
 The following top-level tests run in ``make test-full`` (dv/tests_full.list)
-instead of ``make test``, so that CI fits a machine with two cores. Each runs
-at another size a kind of volume that the 1x64 and 8x8 tests of
-``make test`` already run, and none of them measures a target or counts for
-coverage.
+instead of ``make test``, so that CI fits a machine with two cores. Each
+size sweep test runs at another size a kind of volume that the 1x64 and 8x8
+tests of ``make test`` already run, and ``lv_swap_1x64`` sends more live view
+planes than a CI test can afford. None of them measures a target or counts
+for coverage.
 
 .. list-table::
    :header-rows: 1
@@ -539,9 +549,18 @@ coverage.
        window budget. The unit tests ``win_1x64_d256``, ``win_1x64_d1024``,
        ``win_16x16_d256`` and ``win_16x16_d1024`` still check both depths in
        CI
+   * - ``lv_swap_1x64``
+     - A buffer swap needs a second plane, and every plane sent adds at
+       least 262,144 clocks, about 40 s of CPU time in the 1x64 build
+       without coverage. It runs in 225 s. In ``make test`` only the 8x8
+       tests send several volumes, ``scv_compound_1x64`` sends its compound
+       plane with ``m_axis_tready`` held high, and the stale samples that
+       must read as zero are those of dropped volumes (``lv_dropped_8x8``)
+       or of an earlier event of the same volume (``lv_group_twice_8x8``,
+       ``lv_stall_1x64``)
 
-Run ``make test-full`` before a release, and whenever the port count or the
-window depth handling changes.
+Run ``make test-full`` before a release, and whenever the port count, the
+window depth handling or the live view buffers change.
 
 Compiler options
 ~~~~~~~~~~~~~~~~
