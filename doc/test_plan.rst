@@ -552,11 +552,13 @@ for coverage.
    * - ``lv_swap_1x64``
      - A buffer swap needs a second plane, and every plane sent adds at
        least 262,144 clocks, about 40 s of CPU time in the 1x64 build
-       without coverage. It runs in 225 s. In ``make test`` only the 8x8
-       tests send several volumes, ``scv_compound_1x64`` sends its compound
-       plane with ``m_axis_tready`` held high, and the stale samples that
-       must read as zero are those of dropped volumes (``lv_dropped_8x8``)
-       or of an earlier event of the same volume (``lv_group_twice_8x8``,
+       without coverage. The test took 197 s and 225 s of CPU time in two
+       runs, and the generation of its case adds about 2 s to
+       ``model_cases``. In ``make test`` only the 8x8 tests send several
+       volumes, ``scv_compound_1x64`` sends its compound plane with
+       ``m_axis_tready`` held high, and the stale samples that must read as
+       zero are those of dropped volumes (``lv_dropped_8x8``) or of an
+       earlier event of the same volume (``lv_group_twice_8x8``,
        ``lv_stall_1x64``)
 
 Run ``make test-full`` before a release, and whenever the port count, the
