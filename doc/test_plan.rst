@@ -364,7 +364,11 @@ Top-level tests
        pixel. Line group 1 is listed again as the fifth and last event and
        loses every trigger there, so the header marks it invalid and its
        eight lines must be drawn as zero, although the plane buffer holds
-       the samples of its first event. The stalls fall outside those lines
+       the samples of its first event. Those lines lie outside the stalls
+       (the mid-row stall falls on group 3, the other two outside the
+       sector), so every stall holds the same pixel as with four events, and
+       the test hits every coverage point that the four-event case hit and
+       ``cp_seq_retry_exhausted``
    * - ``reset_core_1x64``, ``reset_link_1x64``
      - A reset of each clock domain alone in mid-traffic, in the second event
        of a SIRI case of two volumes of two events
