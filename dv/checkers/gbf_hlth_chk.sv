@@ -47,9 +47,22 @@ module gbf_hlth_chk (
     end
   end
 
-  // Nothing is masked or recorded in reset, from the second clock of it
+  // Mark when the flops have taken the reset, at its falling edge or at its
+  // first clock. A reset net that is low from time zero shows no falling edge,
+  // so the flops keep their random start values until that clock.
+  bit reset_taken;
+  initial begin
+    reset_taken = 1'b0;
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n && $time > 0) reset_taken <= 1'b1;
+    end
+  end
+
+  // Nothing is masked or recorded in reset, from its first clock
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !hlth_rec_valid && hlth_mask == '0);
+  assert property (@(posedge clk) !rst_n && reset_taken |-> !hlth_rec_valid && hlth_mask == '0)
+  else $error("gbf_hlth: record or mask in reset");
 
   // Records are held until taken, and are health records
   a_rec_hold :

@@ -63,13 +63,23 @@ module gbf_reg_chk (
   // properties, which is not a second flop on the reset net.
   /* verilator lint_off SYNCASYNCNET */
 
-  // Nothing is accepted or offered while in reset
-  // Checked from the second clock of a reset. A simulation that starts with
-  // the reset net already low sees no falling edge, so its flops take the
-  // reset value only at the first clock, as the hardware does at once.
+  // Mark when the flops have taken the reset, at its falling edge or at its
+  // first clock. A reset net that is low from time zero shows no falling edge,
+  // so the flops keep their random start values until that clock.
+  bit reset_taken;
+  initial begin
+    reset_taken = 1'b0;
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n && $time > 0) reset_taken <= 1'b1;
+    end
+  end
+
+  // Nothing is accepted or offered while in reset, from its first clock
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axil_awready && !s_axil_wready &&
-                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !tbl_ld_en);
+  assert property (@(posedge clk) !rst_n && reset_taken |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !tbl_ld_en)
+  else $error("gbf_reg: host port or table load active in reset");
 
   // Host side: valid held until ready, payload stable
   a_aw_hold :
