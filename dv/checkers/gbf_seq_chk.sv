@@ -45,11 +45,22 @@ module gbf_seq_chk (
   // properties, which is not a second flop on the reset net.
   /* verilator lint_off SYNCASYNCNET */
 
-  // Nothing is requested or started while in reset, from the second clock of
-  // the reset, because a simulation that starts with the reset net low sees
-  // no falling edge
+  // Mark when the flops have taken the reset, at its falling edge or at its
+  // first clock. A reset net that is low from time zero shows no falling edge,
+  // so the flops keep their random start values until that clock.
+  bit reset_taken;
+  initial begin
+    reset_taken = 1'b0;
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n && $time > 0) reset_taken <= 1'b1;
+    end
+  end
+
+  // Nothing is requested or started while in reset, from its first clock
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !txr_valid && !seq_evt_start && !seq_evt_active);
+  assert property (@(posedge clk) !rst_n && reset_taken |-> !txr_valid && !seq_evt_start && !seq_evt_active)
+  else $error("gbf_seq: transmit request or event in reset");
 
   // At most one event is active, and it starts only from an armed trigger
   a_one_event :
