@@ -161,6 +161,42 @@ case "${1:-}" in
   --run) run_one "$2"; exit 0 ;;
 esac
 
+# Tag every process of this run through its environment. timeout puts each
+# build and run in a process group of its own, and a stopped xargs leaves its
+# jobs to init, so neither the group nor the tree finds them all.
+RUN_TESTS_TAG="$$.$(date +%s%N)"
+export RUN_TESTS_TAG
+
+# List the live processes of this run other than this shell and the lister
+run_processes() {
+  local self=$BASHPID pid
+  for pid in $(grep -lxzF "RUN_TESTS_TAG=$RUN_TESTS_TAG" /proc/[0-9]*/environ 2>/dev/null | cut -d/ -f3); do
+    [ "$pid" != $$ ] && [ "$pid" != "$self" ] && [ -d "/proc/$pid" ] && echo "$pid"
+  done
+}
+
+# End the builds and runs when stopped. timeout passes the TERM on to its
+# group and kills it 10 s later, so wait a little longer before the KILL.
+stop_run() {
+  local signal=$1 number=$2 pids waited=0
+  trap '' INT TERM
+  pids=$(run_processes)
+  echo "stopped by SIG$signal, ending $(wc -w <<<"$pids") processes of this run"
+  [ -n "$pids" ] && kill -TERM $pids 2>/dev/null
+  while [ -n "$(run_processes)" ] && [ $waited -lt 15 ]; do
+    sleep 1
+    waited=$((waited + 1))
+  done
+  pids=$(run_processes)
+  if [ -n "$pids" ]; then
+    echo "killing $(wc -w <<<"$pids") processes left after $waited s"
+    kill -KILL $pids 2>/dev/null
+  fi
+  exit $((128 + number))
+}
+trap 'stop_run INT 2' INT
+trap 'stop_run TERM 15' TERM
+
 if [ ! -f "$list" ]; then
   echo "FAIL: test list $list not found"
   echo "0 passed, 1 failed"
@@ -236,7 +272,10 @@ export BUILD_WAIT
   for name in "${selected[@]}"; do
     printf '%s\t%s\t%s\n' "$(plan_field "$name" 7)" "$([ "$(plan_field "$name" 4)" = tb_top ] && echo 0 || echo 1)" "$name"
   done | sort -s -k1,1nr -k2,2n | cut -f3 | sed 's/^/--run /'
-} | xargs -P "$jobs" -L 1 bash "$0"
+} | xargs -P "$jobs" -L 1 bash "$0" &
+
+# Wait in the background, so that a stop runs its trap at once
+wait $!
 
 # Collect verdicts and figures
 declare -A known
