@@ -268,7 +268,8 @@ def main():
     parser.add_argument("--rerun-out", default="build/tests_uncovered")
     parser.add_argument("--work", default="build/coverage/contribution")
     parser.add_argument("--record", action="store_true",
-                        help="write a passing check of the list with the digest of this RTL, which the data must be of")
+                        help="write a passing check of the list with the digests of this RTL, cases, testbench, "
+                        "checkers and case generator, which the data must be of")
     parser.add_argument("--selection", default="dv/coverage/selection.txt", help="where --record writes")
     parser.add_argument("--plan", action="store_true", help="choose the top-level tests that keep coverage")
     parser.add_argument("--top", default="tb_top")
@@ -306,7 +307,8 @@ def main():
         off = sorted(name for name in hit if name not in keep)
         with open(args.selection, "w") as handle:
             handle.write("# Written by dv/coverage/contribution.py --record, do not edit\n")
-            handle.write(f"rtl {report.rtl_digest(args.file_list)}\n")
+            for key, digest in report.source_digests(args.file_list).items():
+                handle.write(f"{key} {digest}\n")
             for name in off:
                 handle.write(f"checked {name}\n")
             for name in args.without:

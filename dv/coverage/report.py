@@ -122,12 +122,18 @@ def shipped_files(path):
     return [text for _, text in rows(path) if not text.startswith(("+", "-"))]
 
 
-def rtl_digest(file_list):
-    """Hash the files of the file list and every RTL source and include file"""
+# Sources that decide what a test hits, each recorded by its own digest
+SOURCES = (
+    ("rtl", "RTL", ("rtl",)),
+    ("cases", "cases", ("dv/tests/cases",)),
+    ("testbench", "testbench", ("dv/tb",)),
+    ("checkers", "checkers", ("dv/checkers",)),
+    ("generator", "case generator", ("dv/model/gbf_model.py", "dv/model/gbf")),
+)
+
+
+def hash_files(paths):
     digest = hashlib.sha256()
-    paths = set(shipped_files(file_list))
-    for folder, _, names in os.walk("rtl"):
-        paths.update(os.path.join(folder, name) for name in names if name.endswith((".v", ".vh")))
     for path in sorted(paths):
         digest.update(path.encode() + b"\0")
         with open(path, "rb") as handle:
@@ -135,22 +141,77 @@ def rtl_digest(file_list):
     return digest.hexdigest()[:16]
 
 
+def files_under(places):
+    """List the files of some files and folders, without Python caches"""
+    paths = set()
+    for place in places:
+        if os.path.isfile(place):
+            paths.add(place)
+        for folder, folders, names in os.walk(place):
+            folders[:] = [name for name in folders if name != "__pycache__"]
+            paths.update(os.path.join(folder, name) for name in names if not name.endswith(".pyc"))
+    return paths
+
+
+def rtl_digest(file_list):
+    """Hash the files of the file list and every RTL source and include file"""
+    paths = set(shipped_files(file_list))
+    paths.update(path for path in files_under(("rtl",)) if path.endswith((".v", ".vh")))
+    return hash_files(paths)
+
+
+def source_digests(file_list):
+    """Hash each group of sources that a selection depends on"""
+    digests = {}
+    for key, _, places in SOURCES:
+        if key == "rtl":
+            digests[key] = rtl_digest(file_list)
+        else:
+            paths = files_under(places)
+            if not paths:
+                sys.exit(f"FAIL coverage: no files in {' '.join(places)}")
+            digests[key] = hash_files(paths)
+    return digests
+
+
+def join_names(names):
+    return names[0] if len(names) == 1 else ", ".join(names[:-1]) + " and " + names[-1]
+
+
+def compare_sources(selection, recorded, current):
+    """Describe in words which sources changed since the selection was written"""
+    label = {key: name for key, name, _ in SOURCES}
+    changed = [label[key] for key, _, _ in SOURCES if key in recorded and recorded[key] != current[key]]
+    same = [label[key] for key, _, _ in SOURCES if key in recorded and recorded[key] == current[key]]
+    missing = [label[key] for key, _, _ in SOURCES if key not in recorded]
+    notes = []
+    if same:
+        notes.append(f"the {join_names(same)} {'is' if len(same) == 1 else 'are'} as when {selection} was written")
+    if missing:
+        notes.append(f"{selection} records no digest of the {join_names(missing)}, so a change of "
+                     f"{'it' if len(missing) == 1 else 'them'} cannot be detected")
+    if changed:
+        notes.append(f"the {join_names(changed)} changed since {selection} was written")
+    return changed, missing, notes
+
+
 def read_selection(path):
-    """Return the checked and unchecked tests of a selection record and its RTL digest"""
-    checked, unchecked, digest = set(), set(), None
+    """Return the checked and unchecked tests of a selection record and its source digests"""
+    checked, unchecked, digests = set(), set(), {}
+    keys = {key for key, _, _ in SOURCES}
     if not os.path.isfile(path):
-        return checked, unchecked, digest
+        return checked, unchecked, digests
     for number, text in rows(path):
         key, _, value = text.partition(" ")
-        if key == "rtl":
-            digest = value.strip()
+        if key in keys:
+            digests[key] = value.strip()
         elif key == "checked":
             checked.add(value.strip())
         elif key == "unchecked":
             unchecked.add(value.strip())
         else:
             sys.exit(f"FAIL coverage: line {number} of {path} is malformed: {text}")
-    return checked, unchecked, digest
+    return checked, unchecked, digests
 
 
 def print_names(title, names):
@@ -222,18 +283,28 @@ def main():
         print_names("built without coverage", uncovered)
 
     # Check that every test without coverage was shown to add no point
-    checked, unchecked, digest = read_selection(args.selection)
+    checked, unchecked, recorded = read_selection(args.selection)
     for name in uncovered:
         if name in unchecked:
             print(f"coverage: {name} was left out when {args.selection} was written, its points are never counted")
         elif name not in checked:
             failures.append(f"{name} is built without coverage, but {args.selection} does not list it as checked")
-    if uncovered and digest is not None:
-        if digest == rtl_digest(args.file_list):
-            print(f"coverage: {args.selection} was written on this RTL")
-        else:
-            print(f"coverage: {args.selection} was written on other RTL, so the tests without coverage may now "
-                  "add points. Check them with python3 dv/coverage/contribution.py --rerun")
+
+    # Compare the sources with those the selection was checked on. A change
+    # only warns, because a fresh selection needs a full run with coverage.
+    warning = None
+    if uncovered and os.path.isfile(args.selection):
+        changed, missing, notes = compare_sources(args.selection, recorded, source_digests(args.file_list))
+        for text in notes:
+            print(f"coverage: {text}")
+        if changed or missing:
+            warning = (f"the tests built without coverage were checked to add no point on other or unrecorded "
+                       f"sources ({'changed: ' + join_names(changed) if changed else 'none changed'}"
+                       f"{', not recorded: ' + join_names(missing) if missing else ''}), so they may now add "
+                       f"points that no test counts. This is a warning, not a failure, because a fresh selection "
+                       f"needs a full make test with coverage of every test. After that run, check and record it "
+                       f"with python3 dv/coverage/contribution.py --rerun --record")
+            print(f"coverage: WARNING {warning}")
     if not data:
         for text in failures[:10]:
             print(f"  FAIL coverage: {text}")
@@ -323,6 +394,8 @@ def main():
         print(f"known misses (listed in {args.known}):")
         for text in known_missed:
             print(f"  {text}")
+    if warning:
+        print(f"coverage: WARNING (repeated) {warning}")
     if failures:
         print("failures:")
         for text in failures:
