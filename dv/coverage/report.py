@@ -298,12 +298,15 @@ def main():
         for text in notes:
             print(f"coverage: {text}")
         if changed or missing:
-            warning = (f"the tests built without coverage were checked to add no point on other or unrecorded "
-                       f"sources ({'changed: ' + join_names(changed) if changed else 'none changed'}"
-                       f"{', not recorded: ' + join_names(missing) if missing else ''}), so they may now add "
-                       f"points that no test counts. This is a warning, not a failure, because a fresh selection "
-                       f"needs a full make test with coverage of every test. After that run, check and record it "
-                       f"with python3 dv/coverage/contribution.py --rerun --record")
+            groups = [f"changed: {join_names(changed) if changed else 'none'}"]
+            if missing:
+                groups.append(f"not recorded: {join_names(missing)}")
+            without = f" --without {','.join(sorted(unchecked))}" if unchecked else ""
+            warning = (f"the selection of tests built without coverage was checked on sources that differ from "
+                       f"these or were not recorded ({', '.join(groups)}), so those tests may now add points that "
+                       f"no test counts. This is a warning and not a failure, because a new selection needs a full "
+                       f"make test with coverage. After such a run, check the selection again and record it with "
+                       f"python3 dv/coverage/contribution.py --rerun{without} --record")
             print(f"coverage: WARNING {warning}")
     if not data:
         for text in failures[:10]:
