@@ -28,6 +28,28 @@ skipped the first clock of every reset. The self-test (``tb_selftest``) also
 offers a read request in the first clock of a later reset and expects the
 memory model to flag it.
 
+The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their
+units in reset by the same rule. Each sets a flag at a falling edge of the
+unit's reset after time zero, or at a clock edge in reset, which is when the
+unit's own flops take the reset. In every clock in reset from then on, no
+health record may be offered and the health mask must be empty (gbf_hlth_chk),
+no AXI4-Lite ready or valid output and no table load may be high
+(gbf_reg_chk), and no transmit request or event may be active (gbf_seq_chk).
+Only a reset that is low from time zero goes unchecked in its first clock.
+
+A planted fault in a copy of the repository shows that the checkers catch a
+flop that the reset reaches only through the clock. The copy made two
+registers of the RTL reset synchronously: ``reg_live`` of gbf_reg.v, which
+gates every ready output of the host port, and the health mask block of
+gbf_hlth.v (``mask``, ``pending`` and ``direct``). ``reg_reset`` then failed
+at its reset with a write and a read in flight, on ``a_reset_quiet`` of
+gbf_reg_chk (``host port or table load active in reset``), and
+``hlth_reset_1x64`` failed at its core reset in mid-event, on
+``a_reset_quiet`` of gbf_hlth_chk (``record or mask in reset``). With the
+checkers of the earlier form, which skipped the first clock of every reset,
+the same copy passed both tests, so the testbenches' own checks miss such a
+fault. gbf_seq_chk was not run against a planted fault.
+
 Unit tests
 ----------
 
@@ -511,6 +533,23 @@ The same figures are in ``times.tsv`` of the output folder.
    * - ``KEEP_OBJECTS``
      - ``1`` keeps the generated C++ and the objects of every build
 
+You can stop the runner with SIGINT or SIGTERM, and it then ends every build
+and run that it started. ``timeout`` puts each build and run in a process
+group of its own, and the jobs of a stopped ``xargs`` pass to init, so the
+runner finds them by a tag in their environment (``RUN_TESTS_TAG``), which
+every process of the run inherits. It sends SIGTERM to each of them, waits up
+to 15 s, sends SIGKILL to any that are left, and exits with status 130 or 143
+without printing verdicts.
+
+This was checked with ccache off on ``reg_access`` and ``hlth_reset_1x64``,
+stopped while ``cc1plus`` compiled the testbench, once by SIGTERM to the
+runner and once by SIGINT to the process group of ``make``, as a terminal
+sends it, and on ``reset_core_1x64``, stopped by SIGTERM while its simulator
+ran. Three seconds after each stop ``ps`` showed no process of the run. The
+runner before this change, stopped in the same two ways during a build, left
+``timeout``, ``verilator_bin``, ``make``, ``c++`` and ``cc1plus`` running 25 s
+later. A SIGHUP or a SIGKILL of the runner still leaves its jobs running.
+
 ``make ci`` runs ``make lint``, ``make test``, ``make coverage``,
 ``make elab``, ``make formal`` and ``make mutants`` in turn, with ``JOBS``
 set to the number of cores that the process may use. The lint builds and the
@@ -855,15 +894,52 @@ branch or cover point to the merged coverage of the other tests on the RTL of
 this revision. dv/coverage/contribution.py checks this from the coverage file
 of every test. It also fails when a point of any test, hit or not, would leave
 the data, because the figures would then change. Its result is
-dv/coverage/selection.txt, which it writes with a digest of the RTL and which
-is not edited by hand. ``make coverage`` fails when a row holds
-``nocoverage`` but selection.txt does not list it, and it says when
-selection.txt was written on other RTL. ``siri_32x32`` was already built
-without coverage for its build time. It is left out of the check, so its
-points are never counted.
+dv/coverage/selection.txt, which is not edited by hand. ``--record`` writes
+in it one digest for each group of sources that decides what a test hits.
 
-The selection must be checked again whenever the RTL, a top-level test or its
-case changes. After a full ``make test`` with coverage, run:
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Files
+   * - ``rtl``
+     - The files of rtl/gbf.f and every ``.v`` and ``.vh`` file of rtl/
+   * - ``cases``
+     - dv/tests/cases
+   * - ``testbench``
+     - dv/tb
+   * - ``checkers``
+     - dv/checkers
+   * - ``generator``
+     - dv/model/gbf_model.py and dv/model/gbf, which turn a case into
+       stimulus and expected results
+
+``make coverage`` fails when a row holds ``nocoverage`` but selection.txt does
+not list it. It also compares each digest with the sources it runs on and
+prints which groups are unchanged, which changed and which selection.txt does
+not record. When a group changed or is not recorded, the tests without
+coverage may add points that no test counts, and the report prints a warning
+that names those groups, once before the figures and again before its
+verdict. This is a warning and not a failure, because a new selection needs a
+full ``make test`` with coverage, which CI cannot afford. The selection.txt of
+this revision was written before the other groups were recorded, so it holds
+the RTL digest alone, and until ``--record`` runs again the warning names the
+cases, testbench, checkers and case generator as not recorded.
+
+The comparison was run on the coverage files of an earlier full run (151
+tests with coverage) with three selection files. The committed one gave the
+RTL as changed and the other four groups as not recorded. A copy with the
+digests of the current sources gave no warning, and a copy with other digests
+for the cases and the testbench named exactly those two as changed. All three
+reports passed, with the warning where expected. The ``--record`` path of
+contribution.py, which writes the digests, was not run.
+
+``siri_32x32`` was already built without coverage for its build time. It is
+left out of the check, so its points are never counted.
+
+The selection must be checked again whenever the RTL, a top-level test, its
+case, the testbench, a checker or the case generator changes. After a full
+``make test`` with coverage, run:
 
 .. code-block:: sh
 
