@@ -48,7 +48,10 @@ gbf_reg_chk (``host port or table load active in reset``), and
 ``a_reset_quiet`` of gbf_hlth_chk (``record or mask in reset``). With the
 checkers of the earlier form, which skipped the first clock of every reset,
 the same copy passed both tests, so the testbenches' own checks miss such a
-fault. gbf_seq_chk was not run against a planted fault.
+fault. A second copy made the main state block of gbf_seq.v reset
+synchronously, and ``reset_core_1x64`` then failed in the first clock of its
+core reset, on ``a_reset_quiet`` of gbf_seq_chk (``transmit request or event
+in reset``). With the earlier form of that checker the copy passed.
 
 Unit tests
 ----------
