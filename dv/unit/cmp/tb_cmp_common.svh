@@ -15,6 +15,8 @@
   endtask
 
   // Clock and watchdog
+  int watchdog = WATCHDOG;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -22,5 +24,10 @@
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) fail($sformatf("watchdog at cycle %0d", cycle));
+    if (cycle > watchdog) fail($sformatf("watchdog at cycle %0d", cycle));
   end
+
+  initial void'($value$plusargs("watchdog=%d", watchdog));
+
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", cycle, watchdog);

@@ -111,13 +111,17 @@ module tb_env;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  longint watchdog;
+
   initial begin
-    longint limit;
-    if (!$value$plusargs("watchdog=%d", limit)) limit = 2_000_000;
-    wait (cycle > limit);
-    $display("FAIL %s: watchdog expired after %0d cycles", test_name, limit);
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
+    wait (cycle > watchdog);
+    $display("FAIL %s: watchdog expired after %0d cycles", test_name, watchdog);
     $fatal(1);
   end
+
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", cycle, watchdog);
 
   // Return 1 when the colon-separated case list names a case
   function automatic bit has_case(string name);

@@ -186,6 +186,11 @@ module tb_lnk;
     end
   end
 
+  initial void'($value$plusargs("watchdog=%d", watchdog));
+
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", $rtoi($realtime / TCORE), watchdog);
+
   // Event time in core clocks, clock 1 of the event starting at tau 0
   realtime t_e0 = 0.0;
 

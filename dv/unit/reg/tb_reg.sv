@@ -343,6 +343,11 @@ module tb_reg;
     end
   end
 
+  initial void'($value$plusargs("watchdog=%d", watchdog));
+
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", cycle, watchdog);
+
   function automatic bit is_test(input string name);
     return test_name == name ||
         (test_name.len() > name.len() && test_name.substr(0, name.len()) == {name, "_"});

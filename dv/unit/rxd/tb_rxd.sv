@@ -183,6 +183,7 @@ gbf_txd u_txd (
   string test_name;
   int unsigned seed;
   int cycle;
+  int watchdog = WATCHDOG_CLOCKS;
 
   // Stop with a verdict
   task automatic fail(string reason);
@@ -192,8 +193,13 @@ gbf_txd u_txd (
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CLOCKS) fail("watchdog expired");
+    if (cycle > watchdog) fail("watchdog expired");
   end
+
+  initial void'($value$plusargs("watchdog=%d", watchdog));
+
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", cycle, watchdog);
 
   task automatic clocks(int count);
     repeat (count) @(posedge clk);

@@ -183,13 +183,17 @@ module tb_scv;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  longint watchdog;
+
   initial begin
-    longint limit;
-    if (!$value$plusargs("watchdog=%d", limit)) limit = 20_000_000;
-    wait (cycle > limit);
-    $display("FAIL %s: watchdog expired after %0d cycles", test_name, limit);
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 20_000_000;
+    wait (cycle > watchdog);
+    $display("FAIL %s: watchdog expired after %0d cycles", test_name, watchdog);
     $fatal(1);
   end
+
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", cycle, watchdog);
 
   function automatic void fail(string message);
     errors++;

@@ -126,6 +126,7 @@ gbf_txd u_txd (
   string test_name;
   int unsigned seed;
   int cycle;
+  int watchdog = WATCHDOG_CLOCKS;
 
   // Stop with a verdict
   task automatic fail(string reason);
@@ -135,8 +136,13 @@ gbf_txd u_txd (
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CLOCKS) fail("watchdog expired");
+    if (cycle > watchdog) fail("watchdog expired");
   end
+
+  initial void'($value$plusargs("watchdog=%d", watchdog));
+
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", cycle, watchdog);
 
   // Expected points of the current event, in issue order
   int exp_total;

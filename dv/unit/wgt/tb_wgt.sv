@@ -87,6 +87,9 @@ module tb_wgt;
     if (cycle > watchdog) fail($sformatf("watchdog expired after %0d clocks", cycle));
   end
 
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", cycle, watchdog);
+
   // Tables as loaded, and the words currently corrupted in each copy
   reg [15:0] apod[0:NCH-1];
   reg [15:0] tgc[0:TGC_WORDS-1];
@@ -496,6 +499,7 @@ module tb_wgt;
     if (!$value$plusargs("frames=%d", frames)) frames = 200;
     void'($urandom(seed));
     watchdog = 2000000;
+    void'($value$plusargs("watchdog=%d", watchdog));
     cycle = 0;
     words_checked = 0;
     sbe_seen = 0;

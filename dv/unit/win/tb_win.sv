@@ -97,6 +97,10 @@ module tb_win;
   integer seed;
   integer tclk;
   integer watchdog;
+
+  // Print the clocks run, from which the mutant runner sets +watchdog
+  final $display("watchdog count %0d of %0d", tclk, watchdog);
+
   integer reads_checked;
   integer erased_checked;
   integer edge_reads;
@@ -1109,6 +1113,7 @@ module tb_win;
     $display("[0] %s: %0d ports, D %0d, seed %0d, scenario %s", test_name, P, D, seed, scenario);
     tclk = 0;
     watchdog = 3000000;
+    void'($value$plusargs("watchdog=%d", watchdog));
     reads_checked = 0;
     erased_checked = 0;
     edge_reads = 0;
