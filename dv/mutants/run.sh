@@ -10,6 +10,8 @@ out=build/mutants
 jobs=${JOBS:-$(nproc)}
 cxx_opt=${CXX_OPT:--O0}
 timeout_scale=${TIMEOUT_SCALE:-3}
+watchdog_scale=${WATCHDOG_SCALE:-2}
+watchdog_margin=${WATCHDOG_MARGIN:-10000}
 export PYDEPS=${PYDEPS:-$PWD/build/pydeps}
 
 rows() {
@@ -272,6 +274,29 @@ if [ -n "$tests" ]; then
     grep -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null | sed 's/^/  /'
     exit 1
   fi
+
+  # Give every test a cycle watchdog derived from its own baseline, never above
+  # the testbench's own limit. The runs are repeatable under their fixed seeds,
+  # so a hung mutant meets the watchdog, which is a kill, soon after the point
+  # where the unchanged RTL had finished.
+  : >"$out/watchdogs.tsv"
+  for test in ${tests//,/ }; do
+    clocks=""
+    read -r clocks limit < <(sed -n 's/^watchdog count \([0-9][0-9]*\) of \([0-9][0-9]*\)$/\1 \2/p' \
+      "$out/baseline/$test/run.log" 2>/dev/null | tail -n 1)
+    if [ -z "${clocks:-}" ]; then
+      echo "mutants: $test prints no watchdog count, its mutants keep its testbench's own watchdog"
+      continue
+    fi
+    watchdog=$((clocks * watchdog_scale + watchdog_margin))
+    [ "$watchdog" -gt "$limit" ] && watchdog=$limit
+    printf '%s\t%s\t%s\t%s\n' "$test" "$clocks" "$limit" "$watchdog" >>"$out/watchdogs.tsv"
+  done
+  awk -v OFS='\t' 'NR == FNR { watchdog[$1] = $4; next }
+    ($1 in watchdog) { $6 = ($6 == "-" ? "" : $6 ",") "+watchdog=" watchdog[$1] }
+    { print }' "$out/watchdogs.tsv" "$out/tests.list" >"$out/tests.list.tmp" &&
+    mv "$out/tests.list.tmp" "$out/tests.list" || { echo "FAIL mutants: cannot set the watchdogs in $out/tests.list"; exit 1; }
+  echo "mutants: $(wc -l <"$out/watchdogs.tsv") tests run to a watchdog of ${watchdog_scale}x their baseline clocks plus $watchdog_margin (list in $out/watchdogs.tsv)"
 
   # Run the mutants
   for id in $(cut -f1 "$out/selected.tsv"); do
