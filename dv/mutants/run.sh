@@ -133,14 +133,25 @@ update_status() {
     echo "FAIL mutants: the rows of $table differ from those of the last run, run make mutants again"
     return 1
   fi
+  # Move the test that killed a row to the front of its own list, because the
+  # row stops at its first kill and the others may need builds of their own
   awk -F '\t' -v OFS='\t' -v header="# status: make mutants at commit $commit on $date" '
-    NR == FNR { verdict[$1] = $2; next }
+    function killer_first(list, name, count, part, i, order) {
+      count = split(list, part, ",")
+      order = name
+      for (i = 1; i <= count; i++) if (part[i] != name) order = order "," part[i]
+      return ("," list ",") ~ ("," name ",") ? order : list
+    }
+    NR == FNR { verdict[$1] = $2; killer[$1] = ($2 == "killed") ? substr($3, 1, index($3, ":") - 1) : ""; next }
     /^# status: / { next }
     /^# id\t/ { print header }
-    !/^#/ && ($1 in verdict) { $7 = verdict[$1] }
+    !/^#/ && ($1 in verdict) {
+      $7 = verdict[$1]
+      if ($6 != "-" && killer[$1] != "") $6 = killer_first($6, killer[$1])
+    }
     { print }
   ' "$out/results.tsv" "$table" >"$out/table.tsv" && cp "$out/table.tsv" "$table" || return 1
-  echo "mutants: status column of $table set from the run at commit $commit"
+  echo "mutants: status column of $table set from the run at commit $commit, each killing test first in its row"
 }
 
 case "${1:-}" in
