@@ -255,19 +255,24 @@ if command -v ccache >/dev/null 2>&1; then
 else
   echo "mutants: ccache is not installed, every mutant compiles in full"
 fi
-extra="-MAKEFLAGS,OPT_FAST=$cxx_opt,-MAKEFLAGS,OPT_SLOW=$cxx_opt,-MAKEFLAGS,OPT_GLOBAL=$cxx_opt$objcache"
+fast="-MAKEFLAGS,OPT_FAST=$cxx_opt"
+extra="-MAKEFLAGS,OPT_SLOW=$cxx_opt,-MAKEFLAGS,OPT_GLOBAL=$cxx_opt$objcache"
 
 # Scale the wall-clock limits, so that a hung mutant meets its testbench's cycle
 # watchdog, which is a kill, before the limit, which is not
 default_timeout=$(sed -n 's/^default_timeout=\([0-9][0-9]*\)$/\1/p' dv/run_tests.sh)
 [ -n "$default_timeout" ] || { echo "FAIL mutants: no default_timeout in dv/run_tests.sh"; exit 1; }
-awk -v extra="$extra" -v scale="$timeout_scale" -v def="$default_timeout" '
+# Leave the clocked code of a row at the runner's -O1 when the row sets no
+# OPT_FAST of its own. dv/tests.list sets -O0 for the testbenches whose runs are
+# short, so the other rows run for longer than the clocked code takes to compile.
+awk -v fast="$fast" -v extra="$extra" -v scale="$timeout_scale" -v def="$default_timeout" '
   { sub(/#.*/, "") }
   NF < 6 { next }
+  $2 == "sv" && $5 ~ /OPT_FAST=/ { $5 = $5 "," fast }
   $2 == "sv" { $5 = ($5 == "-") ? extra : $5 "," extra }
   { $7 = (NF >= 7 ? $7 : def) * scale; print }
 ' dv/tests.list >"$out/tests.list"
-echo "mutants: C++ at $cxx_opt${objcache:+ through ccache in $CCACHE_DIR}, time limits ${timeout_scale}x those of dv/tests.list"
+echo "mutants: C++ at $cxx_opt${objcache:+ through ccache in $CCACHE_DIR}, clocked code at -O1 where dv/tests.list sets no OPT_FAST, time limits ${timeout_scale}x those of dv/tests.list"
 
 # Check that the tests pass on the unchanged RTL
 tests=$(awk -F '\t' -v skip="${!early[*]}" 'BEGIN { split(skip, list, " "); for (i in list) drop[list[i]] = 1 }
