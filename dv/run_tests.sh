@@ -236,7 +236,7 @@ export BUILD_WAIT
   for name in "${selected[@]}"; do
     printf '%s\t%s\t%s\n' "$(plan_field "$name" 7)" "$([ "$(plan_field "$name" 4)" = tb_top ] && echo 0 || echo 1)" "$name"
   done | sort -s -k1,1nr -k2,2n | cut -f3 | sed 's/^/--run /'
-} | xargs -P "$jobs" -L 1 bash "$0"
+} | xargs -r -P "$jobs" -L 1 bash "$0"
 
 # Collect verdicts and figures
 declare -A known
