@@ -178,12 +178,19 @@ awk -v def="$default_timeout" '
   { print $1 "\t" $2 "\t" $3 "\t" $4 "\t" $5 "\t" $6 "\t" (NF == 7 ? $7 : def) }
   END { exit bad }
 ' "$list" >"$out/plan.tsv.tmp" || { echo "FAIL: $list is malformed"; echo "0 passed, 1 failed"; exit 1; }
-while IFS= read -r line; do
-  IFS=$'\t' read -r _ kind filelist top vargs _ <<<"$line"
-  key=-
-  [ "$kind" = sv ] && key=$(printf '%s|%s|%s' "$filelist" "$top" "$vargs" | md5sum | cut -c1-10)
-  printf '%s\t%s\n' "$line" "$key"
-done <"$out/plan.tsv.tmp" >"$out/plan.tsv"
+
+# Key every sv row by the MD5 of its file list, top and arguments. One process
+# keys the whole list, because a fork per row costs about a second a run, and
+# the mutant runner starts a run for every test of every row.
+python3 - "$out/plan.tsv.tmp" >"$out/plan.tsv" <<'EOF' || { echo "FAIL: cannot key $list"; echo "0 passed, 1 failed"; exit 1; }
+import hashlib
+import sys
+
+for line in open(sys.argv[1]):
+    row = line.rstrip("\n").split("\t")
+    key = hashlib.md5("|".join(row[2:5]).encode()).hexdigest()[:10] if row[1] == "sv" else "-"
+    print("\t".join(row + [key]))
+EOF
 
 # Select tests
 selected=()
