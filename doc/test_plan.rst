@@ -932,6 +932,12 @@ build with an earlier test of the same row reuses that build. At the end the
 runner prints the CPU time of the baseline and of each mutant, with the
 number of tests run and the last of them.
 
+``--update`` moves the test that killed a row to the front of the row's own
+list, so that the next run reaches the kill first and skips the builds of the
+other tests. A row with ``-`` keeps the order of dv/mutants/unit_tests.tsv.
+The order never changes a verdict, because a killed row needs one kill and a
+surviving row runs every test.
+
 Finding the line
 ~~~~~~~~~~~~~~~~
 
@@ -1019,10 +1025,117 @@ when it is installed, with the cache in build/ccache. The simulation is the
 same at either level. The compiler takes most of a mutant's time, while most
 unit tests run for seconds, and the mutant of one line leaves most of the
 generated C++ unchanged, so ccache serves those files from the baseline
-build. The wall-clock limits of the tests are three times those of
-dv/tests.list (``TIMEOUT_SCALE`` changes the factor), so that a mutant that
-hangs its testbench meets the cycle watchdog, which is a kill, before the
-limit, which is not.
+build. A row of dv/tests.list that sets no ``OPT_FAST`` of its own (the scv
+and win unit tests among the mutant tests) keeps its clocked code at ``-O1``.
+The test list gives ``-O0`` to the testbenches whose runs are short, so these
+are the rows whose runs cost more than their builds. The wall-clock limits of
+the tests are three times those of dv/tests.list (``TIMEOUT_SCALE`` changes
+the factor), so that a mutant that hangs its testbench meets the cycle
+watchdog, which is a kill, before the limit, which is not.
+
+Cycle watchdogs
+~~~~~~~~~~~~~~~
+
+Every unit testbench that the mutant tests use takes ``+watchdog=N``, its
+limit in its own clocks, and prints ``watchdog count C of L`` when the
+simulation ends, with C the clocks run and L the limit in force. Without the
+plusarg a testbench keeps its own limit (400,000 to 20,000,000 clocks), so
+``make test`` runs as before.
+
+After the baseline, the runner gives each test a watchdog of twice the clocks
+of its baseline run plus 10,000, never above the testbench's own limit, and
+lists them in build/mutants/watchdogs.tsv (``WATCHDOG_SCALE`` and
+``WATCHDOG_MARGIN`` change the factor and the margin). Each test runs under a
+fixed seed, so on the unchanged RTL it ends at the same clock every time. A
+mutant that stalls the design fails at this watchdog, which is a kill, soon
+after the point where the unchanged RTL had finished. Note that a mutant that
+leaves the results right but takes more than twice the clocks is killed too.
+A test that prints no count keeps its testbench's limit, and the runner names
+it.
+
+Run time
+~~~~~~~~
+
+The figures below are the CPU seconds that ``ROWS=<rows> JOBS=1
+BUILD_JOBS=1 bash dv/mutants/run.sh`` printed on two cores of a shared
+machine, each run in a fresh copy of the tree with an empty ccache. The same
+work varies by up to about 20 % between runs (m52 on ``85e9206`` took 444 s
+in one run and 527 s in another).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Before
+     - After
+     - How the run ends after the change
+   * - Baseline of the 52 tests
+     - 809
+     - 653
+     - Every test passes
+   * - m52
+     - 527
+     - 71
+     - ``scv_stream_8x8`` watchdog at 5,262,044 clocks instead of 20,000,000
+   * - m51
+     - 85
+     - 37
+     - ``scv_stream_8x8`` runs to its end and reports 19,658 errors
+   * - m34
+     - 54
+     - 14
+     - ``rxd_pitch_16x16`` runs first, so the 1x64 and 8x8 builds are not
+       needed
+   * - m43
+     - 26
+     - 10
+     - ``seq_compound`` runs first and meets its watchdog at 41,449 clocks.
+       Its first error was printed earlier, at clock 13,227
+   * - m21, m28 (waived)
+     - 100
+     - 97
+     - All seven tests pass, as before
+   * - m01, m03, m05, m16, m18, m31, m35, m39, m47
+     - 134
+     - 117
+     - The same test and message as before
+   * - m20
+     - 130
+     - 19
+     - ``cmp_volume`` watchdog at 30,665 clocks instead of 3,000,001
+   * - m33
+     - 82
+     - 44
+     - ``rxd_tbl_error_8x8`` runs first, so the 1x64 build is not needed
+   * - m13
+     - 69
+     - 14
+     - ``reg_access`` watchdog at 22,551 clocks instead of 400,001
+
+Before is commit ``85e9206``, whose runner compiled every test at ``-O0`` and
+ran every test to its testbench's own watchdog. The first seven lines ran the
+rows ``m01,m03,m05,m16,m18,m21,m28,m31,m34,m35,m39,m43,m47,m51,m52`` (1,744 s
+of CPU before and 1,008 s after, including the runner), and their baseline
+holds every test of the table. The last three lines ran ``m13,m20,m33,m52``
+before (m52 took 444 s) and ``m13,m20,m33,m39,m51,m52`` with the derived
+watchdogs and the new order but every test at ``-O0`` (m52 took 117 s, m51
+68 s and m39 13 s). The tests of these three rows compile at ``-O0`` either
+way. The scv tests of the baseline took 27 s to build and 191 s to run at
+``-O0``, and 74 s and 60 s with the clocked code at ``-O1``. The build of
+``win_1x64_d512`` rose from 25 s to 41 s, and its run fell from 14 s to 3 s.
+
+The test runner keys its plan in one process. The plan of dv/tests.list takes
+0.23 s of CPU, against 2.0 s with a fork per row (``TESTS=no_such_test bash
+dv/run_tests.sh``), and a full mutant run starts the runner about 65 times.
+The figures above were measured with a fork per row.
+
+The full table was not run. The 18 rows and the baseline above fell from 2,016
+s to 1,076 s. The other 33 rows took 711 s in the full run at ``3692c18`` and
+are taken as unchanged, although m53 and m54 (scv), m40 to m42 (win) and m07,
+m10, m45 and m50 (order) may gain too. Scaled to the two-core CI run of ``make
+mutants`` (3,105 s of CPU and 1,718 s of wall time), this estimates about
+2,000 s of CPU, or about 1,900 s with the plan keying, and about 1,100 s of
+wall time.
 
 Equivalence of refactors
 ------------------------
