@@ -308,7 +308,7 @@ if [ -n "$tests" ]; then
     [ "$watchdog" -gt "$limit" ] && watchdog=$limit
     printf '%s\t%s\t%s\t%s\n' "$test" "$clocks" "$limit" "$watchdog" >>"$out/watchdogs.tsv"
   done
-  awk -v OFS='\t' 'NR == FNR { watchdog[$1] = $4; next }
+  awk -v OFS='\t' 'FILENAME == ARGV[1] { watchdog[$1] = $4; next }
     ($1 in watchdog) { $6 = ($6 == "-" ? "" : $6 ",") "+watchdog=" watchdog[$1] }
     { print }' "$out/watchdogs.tsv" "$out/tests.list" >"$out/tests.list.tmp" &&
     mv "$out/tests.list.tmp" "$out/tests.list" || { echo "FAIL mutants: cannot set the watchdogs in $out/tests.list"; exit 1; }
