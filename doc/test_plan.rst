@@ -1051,7 +1051,9 @@ mutant that stalls the design fails at this watchdog, which is a kill, soon
 after the point where the unchanged RTL had finished. Note that a mutant that
 leaves the results right but takes more than twice the clocks is killed too.
 A test that prints no count keeps its testbench's limit, and the runner names
-it.
+it. All 52 tests of the table passed again on the unchanged RTL under their
+derived watchdogs (build/mutants/tests.list run into the baseline folder with
+``REUSE_BUILDS=1``).
 
 Run time
 ~~~~~~~~
