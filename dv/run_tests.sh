@@ -214,12 +214,19 @@ awk -v def="$default_timeout" '
   { print $1 "\t" $2 "\t" $3 "\t" $4 "\t" $5 "\t" $6 "\t" (NF == 7 ? $7 : def) }
   END { exit bad }
 ' "$list" >"$out/plan.tsv.tmp" || { echo "FAIL: $list is malformed"; echo "0 passed, 1 failed"; exit 1; }
-while IFS= read -r line; do
-  IFS=$'\t' read -r _ kind filelist top vargs _ <<<"$line"
-  key=-
-  [ "$kind" = sv ] && key=$(printf '%s|%s|%s' "$filelist" "$top" "$vargs" | md5sum | cut -c1-10)
-  printf '%s\t%s\n' "$line" "$key"
-done <"$out/plan.tsv.tmp" >"$out/plan.tsv"
+
+# Key every sv row by the MD5 of its file list, top and arguments. One process
+# keys the whole list, because a fork per row costs about a second a run, and
+# the mutant runner starts a run for every test of every row.
+python3 - "$out/plan.tsv.tmp" >"$out/plan.tsv" <<'EOF' || { echo "FAIL: cannot key $list"; echo "0 passed, 1 failed"; exit 1; }
+import hashlib
+import sys
+
+for line in open(sys.argv[1]):
+    row = line.rstrip("\n").split("\t")
+    key = hashlib.md5("|".join(row[2:5]).encode()).hexdigest()[:10] if row[1] == "sv" else "-"
+    print("\t".join(row + [key]))
+EOF
 
 # Select tests
 selected=()
@@ -272,7 +279,7 @@ export BUILD_WAIT
   for name in "${selected[@]}"; do
     printf '%s\t%s\t%s\n' "$(plan_field "$name" 7)" "$([ "$(plan_field "$name" 4)" = tb_top ] && echo 0 || echo 1)" "$name"
   done | sort -s -k1,1nr -k2,2n | cut -f3 | sed 's/^/--run /'
-} | xargs -P "$jobs" -L 1 bash "$0" &
+} | xargs -r -P "$jobs" -L 1 bash "$0" &
 
 # Wait in the background, so that a stop runs its trap at once
 wait $!

@@ -10,6 +10,8 @@ out=build/mutants
 jobs=${JOBS:-$(nproc)}
 cxx_opt=${CXX_OPT:--O0}
 timeout_scale=${TIMEOUT_SCALE:-3}
+watchdog_scale=${WATCHDOG_SCALE:-2}
+watchdog_margin=${WATCHDOG_MARGIN:-10000}
 export PYDEPS=${PYDEPS:-$PWD/build/pydeps}
 
 rows() {
@@ -131,14 +133,25 @@ update_status() {
     echo "FAIL mutants: the rows of $table differ from those of the last run, run make mutants again"
     return 1
   fi
+  # Move the test that killed a row to the front of its own list, because the
+  # row stops at its first kill and the others may need builds of their own
   awk -F '\t' -v OFS='\t' -v header="# status: make mutants at commit $commit on $date" '
-    NR == FNR { verdict[$1] = $2; next }
+    function killer_first(list, name, count, part, i, order) {
+      count = split(list, part, ",")
+      order = name
+      for (i = 1; i <= count; i++) if (part[i] != name) order = order "," part[i]
+      return ("," list ",") ~ ("," name ",") ? order : list
+    }
+    NR == FNR { verdict[$1] = $2; killer[$1] = ($2 == "killed") ? substr($3, 1, index($3, ":") - 1) : ""; next }
     /^# status: / { next }
     /^# id\t/ { print header }
-    !/^#/ && ($1 in verdict) { $7 = verdict[$1] }
+    !/^#/ && ($1 in verdict) {
+      $7 = verdict[$1]
+      if ($6 != "-" && killer[$1] != "") $6 = killer_first($6, killer[$1])
+    }
     { print }
   ' "$out/results.tsv" "$table" >"$out/table.tsv" && cp "$out/table.tsv" "$table" || return 1
-  echo "mutants: status column of $table set from the run at commit $commit"
+  echo "mutants: status column of $table set from the run at commit $commit, each killing test first in its row"
 }
 
 case "${1:-}" in
@@ -242,19 +255,24 @@ if command -v ccache >/dev/null 2>&1; then
 else
   echo "mutants: ccache is not installed, every mutant compiles in full"
 fi
-extra="-MAKEFLAGS,OPT_FAST=$cxx_opt,-MAKEFLAGS,OPT_SLOW=$cxx_opt,-MAKEFLAGS,OPT_GLOBAL=$cxx_opt$objcache"
+fast="-MAKEFLAGS,OPT_FAST=$cxx_opt"
+extra="-MAKEFLAGS,OPT_SLOW=$cxx_opt,-MAKEFLAGS,OPT_GLOBAL=$cxx_opt$objcache"
 
 # Scale the wall-clock limits, so that a hung mutant meets its testbench's cycle
 # watchdog, which is a kill, before the limit, which is not
 default_timeout=$(sed -n 's/^default_timeout=\([0-9][0-9]*\)$/\1/p' dv/run_tests.sh)
 [ -n "$default_timeout" ] || { echo "FAIL mutants: no default_timeout in dv/run_tests.sh"; exit 1; }
-awk -v extra="$extra" -v scale="$timeout_scale" -v def="$default_timeout" '
+# Leave the clocked code of a row at the runner's -O1 when the row sets no
+# OPT_FAST of its own. dv/tests.list sets -O0 for the testbenches whose runs are
+# short, so the other rows run for longer than the clocked code takes to compile.
+awk -v fast="$fast" -v extra="$extra" -v scale="$timeout_scale" -v def="$default_timeout" '
   { sub(/#.*/, "") }
   NF < 6 { next }
+  $2 == "sv" && $5 ~ /OPT_FAST=/ { $5 = $5 "," fast }
   $2 == "sv" { $5 = ($5 == "-") ? extra : $5 "," extra }
   { $7 = (NF >= 7 ? $7 : def) * scale; print }
 ' dv/tests.list >"$out/tests.list"
-echo "mutants: C++ at $cxx_opt${objcache:+ through ccache in $CCACHE_DIR}, time limits ${timeout_scale}x those of dv/tests.list"
+echo "mutants: C++ at $cxx_opt${objcache:+ through ccache in $CCACHE_DIR}, clocked code at -O1 where dv/tests.list sets no OPT_FAST, time limits ${timeout_scale}x those of dv/tests.list"
 
 # Check that the tests pass on the unchanged RTL
 tests=$(awk -F '\t' -v skip="${!early[*]}" 'BEGIN { split(skip, list, " "); for (i in list) drop[list[i]] = 1 }
@@ -272,6 +290,29 @@ if [ -n "$tests" ]; then
     grep -v -P '\tPASS\t' "$out/baseline/results.tsv" 2>/dev/null | sed 's/^/  /'
     exit 1
   fi
+
+  # Give every test a cycle watchdog derived from its own baseline, never above
+  # the testbench's own limit. The runs are repeatable under their fixed seeds,
+  # so a hung mutant meets the watchdog, which is a kill, soon after the point
+  # where the unchanged RTL had finished.
+  : >"$out/watchdogs.tsv"
+  for test in ${tests//,/ }; do
+    clocks=""
+    read -r clocks limit < <(sed -n 's/^watchdog count \([0-9][0-9]*\) of \([0-9][0-9]*\)$/\1 \2/p' \
+      "$out/baseline/$test/run.log" 2>/dev/null | tail -n 1)
+    if [ -z "${clocks:-}" ]; then
+      echo "mutants: $test prints no watchdog count, its mutants keep its testbench's own watchdog"
+      continue
+    fi
+    watchdog=$((clocks * watchdog_scale + watchdog_margin))
+    [ "$watchdog" -gt "$limit" ] && watchdog=$limit
+    printf '%s\t%s\t%s\t%s\n' "$test" "$clocks" "$limit" "$watchdog" >>"$out/watchdogs.tsv"
+  done
+  awk -v OFS='\t' 'FILENAME == ARGV[1] { watchdog[$1] = $4; next }
+    ($1 in watchdog) { $6 = ($6 == "-" ? "" : $6 ",") "+watchdog=" watchdog[$1] }
+    { print }' "$out/watchdogs.tsv" "$out/tests.list" >"$out/tests.list.tmp" &&
+    mv "$out/tests.list.tmp" "$out/tests.list" || { echo "FAIL mutants: cannot set the watchdogs in $out/tests.list"; exit 1; }
+  echo "mutants: $(wc -l <"$out/watchdogs.tsv") tests run to a watchdog of ${watchdog_scale}x their baseline clocks plus $watchdog_margin (list in $out/watchdogs.tsv)"
 
   # Run the mutants
   for id in $(cut -f1 "$out/selected.tsv"); do
