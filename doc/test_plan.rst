@@ -1120,11 +1120,19 @@ would accept.
      - FAIL
      - FAIL
      - FAIL
+   * - ``seq_radius_dr_msb``
+     - gbf_seq_cfg drops the top bit of ``cfg_dr`` from the radius step
+       product, which differs only when that bit is set
+     - UNKNOWN
+     - FAIL
+     - FAIL
+     - FAIL
 
 The table gives the verdict on the partition that the change reaches
-(``cpd_aw_block.0``, ``cpd_wq_count.0``, ``lnk_slot_erase_s2`` and
-``lnk_vq_head.0``). The other selected partitions that ran, which read the
-changed net and were rebuilt with it, were proved by every strategy. An
+(``cpd_aw_block.0``, ``cpd_wq_count.0``, ``lnk_slot_erase_s2``,
+``lnk_vq_head.0`` and ``u_cfg.seq_radius_step.0``). The other selected
+partitions that ran, which read the changed net and were rebuilt with it,
+were proved by every strategy. An
 UNKNOWN leaves the partition unproved, so that strategy would not have passed
 the change either. eqy's ``sat`` strategy passed ``lnk_slot_erase`` after a
 base case of one clock.
@@ -1137,7 +1145,8 @@ equivalent, so it went on through the rest. ``cpd_aw_block_reset`` took
 573 s, most of it in the partitioning. The lnk results come from run.sh with
 the lnk proof cut short after its partitioning. They were run before and
 after the stop was added, with the same verdicts, and each change took 50 s
-to 80 s.
+to 80 s. The seq results come from ``EQUIV=seq EQUIV_JOBS=1 make equiv``, in
+which ``seq_radius_dr_msb`` took 287 s and reached that one partition only.
 
 Results
 ~~~~~~~
@@ -1196,16 +1205,22 @@ Results
    * - ``seq``
      - widths, fields and limits of gbf_seq, gbf_seq_cfg and gbf_seq_rec
        from the include files (``59317c2`` to ``5c605a8``)
-     - Not proved. With the earlier method eqy proved 1093 of 5214
-       partitions and was stopped after 15 minutes in the multiply partition
-       ``u_cfg.seq_radius_step.0``. The sweep was tested instead by the
-       sequencer's unit tests and the top-level tests of make test
+     - All 5214 partitions proved by ``pdr``, none from reset. The proof took
+       4107 s of wall time with one eqy job on a shared machine
 
 The earlier method tried eqy's ``sat`` strategy before sby k-induction, so
 every partition of the proofs above that ``sat`` proved rests on ``sat``
 alone, and that strategy passed the planted change ``lnk_slot_erase``. Their
 .eqy files now name the ``pdr`` strategy only, so the next ``make equiv``
 proves them with the current method.
+
+With the earlier method the seq proof was stopped after 15 minutes in the
+multiply partition ``u_cfg.seq_radius_step.0``, where eqy's ``sat`` strategy,
+which had no time limit, ran on the product of ``cfg_nappes - 1`` and
+``cfg_dr``. The ``pdr`` strategy proves that partition in 1 s, so seq.eqy keeps
+eqy's default partitioning and needs no strategy of its own for the
+multiplier. The longest seq partitions are the read ports of the behavioural
+table RAMs, at 13 s to 26 s each.
 
 The match rules of cpd.eqy map a gold ``cpd_*`` name that the gate's top does
 not have to the same name under ``u_issue`` or ``u_write``, and the macros of
