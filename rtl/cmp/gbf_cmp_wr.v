@@ -44,43 +44,66 @@ module gbf_cmp_wr (
     output wire [         `GBF_VOX_W-1:0] cmp_wr_fin_voxel
 );
 
-  localparam [31:0] MAGIC = 32'h47424656;
-  localparam integer BEAT_W = 128;
+  `include "gbf_params.vh"
+  `include "gbf_formats.vh"
+  `include "gbf_regs.vh"
+
+  localparam integer BEAT_W = `GBF_AXI_DATA_W;
+  localparam integer BEATS = `GBF_CMP_BEATS;
+  localparam integer BEAT_INDEX_W = `GBF_CMP_BEAT_W;
+  localparam integer BYTE_W = `GBF_CMP_BYTE_W;
+  localparam integer LANE_W = BYTE_W - BEAT_INDEX_W;
+  localparam integer OFFSET_W = `GBF_CMP_OFFSET_W;
+  localparam integer EVT_W = GBF_EVT_ID_W;
+  localparam integer WORD_W = GBF_CMP_HDR_WORD_W;
+  localparam integer EVENTS_W = `GBF_EVENTS_W;
+  localparam integer MODE_W = `GBF_MODE_W;
+  localparam integer LINES_W = `GBF_LINES_W;
+  localparam integer NAPPES_W = `GBF_NAPPES_W;
+  localparam integer VALID_LOW_INDEX = GBF_CMP_HDR_VALID_BEAT;
+  localparam integer VALID_HIGH_INDEX = GBF_CMP_HDR_VALID_BEAT + 1;
+  localparam [BEAT_INDEX_W-1:0] VALID_LOW_BEAT = VALID_LOW_INDEX[BEAT_INDEX_W-1:0];
+  localparam [BEAT_INDEX_W-1:0] VALID_HIGH_BEAT = VALID_HIGH_INDEX[BEAT_INDEX_W-1:0];
+  localparam [BEATS-1:0] HDR_MASK = (1 << 0) | (1 << VALID_LOW_INDEX) | (1 << VALID_HIGH_INDEX);
 
   // Header beats
-  localparam [1:0] HDR_IDLE = 2'd0;
-  localparam [1:0] HDR_WORDS = 2'd1;
-  localparam [1:0] HDR_VALID_LOW = 2'd2;
-  localparam [1:0] HDR_VALID_HIGH = 2'd3;
+  localparam integer HDR_STATE_W = 2;
+  localparam [HDR_STATE_W-1:0] HDR_IDLE = 0;
+  localparam [HDR_STATE_W-1:0] HDR_WORDS = 1;
+  localparam [HDR_STATE_W-1:0] HDR_VALID_LOW = 2;
+  localparam [HDR_STATE_W-1:0] HDR_VALID_HIGH = 3;
 
   // Open chunk
-  reg               cmp_open;
-  reg  [      15:0] cmp_open_block;
-  reg  [       7:0] cmp_open_id;
-  reg  [      15:0] cmp_open_mask;
-  reg  [BEAT_W-1:0] cmp_beat;
-  reg  [       3:0] cmp_beat_index;
-  reg               cmp_beat_dirty;
-  reg  [       1:0] cmp_hdr_state;
+  reg                     cmp_open;
+  reg  [    OFFSET_W-1:0] cmp_open_block;
+  reg  [       EVT_W-1:0] cmp_open_id;
+  reg  [       BEATS-1:0] cmp_open_mask;
+  reg  [      BEAT_W-1:0] cmp_beat;
+  reg  [BEAT_INDEX_W-1:0] cmp_beat_index;
+  reg                     cmp_beat_dirty;
+  reg  [ HDR_STATE_W-1:0] cmp_hdr_state;
 
   // Decisions of this clock
-  wire              cmp_head_drop;
-  wire              cmp_open_dead;
-  wire              cmp_head_other;
-  wire              cmp_head_new_beat;
-  wire              cmp_head_take;
-  wire              cmp_head_ends;
-  wire              cmp_flush_only;
-  wire [       3:0] cmp_head_beat;
-  reg  [BEAT_W-1:0] cmp_beat_merged;
-  wire              cmp_close_data;
-  reg               cmp_wr_en;
-  reg  [       3:0] cmp_wr_beat;
-  reg  [BEAT_W-1:0] cmp_wr_data;
-  wire [      31:0] cmp_hdr_word2;
-  wire [      31:0] cmp_hdr_word3;
+  wire                    cmp_head_drop;
+  wire                    cmp_open_dead;
+  wire                    cmp_head_other;
+  wire                    cmp_head_new_beat;
+  wire                    cmp_head_take;
+  wire                    cmp_head_ends;
+  wire                    cmp_flush_only;
+  wire [BEAT_INDEX_W-1:0] cmp_head_beat;
+  reg  [      BEAT_W-1:0] cmp_beat_merged;
+  wire                    cmp_close_data;
+  reg                     cmp_wr_en;
+  reg  [BEAT_INDEX_W-1:0] cmp_wr_beat;
+  reg  [      BEAT_W-1:0] cmp_wr_data;
+  wire [      WORD_W-1:0] cmp_hdr_word2;
+  wire [      WORD_W-1:0] cmp_hdr_word3;
+  wire                    cmp_head_beat_ends;
+  wire [       BEATS-1:0] cmp_head_bit;
+  wire [       BEATS-1:0] cmp_index_bit;
 
-  assign cmp_head_beat = cmp_in_head_byte[7:4];
+  assign cmp_head_beat = cmp_in_head_byte[BYTE_W-1:LANE_W];
 
   // Voxels of an aborted event, or all voxels after an AXI error, are dropped
   assign cmp_head_drop = cmp_in_head_valid && (cmp_wr_drop || cmp_wr_aborted[cmp_in_head_id]);
@@ -95,6 +118,9 @@ module gbf_cmp_wr (
       (cmp_hdr_state == HDR_IDLE) &&
       (cmp_open ? (!cmp_head_other && !cmp_head_new_beat) : cmp_slot_free);
   assign cmp_head_ends = cmp_in_head_last || (&cmp_in_head_byte);
+  assign cmp_head_beat_ends = cmp_head_ends || (&cmp_in_head_byte[LANE_W-1:0]);
+  assign cmp_head_bit = {{(BEATS - 1) {1'b0}}, 1'b1} << cmp_head_beat;
+  assign cmp_index_bit = {{(BEATS - 1) {1'b0}}, 1'b1} << cmp_beat_index;
 
   // Close the chunk before a voxel of another chunk, and flush a beat before a skipped one
   assign cmp_flush_only = cmp_wr_enable && cmp_in_head_valid && !cmp_head_drop && !cmp_open_dead &&
@@ -104,11 +130,24 @@ module gbf_cmp_wr (
   // Merge the voxel into the current beat
   always @(*) begin
     cmp_beat_merged = cmp_beat_dirty ? cmp_beat : {BEAT_W{1'b0}};
-    cmp_beat_merged[cmp_in_head_byte[3:0]*8+:8] = cmp_in_head_data;
+    cmp_beat_merged[cmp_in_head_byte[LANE_W-1:0]*`GBF_VOX_W+:`GBF_VOX_W] = cmp_in_head_data;
   end
 
-  assign cmp_hdr_word2 = {7'd0, cmp_hdr_events, 6'd0, cmp_hdr_mode, 7'd0, cmp_hdr_complete};
-  assign cmp_hdr_word3 = {6'd0, cmp_hdr_nappes, 8'd0, cmp_hdr_lines};
+  // Header words 2 and 3
+  assign cmp_hdr_word2 = {
+    {(WORD_W - GBF_CMP_HDR_EVENTS_LSB - EVENTS_W) {1'b0}},
+    cmp_hdr_events,
+    {(GBF_CMP_HDR_EVENTS_LSB - GBF_CMP_HDR_MODE_LSB - MODE_W) {1'b0}},
+    cmp_hdr_mode,
+    {(GBF_CMP_HDR_MODE_LSB - 1) {1'b0}},
+    cmp_hdr_complete
+  };
+  assign cmp_hdr_word3 = {
+    {(WORD_W - GBF_CMP_HDR_NAPPES_LSB - NAPPES_W) {1'b0}},
+    cmp_hdr_nappes,
+    {(GBF_CMP_HDR_NAPPES_LSB - LINES_W) {1'b0}},
+    cmp_hdr_lines
+  };
 
   // Beat written into the slot buffer
   always @(*) begin
@@ -117,24 +156,30 @@ module gbf_cmp_wr (
     cmp_wr_data = cmp_beat;
     case (cmp_hdr_state)
       HDR_WORDS: begin
-        cmp_wr_en   = 1'b1;
-        cmp_wr_beat = 4'd0;
-        cmp_wr_data = {cmp_hdr_word3, cmp_hdr_word2, 16'd0, cmp_hdr_volume, MAGIC};
+        cmp_wr_en = 1'b1;
+        cmp_wr_beat = {BEAT_INDEX_W{1'b0}};
+        cmp_wr_data = {
+          cmp_hdr_word3,
+          cmp_hdr_word2,
+          {(WORD_W - `GBF_VOL_W) {1'b0}},
+          cmp_hdr_volume,
+          GBF_VOL_MAGIC
+        };
       end
       HDR_VALID_LOW: begin
         cmp_wr_en   = 1'b1;
-        cmp_wr_beat = 4'd2;
-        cmp_wr_data = cmp_hdr_valid[127:0];
+        cmp_wr_beat = VALID_LOW_BEAT;
+        cmp_wr_data = cmp_hdr_valid[BEAT_W-1:0];
       end
       HDR_VALID_HIGH: begin
         cmp_wr_en   = 1'b1;
-        cmp_wr_beat = 4'd3;
-        cmp_wr_data = cmp_hdr_valid[255:128];
+        cmp_wr_beat = VALID_HIGH_BEAT;
+        cmp_wr_data = cmp_hdr_valid[2*BEAT_W-1:BEAT_W];
       end
       default: begin
         if (cmp_flush_only) begin
           cmp_wr_en = cmp_beat_dirty;
-        end else if (cmp_head_take && (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf)) begin
+        end else if (cmp_head_take && cmp_head_beat_ends) begin
           cmp_wr_en   = 1'b1;
           cmp_wr_beat = cmp_head_beat;
           cmp_wr_data = cmp_beat_merged;
@@ -146,11 +191,11 @@ module gbf_cmp_wr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_open <= 1'b0;
-      cmp_open_block <= 16'd0;
-      cmp_open_id <= 8'd0;
-      cmp_open_mask <= 16'd0;
+      cmp_open_block <= {OFFSET_W{1'b0}};
+      cmp_open_id <= {EVT_W{1'b0}};
+      cmp_open_mask <= {BEATS{1'b0}};
       cmp_beat <= {BEAT_W{1'b0}};
-      cmp_beat_index <= 4'd0;
+      cmp_beat_index <= {BEAT_INDEX_W{1'b0}};
       cmp_beat_dirty <= 1'b0;
       cmp_hdr_state <= HDR_IDLE;
     end else begin
@@ -177,15 +222,15 @@ module gbf_cmp_wr (
           cmp_open_id <= cmp_in_head_id;
         end
         cmp_open <= !cmp_head_ends;
-        if (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf) begin
+        if (cmp_head_beat_ends) begin
           cmp_beat_dirty <= 1'b0;
         end else begin
           cmp_beat_dirty <= 1'b1;
           cmp_beat <= cmp_beat_merged;
         end
         cmp_beat_index <= cmp_head_beat;
-        cmp_open_mask <= (cmp_open ? cmp_open_mask : 16'd0) |
-            ((cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf) ? (16'd1 << cmp_head_beat) : 16'd0);
+        cmp_open_mask <= (cmp_open ? cmp_open_mask : {BEATS{1'b0}}) |
+            (cmp_head_beat_ends ? cmp_head_bit : {BEATS{1'b0}});
       end
     end
   end
@@ -197,13 +242,12 @@ module gbf_cmp_wr (
   assign cmp_slot_close = cmp_close_data || (cmp_hdr_state == HDR_VALID_HIGH);
   assign cmp_slot_header = cmp_hdr_state == HDR_VALID_HIGH;
   assign cmp_slot_block = cmp_open ? cmp_open_block : cmp_in_head_block;
-  assign cmp_slot_id = (cmp_hdr_state == HDR_VALID_HIGH) ? 8'd0 :
+  assign cmp_slot_id = (cmp_hdr_state == HDR_VALID_HIGH) ? {EVT_W{1'b0}} :
       (cmp_open ? cmp_open_id : cmp_in_head_id);
-  assign cmp_slot_mask = (cmp_hdr_state == HDR_VALID_HIGH) ? 16'h000d :
-      (cmp_open ? cmp_open_mask : 16'd0) |
-      ((cmp_head_take && (cmp_head_ends || cmp_in_head_byte[3:0] == 4'hf)) ?
-       (16'd1 << cmp_head_beat) : 16'd0) |
-      ((cmp_flush_only && cmp_beat_dirty) ? (16'd1 << cmp_beat_index) : 16'd0);
+  assign cmp_slot_mask = (cmp_hdr_state == HDR_VALID_HIGH) ? HDR_MASK :
+      (cmp_open ? cmp_open_mask : {BEATS{1'b0}}) |
+      ((cmp_head_take && cmp_head_beat_ends) ? cmp_head_bit : {BEATS{1'b0}}) |
+      ((cmp_flush_only && cmp_beat_dirty) ? cmp_index_bit : {BEATS{1'b0}});
 
   // Every voxel that lands in a beat is a final voxel
   assign cmp_wr_fin_valid = cmp_head_take;

@@ -68,6 +68,18 @@ localparam integer GBF_AXI_RESP_ERR = 1;
 localparam integer GBF_AXI_RESP_DEC = 0;
 localparam [`GBF_AXI_ID_W-1:0] GBF_CMP_RD_ID = 4'd0;
 
+// Memory writer: volume header words and compounding record
+localparam integer GBF_CMP_HDR_WORD_W = 32;
+localparam integer GBF_CMP_HDR_MODE_LSB = 8;
+localparam integer GBF_CMP_HDR_EVENTS_LSB = 16;
+localparam integer GBF_CMP_HDR_NAPPES_LSB = 16;
+localparam integer GBF_CMP_HDR_VALID_BEAT = 2;
+localparam integer GBF_CMP_RECORD_W = 32;
+localparam integer GBF_CMP_RECORD_SUM_W = 13;
+localparam integer GBF_CMP_RECORD_LAST_LSB = 1;
+localparam integer GBF_CMP_RECORD_EXT_LSB = GBF_CMP_RECORD_LAST_LSB + GBF_VOX_W;
+localparam integer GBF_CMP_RECORD_SUM_LSB = GBF_CMP_RECORD_EXT_LSB + GBF_VOX_W;
+
 // Channel health statistics, one lane of a main word
 localparam integer GBF_HS_SUM_W = 27;
 localparam integer GBF_HS_ENERGY_W = 28;
