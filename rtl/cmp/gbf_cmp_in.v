@@ -38,81 +38,98 @@ module gbf_cmp_in (
   `include "gbf_params.vh"
 
   localparam integer RING = 4;
-  localparam integer RING_W = 2;
+  localparam integer RING_W = $clog2(RING);
   localparam integer DEPTH = GBF_CMP_FIFO_DEPTH;
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = PTR_W + 1;
-  localparam integer ENTRY_W = 70;
-  localparam integer BLOCKS_W = 9;
-  localparam integer OFFSET_W = 16;
+  localparam integer VOX_W = `GBF_VOX_W;
+  localparam integer PASS_W = `GBF_PASS_W;
+  localparam integer OFFSET_W = `GBF_CMP_OFFSET_W;
+  localparam integer BYTE_W = `GBF_CMP_BYTE_W;
+  localparam integer BRICK_BYTES_W = $clog2(GBF_MAX_LINES * GBF_MAX_NAPPES) + 1;
+  localparam integer BLOCKS_W = BRICK_BYTES_W - BYTE_W;
+  localparam integer BASE_W = GBF_GROUP_W + BLOCKS_W;
+
+  // FIFO entry: {data, event ID, last, pass, block, byte, group, nappe, line}
+  localparam integer LINE_LSB = 0;
+  localparam integer NAPPE_LSB = LINE_LSB + GBF_LINE_W;
+  localparam integer GROUP_LSB = NAPPE_LSB + GBF_NAPPE_W;
+  localparam integer BYTE_LSB = GROUP_LSB + GBF_GROUP_W;
+  localparam integer BLOCK_LSB = BYTE_LSB + BYTE_W;
+  localparam integer PASS_LSB = BLOCK_LSB + OFFSET_W;
+  localparam integer LAST_BIT = PASS_LSB + PASS_W;
+  localparam integer ID_LSB = LAST_BIT + 1;
+  localparam integer DATA_LSB = ID_LSB + GBF_EVT_ID_W;
+  localparam integer ENTRY_W = DATA_LSB + VOX_W;
   localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
 
   // Brick size in 256-byte blocks
-  reg     [            16:0] cmp_brick_bytes;
-  reg     [    BLOCKS_W-1:0] cmp_brick_blocks;
+  reg     [  BRICK_BYTES_W-1:0] cmp_brick_bytes;
+  reg     [       BLOCKS_W-1:0] cmp_brick_blocks;
 
   // Recent events
-  reg     [        RING-1:0] cmp_ring_used;
-  reg     [        RING-1:0] cmp_ring_pending;
-  reg     [        RING-1:0] cmp_ring_aborted;
-  reg     [GBF_EVT_ID_W-1:0] cmp_ring_id           [0:RING-1];
-  reg     [             7:0] cmp_ring_brick        [0:RING-1];
-  reg     [             4:0] cmp_ring_pass         [0:RING-1];
-  reg     [            16:0] cmp_ring_base         [0:RING-1];
-  reg     [        RING-1:0] cmp_ring_base_due;
-  reg     [      RING_W-1:0] cmp_ring_wr;
-  reg     [      RING_W-1:0] cmp_ring_last;
-  reg     [      RING_W-1:0] cmp_ring_age          [0:RING-1];
-  reg     [           255:0] cmp_abort_map;
+  reg     [           RING-1:0] cmp_ring_used;
+  reg     [           RING-1:0] cmp_ring_pending;
+  reg     [           RING-1:0] cmp_ring_aborted;
+  reg     [   GBF_EVT_ID_W-1:0] cmp_ring_id           [0:RING-1];
+  reg     [    GBF_GROUP_W-1:0] cmp_ring_brick        [0:RING-1];
+  reg     [         PASS_W-1:0] cmp_ring_pass         [0:RING-1];
+  reg     [         BASE_W-1:0] cmp_ring_base         [0:RING-1];
+  reg     [           RING-1:0] cmp_ring_base_due;
+  reg     [         RING_W-1:0] cmp_ring_wr;
+  reg     [         RING_W-1:0] cmp_ring_last;
+  reg     [         RING_W-1:0] cmp_ring_age          [0:RING-1];
+  reg     [`GBF_MAX_EVENTS-1:0] cmp_abort_map;
 
   // Input pipeline
-  reg                        cmp_vox_valid_s1;
-  reg     [             7:0] cmp_vox_data_s1;
-  reg     [             8:0] cmp_vox_nappe_s1;
-  reg     [             6:0] cmp_vox_line_s1;
-  reg     [GBF_EVT_ID_W-1:0] cmp_vox_id_s1;
-  reg                        cmp_vox_last_s1;
-  reg                        cmp_vox_valid_s2;
-  reg     [             7:0] cmp_vox_data_s2;
-  reg     [GBF_EVT_ID_W-1:0] cmp_vox_id_s2;
-  reg                        cmp_vox_last_s2;
-  reg     [             4:0] cmp_vox_pass_s2;
-  reg     [            16:0] cmp_vox_base_s2;
-  reg     [    OFFSET_W-1:0] cmp_vox_offset_s2;
-  reg     [             7:0] cmp_vox_group_s2;
-  reg     [             8:0] cmp_vox_nappe_s2;
-  reg     [             6:0] cmp_vox_line_s2;
+  reg                           cmp_vox_valid_s1;
+  reg     [          VOX_W-1:0] cmp_vox_data_s1;
+  reg     [    GBF_NAPPE_W-1:0] cmp_vox_nappe_s1;
+  reg     [     GBF_LINE_W-1:0] cmp_vox_line_s1;
+  reg     [   GBF_EVT_ID_W-1:0] cmp_vox_id_s1;
+  reg                           cmp_vox_last_s1;
+  reg                           cmp_vox_valid_s2;
+  reg     [          VOX_W-1:0] cmp_vox_data_s2;
+  reg     [   GBF_EVT_ID_W-1:0] cmp_vox_id_s2;
+  reg                           cmp_vox_last_s2;
+  reg     [         PASS_W-1:0] cmp_vox_pass_s2;
+  reg     [         BASE_W-1:0] cmp_vox_base_s2;
+  reg     [       OFFSET_W-1:0] cmp_vox_offset_s2;
+  reg     [    GBF_GROUP_W-1:0] cmp_vox_group_s2;
+  reg     [    GBF_NAPPE_W-1:0] cmp_vox_nappe_s2;
+  reg     [     GBF_LINE_W-1:0] cmp_vox_line_s2;
 
   // FIFO
-  reg     [       PTR_W-1:0] cmp_fifo_wr;
-  reg     [       PTR_W-1:0] cmp_fifo_rd;
-  reg     [       CNT_W-1:0] cmp_fifo_count;
-  reg                        cmp_fifo_out_valid;
-  wire                       cmp_fifo_push;
-  wire                       cmp_fifo_read;
-  wire    [     ENTRY_W-1:0] cmp_fifo_wr_data;
-  wire    [     ENTRY_W-1:0] cmp_fifo_rd_data;
-  wire    [       CNT_W-1:0] cmp_fifo_used;
+  reg     [          PTR_W-1:0] cmp_fifo_wr;
+  reg     [          PTR_W-1:0] cmp_fifo_rd;
+  reg     [          CNT_W-1:0] cmp_fifo_count;
+  reg                           cmp_fifo_out_valid;
+  wire                          cmp_fifo_push;
+  wire                          cmp_fifo_read;
+  wire    [        ENTRY_W-1:0] cmp_fifo_wr_data;
+  wire    [        ENTRY_W-1:0] cmp_fifo_rd_data;
+  wire    [          CNT_W-1:0] cmp_fifo_used;
 
   // Ring look-up of the voxel's event
-  reg                        cmp_hit_s1;
-  reg     [      RING_W-1:0] cmp_hit_slot_s1;
+  reg                           cmp_hit_s1;
+  reg     [         RING_W-1:0] cmp_hit_slot_s1;
   // Offsets and blocks of a valid configuration fit 16 bits, so the top bits go unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [            16:0] cmp_offset_product_s1;
-  wire    [            16:0] cmp_block_s2;
+  wire    [  BRICK_BYTES_W-1:0] cmp_offset_product_s1;
+  wire    [         BASE_W-1:0] cmp_block_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [    OFFSET_W-1:0] cmp_offset_s1;
-  integer                    slot;
+  wire    [       OFFSET_W-1:0] cmp_offset_s1;
+  integer                       slot;
 
   // Derive the brick size from the working set
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmp_brick_bytes  <= 17'd0;
+      cmp_brick_bytes  <= {BRICK_BYTES_W{1'b0}};
       cmp_brick_blocks <= {BLOCKS_W{1'b0}};
     end else begin
-      cmp_brick_bytes  <= cfg_lines * cfg_nappes;
-      cmp_brick_blocks <= cmp_brick_bytes[16:8] + {8'd0, |cmp_brick_bytes[7:0]};
+      cmp_brick_bytes <= cfg_lines * cfg_nappes;
+      cmp_brick_blocks <= cmp_brick_bytes[BRICK_BYTES_W-1:BYTE_W] +
+          {{(BLOCKS_W - 1) {1'b0}}, |cmp_brick_bytes[BYTE_W-1:0]};
     end
   end
 
@@ -136,7 +153,8 @@ module gbf_cmp_in (
   end
 
   assign cmp_offset_product_s1 = cmp_vox_nappe_s1 * cfg_lines;
-  assign cmp_offset_s1 = cmp_offset_product_s1[OFFSET_W-1:0] + {9'd0, cmp_vox_line_s1};
+  assign cmp_offset_s1 = cmp_offset_product_s1[OFFSET_W-1:0] +
+      {{(OFFSET_W - GBF_LINE_W) {1'b0}}, cmp_vox_line_s1};
 
   // Track started, finished and aborted events
   always @(posedge clk or negedge rst_n) begin
@@ -147,12 +165,12 @@ module gbf_cmp_in (
       cmp_ring_base_due <= {RING{1'b0}};
       cmp_ring_wr <= {RING_W{1'b0}};
       cmp_ring_last <= {RING_W{1'b0}};
-      cmp_abort_map <= 256'd0;
+      cmp_abort_map <= {`GBF_MAX_EVENTS{1'b0}};
       for (slot = 0; slot < RING; slot = slot + 1) begin
         cmp_ring_id[slot] <= {GBF_EVT_ID_W{1'b0}};
-        cmp_ring_brick[slot] <= 8'd0;
-        cmp_ring_pass[slot] <= 5'd0;
-        cmp_ring_base[slot] <= 17'd0;
+        cmp_ring_brick[slot] <= {GBF_GROUP_W{1'b0}};
+        cmp_ring_pass[slot] <= {PASS_W{1'b0}};
+        cmp_ring_base[slot] <= {BASE_W{1'b0}};
       end
     end else begin
       // Brick base one clock after the start
@@ -203,21 +221,21 @@ module gbf_cmp_in (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_vox_valid_s1  <= 1'b0;
-      cmp_vox_data_s1   <= 8'd0;
-      cmp_vox_nappe_s1  <= 9'd0;
-      cmp_vox_line_s1   <= 7'd0;
+      cmp_vox_data_s1   <= {VOX_W{1'b0}};
+      cmp_vox_nappe_s1  <= {GBF_NAPPE_W{1'b0}};
+      cmp_vox_line_s1   <= {GBF_LINE_W{1'b0}};
       cmp_vox_id_s1     <= {GBF_EVT_ID_W{1'b0}};
       cmp_vox_last_s1   <= 1'b0;
       cmp_vox_valid_s2  <= 1'b0;
-      cmp_vox_data_s2   <= 8'd0;
+      cmp_vox_data_s2   <= {VOX_W{1'b0}};
       cmp_vox_id_s2     <= {GBF_EVT_ID_W{1'b0}};
       cmp_vox_last_s2   <= 1'b0;
-      cmp_vox_pass_s2   <= 5'd0;
-      cmp_vox_base_s2   <= 17'd0;
+      cmp_vox_pass_s2   <= {PASS_W{1'b0}};
+      cmp_vox_base_s2   <= {BASE_W{1'b0}};
       cmp_vox_offset_s2 <= {OFFSET_W{1'b0}};
-      cmp_vox_group_s2  <= 8'd0;
-      cmp_vox_nappe_s2  <= 9'd0;
-      cmp_vox_line_s2   <= 7'd0;
+      cmp_vox_group_s2  <= {GBF_GROUP_W{1'b0}};
+      cmp_vox_nappe_s2  <= {GBF_NAPPE_W{1'b0}};
+      cmp_vox_line_s2   <= {GBF_LINE_W{1'b0}};
     end else begin
       cmp_vox_valid_s1 <= env_vox_valid;
       cmp_vox_data_s1 <= env_vox_data;
@@ -240,7 +258,8 @@ module gbf_cmp_in (
     end
   end
 
-  assign cmp_block_s2 = cmp_vox_base_s2 + {9'd0, cmp_vox_offset_s2[15:8]};
+  assign cmp_block_s2 = cmp_vox_base_s2 +
+      {{(BASE_W - OFFSET_W + BYTE_W) {1'b0}}, cmp_vox_offset_s2[OFFSET_W-1:BYTE_W]};
 
   // Push kept voxels. The room gate upstream keeps a voxel from ever finding the FIFO full
   assign cmp_fifo_push = cmp_vox_valid_s2 && (cmp_fifo_count != FULL);
@@ -249,8 +268,8 @@ module gbf_cmp_in (
     cmp_vox_id_s2,
     cmp_vox_last_s2,
     cmp_vox_pass_s2,
-    cmp_block_s2[15:0],
-    cmp_vox_offset_s2[7:0],
+    cmp_block_s2[OFFSET_W-1:0],
+    cmp_vox_offset_s2[BYTE_W-1:0],
     cmp_vox_group_s2,
     cmp_vox_nappe_s2,
     cmp_vox_line_s2
@@ -291,7 +310,7 @@ module gbf_cmp_in (
   // Free entries, counting the voxels still in the input registers
   assign cmp_fifo_used = cmp_fifo_count + {{(CNT_W - 1) {1'b0}}, cmp_vox_valid_s1} +
       {{(CNT_W - 1) {1'b0}}, cmp_vox_valid_s2};
-  assign cmp_room = (cmp_fifo_used >= FULL) ? 11'd0 : (FULL - cmp_fifo_used);
+  assign cmp_room = (cmp_fifo_used >= FULL) ? {`GBF_CMP_ROOM_W{1'b0}} : (FULL - cmp_fifo_used);
 
   assign cmp_in_aborted = cmp_abort_map;
   assign cmp_in_pending = |cmp_ring_pending;
@@ -299,14 +318,14 @@ module gbf_cmp_in (
       (cmp_fifo_count != {CNT_W{1'b0}});
 
   assign cmp_in_head_valid = cmp_fifo_out_valid;
-  assign cmp_in_head_data = cmp_fifo_rd_data[69:62];
-  assign cmp_in_head_id = cmp_fifo_rd_data[61:54];
-  assign cmp_in_head_last = cmp_fifo_rd_data[53];
-  assign cmp_in_head_pass = cmp_fifo_rd_data[52:48];
-  assign cmp_in_head_block = cmp_fifo_rd_data[47:32];
-  assign cmp_in_head_byte = cmp_fifo_rd_data[31:24];
-  assign cmp_in_head_group = cmp_fifo_rd_data[23:16];
-  assign cmp_in_head_nappe = cmp_fifo_rd_data[15:7];
-  assign cmp_in_head_line = cmp_fifo_rd_data[6:0];
+  assign cmp_in_head_data = cmp_fifo_rd_data[DATA_LSB+:VOX_W];
+  assign cmp_in_head_id = cmp_fifo_rd_data[ID_LSB+:GBF_EVT_ID_W];
+  assign cmp_in_head_last = cmp_fifo_rd_data[LAST_BIT];
+  assign cmp_in_head_pass = cmp_fifo_rd_data[PASS_LSB+:PASS_W];
+  assign cmp_in_head_block = cmp_fifo_rd_data[BLOCK_LSB+:OFFSET_W];
+  assign cmp_in_head_byte = cmp_fifo_rd_data[BYTE_LSB+:BYTE_W];
+  assign cmp_in_head_group = cmp_fifo_rd_data[GROUP_LSB+:GBF_GROUP_W];
+  assign cmp_in_head_nappe = cmp_fifo_rd_data[NAPPE_LSB+:GBF_NAPPE_W];
+  assign cmp_in_head_line = cmp_fifo_rd_data[LINE_LSB+:GBF_LINE_W];
 
 endmodule
