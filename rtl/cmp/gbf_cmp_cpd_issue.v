@@ -35,62 +35,82 @@ module gbf_cmp_cpd_issue (
     output wire                              cpd_iss_open
 );
 
+  `include "gbf_params.vh"
+
   localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
   localparam integer EVQ_W = `GBF_CMP_QUEUE_W;
   localparam integer EVQ = 1 << EVQ_W;
+  localparam integer IDX_W = `GBF_CMP_ENTRY_W;
+  localparam integer ENTRIES = 1 << IDX_W;
+  localparam integer STATE_W = `GBF_CMP_ISSUE_STATE_W;
+  localparam integer PASS_W = `GBF_PASS_W;
+  localparam integer EVT_W = GBF_EVT_ID_W;
+
+  // Brick sizes in bytes, 256-byte blocks and 64-record chunks
+  localparam integer BYTE_W = `GBF_CMP_BYTE_W;
+  localparam integer RECORD_W = `GBF_CMP_RECORD_SEL_W;
+  localparam integer CHUNK_BYTE_W = `GBF_CMP_BEAT_W + RECORD_W;
+  localparam integer BRICK_BYTES_W = $clog2(GBF_MAX_LINES * GBF_MAX_NAPPES) + 1;
+  localparam integer BLOCKS_W = BRICK_BYTES_W - BYTE_W;
+  localparam integer CHUNKS_W = BRICK_BYTES_W - CHUNK_BYTE_W;
+  localparam integer BASE_W = GBF_GROUP_W + BLOCKS_W;
 
   // Issue states
-  localparam [1:0] ISS_IDLE = 2'd0;
-  localparam [1:0] ISS_LOAD = 2'd1;
-  localparam [1:0] ISS_RUN = 2'd2;
+  localparam [STATE_W-1:0] ISS_IDLE = 0;
+  localparam [STATE_W-1:0] ISS_LOAD = 1;
+  localparam [STATE_W-1:0] ISS_RUN = 2;
 
-  localparam [4:0] ORD_PAIR_MAX = 5'd14;
-  localparam [4:0] ORD_ONE_MAX = 5'd15;
+  // Open order entries left for one or two more chunks
+  localparam [IDX_W:0] ORD_PAIR_MAX = ENTRIES - 2;
+  localparam [IDX_W:0] ORD_ONE_MAX = ENTRIES - 1;
 
   // Volume geometry
-  reg     [       16:0] cpd_brick_bytes;
-  reg     [        8:0] cpd_brick_blocks;
-  reg     [       10:0] cpd_rec_chunks;
-  reg     [BLOCK_W-1:0] cpd_out_area;
-  reg     [        1:0] cpd_ready;
-  wire                  cpd_go;
+  reg     [BRICK_BYTES_W-1:0] cpd_brick_bytes;
+  reg     [     BLOCKS_W-1:0] cpd_brick_blocks;
+  reg     [     CHUNKS_W-1:0] cpd_rec_chunks;
+  reg     [      BLOCK_W-1:0] cpd_out_area;
+  reg     [              1:0] cpd_ready;
+  wire                        cpd_go;
 
   // Started events waiting for the issue stage
-  reg     [    EVQ-1:0] cpd_evq_abort;
-  reg     [        7:0] cpd_evq_id         [0:EVQ-1];
-  reg     [        7:0] cpd_evq_brick      [0:EVQ-1];
-  reg     [        4:0] cpd_evq_pass       [0:EVQ-1];
-  reg     [  EVQ_W-1:0] cpd_evq_rd;
-  reg     [  EVQ_W-1:0] cpd_evq_wr;
-  wire                  cpd_evq_pop;
-  wire                  cpd_evq_head_abort;
+  reg     [          EVQ-1:0] cpd_evq_abort;
+  reg     [        EVT_W-1:0] cpd_evq_id         [0:EVQ-1];
+  reg     [  GBF_GROUP_W-1:0] cpd_evq_brick      [0:EVQ-1];
+  reg     [       PASS_W-1:0] cpd_evq_pass       [0:EVQ-1];
+  reg     [        EVQ_W-1:0] cpd_evq_rd;
+  reg     [        EVQ_W-1:0] cpd_evq_wr;
+  wire                        cpd_evq_pop;
+  wire                        cpd_evq_head_abort;
 
   // Issue stage
-  reg     [        4:0] cpd_iss_pass;
-  reg     [       16:0] cpd_iss_base;
-  reg     [       10:0] cpd_iss_left;
-  reg     [        1:0] cpd_iss_quad;
-  wire                  cpd_iss_final;
-  wire                  cpd_iss_abort;
+  reg     [       PASS_W-1:0] cpd_iss_pass;
+  reg     [       BASE_W-1:0] cpd_iss_base;
+  reg     [     CHUNKS_W-1:0] cpd_iss_left;
+  reg     [     RECORD_W-1:0] cpd_iss_quad;
+  wire                        cpd_iss_final;
+  wire                        cpd_iss_abort;
 
-  integer               entry;
+  integer                     entry;
 
   // Derive the volume geometry
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpd_brick_bytes <= 17'd0;
-      cpd_brick_blocks <= 9'd0;
-      cpd_rec_chunks <= 11'd0;
+      cpd_brick_bytes <= {BRICK_BYTES_W{1'b0}};
+      cpd_brick_blocks <= {BLOCKS_W{1'b0}};
+      cpd_rec_chunks <= {CHUNKS_W{1'b0}};
       cpd_out_area <= {BLOCK_W{1'b0}};
       cpd_rec_area <= {BLOCK_W{1'b0}};
       cpd_ready <= 2'b00;
     end else begin
       cpd_ready <= {cpd_ready[0], cpd_enable};
       cpd_brick_bytes <= cfg_lines * cfg_nappes;
-      cpd_brick_blocks <= cpd_brick_bytes[16:8] + {8'd0, |cpd_brick_bytes[7:0]};
-      cpd_rec_chunks <= cpd_brick_bytes[16:6] + {10'd0, |cpd_brick_bytes[5:0]};
-      cpd_out_area <= cpd_vol_block + 24'd1;
-      cpd_rec_area <= cpd_out_area + {7'd0, cpd_brick_blocks, 8'd0};
+      cpd_brick_blocks <= cpd_brick_bytes[BRICK_BYTES_W-1:BYTE_W] +
+          {{(BLOCKS_W - 1) {1'b0}}, |cpd_brick_bytes[BYTE_W-1:0]};
+      cpd_rec_chunks <= cpd_brick_bytes[BRICK_BYTES_W-1:CHUNK_BYTE_W] +
+          {{(CHUNKS_W - 1) {1'b0}}, |cpd_brick_bytes[CHUNK_BYTE_W-1:0]};
+      cpd_out_area <= cpd_vol_block + 1'b1;
+      cpd_rec_area <= cpd_out_area +
+          {{(BLOCK_W - BLOCKS_W - GBF_GROUP_W) {1'b0}}, cpd_brick_blocks, {GBF_GROUP_W{1'b0}}};
     end
   end
 
@@ -99,9 +119,9 @@ module gbf_cmp_cpd_issue (
 
   assign cpd_evq_head_abort = cpd_evq_abort[cpd_evq_rd] ||
       (cpd_end_now && cpd_end_id == cpd_evq_id[cpd_evq_rd]);
-  assign cpd_iss_first = cpd_iss_pass == 5'd0;
-  assign cpd_iss_final = cpd_iss_pass == cfg_passes - 5'd1;
-  assign cpd_iss_pair = cpd_iss_final && (cpd_iss_quad == 2'd0);
+  assign cpd_iss_first = cpd_iss_pass == {PASS_W{1'b0}};
+  assign cpd_iss_final = cpd_iss_pass == cfg_passes - 1'b1;
+  assign cpd_iss_pair = cpd_iss_final && (cpd_iss_quad == {RECORD_W{1'b0}});
   assign cpd_iss_abort = cpd_evq_head_abort;
 
   // Open the next chunk in stream order once its block is free
@@ -113,18 +133,18 @@ module gbf_cmp_cpd_issue (
   assign cpd_evq_pop = (cpd_evq_count != 0) &&
       (((cpd_iss_state == ISS_IDLE) && cpd_go && (cpd_err || cpd_evq_head_abort)) ||
        ((cpd_iss_state == ISS_RUN) && (cpd_err || cpd_iss_abort ||
-                                       (cpd_iss_open && cpd_iss_left == 11'd1))));
+                                       (cpd_iss_open && cpd_iss_left == 1))));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpd_iss_state <= ISS_IDLE;
-      cpd_iss_id <= 8'd0;
-      cpd_iss_pass <= 5'd0;
-      cpd_iss_base <= 17'd0;
+      cpd_iss_id <= {EVT_W{1'b0}};
+      cpd_iss_pass <= {PASS_W{1'b0}};
+      cpd_iss_base <= {BASE_W{1'b0}};
       cpd_iss_rec <= {BLOCK_W{1'b0}};
       cpd_iss_out <= {BLOCK_W{1'b0}};
-      cpd_iss_left <= 11'd0;
-      cpd_iss_quad <= 2'd0;
+      cpd_iss_left <= {CHUNKS_W{1'b0}};
+      cpd_iss_quad <= {RECORD_W{1'b0}};
     end else begin
       case (cpd_iss_state)
         ISS_IDLE: begin
@@ -136,21 +156,22 @@ module gbf_cmp_cpd_issue (
           end
         end
         ISS_LOAD: begin
-          cpd_iss_rec   <= cpd_rec_area + {5'd0, cpd_iss_base, 2'b00};
-          cpd_iss_out   <= cpd_out_area + {7'd0, cpd_iss_base};
-          cpd_iss_left  <= cpd_rec_chunks;
-          cpd_iss_quad  <= 2'd0;
+          cpd_iss_rec <= cpd_rec_area +
+              {{(BLOCK_W - BASE_W - RECORD_W) {1'b0}}, cpd_iss_base, {RECORD_W{1'b0}}};
+          cpd_iss_out <= cpd_out_area + {{(BLOCK_W - BASE_W) {1'b0}}, cpd_iss_base};
+          cpd_iss_left <= cpd_rec_chunks;
+          cpd_iss_quad <= {RECORD_W{1'b0}};
           cpd_iss_state <= ISS_RUN;
         end
         ISS_RUN: begin
           if (cpd_err || cpd_iss_abort) begin
             cpd_iss_state <= ISS_IDLE;
           end else if (cpd_iss_open) begin
-            cpd_iss_rec <= cpd_iss_rec + 24'd1;
-            if (cpd_iss_pair) cpd_iss_out <= cpd_iss_out + 24'd1;
-            cpd_iss_quad <= cpd_iss_quad + 2'd1;
-            cpd_iss_left <= cpd_iss_left - 11'd1;
-            if (cpd_iss_left == 11'd1) cpd_iss_state <= ISS_IDLE;
+            cpd_iss_rec <= cpd_iss_rec + 1'b1;
+            if (cpd_iss_pair) cpd_iss_out <= cpd_iss_out + 1'b1;
+            cpd_iss_quad <= cpd_iss_quad + 1'b1;
+            cpd_iss_left <= cpd_iss_left - 1'b1;
+            if (cpd_iss_left == 1) cpd_iss_state <= ISS_IDLE;
           end
         end
         default: cpd_iss_state <= ISS_IDLE;
@@ -166,9 +187,9 @@ module gbf_cmp_cpd_issue (
       cpd_evq_wr <= {EVQ_W{1'b0}};
       cpd_evq_count <= {(EVQ_W + 1) {1'b0}};
       for (entry = 0; entry < EVQ; entry = entry + 1) begin
-        cpd_evq_id[entry] <= 8'd0;
-        cpd_evq_brick[entry] <= 8'd0;
-        cpd_evq_pass[entry] <= 5'd0;
+        cpd_evq_id[entry] <= {EVT_W{1'b0}};
+        cpd_evq_brick[entry] <= {GBF_GROUP_W{1'b0}};
+        cpd_evq_pass[entry] <= {PASS_W{1'b0}};
       end
     end else begin
       if (cpd_end_now) begin
