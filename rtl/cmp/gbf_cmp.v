@@ -78,152 +78,161 @@ module gbf_cmp (
 
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
+  `include "gbf_regs.vh"
 
-  localparam integer MOD_STEPS = 16;
-  localparam [1:0] MODE_COMPOUND = 2'd2;
+  localparam integer ADDR_W = `GBF_AXI_ADDR_W;
+  localparam integer BLOCK_W = `GBF_CMP_BLOCK_W;
+  localparam integer RING_W = `GBF_VOL_RING_W;
+  localparam integer VOL_W = `GBF_VOL_W;
+  localparam integer MOD_STEPS = VOL_W;
+  localparam integer STEP_W = $clog2(MOD_STEPS);
+  localparam [RING_W-1:0] RING_ONE = 1;
+  localparam [RING_W-1:0] RING_MIN = GBF_MIN_VOL_RING[RING_W-1:0];
+  localparam [STEP_W-1:0] LAST_STEP = MOD_STEPS - 1;
 
   // Buffer base of the volume
-  localparam [2:0] BASE_IDLE = 3'd0;
-  localparam [2:0] BASE_MOD = 3'd1;
-  localparam [2:0] BASE_ADD0 = 3'd2;
-  localparam [2:0] BASE_ADD1 = 3'd3;
-  localparam [2:0] BASE_ADD2 = 3'd4;
-  localparam [2:0] BASE_READY = 3'd5;
+  localparam integer BASE_STATE_W = 3;
+  localparam [BASE_STATE_W-1:0] BASE_IDLE = 0;
+  localparam [BASE_STATE_W-1:0] BASE_MOD = 1;
+  localparam [BASE_STATE_W-1:0] BASE_ADD0 = 2;
+  localparam [BASE_STATE_W-1:0] BASE_ADD1 = 3;
+  localparam [BASE_STATE_W-1:0] BASE_ADD2 = 4;
+  localparam [BASE_STATE_W-1:0] BASE_READY = 5;
 
-  reg  [  2:0] cmp_base_state;
-  reg  [  3:0] cmp_base_step;
-  reg  [ 15:0] cmp_base_number;
-  reg  [  2:0] cmp_base_rem;
-  reg  [ 31:0] cmp_base_addr;
-  wire [  2:0] cmp_ring_size;
-  wire [  3:0] cmp_rem_shift;
-  wire [  2:0] cmp_rem_diff;
+  reg  [       BASE_STATE_W-1:0] cmp_base_state;
+  reg  [             STEP_W-1:0] cmp_base_step;
+  reg  [              VOL_W-1:0] cmp_base_number;
+  reg  [             RING_W-1:0] cmp_base_rem;
+  reg  [             ADDR_W-1:0] cmp_base_addr;
+  wire [             RING_W-1:0] cmp_ring_size;
+  wire [               RING_W:0] cmp_rem_shift;
+  wire [             RING_W-1:0] cmp_rem_diff;
 
   // Volume state
-  reg  [ 15:0] cmp_vol_number;
-  reg          cmp_vol_ending;
-  reg          cmp_vol_aborted;
-  reg  [255:0] cmp_vol_valid;
-  reg          cmp_hdr_sent;
-  reg          cmp_vol_done_r;
-  wire         cmp_hdr_go;
+  reg  [              VOL_W-1:0] cmp_vol_number;
+  reg                            cmp_vol_ending;
+  reg                            cmp_vol_aborted;
+  reg  [    `GBF_MAX_GROUPS-1:0] cmp_vol_valid;
+  reg                            cmp_hdr_sent;
+  reg                            cmp_vol_done_r;
+  wire                           cmp_hdr_go;
 
   // Between the stages
-  wire [255:0] cmp_in_aborted;
-  wire         cmp_in_pending;
-  wire         cmp_in_busy;
-  wire         cmp_in_head_valid;
-  wire         cmp_in_pop;
-  wire [  7:0] cmp_in_head_data;
-  wire [  7:0] cmp_in_head_id;
-  wire         cmp_in_head_last;
-  wire [  4:0] cmp_in_head_pass;
-  wire [ 15:0] cmp_in_head_block;
-  wire [  7:0] cmp_in_head_byte;
-  wire [  7:0] cmp_in_head_group;
-  wire [  8:0] cmp_in_head_nappe;
-  wire [  6:0] cmp_in_head_line;
-  wire         cmp_hdr_busy;
-  wire         cmp_slot_free;
-  wire [  1:0] cmp_slot_fill;
-  wire         cmp_slot_open;
-  wire         cmp_slot_close;
-  wire         cmp_slot_header;
-  wire [ 15:0] cmp_slot_block;
-  wire [  7:0] cmp_slot_id;
-  wire [ 15:0] cmp_slot_mask;
-  wire         cmp_buf_wr_en;
-  wire [  5:0] cmp_buf_wr_addr;
-  wire [127:0] cmp_buf_wr_data;
-  wire         cmp_err;
-  wire         cmp_err_pulse;
-  wire         cmp_axi_idle;
-  wire         cmp_hdr_done;
+  wire [    `GBF_MAX_EVENTS-1:0] cmp_in_aborted;
+  wire                           cmp_in_pending;
+  wire                           cmp_in_busy;
+  wire                           cmp_in_head_valid;
+  wire                           cmp_in_pop;
+  wire [         `GBF_VOX_W-1:0] cmp_in_head_data;
+  wire [      `GBF_EVT_ID_W-1:0] cmp_in_head_id;
+  wire                           cmp_in_head_last;
+  wire [        `GBF_PASS_W-1:0] cmp_in_head_pass;
+  wire [  `GBF_CMP_OFFSET_W-1:0] cmp_in_head_block;
+  wire [    `GBF_CMP_BYTE_W-1:0] cmp_in_head_byte;
+  wire [       `GBF_GROUP_W-1:0] cmp_in_head_group;
+  wire [       `GBF_NAPPE_W-1:0] cmp_in_head_nappe;
+  wire [        `GBF_LINE_W-1:0] cmp_in_head_line;
+  wire                           cmp_hdr_busy;
+  wire                           cmp_slot_free;
+  wire [    `GBF_CMP_SLOT_W-1:0] cmp_slot_fill;
+  wire                           cmp_slot_open;
+  wire                           cmp_slot_close;
+  wire                           cmp_slot_header;
+  wire [  `GBF_CMP_OFFSET_W-1:0] cmp_slot_block;
+  wire [      `GBF_EVT_ID_W-1:0] cmp_slot_id;
+  wire [     `GBF_CMP_BEATS-1:0] cmp_slot_mask;
+  wire                           cmp_buf_wr_en;
+  wire [`GBF_CMP_BUF_ADDR_W-1:0] cmp_buf_wr_addr;
+  wire [    `GBF_AXI_DATA_W-1:0] cmp_buf_wr_data;
+  wire                           cmp_err;
+  wire                           cmp_err_pulse;
+  wire                           cmp_axi_idle;
+  wire                           cmp_hdr_done;
 
   // Compounding engine
-  wire         cmp_cpd_select;
-  wire         cmp_cpd_pop;
-  wire         cmp_wr_pop;
-  wire         cmp_cpd_idle;
-  wire         cmp_cpd_err;
-  wire         cmp_cpd_err_pulse;
-  wire         cmp_cpd_rec_valid;
-  wire [ 43:0] cmp_cpd_rec_data;
-  wire         cmp_sp_rec_valid;
-  wire [ 43:0] cmp_sp_rec_data;
-  wire         cmp_sp_awvalid;
-  wire [  3:0] cmp_sp_awid;
-  wire [ 31:0] cmp_sp_awaddr;
-  wire         cmp_sp_wvalid;
-  wire [127:0] cmp_sp_wdata;
-  wire         cmp_sp_wlast;
-  wire         cmp_cpd_awvalid;
-  wire [  3:0] cmp_cpd_awid;
-  wire [ 31:0] cmp_cpd_awaddr;
-  wire         cmp_cpd_wvalid;
-  wire [127:0] cmp_cpd_wdata;
-  wire         cmp_cpd_wlast;
+  wire                           cmp_cpd_select;
+  wire                           cmp_cpd_pop;
+  wire                           cmp_wr_pop;
+  wire                           cmp_cpd_idle;
+  wire                           cmp_cpd_err;
+  wire                           cmp_cpd_err_pulse;
+  wire                           cmp_cpd_rec_valid;
+  wire [         `GBF_REC_W-1:0] cmp_cpd_rec_data;
+  wire                           cmp_sp_rec_valid;
+  wire [         `GBF_REC_W-1:0] cmp_sp_rec_data;
+  wire                           cmp_sp_awvalid;
+  wire [      `GBF_AXI_ID_W-1:0] cmp_sp_awid;
+  wire [             ADDR_W-1:0] cmp_sp_awaddr;
+  wire                           cmp_sp_wvalid;
+  wire [    `GBF_AXI_DATA_W-1:0] cmp_sp_wdata;
+  wire                           cmp_sp_wlast;
+  wire                           cmp_cpd_awvalid;
+  wire [      `GBF_AXI_ID_W-1:0] cmp_cpd_awid;
+  wire [             ADDR_W-1:0] cmp_cpd_awaddr;
+  wire                           cmp_cpd_wvalid;
+  wire [    `GBF_AXI_DATA_W-1:0] cmp_cpd_wdata;
+  wire                           cmp_cpd_wlast;
 
   // Final voxel tap
-  wire         cmp_wr_fin_valid;
-  wire [  7:0] cmp_wr_fin_group;
-  wire [  8:0] cmp_wr_fin_nappe;
-  wire [  6:0] cmp_wr_fin_line;
-  wire [  7:0] cmp_wr_fin_voxel;
-  wire         cmp_cpd_fin_valid;
-  wire [  7:0] cmp_cpd_fin_group;
-  wire [  8:0] cmp_cpd_fin_nappe;
-  wire [  6:0] cmp_cpd_fin_line;
-  wire [  7:0] cmp_cpd_fin_voxel;
-  reg          cmp_fin_valid_r;
-  reg  [  7:0] cmp_fin_group_r;
-  reg  [  8:0] cmp_fin_nappe_r;
-  reg  [  6:0] cmp_fin_line_r;
-  reg  [  7:0] cmp_fin_voxel_r;
+  wire                           cmp_wr_fin_valid;
+  wire [       `GBF_GROUP_W-1:0] cmp_wr_fin_group;
+  wire [       `GBF_NAPPE_W-1:0] cmp_wr_fin_nappe;
+  wire [        `GBF_LINE_W-1:0] cmp_wr_fin_line;
+  wire [         `GBF_VOX_W-1:0] cmp_wr_fin_voxel;
+  wire                           cmp_cpd_fin_valid;
+  wire [       `GBF_GROUP_W-1:0] cmp_cpd_fin_group;
+  wire [       `GBF_NAPPE_W-1:0] cmp_cpd_fin_nappe;
+  wire [        `GBF_LINE_W-1:0] cmp_cpd_fin_line;
+  wire [         `GBF_VOX_W-1:0] cmp_cpd_fin_voxel;
+  reg                            cmp_fin_valid_r;
+  reg  [       `GBF_GROUP_W-1:0] cmp_fin_group_r;
+  reg  [       `GBF_NAPPE_W-1:0] cmp_fin_nappe_r;
+  reg  [        `GBF_LINE_W-1:0] cmp_fin_line_r;
+  reg  [         `GBF_VOX_W-1:0] cmp_fin_voxel_r;
 
   // Two or more passes of a compound volume go through the compounding engine
-  assign cmp_cpd_select = (cfg_mode == MODE_COMPOUND) && (cfg_passes > 5'd1);
+  assign cmp_cpd_select = (cfg_mode == GBF_MODE_COMPOUND) && (cfg_passes > 1);
 
   // Buffer index by restoring remainder, then the stride added bit by bit
-  assign cmp_ring_size  = (cfg_vol_ring < 3'd2) ? 3'd1 : cfg_vol_ring;
-  assign cmp_rem_shift  = {cmp_base_rem, cmp_base_number[15]};
-  assign cmp_rem_diff   = cmp_rem_shift[2:0] - cmp_ring_size;
+  assign cmp_ring_size  = (cfg_vol_ring < RING_MIN) ? RING_ONE : cfg_vol_ring;
+  assign cmp_rem_shift  = {cmp_base_rem, cmp_base_number[VOL_W-1]};
+  assign cmp_rem_diff   = cmp_rem_shift[RING_W-1:0] - cmp_ring_size;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_base_state <= BASE_IDLE;
-      cmp_base_step <= 4'd0;
-      cmp_base_number <= 16'd0;
-      cmp_base_rem <= 3'd0;
-      cmp_base_addr <= 32'd0;
+      cmp_base_step <= {STEP_W{1'b0}};
+      cmp_base_number <= {VOL_W{1'b0}};
+      cmp_base_rem <= {RING_W{1'b0}};
+      cmp_base_addr <= {ADDR_W{1'b0}};
     end else begin
       case (cmp_base_state)
         BASE_MOD: begin
-          cmp_base_number <= {cmp_base_number[14:0], 1'b0};
+          cmp_base_number <= {cmp_base_number[VOL_W-2:0], 1'b0};
           cmp_base_rem <= (cmp_rem_shift >= {1'b0, cmp_ring_size}) ?
-              cmp_rem_diff : cmp_rem_shift[2:0];
-          cmp_base_step <= cmp_base_step + 4'd1;
-          if (cmp_base_step == MOD_STEPS[3:0] - 4'd1) cmp_base_state <= BASE_ADD0;
+              cmp_rem_diff : cmp_rem_shift[RING_W-1:0];
+          cmp_base_step <= cmp_base_step + 1'b1;
+          if (cmp_base_step == LAST_STEP) cmp_base_state <= BASE_ADD0;
         end
         BASE_ADD0: begin
-          cmp_base_addr  <= cfg_vol_base + (cmp_base_rem[0] ? cfg_vol_stride : 32'd0);
+          cmp_base_addr  <= cfg_vol_base + (cmp_base_rem[0] ? cfg_vol_stride : {ADDR_W{1'b0}});
           cmp_base_state <= BASE_ADD1;
         end
         BASE_ADD1: begin
-          if (cmp_base_rem[1]) cmp_base_addr <= cmp_base_addr + {cfg_vol_stride[30:0], 1'b0};
+          if (cmp_base_rem[1]) cmp_base_addr <= cmp_base_addr + {cfg_vol_stride[ADDR_W-2:0], 1'b0};
           cmp_base_state <= BASE_ADD2;
         end
         BASE_ADD2: begin
-          if (cmp_base_rem[2]) cmp_base_addr <= cmp_base_addr + {cfg_vol_stride[29:0], 2'b00};
+          if (cmp_base_rem[2]) cmp_base_addr <= cmp_base_addr + {cfg_vol_stride[ADDR_W-3:0], 2'b00};
           cmp_base_state <= BASE_READY;
         end
         default: ;
       endcase
       if (seq_vol_start) begin
         cmp_base_state <= BASE_MOD;
-        cmp_base_step <= 4'd0;
+        cmp_base_step <= {STEP_W{1'b0}};
         cmp_base_number <= seq_vol_number;
-        cmp_base_rem <= 3'd0;
+        cmp_base_rem <= {RING_W{1'b0}};
       end
     end
   end
@@ -235,10 +244,10 @@ module gbf_cmp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmp_vol_number <= 16'd0;
+      cmp_vol_number <= {VOL_W{1'b0}};
       cmp_vol_ending <= 1'b0;
       cmp_vol_aborted <= 1'b0;
-      cmp_vol_valid <= 256'd0;
+      cmp_vol_valid <= {`GBF_MAX_GROUPS{1'b0}};
       cmp_hdr_sent <= 1'b0;
       cmp_vol_done_r <= 1'b0;
     end else begin
@@ -341,7 +350,7 @@ module gbf_cmp (
   gbf_cmp_axi u_axi (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cmp_vol_block  (cmp_base_addr[31:8]),
+      .cmp_vol_block  (cmp_base_addr[ADDR_W-1:ADDR_W-BLOCK_W]),
       .cmp_vol_clear  (cmp_vol_done_r),
       .cmp_slot_free  (cmp_slot_free),
       .cmp_slot_fill  (cmp_slot_fill),
@@ -384,7 +393,7 @@ module gbf_cmp (
       .cfg_nappes       (cfg_nappes),
       .cpd_select       (cmp_cpd_select),
       .cpd_enable       (cmp_cpd_select && (cmp_base_state == BASE_READY)),
-      .cpd_vol_block    (cmp_base_addr[31:8]),
+      .cpd_vol_block    (cmp_base_addr[ADDR_W-1:ADDR_W-BLOCK_W]),
       .cpd_vol_clear    (cmp_vol_done_r),
       .seq_evt_start    (seq_evt_start),
       .seq_evt_abort    (seq_evt_abort),
@@ -452,10 +461,10 @@ module gbf_cmp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmp_fin_valid_r <= 1'b0;
-      cmp_fin_group_r <= 8'd0;
-      cmp_fin_nappe_r <= 9'd0;
-      cmp_fin_line_r  <= 7'd0;
-      cmp_fin_voxel_r <= 8'd0;
+      cmp_fin_group_r <= {`GBF_GROUP_W{1'b0}};
+      cmp_fin_nappe_r <= {`GBF_NAPPE_W{1'b0}};
+      cmp_fin_line_r  <= {`GBF_LINE_W{1'b0}};
+      cmp_fin_voxel_r <= {`GBF_VOX_W{1'b0}};
     end else begin
       cmp_fin_valid_r <= cmp_cpd_select ? cmp_cpd_fin_valid : cmp_wr_fin_valid;
       cmp_fin_group_r <= cmp_cpd_select ? cmp_cpd_fin_group : cmp_wr_fin_group;
