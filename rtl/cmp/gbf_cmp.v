@@ -88,7 +88,8 @@ module gbf_cmp (
   localparam integer STEP_W = $clog2(MOD_STEPS);
   localparam [RING_W-1:0] RING_ONE = 1;
   localparam [RING_W-1:0] RING_MIN = GBF_MIN_VOL_RING[RING_W-1:0];
-  localparam [STEP_W-1:0] LAST_STEP = MOD_STEPS - 1;
+  localparam integer LAST_STEP_INDEX = MOD_STEPS - 1;
+  localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_INDEX[STEP_W-1:0];
 
   // Buffer base of the volume
   localparam integer BASE_STATE_W = 3;

@@ -61,8 +61,10 @@ module gbf_cmp_cpd_issue (
   localparam [STATE_W-1:0] ISS_RUN = 2;
 
   // Open order entries left for one or two more chunks
-  localparam [IDX_W:0] ORD_PAIR_MAX = ENTRIES - 2;
-  localparam [IDX_W:0] ORD_ONE_MAX = ENTRIES - 1;
+  localparam integer PAIR_MAX = ENTRIES - 2;
+  localparam integer ONE_MAX = ENTRIES - 1;
+  localparam [IDX_W:0] ORD_PAIR_MAX = PAIR_MAX[IDX_W:0];
+  localparam [IDX_W:0] ORD_ONE_MAX = ONE_MAX[IDX_W:0];
 
   // Volume geometry
   reg     [BRICK_BYTES_W-1:0] cpd_brick_bytes;
