@@ -1120,14 +1120,47 @@ would accept.
      - FAIL
      - FAIL
      - FAIL
+   * - ``cmp_base_last_step``
+     - gbf_cmp ends the division of the volume number by the ring size one
+       step early
+     - UNKNOWN
+     - FAIL
+     - FAIL
+     - FAIL
+   * - ``cmp_issue_rec_offset``
+     - gbf_cmp_cpd_issue places the record chunks of a brick at twice
+       instead of four times its block offset
+     - UNKNOWN
+     - FAIL
+     - FAIL
+     - FAIL
+   * - ``cmp_mrg_identity_op``
+     - gbf_cmp_mrg starts the record extreme of the maximum instead of the
+       minimum at all ones
+     - PASS
+     - FAIL
+     - FAIL
+     - FAIL
 
 The table gives the verdict on the partition that the change reaches
-(``cpd_aw_block.0``, ``cpd_wq_count.0``, ``lnk_slot_erase_s2`` and
-``lnk_vq_head.0``). The other selected partitions that ran, which read the
+(``cpd_aw_block.0``, ``cpd_wq_count.0``, ``lnk_slot_erase_s2``,
+``lnk_vq_head.0``, ``cmp_base_state.0``, ``cpd_iss_rec.0`` and
+``mrg_identity.0``). The other selected partitions that ran, which read the
 changed net and were rebuilt with it, were proved by every strategy. An
 UNKNOWN leaves the partition unproved, so that strategy would not have passed
 the change either. eqy's ``sat`` strategy passed ``lnk_slot_erase`` after a
-base case of one clock.
+base case of one clock, and it passed ``cmp_mrg_identity_op`` too.
+
+A partition without a register cannot be proved from reset (run.sh prints
+"no single clock and reset"), so a planted change that reaches only such a
+partition is not counted as found, even when every strategy fails on it.
+This happened to the first planted changes of cmp_issue and cmp_mrg, which
+changed the open order limit and the rounding constant, so each planted change
+of the memory writer proofs now changes the next state of a register.
+
+The memory writer results come from ``EQUIV=cmp EQUIV_JOBS=1 make equiv``,
+then ``EQUIV=cmp_issue`` and ``EQUIV=cmp_mrg`` with one job each on a shared
+machine. Each run ended with PASS, and each planted change took 9 s to 27 s.
 
 The cpd results come from ``EQUIV=cpd EQUIV_JOBS=1 make equiv``, which was
 stopped during ``cpd_wq_count_skip`` after that partition's verdicts, so the
@@ -1200,6 +1233,19 @@ Results
        partitions and was stopped after 15 minutes in the multiply partition
        ``u_cfg.seq_radius_step.0``. The sweep was tested instead by the
        sequencer's unit tests and the top-level tests of make test
+   * - ``cmp_issue``
+     - brick, chunk and queue widths and the open order limits of
+       gbf_cmp_cpd_issue from the include files (``85e9206`` to ``7305b7d``)
+     - All 73 partitions proved by ``pdr``, none from reset (197 s)
+   * - ``cmp_mrg``
+     - record fields, widths and operators of gbf_cmp_mrg from the include
+       files (``85e9206`` to ``7305b7d``)
+     - All 68 partitions proved by ``pdr``, none from reset (80 s)
+   * - ``cmp``
+     - widths, header fields and input FIFO entry fields of gbf_cmp,
+       gbf_cmp_in, gbf_cmp_wr and gbf_cmp_axi from the include files
+       (``85e9206`` to ``7305b7d``)
+     - All 229 partitions proved by ``pdr``, none from reset (342 s)
 
 The earlier method tried eqy's ``sat`` strategy before sby k-induction, so
 every partition of the proofs above that ``sat`` proved rests on ``sat``
@@ -1212,6 +1258,16 @@ not have to the same name under ``u_issue`` or ``u_write``, and the macros of
 the chunk buffer to their place under ``u_write``. cpd.eqy turns off the
 buffers that eqy inserts on matched nets (``insbuf off``), because with them
 eqy stops on conflicting matches of the clock of the moved macros.
+
+The three memory writer proofs cover the named-width sweep of gbf_cmp,
+gbf_cmp_in, gbf_cmp_wr, gbf_cmp_axi, gbf_cmp_mrg and gbf_cmp_cpd_issue, with
+the gold taken from the commit before the sweep. cmp_issue and cmp_mrg read
+one module each, so every input of the module is free. cmp reads gbf_cmp with
+gbf_cmp_cpd as a black box, because the other files of the compounding engine
+did not change, and the macros of the input FIFO and of the slot buffer are
+black boxes too. Each proof has a planted change of a swept constant
+(``cmp_base_last_step``, ``cmp_issue_rec_offset`` and
+``cmp_mrg_identity_op``).
 
 The lnk proof covers the one port of the 64-channel build. The same commit
 also tied the new FIFO clear input low in gbf_scv, which no proof covers.
