@@ -23,6 +23,18 @@ module tb_ram_inject (
   longint table_injected_cycle = -1;
   bit table_seen = 1'b0;
 
+  // Table word loaded with a double-bit error that nothing may read
+  int plant_armed = -1;
+  int plant_word = 0;
+  bit plant_stored = 1'b0;
+  bit plant_read = 1'b0;
+
+  // Table entry rewritten with a double-bit error once the next event starts
+  int fetch_armed = -1;
+  int fetch_word = 0;
+  bit fetch_started = 1'b0;
+  bit fetch_seen = 1'b0;
+
   // Attempt that the last trigger started
   attempt_t current;
   longint trigger_cycle = -1;
@@ -48,6 +60,28 @@ module tb_ram_inject (
     table_seen = 1'b0;
     $display("[%0d] inject: double-bit error in word %0d of table %0d at its next load", core_cycle,
              word, table_id);
+  endtask
+
+  task automatic plant_table(int table_id, int word);
+    if (!enabled)
+      error($sformatf("table %0d word %0d: RAM injection needs +ram_inject", table_id, word));
+    plant_armed = table_id;
+    plant_word = word;
+    plant_stored = 1'b0;
+    plant_read = 1'b0;
+    $display("[%0d] inject: double-bit error in word %0d of table %0d at its next load, never read",
+             core_cycle, word, table_id);
+  endtask
+
+  task automatic arm_fetch(int table_id, int word);
+    if (!enabled)
+      error($sformatf("table %0d word %0d: RAM injection needs +ram_inject", table_id, word));
+    fetch_armed = table_id;
+    fetch_word = word;
+    fetch_started = 1'b0;
+    fetch_seen = 1'b0;
+    $display("[%0d] inject: word %0d of table %0d to be corrupted once the next event starts",
+             core_cycle, word, table_id);
   endtask
 
   // Window banks: flip data bits 0 and 1 of the write of one sample index
@@ -140,6 +174,21 @@ module tb_ram_inject (
           end \
           table_loads++; \
         end \
+        if (plant_armed == ID && PATH.ld_en === 1'b1 && int'(PATH.ld_addr) == plant_word) begin \
+          flipped = ~PATH.u_ram.wr_data[1:0]; \
+          force PATH.u_ram.wr_data[1:0] = flipped; \
+          $display("[%0d] inject: table %0d word %0d stored with bits 1:0 flipped", core_cycle, \
+                   ID, plant_word); \
+          @(posedge clk); \
+          #1; \
+          release PATH.u_ram.wr_data[1:0]; \
+          plant_stored = 1'b1; \
+        end \
+        if (plant_armed == ID && plant_stored && !plant_read && PATH.rd_valid === 1'b1 && \
+            PATH.rd_dbe === 1'b1) begin \
+          plant_read = 1'b1; \
+          error($sformatf("table %0d word %0d, which no event names, was read", ID, plant_word)); \
+        end \
         if (table_armed == ID && table_injected_cycle >= 0 && !table_seen && \
             PATH.rd_valid === 1'b1 && PATH.rd_dbe === 1'b1) begin \
           table_seen = 1'b1; \
@@ -167,11 +216,85 @@ module tb_ram_inject (
   `TB_TABLE_TAP(7, tb_top.u_dut.u_seq.u_event)
   `undef TB_TABLE_TAP
 
+  // Event table: replay the RAM write of one loaded entry with data bits 1:0 flipped, in the
+  // first clock after the next trigger in which the RAM is idle. The loads are refused while
+  // the engine runs, so this stands for a soft error in the stored word.
+  `define TB_TABLE_FETCH_TAP(ID, PATH) \
+    initial begin \
+      var type(PATH.u_ram.wr_data) code; \
+      var type(PATH.u_ram.addr) where; \
+      bit captured; \
+      bit due; \
+      bit injected; \
+      captured = 1'b0; \
+      due = 1'b0; \
+      injected = 1'b0; \
+      wait (enabled); \
+      forever begin \
+        @(negedge clk); \
+        if (fetch_armed == ID && PATH.ld_en === 1'b1 && int'(PATH.ld_addr) == fetch_word) begin \
+          code = PATH.u_ram.wr_data; \
+          where = PATH.u_ram.addr; \
+          captured = 1'b1; \
+        end \
+        if (fetch_armed == ID && !fetch_started && tx_trigger === 1'b1) begin \
+          fetch_started = 1'b1; \
+          due = 1'b1; \
+        end \
+        if (due && PATH.ld_en !== 1'b1 && PATH.rd_en !== 1'b1) begin \
+          due = 1'b0; \
+          if (!captured) begin \
+            error($sformatf("table %0d word %0d: not loaded since the injection was armed", ID, \
+                            fetch_word)); \
+          end else begin \
+            code[1:0] = ~code[1:0]; \
+            force PATH.u_ram.en = 1'b1; \
+            force PATH.u_ram.we = 1'b1; \
+            force PATH.u_ram.addr = where; \
+            force PATH.u_ram.wr_data = code; \
+            $display("[%0d] inject: table %0d word %0d rewritten with bits 1:0 flipped", \
+                     core_cycle, ID, fetch_word); \
+            @(posedge clk); \
+            #1; \
+            release PATH.u_ram.en; \
+            release PATH.u_ram.we; \
+            release PATH.u_ram.addr; \
+            release PATH.u_ram.wr_data; \
+            add_detection($sformatf("table_dbe_t%0d_w%0d_running", ID, fetch_word), 'h20, 'h20, \
+                          ID, fetch_word, -1, 1'b1); \
+            injected = 1'b1; \
+          end \
+        end \
+        if (injected && !fetch_seen && PATH.rd_valid === 1'b1 && PATH.rd_dbe === 1'b1) begin \
+          fetch_seen = 1'b1; \
+          foreach (detections[index]) begin \
+            if (detections[index].rec_type == 'h20 && detections[index].cycle < 0) \
+              detections[index].cycle = core_cycle; \
+          end \
+          $display("[%0d] inject: table %0d double-bit error read", core_cycle, ID); \
+          on_table_abort(); \
+        end \
+      end \
+    end
+
+  `TB_TABLE_FETCH_TAP(7, tb_top.u_dut.u_seq.u_event)
+  `undef TB_TABLE_FETCH_TAP
+
 `else
 
   wire unused_ports = clk ^ tx_trigger;
 
   task automatic arm_table(int table_id, int word);
+    error($sformatf("table %0d word %0d: RAM injection needs a build with GBF_TB_INJECT", table_id,
+                    word));
+  endtask
+
+  task automatic plant_table(int table_id, int word);
+    error($sformatf("table %0d word %0d: RAM injection needs a build with GBF_TB_INJECT", table_id,
+                    word));
+  endtask
+
+  task automatic arm_fetch(int table_id, int word);
     error($sformatf("table %0d word %0d: RAM injection needs a build with GBF_TB_INJECT", table_id,
                     word));
   endtask

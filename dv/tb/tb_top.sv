@@ -627,6 +627,9 @@ module tb_top;
             (action.command == "WAIT_VOLUME" && words.size() == 2) ||
             (action.command == "WAIT_STOPPED" && words.size() == 1) ||
             (action.command == "INJECT_TBL" && words.size() == 3) ||
+            (action.command == "PLANT_TBL" && words.size() == 3) ||
+            (action.command == "INJECT_FETCH" && words.size() == 3) ||
+            (action.command == "IRQ" && words.size() == 2) ||
             (action.command == "WAIT_STREAM" && words.size() == 2) ||
             (action.command == "STREAM_READY" && words.size() == 2) ||
             (action.command == "CHECK_RECORDS" && words.size() == 1)))
@@ -1043,6 +1046,14 @@ module tb_top;
         end
         "CHECK_RECORDS": check_records();
         "INJECT_TBL": u_inject.arm_table(int'(action.address), int'(action.data));
+        "PLANT_TBL": u_inject.plant_table(int'(action.address), int'(action.data));
+        "INJECT_FETCH": u_inject.arm_fetch(int'(action.address), int'(action.data));
+        "IRQ": begin
+          if (irq !== action.address[0])
+            error($sformatf("host.txt line %0d: irq is %b, expected %0d", action.line, irq,
+                            action.address[0]));
+          else $display("[%0d] host: irq %0d as expected", core_cycle, action.address[0]);
+        end
         default: ;
       endcase
     end
