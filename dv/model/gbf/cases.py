@@ -231,6 +231,11 @@ def generate(case_path, outdir):
     log(f"gen: {setup.rows}x{setup.cols}, D {setup.depth}, L {setup.lines}, N {setup.nappes}, "
         f"samples {setup.samples}, step {setup.step / 16:g}, span {setup.span}, lo_0 {list(setup.lo0)}")
 
+    # Event entry that a soft error corrupts while the first volume runs
+    fetch_fault = spec.get("table_dbe_fetch")
+    if fetch_fault:
+        check_fetch_fault(setup, spec, fetch_fault)
+
     # Volume numbers, with the restart after a table double-bit error
     table_fault = spec.get("table_dbe")
     volume_numbers = list(range(volumes))
@@ -272,6 +277,9 @@ def generate(case_path, outdir):
         raise ValueError("an overflow runs the shared link clock fast, so it needs a build with one port")
     monitor = health.Monitor(setup, spec, echoes, log) if health.enabled(spec) else None
     runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing, health=monitor)
+    if fetch_fault:
+        attempts = stop_at_fetch(runs[0], attempts, fetch_fault["entry"])
+        log(f"gen: event entry {fetch_fault['entry']} fails in its fetch, volume 0 stops there")
     log(f"gen: {len(attempts)} event attempts, {len(records)} records")
     if len(faults.win_records) != sum(len(items) for items in faults.win.values()):
         raise ValueError("a window fault must fall on an event attempt that completes")
@@ -447,6 +455,11 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             actions.read(regs["TBL_SBE_COUNT"], 0)
             actions.read(regs["IRQ_STATUS"], 0, 1 << 4)
         records[:0] = early
+
+    # Run into an event entry corrupted while the volume runs, then reload and run the rest
+    if spec.get("table_dbe_fetch"):
+        fetch_fault_actions(setup, actions, records, spec["table_dbe_fetch"], volumes)
+        return actions
 
     # Run the volumes
     if scv.enabled(spec) or (monitor and monitor.settings.clear_after is not None):
@@ -664,6 +677,85 @@ def generate_rejected(setup, spec, name, outdir, detail, timing):
         handle.write("".join(f"{key}={value}\n" for key, value in config))
     log(f"gen: wrote {outdir}")
     return setup, [], records
+
+
+def check_fetch_fault(setup, spec, fault):
+    """The corrupted entry must name, with data bits 1:0 inverted, the planted group word, which no event uses."""
+    entry = fault["entry"]
+    group_word = fault["group_word"]
+    used = {group for group, _ in setup.events}
+    if spec.get("table_dbe") or setup.passes != 1 or spec.get("faults") or scv.enabled(spec):
+        raise ValueError("table_dbe_fetch runs alone, in a single-pass case without faults or live view")
+    if spec.get("volumes", 2) < 2 or not 1 <= entry < len(setup.events):
+        raise ValueError("table_dbe_fetch needs two volumes and an entry after the first event")
+    if setup.events[entry][0] ^ 3 != group_word or group_word in used or group_word > 255:
+        raise ValueError(f"event entry {entry} with bits 1:0 inverted does not name the unused group "
+                         f"word {group_word}")
+
+
+def stop_at_fetch(run, attempts, entry):
+    """Volume 0 ends at the fetch of the corrupted entry; the events from it on never start."""
+    run.aborted = True
+    run.abort_at_fetch = True
+    run.abort_event = (0, entry)
+    run.abort_burst = 0
+    run.done = {key: erased for key, erased in run.done.items() if key < (0, entry)}
+    return [item for item in attempts if item.volume != run.number or item.event < entry]
+
+
+def fetch_fault_actions(setup, actions, records, fault, volumes):
+    """Corrupt an event entry once volume 0 runs, expect one table record and the stop, reload and
+    run volumes 1 and up.
+
+    The planted group word is what the corrupted entry names. Reading it would give a second
+    table record, and the testbench flags any read of it.
+    """
+    regs = host.REG
+    entry = fault["entry"]
+    group_words = host.table_words(setup)[geometry.TABLE_GROUP]
+    event_words = host.table_words(setup)[geometry.TABLE_EVENT]
+    planted = group_words + [group_words[-1]] * (fault["group_word"] + 1 - len(group_words))
+
+    # Plant the group word and arm the event entry
+    actions.plant_table(geometry.TABLE_GROUP, fault["group_word"])
+    actions.load_table(geometry.TABLE_GROUP, planted)
+    actions.inject_fetch(geometry.TABLE_EVENT, entry)
+    actions.load_table(geometry.TABLE_EVENT, event_words)
+    actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
+    actions.write(regs["IRQ_ENABLE"], 1 << 4)
+    actions.irq(0)
+
+    # Run into the error. The aborted header counts as a volume.
+    actions.write(regs["CTRL"], host.CTRL_START)
+    actions.wait_volume(1)
+    actions.wait_stopped()
+    actions.delay(32)
+    actions.read(regs["STATUS"], (1 << 16) | (1 << 3), 0xFFFF001F)
+    actions.read(regs["VOL_STATUS"], 0, 0x1FFFF)
+    actions.read(regs["IRQ_STATUS"], 1 << 4, 1 << 4)
+    actions.irq(1)
+    actions.read(regs["TBL_SBE_COUNT"], 0)
+    records.append(volume.record(fixed.FT_TBL_DBE, None, geometry.TABLE_EVENT, None, None, entry))
+    actions.read(regs["FAULT_STATUS"], 1, 0xFFFF003F)
+    actions.check_records()
+
+    # Reload the event table, clear the interrupt and run one volume per START
+    actions.load_table(geometry.TABLE_EVENT, event_words)
+    actions.read(regs["TBL_VALID"], 0xFF, 0xFF)
+    actions.write(regs["IRQ_STATUS"], 1 << 4)
+    actions.read(regs["IRQ_STATUS"], 0, 1 << 4)
+    actions.irq(0)
+    for number in range(1, volumes):
+        actions.write(regs["CTRL"], host.CTRL_START)
+        actions.delay(len(setup.events) // 2 + 8)
+        actions.write(regs["CTRL"], host.CTRL_STOP)
+        actions.wait_stopped()
+        actions.read(regs["STATUS"], (number + 1) << 16, 0xFFFF001F)
+        actions.read(regs["VOL_STATUS"], number | (1 << 16), 0x1FFFF)
+    actions.read(regs["TBL_SBE_COUNT"], 0)
+    actions.read(regs["WIN_DBE_COUNT"], 0)
+    actions.read(regs["FAULT_STATUS"], 0, 0xFFFF003F)
+    actions.check_records()
 
 
 def table_restart(setup, actions, records, restart):

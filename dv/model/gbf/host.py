@@ -143,6 +143,15 @@ class HostList:
     def inject_table(self, table, word):
         self.lines.append(f"INJECT_TBL {table:x} {word:x}")
 
+    def plant_table(self, table, word):
+        self.lines.append(f"PLANT_TBL {table:x} {word:x}")
+
+    def inject_fetch(self, table, word):
+        self.lines.append(f"INJECT_FETCH {table:x} {word:x}")
+
+    def irq(self, level):
+        self.lines.append(f"IRQ {level:x}")
+
     def shadow(self, setup):
         for offset, value in shadow_values(setup):
             self.write(offset, value)

@@ -164,6 +164,7 @@ class VolumeRun:
     aborted: bool = False
     abort_event: tuple = None
     abort_burst: int = None
+    abort_at_fetch: bool = False
     done: dict = field(default_factory=dict)
     failed: set = field(default_factory=set)
     masks: dict = field(default_factory=dict)
@@ -325,6 +326,10 @@ def group_valid(setup, run, group):
         return 1
     if all(key < run.abort_event and key in run.done for key in keys):
         return 1
+
+    # An event after a table error in its own fetch never starts
+    if run.abort_at_fetch:
+        return 0
     return None
 
 

@@ -26,6 +26,9 @@ HOST_PATTERNS = [
     re.compile(r"^STREAM_READY [0-9a-f]+$"),
     re.compile(r"^CHECK_RECORDS$"),
     re.compile(r"^INJECT_TBL [0-7] [0-9a-f]+$"),
+    re.compile(r"^PLANT_TBL [0-7] [0-9a-f]+$"),
+    re.compile(r"^INJECT_FETCH [0-7] [0-9a-f]+$"),
+    re.compile(r"^IRQ [01]$"),
 ]
 VIEW = re.compile(r"^[0-9]+ [01] view_v[0-9]+_t[01]\.hex$")
 RECORD = re.compile(r"^[0-9a-fx]{8} [0-9a-fx]{8}$")
@@ -49,7 +52,7 @@ def check_case(name, outdir, problems):
     bad = [line for line in host if not any(p.match(line) for p in HOST_PATTERNS)]
     if bad:
         problems.append(f"{name}: host.txt line '{bad[0]}'")
-    checks = 1 + sum(1 for line in host if line.startswith("INJECT_TBL"))
+    checks = 1 + sum(1 for line in host if line.startswith(("INJECT_TBL", "INJECT_FETCH")))
     if host.count("CHECK_RECORDS") != checks or "WAIT_STOPPED" not in host:
         problems.append(f"{name}: host.txt lacks WAIT_STOPPED or has not {checks} CHECK_RECORDS")
 
