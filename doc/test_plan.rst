@@ -246,6 +246,21 @@ Top-level tests
        record within 64 clocks of the read, ``STATUS`` bit 3 and the table
        interrupt. The table is reloaded, the interrupt cleared, the engine
        started again, and the next two volumes are checked bit for bit
+   * - ``tbl_dbe_fetch_1x64``
+     - A double-bit error in an event table entry that the event fetch of a
+       running volume meets, after the configuration check has passed. The
+       volume has two events of 8 lines to 12 mm (32 nappes). Line group word
+       2, which no event names, is loaded with a double-bit error. Once the
+       first event of volume 0 has started, event entry 1 is rewritten in its
+       RAM with data bits 1:0 inverted, so its group field names word 2. The
+       volume must end at that fetch with an aborted header that marks only
+       group 0 valid, the brick of group 0 bit for bit, and exactly one table
+       record (event table, address 1) within 64 clocks of the read. No read
+       of word 2 and no corrected table word may follow. ``STATUS`` must show
+       the table fault and one volume, and ``IRQ_STATUS`` bit 4 and ``irq``
+       (with only that bit enabled) must be set. After the event table is
+       reloaded and the interrupt cleared, one more volume is checked bit for
+       bit
    * - ``cpd_avg_8x8``, ``cpd_max_8x8``, ``cpd_min_8x8``
      - Nine compound origins (0, +-10 and +-20 degrees in azimuth and in
        elevation) with each operator on an 8x8 build, to 12.5 mm
@@ -475,6 +490,15 @@ forces on the window bank and table RAM write ports of the 1x64 build
 build. A record's latency is measured from the first read
 that returns the corrupted word (``rd_data`` of the bank, ``rd_dbe`` of the
 table RAM) to the first ``FAULT_STATUS`` poll that shows it.
+
+A table cannot be loaded while the engine runs, so ``tbl_dbe_fetch_1x64``
+corrupts its event entry in another way. The testbench keeps the RAM write
+of that entry's last load and, in the first clock after the next trigger in
+which the table RAM neither loads nor reads, forces the same write on the
+RAM ports with data bits 1:0 inverted. This stands for a soft error in the
+stored word. Any double-bit read of the planted group word is an error of
+its own, so a group read through the corrupted entry fails the test even
+before its record is compared.
 
 The compounding cases of the 1x64 build (``compound_1x64``,
 ``cpd_five_*_1x64``, ``cpd_*_rmw_1x64``, ``cpd_rd_*_1x64`` and
@@ -855,6 +879,9 @@ coverage, apart from Verilator's closing lines with the wall and CPU time.
      - One branch of gbf_hlth_port.v, which either test hits. Both keep
        coverage, because a second 8x16 build (225 s) costs more than coverage
        adds to their runs (40 s)
+
+``tbl_dbe_fetch_1x64`` came after this selection and is built with coverage,
+because its share of the points has not been measured.
 
 Every other top-level test of ``make test`` is built without coverage: the
 other 38 tests of the 1x64 build and the other 20 of the 8x8 build. On
