@@ -194,11 +194,11 @@ nine ``seq_*`` unit tests pass.
 
 ``tbl_dbe_fetch_1x64`` was run (seed 1, ``COVERAGE=0``) on a copy of the
 repository in which that change of the sequencer and its checker was
-reverted. It failed as intended. The planted group word was read two clocks
-after the double-bit error of the event entry, and a second table record
-(group table, address 2) was queued, so ``FAULT_STATUS`` showed two records.
-The aborted volume, the event table record and the next volume matched the
-model.
+reverted. It failed as intended. The read of the planted group word returned
+two clocks after that of the corrupted event entry, and a second table
+record (group table, address 2) was queued, so ``FAULT_STATUS`` showed two
+records. The aborted volume, the event table record and the next volume
+matched the model.
 
 Top-level tests
 ---------------
