@@ -59,7 +59,7 @@ names the test that covers it. A row whose test is not written yet says so.
      - serious
      - A table double-bit error aborts the volume, stops the engine and
        raises an interrupt. Single-bit errors are corrected and written back.
-     - ``seq_dbe`` (abort, stop, interrupt, reload and restart), ``reg_faults`` (one record per table), ``tbl_ram`` and ``rxd_tbl_error_8x8`` (correction and write-back), ``tbl_dbe_apod_1x64`` to ``tbl_dbe_event_1x64`` (top level, one per table: one record within 64 clocks of the read, the stop and the interrupt, a reload, a restart and the next two volumes bit for bit)
+     - ``seq_dbe`` (abort, stop, interrupt, reload and restart), ``reg_faults`` (one record per table), ``tbl_ram`` and ``rxd_tbl_error_8x8`` (correction and write-back), ``tbl_dbe_apod_1x64`` to ``tbl_dbe_event_1x64`` (top level, one per table: one record within 64 clocks of the read, the stop and the interrupt, a reload, a restart and the next two volumes bit for bit), ``tbl_dbe_fetch_1x64`` (an event entry corrupted while its volume runs: the volume ends at that fetch with one event table record, and the line group that the corrupted entry names is not read)
    * - R6
      - Window double-bit errors reported at event end, and AXI errors
        reported after the drain, miss the 64-clock record bound.
