@@ -926,7 +926,7 @@ Top-level tests without coverage
 
 Coverage makes a top-level build take 1.5 to 1.6 times as long and a
 top-level run up to 1.9 times as long. Most top-level tests hit no point that the unit
-tests and the other top-level tests miss, so 58 of them are built without
+tests and the other top-level tests miss, so 57 of them are built without
 coverage. They run in ``make test`` with the same plusargs and checks as
 before, from a second build of the same testbench. On commit ``03f319c`` the
 log and the figures of every top-level test were the same with and without
@@ -961,10 +961,20 @@ coverage, apart from Verilator's closing lines with the wall and CPU time.
 ``tbl_dbe_fetch_1x64`` came after this selection and is built with coverage,
 because its share of the points has not been measured.
 
+``tbl_dbe_group_1x64`` is built with coverage again, although selection.txt
+lists it as checked. Before the event fetch stopped reading a line group
+through a corrupted event entry, that read also raised group table errors in
+tests with coverage, and in the CI run on commit ``657b8ba`` the error address
+of a group table error in gbf_seq_rec.v (two lines) was hit by no test with
+coverage, which put gbf_seq at 504 of 512 lines. The same coverage files with
+``tbl_dbe_group_1x64`` run with coverage give 506 of 512 lines for gbf_seq
+and 99.0% of lines in total. With coverage the test takes 28 s of CPU time
+instead of 13 s, in the build it shares with ``tbl_dbe_origin_1x64``.
+
 Every other top-level test of ``make test`` is built without coverage: the
-other 38 tests of the 1x64 build and the other 20 of the 8x8 build. On
-commit ``03f319c`` this saves about 1,450 s of CPU time. The runs of the 58
-tests take 1,825 s less, and the second builds without coverage take 202 s
+other 37 tests of the 1x64 build and the other 20 of the 8x8 build. On
+commit ``03f319c``, with ``tbl_dbe_group_1x64`` among them, this saved about
+1,450 s of CPU time. The runs of those 58 tests took 1,825 s less, and the second builds without coverage take 202 s
 (1x64) and 178 s (8x8).
 
 A top-level test may be built without coverage only when it adds no line,
