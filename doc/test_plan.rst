@@ -785,10 +785,16 @@ test`` with coverage), four changes account for the difference:
 - The case generator takes half its former CPU time with the same output, so
   ``model_cases`` takes 97 s instead of 265 s.
 
-The margin is 18 s, so the suite cannot grow without another cut. The
-largest items left are the mutants (m52 runs 482 s until the cycle watchdog
-of ``scv_stream_8x8`` ends it, because the mutant runner compiles at
-``-O0``, and the baseline takes 952 s), the 32x32 build of ``siri_32x32``
+The margin was 18 s. The mutant run has since been cut (derived watchdogs,
+the killing test first and ``-O1`` for the clocked code of the live-view and
+compounding rows, see Mutation testing), which on two cores took m52 from
+527 s to 71 s of CPU time, and the full table is estimated at about 2,000 s
+of CPU time instead of 3,105 s. That estimate and the about 30 s of CPU time
+that ``tbl_dbe_fetch_1x64``, the longer ``lv_stall_1x64`` case and the
+coverage of ``tbl_dbe_group_1x64`` add were not checked by a two-core
+``.ci/run``. The only ``.ci/run`` of that revision, on commit ``657b8ba``,
+ran on eight cores in 1884 s. The largest items left are the mutant baseline
+(956 s of CPU time on eight cores), the 32x32 build of ``siri_32x32``
 (424 s) and the runs that measure targets (``compound_overrun_1x64`` 240 s,
 ``siri_32x32`` 238 s, ``overrun_1x64`` 191 s, ``compound_busy_1x64``
 151 s).

@@ -105,17 +105,25 @@ feature above is in the RTL and runs in `make test`, and none of the known
 issues at the end of this file corrupts data or hangs the block. A release
 also needs every unit through `make pnr`, or listed with its miss after two
 attempts, and every figure of the results table measured on its own RTL.
-Two of the twelve units (`gbf_reg` and `gbf_lnk`) have passed `make pnr`.
-The other ten have not been run. The whole-top synthesis and timing come
-from this revision's RTL, as do the gate-level checks, and the full-size unit
-synthesis from the commits named in syn/README.rst.
+Four of the twelve units (`gbf_reg`, `gbf_lnk`, `gbf_wgt` and `gbf_seq`)
+have passed `make pnr`, each on its first attempt on the floorplan of
+syn/config.mk. The other eight have not been run. The whole-top synthesis
+and timing and the gate-level checks come from commit `bb9e643`. Since then
+the RTL changed in two places: the sequencer no longer reads a line group
+through an event entry with a double-bit error in the event fetch of a
+running volume, and the six files of the memory writer that still held
+literal widths take them from the include files, a change that eqy proved
+equivalent (doc/test_plan.rst). The full-size unit synthesis comes from the
+commits named in syn/README.rst.
 
-On commit `3692c18`, whose tests and RTL are those of this revision,
-`.ci/run` passed under `taskset -c 0,1` (`make lint`, `make test`, `make
-coverage`, `make elab`, `make formal` and `make mutants`), with only the
-known issues failing. `make test-full` last ran on commit `03f319c`, before
-the sequencer's last RTL change. The results table names the commit of every
-figure.
+On commit `657b8ba`, whose RTL and tests are those of this revision apart
+from `tbl_dbe_group_1x64`, which is now built with coverage again, `.ci/run`
+passed with an empty HOME on the eight cores of the machine in 1884 s
+(12,242 s of CPU time), with only the known issues failing. The two-core
+measurement under `taskset -c 0,1` was last made on commit `3692c18` and was
+not made again (known issues). `make test-full` ran on commit `8ed2dc5`,
+whose RTL and tests are those of this revision (results table). The results
+table names the commit of every figure.
 
 ## Build and test
 
@@ -167,10 +175,11 @@ error taps of the window and table double-bit-error tests, and a test turns
 the taps on with `+ram_inject`. The shipped 32x32 build (16 ports) runs
 `siri_32x32` in `make test`, so every CI run builds and simulates it. `make
 test-full` (dv/tests_full.list) runs `compound_32x32`, `zone_32x32` and
-`lines64_32x32`, and the size sweep at 16x16 (`siri_16x16`, `zone_16x16`,
+`lines64_32x32`, the size sweep at 16x16 (`siri_16x16`, `zone_16x16`,
 `compound_16x16`) and at window depths 256 and 1024 (`siri_8x8_d256`,
 `siri_8x8_d1024`), whose cases repeat cases of the 1x64 and 8x8 builds at
-other sizes (doc/test_plan.rst). The 32x32 build is made without coverage
+other sizes, and `lv_swap_1x64`, which sends three compound planes of the
+1x64 build in turn under random `m_axis_tready` (doc/test_plan.rst). The 32x32 build is made without coverage
 (`nocoverage` in its row), which nearly halves both its build and its run
 time. The runner compiles the code of every testbench that runs each clock
 at `-O1` and the rest at `-O0` (`CXX_OPT` sets both). The 32x32
@@ -193,7 +202,8 @@ from synthesis alone, without placement.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Top-level SIRI volume of the shipped 32x32 build (16 ports) bit for bit against the model | every voxel, header and record | match | `make test` (`siri_32x32`) |
-| Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build, and the size sweep at 16x16 and at window depths 256 and 1024 | every voxel, header and record | all nine tests match on commit `03f319c` (`COVERAGE=0`), before the sequencer's last change, not run again on this revision's RTL | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`, `siri_32x32`, `siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`) |
+| Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build, and the size sweep at 16x16 and at window depths 256 and 1024 | every voxel, header and record | all nine tests match on commit `03f319c` (`COVERAGE=0`), before the sequencer's last two changes, not run again on this revision's RTL | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`, `siri_32x32`, `siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`) |
+| Live view of three compound volumes of the 1x64 build sent in turn under random TREADY, with a buffer swap and stale samples read as zero | every pixel, status and counter | match on commit `0ca6466` (`COVERAGE=0`), whose RTL differs from this revision's only in the sequencer's event fetch change and the memory writer's proved named-width sweep | `make test-full` (`lv_swap_1x64`) |
 | Steering-based indices within one sample of the exact index beyond 2 cm (32x32, full sector) | at least 95% | 98.28% | `make test` (`model_index_target`) |
 | Beamformed SNR against the double-precision sum with the same indices, overall | at least 60 dB | 81.0 dB (1x64), 79.0 dB (16x16), 83.7 dB (16x16 near field) | `make test` (`model_snr_target`) |
 | Same, worst class of focal point by the share of elements included | at least 63 dB (60 dB and 3 dB margin) | 78.8 dB (1x64), 52.1 dB (16x16, below 5% of elements included) | `make test` (`model_snr_target`) |
@@ -203,24 +213,26 @@ from synthesis alone, without placement.
 | Beamformer busy on budgeted cycles, 128 lines and 400 nappes | at least 95% | 100% (SIRI and a five-origin compound volume) | `make test` (`busy_1x64`, `compound_busy_1x64`) |
 | Memory writer voxels per clock after the first voxel of a pass | 1 | 1.0000 (first and middle passes) and 0.9964 (last pass, one turnaround per output chunk) on every seed of 1 to 16, with a wait of 0 to 2 clocks for the first voxel of a pass | `make test` (`cmp_rate`, `SEED=1` to `SEED=16`) |
 | Window overruns in a 32-event volume with 50% AXI backpressure | none | none (SIRI and compound) | `make test` (`overrun_1x64`, `compound_overrun_1x64`) |
-| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 26 clocks, on commit `3692c18` | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
+| Fault record latency (CRC, gap, index, stale ID, lost and unexpected trigger, window and table double-bit errors, SLVERR, DECERR, retry exhaustion) | 64 clocks | 5 to 26 clocks, on commit `657b8ba` | `make test` (`faults_1x64`, `axi_*`, `cpd_*_rmw_1x64`, `win_dbe_1x64`, `tbl_dbe_*_1x64`) |
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check | `make test` (`hlth_*` unit tests) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all (table below) | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 735.3 ps (inside gbf_env, FIR to log), worst path between two units 1045.3 ps (gbf_reg to gbf_env), 516,690 cells and 333 macros, on commit `bb9e643`, whose RTL is that of this revision | `make synth-top` |
-| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other ten units were not run (known issues) | `make pnr PNR_UNITS=reg` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 735.3 ps (inside gbf_env, FIR to log), worst path between two units 1045.3 ps (gbf_reg to gbf_env), 516,690 cells and 333 macros, on commit `bb9e643`, before the sequencer's event fetch change and the memory writer's named-width sweep (Status) | `make synth-top` |
+| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other eight units were not run (known issues) | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
-| Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `3692c18` | `make formal` |
-| In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `3692c18`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, whose RTL is that of this revision | `make gate` |
+| Layout of `gbf_wgt`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1298.7 ps (WC) and 2138.0 ps (BC), hold 48.7 ps (WC) and 20.4 ps (BC), 38,711 cells on a 121.8 um die, on commit `85e9206`, whose rtl/wgt is that of this revision | `make pnr PNR_UNITS=wgt` |
+| Layout of `gbf_seq`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1315.8 ps (WC) and 1961.4 ps (BC), hold 58.7 ps (WC) and 21.5 ps (BC), 37,904 cells on a 121.2 um die, on commit `6cc0aa4`, whose rtl/seq is that of this revision | `make pnr PNR_UNITS=seq` |
+| Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `657b8ba` | `make formal` |
+| In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `657b8ba`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, before the last two RTL changes (Status) | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 515 s of CPU time for the run), on the same netlist, with the Verilator build of an earlier `make gate` call reused (syn/README.rst) | `make gate` |
-| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total, lowest unit gbf_cmp with 96.6% and 92.5%, on commit `3692c18`, with 58 top-level tests built without coverage (doc/test_plan.rst) | `make coverage` |
-| Cover points of the test plan hit | all 57 | all 57, on commit `3692c18` | `make coverage` |
-| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on commit `3692c18` (baseline 952 s and mutants 2123 s of CPU time on two cores) | `make mutants` |
+| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 98.9% of lines and 98.0% of branches in total on commit `657b8ba`, lowest unit gbf_cmp with 96.6% and 92.5%, with 58 top-level tests built without coverage. With `tbl_dbe_group_1x64` built with coverage, as it is now, `dv/coverage/report.py` on the same coverage files and that test's own gives 99.0% of lines (gbf_seq 506 of 512 instead of 504) and 98.0% of branches (doc/test_plan.rst) | `make coverage` |
+| Cover points of the test plan hit | all 57 | all 57, on commit `657b8ba` | `make coverage` |
+| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on commit `657b8ba` (baseline 956 s and mutants 1,347 s of CPU time on eight cores) | `make mutants` |
 | Compounding protocol, two models, with one read ID for every compounding read | no error | no error (184,022 and 90,472 states) | `make model` |
-| Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay and compounding engine units) | equivalent | cpd proved with the current method (every partition by sby and PDR, planted changes caught). lnk and the eight sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and once passed a planted change, and were not run again. The sequencer sweep (`seq`) did not finish (1093 of 5214 partitions) and is not proved (doc/test_plan.rst) | `make equiv` |
+| Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay, compounding engine, sequencer and memory writer units) | equivalent | cpd, seq (all 5214 partitions by PDR, 4107 s), cmp (229 partitions), cmp_issue (73) and cmp_mrg (68) proved with the current method, every partition by PDR and each planted change caught. lnk and the eight other sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and twice passed a planted change, and were not run again (doc/test_plan.rst) | `make equiv` |
 
 Full-size synthesis per unit (`make synth`, 1024-channel build, slow corner,
 cells and area including the macros and the buffers of the repair step):
@@ -244,20 +256,19 @@ cells and area including the macros and the buffers of the repair step):
 
 | Item | Reason |
 | --- | --- |
-| Eight top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. All nine passed on commit `03f319c` and were not run again after the sequencer change of this revision (a group read that a table double-bit error now suppresses). |
+| Nine top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each), the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) and `lv_swap_1x64` (about 200 s of CPU time) run with `make test-full` to keep CI within its time. The 32x32 and sweep tests, with `siri_32x32`, passed on commit `03f319c` and were not run again after the two sequencer changes since (the group reads that a table double-bit error now suppresses in the configuration check and in the event fetch) or the memory writer's proved sweep. `lv_swap_1x64` passed on commit `0ca6466`. |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
-| Group read through a corrupted event entry while a volume runs | The configuration check no longer reads the line group that an event entry with a double-bit error names. The event fetch of a running volume has the same hazard and was not changed: `gbf_seq` issues the group read in the clock in which the event data, and its double-bit error, arrive (`seq_fetch_grp_rd` in fetch step 2), so the group word that the corrupted entry names is read as the volume aborts, and it can add a second table record or count a single-bit error of a word that no event uses. Found by reading, with no test yet; the fix is to gate that read with the event word's double-bit error, as the check now does. |
-| Test weaknesses found while shortening CI | The 58 top-level tests built without coverage were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL differs from the one the selection was checked on; a change of a case or of the testbench is not detected at all. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. The shortened live-view cases no longer swap the live view buffers of the 1x64 build in any top-level test (`lv_stall_1x64` sends one volume), no longer send a compound plane under random `m_axis_tready` (`scv_compound_1x64` holds it high), and only `lv_dropped_8x8` and `lv_group_twice_8x8` check that stale samples of a buffer used before read as zero. Stopping the test runner leaves its running builds behind, because `timeout` puts each in a process group of its own. |
-| CI time on two cores is at its limit | The target is `.ci/run` within 100 minutes of wall time under `taskset -c 0,1`, because a session's machine may have only two cores and a landing fails past 120 minutes. On commit `3692c18`, whose tests and RTL are those of this revision, `.ci/run` under `taskset -c 0,1` with an empty HOME passed in 5982 s (99.7 minutes, 11,425 s of CPU time) while the other six cores ran `make synth-top` and `make gate`: `make lint` 88 s, `make test` 3974 s (7,936 s of CPU time), `make coverage` 2 s, `make elab` 42 s, `make formal` 152 s and `make mutants` 1718 s (3,105 s of CPU time). That meets the target by 18 s, so any growth of the suite breaks it. The first attempt, on commit `03f319c`, was stopped after 81 minutes during `make test` and was estimated at about 150 minutes. The time came down because 58 top-level tests that add no coverage point are built without coverage, the unit testbenches whose tests run for seconds compile at `-O0`, 36 top-level tests run shorter cases, and the case generator takes half its CPU time (doc/test_plan.rst). The largest items left are the mutants (m52 alone runs 482 s until the cycle watchdog of `scv_stream_8x8` ends it at `-O0`, and the mutant baseline takes 952 s of CPU time), the 32x32 build (424 s) and the runs that measure targets (`compound_overrun_1x64` 240 s, `siri_32x32` 238 s, `overrun_1x64` 191 s, `compound_busy_1x64` 151 s). |
-| Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. Six files of the memory writer are not swept yet: gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr (record wires of `[43:0]` and similar), and a sweep of gbf_cmp_axi rewrites the old text of mutants m02, m07 and m11, so the table needs their rows rewritten to the same faults. Literals left by choice in the swept files: the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
-| Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk and gbf_reg_chk skip their reset checks in the first clock of every reset, as the memory and trigger models did before. |
+| Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. No test of `make test` swaps the live view buffers of the 1x64 build (`lv_stall_1x64` and `scv_compound_1x64` send one volume each) or sends a compound plane under random `m_axis_tready` (`scv_compound_1x64` holds it high), because every further plane adds at least 262,144 clocks, about 40 s of CPU time. `lv_swap_1x64` in `make test-full` does both, and checks that the samples its first volume left in a buffer read as zero in its third. In `make test`, `lv_dropped_8x8` checks this for samples of dropped volumes, and `lv_group_twice_8x8` and `lv_stall_1x64` for samples of an earlier event of the same volume. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
+| CI time on two cores was not measured on this revision | The target is `.ci/run` within 100 minutes of wall time under `taskset -c 0,1`, because a session's machine may have only two cores and a landing fails past 120 minutes. On commit `3692c18` it passed in 5982 s (99.7 minutes, 11,425 s of CPU time): `make lint` 88 s, `make test` 3974 s (7,936 s of CPU time), `make coverage` 2 s, `make elab` 42 s, `make formal` 152 s and `make mutants` 1718 s (3,105 s of CPU time), a margin of 18 s. Since then each mutant test runs to a cycle watchdog of twice its baseline clocks, the killing test of each row runs first and the live-view and compounding tests of the mutant run keep `-O1` for their clocked code. On two cores and rows measured one at a time this took m52 from 527 s to 71 s of CPU time and a set of 15 rows from 1,744 s to 1,008 s, and the full table is estimated at about 2,000 s of CPU time and 1,100 s of wall time (doc/test_plan.rst). `make test` gained `tbl_dbe_fetch_1x64` and a longer `lv_stall_1x64` case, and `tbl_dbe_group_1x64` is built with coverage again, together about 30 s of CPU time. The two-core time of this revision is therefore estimated at about 90 minutes, but the only `.ci/run` of this revision ran on eight cores (1884 s; `make test` 1255 s with 9,493 s of CPU time and `make mutants` 392 s with 2,330 s of CPU time), because a layout ran on six cores for most of the session and no CI run may share the machine with it. |
+| Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
+| Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their reset rules from the first clock of every reset that starts with a falling edge, and skip the first clock only of a reset that is low from time zero. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| Ten units are not laid out (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk` on a die sized for 40% utilization (syn/README.rst). The other ten units were not run, because one layout at a time fits the machine, and a layout cannot run beside the two-core measurement of CI or the synthesis of the whole top. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` (83,220 cells) and `gbf_txd` (63,846) may need a reduced build to fit 24 GB. |
-| Gate-level checks reuse a build | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. Both checks pass on the netlist of this revision's RTL (commit `bb9e643`). The Verilator build of the flat module took 1233 s (3844 s of CPU time) in a first `make gate` call, whose `siri_1x64` run failed before its first clock because the checkout had no NumPy and SciPy for the case generator. The passing call was `REUSE_BUILDS=1 make gate`, which wrote the flat module again and reused that build (syn/README.rst). |
-| Equivalence proofs left | The sequencer's named-width sweep is not proven equivalent: eqy proved 1093 of its 5214 partitions and was stopped after 15 minutes in a multiply partition of the radius step. The sweep passed the sequencer's unit tests and the full `make test`. `lnk`, `txd_gen`, `scv_map` and `rxd` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone (doc/test_plan.rst). |
-| Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. |
+| Eight units are not laid out (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk`, `gbf_wgt` and `gbf_seq` on dies sized for 40% utilization (syn/README.rst). The other eight units (`gbf_win`, `gbf_hlth`, `gbf_das`, `gbf_cmp`, `gbf_scv`, `gbf_env`, `gbf_txd` and `gbf_rxd`) were not run, because one layout at a time fits the machine, a layout takes one to one and a half hours, and a layout cannot run beside CI or the synthesis of the whole top. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` (83,220 cells) and `gbf_txd` (63,846) may need a reduced build to fit 24 GB. |
+| Gate-level checks reuse a build | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. Both checks pass on the netlist of commit `bb9e643`, before the last two RTL changes (Status). The Verilator build of the flat module took 1233 s (3844 s of CPU time) in a first `make gate` call, whose `siri_1x64` run failed before its first clock because the checkout had no NumPy and SciPy for the case generator. The passing call was `REUSE_BUILDS=1 make gate`, which wrote the flat module again and reused that build (syn/README.rst). |
+| Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
+| Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
