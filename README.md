@@ -154,7 +154,7 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 | `make test TESTS=a,b` | Runs the named tests only |
 | `COVERAGE=0 make test` | Builds and runs the tests without coverage |
 | `make coverage` | Merges the coverage of the last full `make test` and checks 90% of lines and branches per unit and in total, and the cover points |
-| `make test-full` | Runs the top-level tests of the 1024-channel build (outside CI) |
+| `make test-full` | Runs the top-level tests of the 1024-channel build, the size sweep and `lv_swap_1x64` (dv/tests_full.list, outside CI) |
 | `make synth-units` | Synthesizes and times each unit of the 64-channel build (outside CI) |
 | `make synth` | Synthesizes and times each unit of the 1024-channel build with its RAM macros as black boxes, then runs `make synth-top` (outside CI, hours) |
 | `make synth-top` | Synthesizes the whole 64-channel top as one netlist and times it, with the worst path between two units (outside CI, about an hour) |
