@@ -256,7 +256,7 @@ cells and area including the macros and the buffers of the repair step):
 
 | Item | Reason |
 | --- | --- |
-| Nine top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each), the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) and `lv_swap_1x64` (about 200 s of CPU time) run with `make test-full` to keep CI within its time. All ten tests of `make test-full`, `siri_32x32` among them, passed on commit `8ed2dc5`, whose RTL is that of this revision (about 25 minutes of wall time on eight cores). |
+| Nine top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each), the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) and `lv_swap_1x64` (about 200 s of CPU time) run with `make test-full` to keep CI within its time. All ten tests of `make test-full`, `siri_32x32` among them, passed on commit `8ed2dc5`, whose RTL is that of this revision (about 14 minutes of wall time on eight cores). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. No test of `make test` swaps the live view buffers of the 1x64 build (`lv_stall_1x64` and `scv_compound_1x64` send one volume each) or sends a compound plane under random `m_axis_tready` (`scv_compound_1x64` holds it high), because every further plane adds at least 262,144 clocks, about 40 s of CPU time. `lv_swap_1x64` in `make test-full` does both, and checks that the samples its first volume left in a buffer read as zero in its third. In `make test`, `lv_dropped_8x8` checks this for samples of dropped volumes, and `lv_group_twice_8x8` and `lv_stall_1x64` for samples of an earlier event of the same volume. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
