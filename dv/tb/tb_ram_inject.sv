@@ -84,6 +84,16 @@ module tb_ram_inject (
              core_cycle, word, table_id);
   endtask
 
+  // Time the waiting table detections at the first read of the corrupted word
+  function automatic void table_dbe_read(int table_id);
+    foreach (detections[index]) begin
+      if (detections[index].rec_type == 'h20 && detections[index].cycle < 0)
+        detections[index].cycle = core_cycle;
+    end
+    $display("[%0d] inject: table %0d double-bit error read", core_cycle, table_id);
+    on_table_abort();
+  endfunction
+
   // Window banks: flip data bits 0 and 1 of the write of one sample index
   for (genvar bank = 0; bank < 64; bank++) begin : g_win
     initial begin
@@ -192,12 +202,7 @@ module tb_ram_inject (
         if (table_armed == ID && table_injected_cycle >= 0 && !table_seen && \
             PATH.rd_valid === 1'b1 && PATH.rd_dbe === 1'b1) begin \
           table_seen = 1'b1; \
-          foreach (detections[index]) begin \
-            if (detections[index].rec_type == 'h20 && detections[index].cycle < 0) \
-              detections[index].cycle = core_cycle; \
-          end \
-          $display("[%0d] inject: table %0d double-bit error read", core_cycle, ID); \
-          on_table_abort(); \
+          table_dbe_read(ID); \
         end \
       end \
     end
@@ -267,12 +272,7 @@ module tb_ram_inject (
         end \
         if (injected && !fetch_seen && PATH.rd_valid === 1'b1 && PATH.rd_dbe === 1'b1) begin \
           fetch_seen = 1'b1; \
-          foreach (detections[index]) begin \
-            if (detections[index].rec_type == 'h20 && detections[index].cycle < 0) \
-              detections[index].cycle = core_cycle; \
-          end \
-          $display("[%0d] inject: table %0d double-bit error read", core_cycle, ID); \
-          on_table_abort(); \
+          table_dbe_read(ID); \
         end \
       end \
     end
