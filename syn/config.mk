@@ -47,6 +47,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold with a margin, because a hold path into a fakeregfile write
+# enable (50 ps hold time) that met after global route ended 4.9 ps short at
+# BC on the detailed route's parasitics
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
