@@ -220,6 +220,66 @@ module gbf_seq_formal (
     if (rst_n && fair) assert (event_clocks <= EVENT_LIMIT);
   end
 
+  // Helper invariants. Each holds of the design, and together they make the
+  // properties above inductive, so k-induction proves them at a small depth.
+  localparam integer QUIET_MAX = 8 * SAMPLES_MAX + SKEW_MAX;
+  localparam integer ATTEMPT_CLOCKS = REQ_LIMIT + ATTEMPT_LIMIT + 1;
+
+  wire        requesting = state == ST_REQ;
+  wire        resolving = state == ST_RESOLVE;
+  wire        fetching = state == ST_FETCH;
+  wire [ 2:0] fetch_step = u_seq.seq_fetch_step;
+  wire [ 1:0] attempt = u_seq.seq_attempt;
+  wire        request_held = u_seq.seq_txr_valid_r;
+  wire [39:0] quiet = u_seq.seq_quiet;
+  wire [39:0] timer = u_seq.seq_timer;
+  wire [39:0] clocks = event_clocks;
+  wire [39:0] quiet_limit = 40'd8 * cfg_samples + cfg_skew;
+  wire [39:0] trig_timeout = cfg_trig_timeout;
+  wire [39:0] evt_timeout = cfg_evt_timeout;
+  wire [39:0] attempt_base = 40'd4 + ATTEMPT_CLOCKS * attempt;
+
+  // Relate the retry counter, the request and the quiet time to the harness
+  always @(*) begin
+    if (rst_n) begin
+      assert (attempt != 2'd3);
+      if (request_held) assert (requesting);
+      assert (quiet <= quiet_limit);
+      if (fetching) assert (fetch_step <= 3'd4);
+      if (fetching && fetch_step != 3'd0) begin
+        assert (attempts == 3'd0);
+        assert (event_clocks == {5'd0, fetch_step} - 8'd1);
+      end
+      if (requesting) assert (attempts == {1'b0, attempt});
+      if (requesting && request_held) assert (quiet == 40'd0);
+      if (armed || running || resolving) assert (attempts == {1'b0, attempt} + 3'd1);
+    end
+  end
+
+  // Tie the attempt timers to the clock counts
+  always @(*) begin
+    if (rst_n && armed) begin
+      assert (timer <= trig_timeout);
+      assert ({32'd0, armed_clocks} == trig_timeout - timer);
+      if (cfg_trig_timeout != 24'd0) assert (timer != 40'd0);
+    end
+    if (rst_n && running) begin
+      assert (timer <= evt_timeout);
+      assert ({32'd0, run_clocks} == evt_timeout - timer);
+    end
+  end
+
+  // Bound the clocks of the event so far by the phase of the current attempt
+  always @(*) begin
+    if (rst_n && fair) begin
+      if (requesting && !request_held) assert (clocks + quiet <= attempt_base + QUIET_MAX);
+      if (requesting && request_held) assert (clocks <= attempt_base + QUIET_MAX + 1);
+      if (armed) assert (clocks + timer <= attempt_base + QUIET_MAX + 2 + TRIG_MAX);
+      if (running) assert (clocks + timer <= attempt_base + QUIET_MAX + 2 + TRIG_MAX + EVT_MAX);
+      if (resolving) assert (clocks <= attempt_base + ATTEMPT_CLOCKS - 1);
+    end
+  end
+
   // Reach the next event and the end of the volume after a third failure
   reg third_failure;
 

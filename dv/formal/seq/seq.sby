@@ -4,11 +4,15 @@ cover
 
 [options]
 prove: mode prove
+# Induction closes in a few steps. The base case runs 40 steps, so that a
+# fourth attempt or a stuck timer shows as a trace rather than as an
+# undecided induction.
+prove: depth 40
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
