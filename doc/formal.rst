@@ -50,7 +50,7 @@ loaded well past its core count the same tasks took up to 146 s
      - Window safety of bank writes and erasures
      - abc pdr
      - unbounded
-     - 1 s
+     - 3 to 6 s
    * - txd.order
      - Every focal point issues once, in order (N = 3, L = 2)
      - abc pdr
@@ -75,9 +75,9 @@ loaded well past its core count the same tasks took up to 146 s
    * - seq.prove
      - Every attempt ends, at most three attempts per event, every event
        resolved within 72 clocks
-     - abc pdr
-     - unbounded
-     - 100 to 125 s
+     - smtbmc k-induction
+     - unbounded (k = 40)
+     - 26 to 46 s
    * - cmp.table
      - At most 16 bursts outstanding, each with its own table entry, and no
        two writes of one block in flight
@@ -128,6 +128,10 @@ The only input rule assumed is the one that gbf_txd guarantees in the
 ``seq_evt_start``. Words, slot events, event starts, reads and record
 handshakes are free in every clock. The cover task reaches a bank write at
 ``s = txd_lo_pending + D - 1``.
+
+The prove task runs abc pdr, which proves every property within its first
+frame, in under 0.1 s. Five runs wrote the same AIG, and the task
+time of 2 to 3 s is spent reading and preparing the design.
 
 The checker assertions ``a_window_safety`` and ``a_erasure_safety`` state the
 same rules but skip the clock of ``seq_evt_start``, because the unit
@@ -230,6 +234,58 @@ holds the engine in these proofs. The harness asserts that:
   sequencer moves to the next event or ends the volume;
 * when the transmitter takes every request at once, each event is resolved
   within 72 clocks of its fetch.
+
+The event bound is not inductive by itself, so the prove task also asserts
+helper invariants, each of which holds of the design:
+
+* the retry counter never reaches 3, a transmit request is held only in the
+  request state, and the quiet count never exceeds ``8 SAMPLES + SKEW``;
+* in the fetch state the step is at most 4, and from step 1 on no request of
+  the event has been taken and the event has run for exactly the step less
+  one clocks;
+* the count of requests taken equals the retry counter in the request state
+  and exceeds it by one while the sequencer is armed, running or resolving,
+  and a held request has no quiet time left;
+* while armed, the trigger timer plus the clocks spent armed equals
+  ``TRIG_TIMEOUT``, and the timer is nonzero unless ``TRIG_TIMEOUT`` is 0;
+  while running, the event timer plus the clocks spent running equals
+  ``EVT_TIMEOUT``;
+* when the transmitter takes every request at once, the clocks ``c`` that
+  the event has run so far are bounded by the state of attempt ``a`` (the
+  retry counter), as in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Bound
+   * - Request, not yet held
+     - ``c + quiet <= 4 + 22 a + 10``
+   * - Request held
+     - ``c <= 4 + 22 a + 11``
+   * - Armed
+     - ``c + timer <= 4 + 22 a + 15``
+   * - Running
+     - ``c + timer <= 4 + 22 a + 20``
+   * - Resolving
+     - ``c <= 4 + 22 a + 21``
+
+With these invariants every property is inductive, and the task runs
+smtbmc k-induction with yices. The induction closes with nine steps. The base
+case runs 40 steps, which is longer than the shortest trace to a fourth
+request (22 steps), so a fault that breaks an attempt or timer property
+within 40 clocks gives a counterexample. A fault that breaks only the 72-clock bound may need a
+longer trace than the base case holds, and it then shows as a failed
+induction, which also fails the task.
+
+Yosys writes the same model in every run and the solver is deterministic, so
+every run does the same work and its time changes only with the processor
+share it gets. Two copies of the task on one core took 44 s each, against
+21 s for one copy alone. The task formerly ran abc pdr, which needed about
+75 frames for the event bound. SymbiYosys runs PDR with a schedule that gives
+each unsolved property a slice of wall-clock time, so the same AIG took
+between 59 s and 199 s of processor time in four runs (frames 72 to 80), and
+up to 359 s of wall time with other jobs on its cores.
 
 The cover task reaches the fetch of the next event and the end of the volume
 after a third failure. The checker ``gbf_seq_chk`` carries the attempt bounds
