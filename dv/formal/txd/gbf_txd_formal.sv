@@ -328,4 +328,38 @@ module gbf_txd_formal #(
     end
   endgenerate
 
+  // Lemmas for the order induction. The issue counters lead the expected
+  // point by the point on the port, the origin setup ends once per event
+  // before the first issue, and at most one last flag is in the read pipeline.
+  wire [STAGES:1] rd_last = u_txd.txd_rd_last;
+  wire [7:0] iss_line = u_txd.txd_iss_line;
+  wire [7:0] unit_id = u_txd.txd_evt_id;
+  wire org_armed = u_txd.u_gen.txd_org_armed;
+  wire setup_done = u_txd.txd_setup_done;
+  wire iss_at_exp = iss_nappe == {1'b0, exp_nappe} && iss_line == {1'b0, exp_line};
+  wire iss_at_zero = iss_nappe == 10'd0 && iss_line == 8'd0;
+  wire exp_at_zero = exp_nappe == 9'd0 && exp_line == 7'd0;
+  wire iss_after_exp = exp_last_line ?
+      iss_nappe == {1'b0, exp_nappe} + 10'd1 && iss_line == 8'd0 :
+      iss_nappe == {1'b0, exp_nappe} && iss_line == {1'b0, exp_line} + 8'd1;
+
+  always @(*) begin
+    if (PROOF == PROOF_ORDER && rst_n) begin
+      assert ({1'b0, exp_nappe} < CFG_NAPPES && {1'b0, exp_line} < CFG_LINES);
+      assert (iss_nappe < CFG_NAPPES && iss_line < CFG_LINES);
+      assert (unit_id == event_id);
+      if (running) assert (issuing && !aborted && !all_issued && !org_armed && !setup_done);
+      if (org_armed || setup_done) begin
+        assert (issuing && !aborted && !all_issued && !running && !txd_fp_valid);
+        assert (exp_at_zero && iss_at_zero && !(org_armed && setup_done));
+      end
+      if (running && !txd_fp_valid) assert (iss_at_exp);
+      if (running && txd_fp_valid) assert (!exp_last && iss_after_exp);
+      if (!running && txd_fp_valid) assert (exp_last);
+      assert ((rd_last & (rd_last - 1'b1)) == '0);
+      if (rd_last != '0) assert (all_issued && !aborted && !done_seen && !txd_reads_done);
+      if (!all_issued) assert (rd_last == '0 && !done_seen);
+    end
+  end
+
 endmodule

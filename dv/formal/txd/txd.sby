@@ -7,7 +7,9 @@ cover
 
 [options]
 order: mode prove
+order: depth 80
 order_single: mode prove
+order_single: depth 80
 pending: mode prove
 pending: depth 20
 progress: mode prove
@@ -16,8 +18,8 @@ cover: mode cover
 cover: depth 80
 
 [engines]
-order: abc pdr
-order_single: abc pdr
+order: smtbmc yices
+order_single: smtbmc yices
 pending: smtbmc yices
 progress: smtbmc yices
 cover: smtbmc yices
