@@ -36,7 +36,8 @@ The run times were measured with two tasks in parallel on the shared
 machine. PDR run times vary by a factor of ten or more from run to run. The
 cmp and reg run times are from one ``make formal -j4`` run. On a machine
 loaded well past its core count the same tasks took up to 146 s
-(cmp.table).
+(cmp.table). The txd run times are the shortest and longest of ten runs of
+the five txd tasks with ``make -j2`` on two cores that other jobs shared.
 
 .. list-table::
    :header-rows: 1
@@ -53,25 +54,25 @@ loaded well past its core count the same tasks took up to 146 s
      - 1 s
    * - txd.order
      - Every focal point issues once, in order (N = 3, L = 2)
-     - abc pdr
-     - unbounded
-     - 4 to 95 s
+     - smtbmc k-induction
+     - unbounded (k = 80)
+     - 18 to 39 s
    * - txd.order_single
      - The same for an event of one point (N = L = 1)
-     - abc pdr
-     - unbounded
-     - 3 s
+     - smtbmc k-induction
+     - unbounded (k = 80)
+     - 12 to 25 s
    * - txd.pending
      - ``txd_lo_pending`` never falls within an event and never passes a
        point in flight
      - smtbmc k-induction
      - unbounded (k = 20)
-     - 8 s
+     - 16 to 34 s
    * - txd.progress
      - An event with open gates ends within 53 clocks
      - smtbmc k-induction
      - unbounded (k = 60)
-     - 4 s
+     - 5 to 12 s
    * - seq.prove
      - Every attempt ends, at most three attempts per event, every event
        resolved within 72 clocks
@@ -136,9 +137,9 @@ testbench moves ``txd_lo_pending`` in that clock.
 Emission of every focal point
 -----------------------------
 
-The harness instantiates gbf_txd with N and L fixed by parameters, because a
-symbolic N and L keep PDR from converging. The harness models the sequencer
-as follows:
+The harness instantiates gbf_txd with N and L fixed by parameters (N = 3 and
+L = 2, or N = L = 1 in the order_single task). It models the sequencer as
+follows:
 
 * ``seq_evt_start`` comes only between events;
 * ``seq_evt_abort`` comes from the clock after a start up to the clock after
@@ -166,6 +167,42 @@ It also asserts that ``txd_reads_done`` comes only after the last point of an
 event that was not aborted, and at most once per event. Together with the
 progress task this shows that an event that is not aborted issues each of its
 ``N x L`` points exactly once.
+
+These properties are not inductive by themselves, so the order task also
+asserts the following lemmas. Each one holds for the design, and together
+they make the properties inductive in one step:
+
+* the expected nappe and line and the unit's issue nappe and line
+  (``txd_iss_nappe``, ``txd_iss_line``) stay below N and L, and the unit's
+  event ID equals the one given at the start;
+* while ``txd_running`` is high, the event has been started and not aborted,
+  its last point has not been issued, and the origin setup is over
+  (``txd_org_armed`` and ``txd_setup_done`` are low);
+* while the origin setup is armed or done, nothing of the event has been
+  issued, no point is on the port and the issue counters are at the first
+  point;
+* while ``txd_running`` is high, the issue counters equal the expected point,
+  or the point after it when a point is on the port;
+* a point on the port while ``txd_running`` is low is the last of the event;
+* at most one bit of the last-point flags in the read pipeline
+  (``txd_rd_last``) is set, and a set bit means that the last point of an
+  event that was not aborted has been issued and its ``txd_reads_done`` has
+  not come yet.
+
+smtbmc with yices proves the order tasks by k-induction and checks the first
+80 clocks from reset as the base case. The base case reaches the last point
+of an event that follows an aborted one (the cover task needs 70 clocks for
+it), so a fault in the issue order normally shows up as a counterexample from
+reset rather than as a failed induction step. Note that the lemmas are
+stricter than the properties. A change that keeps ``txd_running`` high after
+an abort, for example, fails a lemma although nothing more is issued.
+
+Both order tasks used to run on abc pdr. SymbiYosys calls it as
+``pdr -v -l``, and ``-l`` makes PDR take the outputs in turns that each get a
+slice of wall-clock time. The clauses that it learns then depend on the load
+of the machine, and three runs on one identical model took 18 s, 84 s and
+109 s. The k-induction does the same work in every run, so its run time only
+follows the speed of the machine.
 
 The pending task asserts that ``txd_lo_pending`` never falls within an event,
 and that it never exceeds ``lo`` of a point between its issue and its window
