@@ -261,11 +261,26 @@ module gbf_cmp_axi_formal (
   reg [4:0] count;
 
 `ifdef CMP_TABLE
-  // At most 16 bursts outstanding, each holding its own table entry
-  always @(*) begin
-    count = 5'd0;
-    for (i = 0; i < 16; i = i + 1) count = count + {4'd0, accepted[i]};
+  // Count the accepted IDs in a balanced tree. A chain of 16 adds takes the
+  // solver five times as long to prove equal to the burst count.
+  wire [1:0] count_pair[0:7];
+  wire [2:0] count_quad[0:3];
+  genvar id_group;
+
+  for (id_group = 0; id_group < 8; id_group = id_group + 1) begin : g_count_pair
+    assign count_pair[id_group] = {1'b0, accepted[2*id_group]} + {1'b0, accepted[2*id_group+1]};
   end
+
+  for (id_group = 0; id_group < 4; id_group = id_group + 1) begin : g_count_quad
+    assign count_quad[id_group] = {1'b0, count_pair[2*id_group]} + {1'b0, count_pair[2*id_group+1]};
+  end
+
+  always @(*) begin
+    count = ({2'd0, count_quad[0]} + {2'd0, count_quad[1]}) +
+        ({2'd0, count_quad[2]} + {2'd0, count_quad[3]});
+  end
+
+  // At most 16 bursts outstanding, each holding its own table entry
 
   always @(*) begin
     if (rst_n) begin
@@ -294,6 +309,15 @@ module gbf_cmp_axi_formal (
       assert (!(u_axi.cmp_tbl_valid[pair_first] && u_axi.cmp_tbl_valid[pair_second] &&
                 u_axi.cmp_tbl_addr[pair_first] == u_axi.cmp_tbl_addr[pair_second]));
       if (m_axi_awvalid) assert (u_axi.cmp_tbl_addr[m_axi_awid] == m_axi_awaddr[31:8]);
+    end
+  end
+
+  // Keep every slot and entry in the eight blocks of the input rules, which
+  // lets the induction drop the upper address bits
+  always @(*) begin
+    if (rst_n) begin
+      for (i = 0; i < 4; i = i + 1) assert (u_axi.cmp_slot_addr[i] < 24'd8);
+      for (i = 0; i < 16; i = i + 1) assert (u_axi.cmp_tbl_addr[i] < 24'd8);
     end
   end
 
