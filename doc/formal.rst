@@ -34,9 +34,8 @@ Results
 
 The run times were measured with two tasks in parallel on the shared
 machine. PDR run times vary by a factor of ten or more from run to run. The
-cmp and reg run times are from one ``make formal -j4`` run. On a machine
-loaded well past its core count the same tasks took up to 146 s
-(cmp.table).
+cmp.table run time is the range of ten runs of the task alone on two cores,
+and the other cmp and reg run times are from one ``make formal -j4`` run.
 
 .. list-table::
    :header-rows: 1
@@ -83,7 +82,7 @@ loaded well past its core count the same tasks took up to 146 s
        two writes of one block in flight
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 1)
-     - 11 s
+     - 3 to 4 s
    * - cmp.chunk
      - Every accepted chunk gets one AW and 16 W beats, or is killed after an
        error of either engine
@@ -262,6 +261,11 @@ accepted and that has not been answered yet. The table task asserts that:
   read-modify-writes, of one chunk are outstanding at once. The assertion
   names an arbitrary pair of entries that is fixed for the whole run, which
   stands for every pair.
+
+The induction also needs every slot and every table entry to hold one of the
+eight blocks, which is checked as an assertion in the same task. The harness
+counts the accepted IDs in a balanced tree of adders, because with a chain of
+16 adds the task took about three times the CPU time.
 
 The chunk task follows one arbitrary accepted chunk from the clock it closes.
 It asserts that its slot is not refilled while the chunk waits, that the

@@ -261,8 +261,8 @@ module gbf_cmp_axi_formal (
   reg [4:0] count;
 
 `ifdef CMP_TABLE
-  // Count the accepted IDs in a balanced tree. A chain of 16 adds takes the
-  // solver five times as long to prove equal to the burst count.
+  // Count the accepted IDs in a balanced tree. With a chain of 16 adds the
+  // induction took about three times the CPU time.
   wire [1:0] count_pair[0:7];
   wire [2:0] count_quad[0:3];
   genvar id_group;
