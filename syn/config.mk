@@ -7,8 +7,12 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= gbf_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 GBF_CHANNELS ?= 64
+GBF_ARRAY_ROWS ?= 1
 ifeq ($(GBF_CHANNELS),64)
-  GBF_SIZE_DEFINES = -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64
+  ifeq ($(filter 1 8,$(GBF_ARRAY_ROWS)),)
+    $(error GBF_ARRAY_ROWS must be 1 or 8 in the 64-channel build)
+  endif
+  GBF_SIZE_DEFINES = -D GBF_ARRAY_ROWS=$(GBF_ARRAY_ROWS) -D GBF_ARRAY_COLS=$(shell echo $$((64 / $(GBF_ARRAY_ROWS))))
 else ifeq ($(GBF_CHANNELS),1024)
   GBF_SIZE_DEFINES =
 else

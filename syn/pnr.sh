@@ -11,10 +11,15 @@ units=${UNITS:-reg lnk win hlth seq wgt das cmp scv env txd rxd}
 limit=${PNR_LIMIT:-10800}
 cores=${NUM_CORES:-4}
 step=${PNR_STEP:-all}
+rows=${GBF_ARRAY_ROWS:-1}
 depth=${GBF_WIN_DEPTH:-}
 summary=$work/summary.txt
 commit=$(git -C "$root" rev-parse --short HEAD)
 git -C "$root" diff --quiet HEAD -- rtl syn/config.mk syn/constraint.sdc || commit="$commit+"
+if [ "$rows" != 1 ] && [ "$rows" != 8 ]; then
+  echo "FAIL pnr: GBF_ARRAY_ROWS must be 1 or 8"
+  exit 1
+fi
 mkdir -p "$work"
 
 # Add one line to the summary
@@ -35,9 +40,13 @@ run_unit() {
     record "$top" - - - - - - - - - - - - "FAIL no source"
     return 1
   fi
+  if [ "$rows" != 1 ]; then
+    variant+=_${rows}x$((64 / rows))
+    sizes+=(GBF_ARRAY_ROWS="$rows")
+  fi
   if [ -n "$depth" ]; then
-    variant=64_d$depth
-    sizes=(GBF_WIN_DEPTH="$depth")
+    variant+=_d$depth
+    sizes+=(GBF_WIN_DEPTH="$depth")
   fi
   local flow=(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$config" WORK_HOME="$work"
     FLOW_VARIANT="$variant" GBF_CHANNELS=64 NUM_CORES="$cores" DESIGN_NAME="$top" "${sizes[@]}")
