@@ -436,3 +436,128 @@ dv/checkers/gbf_reg_bind.sv) carries the same properties
 (``a_fault_one_grant``, ``a_fault_grant_stage``, ``a_fault_push_or_drop``,
 ``a_fault_lost_count``, ``a_fault_dropped_flag``, ``a_fault_own_lost``,
 ``a_fault_pointers``, ``a_fault_pop_held`` and ``a_fault_push_free``).
+
+Planted faults
+--------------
+
+To check that the focal point and retry proofs still find faults, the
+one-line faults below were applied to a scratch copy of the RTL, one at a
+time, and each was reverted before the next. None of them is part of the
+design. Each task ran alone on two cores of a shared machine with::
+
+    taskset -c 0,1 make formal.<unit>.<task>
+
+and the time is the one that the target prints. A FAIL names the first
+assertion that the base case broke, by its line in the harness, and the
+clock from reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Change
+     - Task
+     - Verdict
+     - Time
+   * - gbf_txd
+     - ``txd_fp_valid`` held while ``rxd_row_ready`` is low, so a point
+       is issued again when the gate reopens (gbf_txd.v line 328)
+     - txd.order
+     - FAIL, order assertions (231 to 237), clock 33
+     - 4 s
+   * - gbf_txd
+     - ``txd_last_line`` one line early, so the last line of each nappe
+       is skipped (line 249)
+     - txd.order
+     - FAIL, issue counter lemma (357), clock 32
+     - 5 s
+   * - gbf_txd
+     - ``txd_evt_id`` loaded only while it is zero, so a later event
+       keeps the first ID (line 286)
+     - txd.order
+     - FAIL, event ID lemma (350), clock 4
+     - 2 s
+   * - gbf_txd
+     - ``txd_rd_last`` no longer cleared by ``seq_evt_abort``, so an
+       aborted event can raise ``txd_reads_done`` (line 370)
+     - txd.order
+     - FAIL, last flag lemma (360), clock 38
+     - 4 s
+   * - gbf_txd
+     - ``txd_fp_first`` cleared on the last line of a nappe (line 337)
+     - txd.order_single
+     - FAIL, first flag (237), clock 32
+     - 5 s
+   * - gbf_txd_gen
+     - ``txd_gen_line_end`` one line early, so each nappe generates one
+       line too few (gbf_txd_gen.v line 292)
+     - txd.order
+     - PASS
+     - 11 s
+   * - gbf_txd_gen
+     - the same change
+     - txd.progress
+     - FAIL, event bound (254), clock 54
+     - 5 s
+   * - gbf_txd_gen
+     - point counters advance on ``txd_gen_active`` instead of
+       ``gen_take``, so points are skipped while the queue is full
+       (line 322)
+     - txd.order, txd.progress
+     - PASS, PASS
+     - 10 s, 3 s
+   * - gbf_seq
+     - ``LAST_ATTEMPT`` set to 3, so a fourth request is made (gbf_seq.v
+       line 90)
+     - seq.prove
+     - FAIL, no fourth request (207), clock 22
+     - 13 s
+   * - gbf_seq
+     - ``seq_attempt`` not cleared at the fetch of an event (line 510)
+     - seq.prove
+     - FAIL, request count lemma (253), clock 24
+     - 13 s
+   * - gbf_seq
+     - trigger timer loaded with 16 times ``TRIG_TIMEOUT`` (line 524)
+     - seq.prove
+     - FAIL, trigger timer lemmas (262, 263), clock 12
+     - 4 s
+   * - gbf_seq
+     - ``seq_quiet`` counts down while ``txr_ready`` is low and wraps
+       to 262143 after a stall (line 309)
+     - seq.prove
+     - FAIL, quiet time lemma (247), clock 2
+     - 2 s
+   * - gbf_seq
+     - a failed event goes on to the next pass instead of the next
+       event (line 624)
+     - seq.prove
+     - PASS
+     - 14 s
+   * - gbf_seq
+     - ``seq_quiet`` restarts at ``seq_evt_abort`` (line 307)
+     - seq.prove
+     - PASS
+     - 13 s
+   * - gbf_seq
+     - a retry keeps the ID of the failed attempt (line 605)
+     - seq.prove
+     - PASS
+     - 14 s
+
+The clean RTL passed txd.order in 10 s, txd.order_single in 6 s,
+txd.progress in 4 s and seq.prove in 13 s in the same session.
+
+Three of the passing faults are outside what the proofs claim. The order
+task does not count the points that the generator computes, and the
+progress task catches the missing line. A quiet time that restarts at an
+abort still resolves every event within 72 clocks, because the bound
+allows a full quiet time in each attempt. A retry that keeps its ID breaks
+the rule of the compounding protocol that a retry is a new event, which no
+proof here states.
+
+Two passing faults show gaps. An event of six points never fills the
+32-entry point queue, so no txd task drives ``gen_credit`` low and the
+generator's back pressure is not proved. The retry proof asserts the value
+of ``seq_attempt`` after a third failure but not which event is fetched
+next, so a sequencer that drops the rest of the pass is not caught.
