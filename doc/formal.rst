@@ -563,3 +563,10 @@ Two passing faults show gaps. An event of six points never fills the
 generator's back pressure is not proved. The retry proof asserts the value
 of ``seq_attempt`` after a third failure but not which event is fetched
 next, so a sequencer that drops the rest of the pass is not caught.
+
+The unit tests catch all three of the faults that break a rule of the
+design. With ``COVERAGE=0 make test``, the generator back pressure fault
+fails ``txd_transmit``, ``txd_gate`` and ``txd_reset`` at point 32, the
+fault that drops the rest of the pass fails ``seq_retry``,
+``seq_retry_8x8`` and ``seq_compound``, and the retry that keeps its ID
+fails the same three sequencer tests.
