@@ -259,7 +259,7 @@ can fail any attempt in any way. The sequencer's record output is assumed to
 be taken in every clock (``seq_rec_ready`` high), so a full record queue never
 holds the engine in these proofs. The harness asserts that:
 
-* the trigger wait of an attempt lasts fewer than ``max(TRIG_TIMEOUT, 1)``
+* the trigger wait of an attempt lasts at most ``max(TRIG_TIMEOUT, 1)``
   clocks;
 * a running event lasts at most ``EVT_TIMEOUT + 1`` clocks;
 * at most three transmit requests are taken per event, and the sequencer
