@@ -32,9 +32,18 @@ leave the interesting behaviour reachable.
 Results
 -------
 
-The run times were measured with two tasks in parallel on the shared
-machine. PDR run times vary by a factor of ten or more from run to run. The
-cmp and reg run times are from one ``make formal -j4`` run.
+Every task passed in each of the runs below. The run times are the minimum,
+median and maximum of ten runs of ``make formal``, in seconds, as the
+target prints them. Both sets ran on two cores (``taskset -c 0,1``) of an
+eight-core machine whose other six cores ran a place and route. The first
+set ran as CI runs the proofs on a two-core machine
+(``make -j2 --output-sync=target formal``), and in eight of its ten runs
+other formal and simulation jobs shared the two cores. The second set started
+all tasks at once with ``make -j8 --output-sync=target formal``, four jobs to
+a core. No task came near a third of the 600 s limit. Yosys writes the same
+model in every run, and every task other than win.prove runs a solver that
+takes the same steps on it each time, so its time only follows the share of
+the processor that it gets. PDR proves win.prove in its first frame.
 
 .. list-table::
    :header-rows: 1
@@ -43,72 +52,103 @@ cmp and reg run times are from one ``make formal -j4`` run.
      - Property
      - Engine
      - Depth
-     - Run time
+     - ``-j2`` (s)
+     - ``-j8`` (s)
    * - win.prove
      - Window safety of bank writes and erasures
      - abc pdr
      - unbounded
-     - 3 to 6 s
+     - 1 / 3 / 4
+     - 5 / 6.5 / 8
    * - txd.order
      - Every focal point issues once, in order (N = 3, L = 2)
      - smtbmc k-induction
      - unbounded (k = 80)
-     - 18 to 39 s
+     - 8 / 21 / 37
+     - 27 / 38 / 44
    * - txd.order_single
      - The same for an event of one point (N = L = 1)
      - smtbmc k-induction
      - unbounded (k = 80)
-     - 12 to 25 s
+     - 5 / 15 / 25
+     - 21 / 28.5 / 37
    * - txd.pending
      - ``txd_lo_pending`` never falls within an event and never passes a
        point in flight
      - smtbmc k-induction
      - unbounded (k = 20)
-     - 16 to 34 s
+     - 5 / 16 / 26
+     - 28 / 37.5 / 41
    * - txd.progress
      - An event with open gates ends within 53 clocks
      - smtbmc k-induction
      - unbounded (k = 60)
-     - 5 to 12 s
+     - 2 / 6.5 / 10
+     - 12 / 17.5 / 19
    * - seq.prove
      - Every attempt ends, at most three attempts per event, every event
        resolved within 72 clocks
      - smtbmc k-induction
      - unbounded (k = 40)
-     - 26 to 46 s
+     - 9 / 22.5 / 36
+     - 30 / 41 / 50
    * - cmp.table
      - At most 16 bursts outstanding, each with its own table entry, and no
        two writes of one block in flight
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 1)
-     - 3 to 4 s
+     - 1 / 4 / 10
+     - 7 / 9.5 / 11
    * - cmp.chunk
      - Every accepted chunk gets one AW and 16 W beats, or is killed after an
        error of either engine
      - smtbmc k-induction
      - unbounded (k = 4)
-     - 2 s
+     - 1 / 2.5 / 6
+     - 4 / 6 / 7
    * - cmp.drain
      - Every burst outstanding at an AXI error is answered within 70 clocks
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 2)
-     - 4 s
+     - 2 / 4 / 13
+     - 9 / 12 / 13
    * - reg.prove
      - Every granted record is queued or counted as lost exactly once, and
        queued records leave in order
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 2)
-     - 2 s
-   * - win.cover, txd.cover, seq.cover
+     - 1 / 2.5 / 4
+     - 3 / 5 / 5
+   * - win.cover
      - Reachability of the cases below
      - smtbmc
-     - 12, 80 and 40 steps
-     - under 10 s each
-   * - cmp.cover, reg.cover
+     - 12 steps
+     - 2 / 4 / 6
+     - 8 / 11 / 13
+   * - txd.cover
      - Reachability of the cases below
      - smtbmc
-     - 40 steps each
-     - 5 s and 2 s
+     - 80 steps
+     - 7 / 16 / 36
+     - 29 / 37.5 / 41
+   * - seq.cover
+     - Reachability of the cases below
+     - smtbmc
+     - 40 steps
+     - 4 / 9.5 / 17
+     - 16 / 22.5 / 26
+   * - cmp.cover
+     - Reachability of the cases below
+     - smtbmc
+     - 40 steps
+     - 1 / 2 / 9
+     - 4 / 6 / 7
+   * - reg.cover
+     - Reachability of the cases below
+     - smtbmc
+     - 40 steps
+     - 1 / 2 / 3
+     - 4 / 6 / 7
 
 Window safety
 -------------
