@@ -224,6 +224,7 @@ from synthesis alone, without placement.
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1298.7 ps (WC) and 2138.0 ps (BC), hold 48.7 ps (WC) and 20.4 ps (BC), 38,711 cells on a 121.8 um die, on commit `85e9206`, whose rtl/wgt is that of this revision | `make pnr PNR_UNITS=wgt` |
 | Layout of `gbf_seq`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1315.8 ps (WC) and 1961.4 ps (BC), hold 58.7 ps (WC) and 21.5 ps (BC), 37,904 cells on a 121.2 um die, on commit `6cc0aa4`, whose rtl/seq is that of this revision | `make pnr PNR_UNITS=seq` |
+| Layout of `gbf_env`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 914.4 ps (WC) and 1701.1 ps (BC), hold 57.4 ps (WC) and 10.0 ps (BC), 41,892 cells on a 123.1 um die, on commit `27a855e` (second attempt, with the hold margin of syn/config.mk), whose rtl/env is that of this revision. The first attempt, without the margin, ended with -4.9 ps of hold slack at BC | `make pnr PNR_UNITS=env` |
 | Window safety, focal point emission, retry progress | proved | proved, unbounded, on commit `657b8ba` | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `657b8ba`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, before the last two RTL changes (Status) | `make gate` |
