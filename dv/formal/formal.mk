@@ -1,7 +1,7 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_TASKS := win.prove win.cover txd.order txd.order_single txd.pending txd.progress txd.cover \
-  seq.prove seq.cover cmp.table cmp.chunk cmp.drain cmp.cover reg.prove reg.cover
+  seq.prove seq.order seq.cover cmp.table cmp.chunk cmp.drain cmp.cover reg.prove reg.cover
 FORMAL_TIMEOUT ?= 600
 FORMAL_OUT := $(CURDIR)/build/formal
 

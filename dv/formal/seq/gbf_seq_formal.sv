@@ -190,7 +190,7 @@ module gbf_seq_formal (
       else if (event_clocks != 8'hFF) event_clocks <= event_clocks + 8'd1;
     end
   end
-
+`ifndef SEQ_ORDER
   // Every attempt ends: the trigger wait within TRIG_TIMEOUT, the event one
   // clock after EVT_TIMEOUT
   wire [7:0] armed_limit = (cfg_trig_timeout == 24'd0) ? 8'd1 : cfg_trig_timeout[7:0];
@@ -219,7 +219,7 @@ module gbf_seq_formal (
   always @(*) begin
     if (rst_n && fair) assert (event_clocks <= EVENT_LIMIT);
   end
-
+`endif
   // Helper invariants. Each holds of the design, and together they make the
   // properties above inductive, so k-induction proves them at a small depth.
   localparam integer QUIET_MAX = 8 * SAMPLES_MAX + SKEW_MAX;
@@ -238,7 +238,7 @@ module gbf_seq_formal (
   wire [39:0] trig_timeout = cfg_trig_timeout;
   wire [39:0] evt_timeout = cfg_evt_timeout;
   wire [39:0] attempt_base = 40'd4 + ATTEMPT_CLOCKS * attempt;
-
+`ifndef SEQ_ORDER
   // Relate the retry counter, the request and the quiet time to the harness
   always @(*) begin
     if (rst_n) begin
@@ -279,7 +279,7 @@ module gbf_seq_formal (
       if (resolving) assert (clocks <= attempt_base + ATTEMPT_CLOCKS - 1);
     end
   end
-
+`endif
   // Reach the next event and the end of the volume after a third failure
   reg third_failure;
 
@@ -293,6 +293,106 @@ module gbf_seq_formal (
       cover (third_failure && fetch_begin);
       cover (third_failure && state == ST_VEND);
     end
+  end
+
+  // Follow the entry and pass of the current event and the next event ID
+  localparam [3:0] ST_VSTART = 4'd3;
+
+  reg  [7:0] entry;
+  reg  [4:0] pass_number;
+  reg        after_start;
+  reg        after_resolve;
+  reg        after_abort;
+  reg  [7:0] request_id;
+  wire [8:0] following_entry = {1'b0, entry} + 9'd1;
+  wire [5:0] following_pass = {1'b0, pass_number} + 6'd1;
+  wire       pass_ends = following_entry >= cfg_events;
+  wire       volume_ends = pass_ends && following_pass >= {1'b0, cfg_passes};
+  wire [7:0] expect_entry = after_resolve && !pass_ends ? following_entry[7:0] : 8'd0;
+  wire [4:0] expect_pass = !after_resolve ? 5'd0 : pass_ends ? following_pass[4:0] : pass_number;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry <= 8'd0;
+      pass_number <= 5'd0;
+      after_start <= 1'b0;
+      after_resolve <= 1'b0;
+      after_abort <= 1'b0;
+      request_id <= 8'd0;
+    end else begin
+      after_start <= state == ST_VSTART;
+      after_resolve <= state == ST_RESOLVE;
+      after_abort <= state == ST_RESOLVE && u_seq.seq_abort_req;
+      if (fetch_begin) begin
+        entry <= expect_entry;
+        pass_number <= expect_pass;
+      end
+      if (handshake) request_id <= request_id + 8'd1;
+    end
+  end
+
+`ifdef SEQ_ORDER
+  // Fetch entry 0 of pass 0 at the volume start, and after each resolved
+  // event the next entry, entry 0 of the next pass, or no entry after the
+  // last pass
+  always @(*) begin
+    if (rst_n && fetch_begin) begin
+      assert (after_start || after_resolve);
+      assert (!(after_resolve && volume_ends));
+      assert (u_seq.seq_evt_addr == expect_entry);
+      assert (u_seq.seq_pass == expect_pass);
+    end
+    if (rst_n && after_resolve && state == ST_VEND) assert (volume_ends || after_abort);
+  end
+
+  // Start every attempt with the entry and pass of its event and the ID of
+  // its request
+  always @(*) begin
+    if (rst_n && u_seq.seq_evt_start) begin
+      assert (u_seq.seq_evt_index == entry);
+      assert (u_seq.seq_evt_pass == pass_number);
+      assert (u_seq.seq_evt_id == request_id - 8'd1);
+    end
+  end
+
+  // Give each transmit request the ID after the one of the request before
+  always @(*) begin
+    if (rst_n && txr_valid) assert (u_seq.txr_event_id == request_id);
+  end
+
+  // Helper invariants of the event order and the event IDs
+  wire [7:0] event_index = u_seq.seq_event;
+  wire [4:0] event_pass = u_seq.seq_pass;
+  wire [7:0] next_id = u_seq.seq_next_id;
+  wire [7:0] attempt_id = u_seq.seq_att_id;
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (next_id == request_id);
+      if (request_held) assert (requesting);
+      assert (entry == 8'd0 || {1'b0, entry} < cfg_events);
+      assert (pass_number == 5'd0 || pass_number < cfg_passes);
+      if (after_start) assert (fetch_begin);
+      if (after_resolve) assert (fetch_begin || requesting || resolving || state == ST_VEND);
+      if (in_event && !fetch_begin) begin
+        assert (event_index == entry);
+        assert (event_pass == pass_number);
+      end
+      if (requesting) assert (attempt_id == next_id);
+      if (armed || running || resolving) assert (attempt_id + 8'd1 == next_id);
+      if (u_seq.seq_evt_start_r) begin
+        assert (running);
+        assert (u_seq.seq_evt_id_r == attempt_id);
+        assert (u_seq.seq_evt_index_r == event_index);
+        assert (u_seq.seq_evt_pass_r == event_pass);
+      end
+    end
+  end
+`endif
+
+  // Reach the fetch of the first entry of the next pass
+  always @(*) begin
+    if (rst_n) cover (fetch_begin && after_resolve && expect_pass == 5'd1 && cfg_events == 9'd2);
   end
 
 endmodule

@@ -1,5 +1,6 @@
 [tasks]
 prove
+order
 cover
 
 [options]
@@ -8,15 +9,21 @@ prove: mode prove
 # fourth attempt or a stuck timer shows as a trace rather than as an
 # undecided induction.
 prove: depth 40
+order: mode prove
+order: depth 40
 cover: mode cover
 cover: depth 40
 
 [engines]
 prove: smtbmc yices
+order: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_ram_1r1w.v gbf_ram_1r1w_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_sat_count.v gbf_seq_cfg.v gbf_seq_rec.v gbf_seq.v gbf_seq_formal.sv --top gbf_seq_formal
+# The order task reads its own properties and lemmas in place of the
+# attempt and event bounds
+~order: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_ram_1r1w.v gbf_ram_1r1w_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_sat_count.v gbf_seq_cfg.v gbf_seq_rec.v gbf_seq.v gbf_seq_formal.sv --top gbf_seq_formal
+order: read_slang -I . -D SEQ_ORDER -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_ram_1r1w.v gbf_ram_1r1w_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_sat_count.v gbf_seq_cfg.v gbf_seq_rec.v gbf_seq.v gbf_seq_formal.sv --top gbf_seq_formal
 prep -top gbf_seq_formal
 # Free table words and configuration check results, real read timing
 cutpoint gbf_seq_formal/w:u_seq.seq_evt_rd_data gbf_seq_formal/w:u_seq.seq_evt_rd_sbe gbf_seq_formal/w:u_seq.seq_evt_rd_dbe
