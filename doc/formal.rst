@@ -92,6 +92,14 @@ the processor that it gets. PDR proves win.prove in its first frame.
      - unbounded (k = 40)
      - 9 / 22.5 / 36
      - 30 / 41 / 50
+   * - seq.order
+     - After each resolved event the next entry, entry 0 of the next pass or
+       the volume end follows, and every transmit request carries the next
+       event ID
+     - smtbmc k-induction
+     - unbounded (k = 40)
+     - 6 / 14.5 / 17
+     - not measured
    * - cmp.table
      - At most 16 bursts outstanding, each with its own table entry, and no
        two writes of one block in flight
@@ -149,6 +157,16 @@ the processor that it gets. PDR proves win.prove in its first frame.
      - 40 steps
      - 1 / 2 / 3
      - 4 / 6 / 7
+
+The seq.order task was added after these runs, so its figure comes from ten
+runs of the three sequencer tasks alone::
+
+    taskset -c 0,1 make -j2 --output-sync=target formal.seq.prove formal.seq.order formal.seq.cover
+
+on the same machine, with formal jobs of another unit on the same two cores
+in some of the runs. Every run passed all three tasks. In the same runs
+seq.prove took 10 / 21.5 / 31 s and seq.cover 7 / 11.5 / 15 s, as the target
+prints them, and the whole command took 15.3 / 24.9 / 33.2 s of wall time.
 
 Window safety
 -------------
@@ -362,10 +380,67 @@ between 59 s and 199 s of processor time in four runs (frames 72 to 80), and
 up to 359 s of wall time with other jobs on its cores.
 
 The cover task reaches the fetch of the next event and the end of the volume
-after a third failure. The checker ``gbf_seq_chk`` carries the attempt bounds
-for any timeout values (``a_trigger_wait_ends``, ``a_event_ends``,
-``a_attempts_per_event`` and ``a_no_fourth_request``). The bound of 72 clocks
-is proved only formally, because it needs a transmitter that never stalls.
+after a third failure, and the fetch of entry 0 of the second pass after the
+second entry of the first pass. The checker ``gbf_seq_chk`` carries the
+attempt bounds for any timeout values (``a_trigger_wait_ends``,
+``a_event_ends``, ``a_attempts_per_event`` and ``a_no_fourth_request``). The
+bound of 72 clocks is proved only formally, because it needs a transmitter
+that never stalls.
+
+The seq.order task reads the same harness with ``SEQ_ORDER``
+defined, which replaces the attempt and event bounds and their invariants by
+the properties below. The harness follows the current event in its own entry
+and pass counters and counts the transmit requests taken since reset. An
+event is resolved when the sequencer leaves the resolve state for anything
+but a retry, which is after a completed attempt or after the third failure.
+The task asserts that:
+
+* an event is fetched only in the clock after the volume start or after the
+  resolve state;
+* the first fetch of a volume reads entry 0 in pass 0, and the fetch after a
+  resolved event reads the next entry of the pass, or entry 0 of the next
+  pass after entry ``EVENTS - 1``;
+* nothing is fetched after the last entry of the last pass, and the volume
+  ends from the resolve state only after that entry or when an abort is
+  pending;
+* every ``seq_evt_start`` gives the entry and pass of the current event in
+  ``seq_evt_index`` and ``seq_evt_pass``, so a retry runs the entry of the
+  failed attempt, and gives the ID of the request just taken in
+  ``seq_evt_id``;
+* while ``txr_valid`` is high, ``txr_event_id`` equals the number of requests
+  taken since reset, modulo 256. Every attempt, a retry included, therefore
+  carries the ID after the one of the attempt before, starting from 0, as
+  doc/interface.rst requires.
+
+An ``EVENTS`` or ``PASSES`` of 0 is refused by the configuration check, whose
+result is free in this harness. The sequencer then runs one entry or one pass,
+and the harness expects the same. The pending abort is taken from the
+sequencer's own flag (``seq_abort_req``), so an abort without a cause is not
+covered by this task.
+
+The induction needs these lemmas, which are checked as assertions in the
+same task:
+
+* ``seq_next_id`` equals the count of requests taken, and ``seq_att_id``
+  equals it in the request state and is one less while the sequencer is
+  armed, running or resolving;
+* a transmit request is held only in the request state;
+* the followed entry and pass are 0 or below ``EVENTS`` and ``PASSES``;
+* the clock after the volume start is the first fetch clock, and the clock
+  after the resolve state is the first fetch clock, a retry request, another
+  resolve clock or the volume end;
+* from fetch step 1 until the event is resolved, ``seq_event`` and
+  ``seq_pass`` equal the followed entry and pass;
+* ``seq_evt_start`` is high only while the sequencer is running, and the
+  fields it gives equal ``seq_att_id``, ``seq_event`` and ``seq_pass``.
+
+smtbmc with yices proves the task by k-induction with a base case of 40
+steps. The induction closes with five steps. The task runs apart from
+seq.prove because both sets of assertions in one task took 23 s, against
+10 s for seq.prove alone and 6 s for the order assertions alone, in single
+runs on cores that other formal jobs may have shared. The checker
+``gbf_seq_chk`` states the ID rule at every request handshake
+(``a_id_step``). The order of entries and passes is proved only formally.
 
 In-flight write table
 ---------------------
@@ -586,23 +661,48 @@ clock from reset.
      - seq.prove
      - PASS
      - 14 s
+   * - gbf_seq
+     - a failed event goes on to the next pass instead of the next
+       event (line 624)
+     - seq.prove, seq.order
+     - PASS, FAIL, fetch entry and pass (342, 343), clock 22
+     - 14 s, 7 s
+   * - gbf_seq
+     - a retry keeps the ID of the failed attempt (line 605)
+     - seq.prove, seq.order
+     - PASS, FAIL, attempt ID lemma (381), clock 14
+     - 12 s, 4 s
+   * - gbf_seq
+     - ``seq_pass`` is not stepped after the last entry, so every pass
+       repeats pass 0 (line 629)
+     - seq.prove, seq.order
+     - PASS, FAIL, fetch pass (343), clock 15
+     - 12 s, 6 s
 
 The clean RTL passed txd.order in 10 s, txd.order_single in 6 s,
 txd.progress in 4 s and seq.prove in 13 s in the same session.
+
+The last three rows ran in a later session, with the harness that holds
+the seq.order task, in which the clean RTL passed seq.prove in 14 s
+and seq.order in 7 s.
 
 Three of the passing faults are outside what the proofs claim. The order
 task does not count the points that the generator computes, and the
 progress task catches the missing line. A quiet time that restarts at an
 abort still resolves every event within 72 clocks, because the bound
 allows a full quiet time in each attempt. A retry that keeps its ID breaks
-the rule of the compounding protocol that a retry is a new event, which no
-proof here states.
+the rule of the compounding protocol that a retry is a new event, which
+seq.prove does not state.
 
 Two passing faults show gaps. An event of six points never fills the
 32-entry point queue, so no txd task drives ``gen_credit`` low and the
 generator's back pressure is not proved. The retry proof asserts the value
 of ``seq_attempt`` after a third failure but not which event is fetched
-next, so a sequencer that drops the rest of the pass is not caught.
+next, so a sequencer that drops the rest of the pass is not caught by it.
+
+The seq.order task closes the two sequencer cases. It fails on the fault that
+drops the rest of the pass and on the retry that keeps its ID, as the last
+rows of the table show.
 
 The unit tests catch all three of the faults that break a rule of the
 design. With ``COVERAGE=0 make test``, the generator back pressure fault
