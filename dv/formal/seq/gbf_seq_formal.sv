@@ -190,6 +190,7 @@ module gbf_seq_formal (
       else if (event_clocks != 8'hFF) event_clocks <= event_clocks + 8'd1;
     end
   end
+
 `ifndef SEQ_ORDER
   // Every attempt ends: the trigger wait within TRIG_TIMEOUT, the event one
   // clock after EVT_TIMEOUT
@@ -220,6 +221,7 @@ module gbf_seq_formal (
     if (rst_n && fair) assert (event_clocks <= EVENT_LIMIT);
   end
 `endif
+
   // Helper invariants. Each holds of the design, and together they make the
   // properties above inductive, so k-induction proves them at a small depth.
   localparam integer QUIET_MAX = 8 * SAMPLES_MAX + SKEW_MAX;
@@ -238,6 +240,7 @@ module gbf_seq_formal (
   wire [39:0] trig_timeout = cfg_trig_timeout;
   wire [39:0] evt_timeout = cfg_evt_timeout;
   wire [39:0] attempt_base = 40'd4 + ATTEMPT_CLOCKS * attempt;
+
 `ifndef SEQ_ORDER
   // Relate the retry counter, the request and the quiet time to the harness
   always @(*) begin
@@ -280,6 +283,7 @@ module gbf_seq_formal (
     end
   end
 `endif
+
   // Reach the next event and the end of the volume after a third failure
   reg third_failure;
 
