@@ -4,7 +4,8 @@
 module gbf_txd_formal #(
     parameter PROOF = 0,
     parameter LINES = 2,
-    parameter NAPPES = 3
+    parameter NAPPES = 3,
+    parameter QUEUE_PROOF = 0
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -359,6 +360,88 @@ module gbf_txd_formal #(
       assert ((rd_last & (rd_last - 1'b1)) == '0);
       if (rd_last != '0) assert (all_issued && !aborted && !done_seen && !txd_reads_done);
       if (!all_issued) assert (rd_last == '0 && !done_seen);
+    end
+  end
+
+  // Generator and queue. The generator takes every point once and in order,
+  // the points taken and not yet issued never exceed the queue depth, and a
+  // point is never written into a full queue.
+  localparam integer POINTS = NAPPES * LINES;
+  localparam integer GEN_STAGES = 21;
+  localparam [5:0] QUEUE_DEPTH = 6'd32;
+
+  wire        gen_take = u_txd.txd_gen_take;
+  wire        gen_active = u_txd.u_gen.txd_gen_active;
+  wire [ 9:0] gen_nappe = u_txd.u_gen.txd_gen_nappe;
+  wire [ 7:0] gen_line = u_txd.u_gen.txd_gen_line;
+  wire [ 5:0] q_space = u_txd.txd_q_space;
+  wire [ 5:0] q_count = u_txd.txd_q_count;
+  wire        q_push = u_txd.txd_push;
+  wire        q_pop = u_txd.txd_issue;
+  wire [GEN_STAGES:1] gen_valid = {
+    u_txd.u_gen.txd_v_s21,
+    u_txd.u_gen.u_isqrt.txd_sq_valid,
+    u_txd.u_gen.txd_v_s10,
+    u_txd.u_gen.txd_v_s9,
+    u_txd.u_gen.txd_v_s8,
+    u_txd.u_gen.txd_v_s7,
+    u_txd.u_gen.txd_v_s6,
+    u_txd.u_gen.txd_v_s5,
+    u_txd.u_gen.txd_v_s4,
+    u_txd.u_gen.txd_v_s3,
+    u_txd.u_gen.txd_v_s2,
+    u_txd.u_gen.txd_v_s1
+  };
+
+  // Count the points taken in the event
+  reg [7:0] taken;
+
+  always @(posedge clk) begin
+    if (!rst_n || seq_evt_start) taken <= 8'd0;
+    else if (gen_take && !seq_evt_abort) taken <= taken + 8'd1;
+  end
+
+  // Count the points in the generator pipeline
+  reg [5:0] gen_busy;
+  integer gen_stage;
+
+  always @(*) begin
+    gen_busy = 6'd0;
+    for (gen_stage = 1; gen_stage <= GEN_STAGES; gen_stage = gen_stage + 1) begin
+      gen_busy = gen_busy + {5'd0, gen_valid[gen_stage]};
+    end
+  end
+
+  wire [15:0] gen_pos = gen_nappe * LINES[15:0] + {8'd0, gen_line};
+  wire [15:0] exp_pos = exp_nappe * LINES[15:0] + {9'd0, exp_line};
+  wire [15:0] issued = all_issued ? POINTS[15:0] : exp_pos + {15'd0, txd_fp_valid};
+  wire [15:0] held = taken - issued;
+
+  always @(*) begin
+    if (PROOF == PROOF_ORDER && QUEUE_PROOF && rst_n) begin
+      assert (gen_pos == {8'd0, taken});
+      if (gen_take) assert ({8'd0, taken} < POINTS);
+      if (q_push && !q_pop) assert (q_count < QUEUE_DEPTH);
+    end
+  end
+
+  // Lemmas for the generator: the counters stay in range, the generator runs
+  // while points are left to take, and the points taken and not issued are in
+  // the pipeline or the queue, each holding one place of the credit.
+  always @(*) begin
+    if (PROOF == PROOF_ORDER && QUEUE_PROOF && rst_n) begin
+      assert (gen_line < LINES && gen_nappe <= NAPPES);
+      if (gen_nappe == NAPPES) assert (gen_line == 8'd0);
+      assert (q_space <= QUEUE_DEPTH && q_count <= QUEUE_DEPTH);
+      if (aborted || org_armed || setup_done) begin
+        assert (!gen_active && gen_busy == 6'd0);
+        assert (q_space == QUEUE_DEPTH && q_count == 6'd0);
+      end
+      if (!aborted) begin
+        assert (gen_active == (running && {8'd0, taken} < POINTS));
+        assert (held == {10'd0, QUEUE_DEPTH - q_space});
+        assert (held == {10'd0, q_count + gen_busy});
+      end
     end
   end
 

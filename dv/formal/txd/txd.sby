@@ -1,6 +1,7 @@
 [tasks]
 order
 order_single
+order_full
 pending
 progress
 cover
@@ -10,6 +11,8 @@ order: mode prove
 order: depth 80
 order_single: mode prove
 order_single: depth 80
+order_full: mode prove
+order_full: depth 50
 pending: mode prove
 pending: depth 20
 progress: mode prove
@@ -20,6 +23,7 @@ cover: depth 80
 [engines]
 order: smtbmc yices
 order_single: smtbmc yices
+order_full: smtbmc yices
 pending: smtbmc yices
 progress: smtbmc yices
 cover: smtbmc yices
@@ -27,6 +31,7 @@ cover: smtbmc yices
 [script]
 order: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv --top gbf_txd_formal
 order_single: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G LINES=1 -G NAPPES=1 --top gbf_txd_formal
+order_full: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G LINES=11 -G NAPPES=3 -G QUEUE_PROOF=1 --top gbf_txd_formal
 pending: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=1 --top gbf_txd_formal
 progress: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=2 --top gbf_txd_formal
 cover: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=2 --top gbf_txd_formal
