@@ -1,6 +1,6 @@
 # Formal proofs with SymbiYosys
 
-FORMAL_TASKS := win.prove win.cover txd.order txd.order_single txd.order_full txd.pending txd.progress txd.cover \
+FORMAL_TASKS := win.prove win.cover txd.order txd.order_single txd.order_full txd.pending txd.progress txd.cover txd.cover_full \
   seq.prove seq.cover cmp.table cmp.chunk cmp.drain cmp.cover reg.prove reg.cover
 FORMAL_TIMEOUT ?= 600
 FORMAL_OUT := $(CURDIR)/build/formal

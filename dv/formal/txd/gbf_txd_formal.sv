@@ -265,7 +265,7 @@ module gbf_txd_formal #(
   end
 
   always @(*) begin
-    if (rst_n) begin
+    if (rst_n && !QUEUE_PROOF) begin
       cover (txd_reads_done);
       cover (txd_fp_valid && txd_fp_last && aborted_after_issue);
     end
@@ -422,6 +422,14 @@ module gbf_txd_formal #(
       assert (gen_pos == {8'd0, taken});
       if (gen_take) assert ({8'd0, taken} < POINTS);
       if (q_push && !q_pop) assert (q_count < QUEUE_DEPTH);
+    end
+  end
+
+  // Reach a generator held by the credit and a full queue
+  always @(*) begin
+    if (rst_n && QUEUE_PROOF) begin
+      cover (gen_active && q_space == 6'd0);
+      cover (q_count == QUEUE_DEPTH);
     end
   end
 

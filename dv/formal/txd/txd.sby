@@ -5,6 +5,7 @@ order_full
 pending
 progress
 cover
+cover_full
 
 [options]
 order: mode prove
@@ -19,6 +20,8 @@ progress: mode prove
 progress: depth 60
 cover: mode cover
 cover: depth 80
+cover_full: mode cover
+cover_full: depth 66
 
 [engines]
 order: smtbmc yices
@@ -27,6 +30,7 @@ order_full: smtbmc yices
 pending: smtbmc yices
 progress: smtbmc yices
 cover: smtbmc yices
+cover_full: smtbmc yices
 
 [script]
 order: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv --top gbf_txd_formal
@@ -35,6 +39,7 @@ order_full: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_
 pending: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=1 --top gbf_txd_formal
 progress: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=2 --top gbf_txd_formal
 cover: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G PROOF=2 --top gbf_txd_formal
+cover_full: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 -D GBF_WIN_DEPTH=256 gbf_secded_enc.v gbf_secded_dec.v gbf_ram_1p.v gbf_ram_1p_macro.v gbf_tbl_ram.v gbf_fifo.v gbf_txd_isqrt.v gbf_txd_tbl.v gbf_txd_gen.v gbf_txd.v gbf_txd_formal.sv -G LINES=11 -G NAPPES=3 -G QUEUE_PROOF=1 --top gbf_txd_formal
 prep -top gbf_txd_formal
 # Free table read data: any table contents, real read timing
 cutpoint gbf_txd_formal/w:u_txd.u_tbl.org_rd_data gbf_txd_formal/w:u_txd.u_tbl.az_rd_data gbf_txd_formal/w:u_txd.u_tbl.el_rd_data
