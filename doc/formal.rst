@@ -45,6 +45,16 @@ model in every run, and every task other than win.prove runs a solver that
 takes the same steps on it each time, so its time only follows the share of
 the processor that it gets. PDR proves win.prove in its first frame.
 
+The txd.order_full and txd.cover_full tasks were added after these runs, and
+their ``-j2`` times come from ten runs of::
+
+    taskset -c 0,1 make -j2 --output-sync=target formal.txd.order formal.txd.order_full formal.txd.cover_full
+
+on the same machine, in which other formal jobs shared the two cores at
+times. txd.order took 8 / 9 / 21 s in those runs. An earlier set of ten
+runs of the same command without txd.cover_full gave 23 / 32.5 / 40 s for
+txd.order_full and 9 / 18.5 / 21 s for txd.order.
+
 .. list-table::
    :header-rows: 1
 
@@ -72,6 +82,13 @@ the processor that it gets. PDR proves win.prove in its first frame.
      - unbounded (k = 80)
      - 5 / 15 / 25
      - 21 / 28.5 / 37
+   * - txd.order_full
+     - The same with a point queue that fills (N = 3, L = 11), and the
+       generator takes every point once, in order
+     - smtbmc k-induction
+     - unbounded (k = 50)
+     - 18 / 21.5 / 37
+     - not run
    * - txd.pending
      - ``txd_lo_pending`` never falls within an event and never passes a
        point in flight
@@ -131,6 +148,12 @@ the processor that it gets. PDR proves win.prove in its first frame.
      - 80 steps
      - 7 / 16 / 36
      - 29 / 37.5 / 41
+   * - txd.cover_full
+     - Reachability of a full point queue
+     - smtbmc
+     - 66 steps
+     - 13 / 15 / 18
+     - not run
    * - seq.cover
      - Reachability of the cases below
      - smtbmc
@@ -179,8 +202,8 @@ Emission of every focal point
 -----------------------------
 
 The harness instantiates gbf_txd with N and L fixed by parameters (N = 3 and
-L = 2, or N = L = 1 in the order_single task). It models the sequencer as
-follows:
+L = 2, N = L = 1 in the order_single task, or N = 3 and L = 11 in the
+order_full task). It models the sequencer as follows:
 
 * ``seq_evt_start`` comes only between events;
 * ``seq_evt_abort`` comes from the clock after a start up to the clock after
@@ -230,20 +253,80 @@ they make the properties inductive in one step:
   event that was not aborted has been issued and its ``txd_reads_done`` has
   not come yet.
 
-smtbmc with yices proves the order tasks by k-induction and checks the first
-80 clocks from reset as the base case. The base case reaches the last point
-of an event that follows an aborted one (the cover task needs 70 clocks for
-it), so a fault in the issue order normally shows up as a counterexample from
-reset rather than as a failed induction step. Note that the lemmas are
-stricter than the properties. A change that keeps ``txd_running`` high after
-an abort, for example, fails a lemma although nothing more is issued.
+smtbmc with yices proves the order and order_single tasks by k-induction and
+checks the first 80 clocks from reset as the base case. The base case reaches
+the last point of an event that follows an aborted one (the cover task needs
+70 clocks for it), so a fault in the issue order normally shows up as a
+counterexample from reset rather than as a failed induction step. Note that
+the lemmas are stricter than the properties. A change that keeps
+``txd_running`` high after an abort, for example, fails a lemma although
+nothing more is issued.
 
-Both order tasks used to run on abc pdr. SymbiYosys calls it as
-``pdr -v -l``, and ``-l`` makes PDR take the outputs in turns that each get a
-slice of wall-clock time. The clauses that it learns then depend on the load
-of the machine, and three runs on one identical model took 18 s, 84 s and
-109 s. The k-induction does the same work in every run, so its run time only
+The order and order_single tasks used to run on abc pdr. SymbiYosys calls it
+as ``pdr -v -l``, and ``-l`` makes PDR take the outputs in turns that each get
+a slice of wall-clock time. The clauses that it learns then depend on the
+load of the machine, and three runs on one identical model took 18 s, 84 s
+and 109 s. The k-induction does the same work in every run, so its run time only
 follows the speed of the machine.
+
+Point queue
+~~~~~~~~~~~
+
+The generator (gbf_txd_gen) takes a point only while the issue stage has a
+place for it in the 32-entry point queue. The place is taken from the credit
+``txd_q_space`` when the generator takes the point and given back when the
+point is issued, so the credit also counts the points still in the 21 stages
+of the generator. An event of six points never uses up the credit, so the
+order task never holds the generator. The order_full task runs the same
+harness with N = 3 and L = 11. With the issue gate closed, the generator takes
+32 of the 33 points and then waits for a place.
+
+The order_full task checks every assertion of the order task and also counts
+the points that the generator takes in the event (``gen_take`` outside an
+abort). It asserts that:
+
+* the generator's counters (``txd_gen_nappe``, ``txd_gen_line``) point at the
+  point that follows those already taken, so every point is taken once and in
+  order;
+* no point is taken after the last one of the event;
+* no point is written into a queue that holds 32 points, unless one is read in
+  the same clock.
+
+The induction needs the following lemmas, which are checked as assertions in
+the same task:
+
+* the generator's line is below L and its nappe at most N, and its line is 0
+  when the nappe equals N;
+* the credit and the queue level are at most 32;
+* while the event is aborted or its origin setup is armed or done, the
+  generator is stopped (``txd_gen_active`` low), its stages hold no point, the
+  queue is empty and the credit is 32;
+* otherwise ``txd_gen_active`` is high exactly while ``txd_running`` is high
+  and points of the event are left to take;
+* the points taken and not yet issued equal both the places taken from the
+  credit (32 less ``txd_q_space``) and the queue level plus the points in the
+  generator stages. The generator's counters therefore lead the issue counters
+  by the points in the generator and the queue.
+
+The base case checks the first 50 clocks from reset, and the induction closes
+in one step. The cover_full task, with the same sizes, reaches a generator
+held by an empty credit at clock 41 and a queue level of 32 at clock 62. A
+fault in the credit or in the generator counters while the credit is empty
+therefore normally shows as a counterexample from reset. A level of 32 comes
+after the base case, so the rule against a write into a full queue rests on
+the induction. A base case of 80 clocks took 178 s in one run alone on two
+cores, which is why the task stops at 50.
+
+The queue assertions are switched on by the harness parameter
+``QUEUE_PROOF``, in order_full and cover_full only. With them, the order task
+took 36 s of processor time in one run, against 10 s without them.
+
+The checker ``gbf_txd_chk`` carries the rule against a write into a full queue
+(``a_queue_no_overflow``) and a bound on the credit (``a_queue_reserved``).
+The count of the points that the generator takes is proved only formally.
+
+Other properties
+~~~~~~~~~~~~~~~~
 
 The pending task asserts that ``txd_lo_pending`` never falls within an event,
 and that it never exceeds ``lo`` of a point between its issue and its window
@@ -548,6 +631,24 @@ clock from reset.
      - txd.order, txd.progress
      - PASS, PASS
      - 10 s, 3 s
+   * - gbf_txd_gen
+     - ``txd_gen_line_end`` one line early (line 292)
+     - txd.order_full
+     - FAIL, generator position (422), clock 19
+     - 2 s
+   * - gbf_txd_gen
+     - point counters advance on ``txd_gen_active`` (line 322)
+     - txd.order_full
+     - FAIL, generator position (422) and generator run lemma (449),
+       clock 42
+     - 9 s
+   * - gbf_txd
+     - ``gen_credit`` taken from the queue level instead of
+       ``txd_q_space``, so the points in the generator stages hold no
+       place (gbf_txd.v line 195)
+     - txd.order, txd.order_full
+     - PASS, FAIL, credit lemma (443), clock 42
+     - 7 s, 9 s
    * - gbf_seq
      - ``LAST_ATTEMPT`` set to 3, so a fourth request is made (gbf_seq.v
        line 90)
@@ -589,10 +690,15 @@ clock from reset.
 
 The clean RTL passed txd.order in 10 s, txd.order_single in 6 s,
 txd.progress in 4 s and seq.prove in 13 s in the same session.
+The txd.order_full rows come from a later session, in which the clean RTL
+passed txd.order_full in 17 s. A parameter was added to the txd harness in
+that session, so the harness lines of the earlier txd rows are now one line
+further down.
 
 Three of the passing faults are outside what the proofs claim. The order
 task does not count the points that the generator computes, and the
-progress task catches the missing line. A quiet time that restarts at an
+progress task catches the missing line. The order_full task now counts
+them and fails on this fault. A quiet time that restarts at an
 abort still resolves every event within 72 clocks, because the bound
 allows a full quiet time in each attempt. A retry that keeps its ID breaks
 the rule of the compounding protocol that a retry is a new event, which no
@@ -600,7 +706,8 @@ proof here states.
 
 Two passing faults show gaps. An event of six points never fills the
 32-entry point queue, so no txd task drives ``gen_credit`` low and the
-generator's back pressure is not proved. The retry proof asserts the value
+generator's back pressure is not proved. The order_full task now closes
+this gap and fails on the fault. The retry proof asserts the value
 of ``seq_attempt`` after a third failure but not which event is fetched
 next, so a sequencer that drops the rest of the pass is not caught.
 
