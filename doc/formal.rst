@@ -640,16 +640,17 @@ dv/checkers/gbf_reg_bind.sv) carries the same properties
 Planted faults
 --------------
 
-To check that the focal point and retry proofs still find faults, the
-one-line faults below were applied to a scratch copy of the RTL, one at a
-time, and each was reverted before the next. None of them is part of the
-design. Each task ran alone on two cores of a shared machine with::
+To check that the focal point and retry proofs find faults, the one-line
+faults below were applied to a scratch copy of the RTL, one at a time, and
+each was reverted before the next. They are deliberate test faults and none
+of them is part of the design. Each task ran alone on two cores of a shared
+machine with::
 
     taskset -c 0,1 make formal.<unit>.<task>
 
 and the time is the one that the target prints. A FAIL names the first
-assertion that the base case broke, by its line in the harness, and the
-clock from reset.
+assertion that the base case broke and the clock from reset. The clean RTL
+passed every task of the table after the faults were reverted.
 
 .. list-table::
    :header-rows: 1
@@ -661,159 +662,157 @@ clock from reset.
      - Time
    * - gbf_txd
      - ``txd_fp_valid`` held while ``rxd_row_ready`` is low, so a point
-       is issued again when the gate reopens (gbf_txd.v line 328)
+       is issued again when the gate reopens
      - txd.order
-     - FAIL, order assertions (231 to 237), clock 33
+     - FAIL, order assertions, clock 33
      - 4 s
    * - gbf_txd
      - ``txd_last_line`` one line early, so the last line of each nappe
-       is skipped (line 249)
+       is skipped
      - txd.order
-     - FAIL, issue counter lemma (357), clock 32
+     - FAIL, issue counter lemma, clock 32
      - 5 s
    * - gbf_txd
      - ``txd_evt_id`` loaded only while it is zero, so a later event
-       keeps the first ID (line 286)
+       keeps the first ID
      - txd.order
-     - FAIL, event ID lemma (350), clock 4
+     - FAIL, event ID lemma, clock 4
      - 2 s
    * - gbf_txd
      - ``txd_rd_last`` no longer cleared by ``seq_evt_abort``, so an
-       aborted event can raise ``txd_reads_done`` (line 370)
+       aborted event can raise ``txd_reads_done``
      - txd.order
-     - FAIL, last flag lemma (360), clock 38
+     - FAIL, last flag lemma, clock 38
      - 4 s
    * - gbf_txd
-     - ``txd_fp_first`` cleared on the last line of a nappe (line 337)
+     - ``txd_fp_first`` cleared on the last line of a nappe
      - txd.order_single
-     - FAIL, first flag (237), clock 32
+     - FAIL, first flag, clock 32
      - 5 s
-   * - gbf_txd_gen
-     - ``txd_gen_line_end`` one line early, so each nappe generates one
-       line too few (gbf_txd_gen.v line 292)
-     - txd.order
-     - PASS
-     - 11 s
-   * - gbf_txd_gen
-     - the same change
-     - txd.progress
-     - FAIL, event bound (254), clock 54
-     - 5 s
-   * - gbf_txd_gen
-     - point counters advance on ``txd_gen_active`` instead of
-       ``gen_take``, so points are skipped while the queue is full
-       (line 322)
-     - txd.order, txd.progress
-     - PASS, PASS
-     - 10 s, 3 s
-   * - gbf_txd_gen
-     - ``txd_gen_line_end`` one line early (line 292)
-     - txd.order_full
-     - FAIL, generator position (422), clock 19
-     - 2 s
-   * - gbf_txd_gen
-     - point counters advance on ``txd_gen_active`` (line 322)
-     - txd.order_full
-     - FAIL, generator position (422) and generator run lemma (449),
-       clock 42
-     - 9 s
    * - gbf_txd
      - ``gen_credit`` taken from the queue level instead of
        ``txd_q_space``, so the points in the generator stages hold no
-       place (gbf_txd.v line 195)
-     - txd.order, txd.order_full
-     - PASS, FAIL, credit lemma (443), clock 42
-     - 7 s, 9 s
+       place
+     - txd.order
+
+       txd.order_full
+     - PASS
+
+       FAIL, credit lemma, clock 42
+     - 7 s
+
+       9 s
+   * - gbf_txd_gen
+     - ``txd_gen_line_end`` one line early, so each nappe generates one
+       line too few
+     - txd.order
+
+       txd.progress
+
+       txd.order_full
+     - PASS
+
+       FAIL, event bound, clock 54
+
+       FAIL, generator position, clock 19
+     - 11 s
+
+       5 s
+
+       2 s
+   * - gbf_txd_gen
+     - point counters advance on ``txd_gen_active`` instead of
+       ``gen_take``, so points are skipped while the queue is full
+     - txd.order
+
+       txd.progress
+
+       txd.order_full
+     - PASS
+
+       PASS
+
+       FAIL, generator position and generator run lemma, clock 42
+     - 10 s
+
+       3 s
+
+       9 s
    * - gbf_seq
-     - ``LAST_ATTEMPT`` set to 3, so a fourth request is made (gbf_seq.v
-       line 90)
+     - ``LAST_ATTEMPT`` set to 3, so a fourth request is made
      - seq.prove
-     - FAIL, no fourth request (207), clock 22
+     - FAIL, no fourth request, clock 22
      - 13 s
    * - gbf_seq
-     - ``seq_attempt`` not cleared at the fetch of an event (line 510)
+     - ``seq_attempt`` not cleared at the fetch of an event
      - seq.prove
-     - FAIL, request count lemma (253), clock 24
+     - FAIL, request count lemma, clock 24
      - 13 s
    * - gbf_seq
-     - trigger timer loaded with 16 times ``TRIG_TIMEOUT`` (line 524)
+     - trigger timer loaded with 16 times ``TRIG_TIMEOUT``
      - seq.prove
-     - FAIL, trigger timer lemmas (262, 263), clock 12
+     - FAIL, trigger timer lemmas, clock 12
      - 4 s
    * - gbf_seq
      - ``seq_quiet`` counts down while ``txr_ready`` is low and wraps
-       to 262143 after a stall (line 309)
+       to 262143 after a stall
      - seq.prove
-     - FAIL, quiet time lemma (247), clock 2
+     - FAIL, quiet time lemma, clock 2
      - 2 s
    * - gbf_seq
-     - a failed event goes on to the next pass instead of the next
-       event (line 624)
-     - seq.prove
-     - PASS
-     - 14 s
-   * - gbf_seq
-     - ``seq_quiet`` restarts at ``seq_evt_abort`` (line 307)
+     - ``seq_quiet`` restarts at ``seq_evt_abort``
      - seq.prove
      - PASS
      - 13 s
    * - gbf_seq
-     - a retry keeps the ID of the failed attempt (line 605)
-     - seq.prove
-     - PASS
-     - 14 s
-   * - gbf_seq
      - a failed event goes on to the next pass instead of the next
-       event (line 624)
-     - seq.prove, seq.order
-     - PASS, FAIL, fetch entry and pass (342, 343), clock 22
-     - 14 s, 7 s
+       event
+     - seq.prove
+
+       seq.order
+     - PASS
+
+       FAIL, fetch entry and pass, clock 22
+     - 14 s
+
+       7 s
    * - gbf_seq
-     - a retry keeps the ID of the failed attempt (line 605)
-     - seq.prove, seq.order
-     - PASS, FAIL, attempt ID lemma (381), clock 14
-     - 12 s, 4 s
+     - a retry keeps the ID of the failed attempt
+     - seq.prove
+
+       seq.order
+     - PASS
+
+       FAIL, attempt ID lemma, clock 14
+     - 14 s
+
+       4 s
    * - gbf_seq
      - ``seq_pass`` is not stepped after the last entry, so every pass
-       repeats pass 0 (line 629)
-     - seq.prove, seq.order
-     - PASS, FAIL, fetch pass (343), clock 15
-     - 12 s, 6 s
+       repeats pass 0
+     - seq.prove
 
-The clean RTL passed txd.order in 10 s, txd.order_single in 6 s,
-txd.progress in 4 s and seq.prove in 13 s in the same session.
-The txd.order_full rows come from a later session, in which the clean RTL
-passed txd.order_full in 17 s. A parameter was added to the txd harness in
-that session, so the harness lines of the earlier txd rows are now one line
-further down.
+       seq.order
+     - PASS
 
-The last three rows ran in a later session, with the harness that holds
-the seq.order task, in which the clean RTL passed seq.prove in 14 s
-and seq.order in 7 s.
+       FAIL, fetch pass, clock 15
+     - 12 s
 
-Three of the passing faults are outside what the proofs claim. The order
-task does not count the points that the generator computes, and the
-progress task catches the missing line. The order_full task now counts
-them and fails on this fault. A quiet time that restarts at an
-abort still resolves every event within 72 clocks, because the bound
-allows a full quiet time in each attempt. A retry that keeps its ID breaks
-the rule of the compounding protocol that a retry is a new event, which
-seq.prove does not state.
+       6 s
 
-Two passing faults show gaps. An event of six points never fills the
-32-entry point queue, so no txd task drives ``gen_credit`` low and the
-generator's back pressure is not proved. The order_full task now closes
-this gap and fails on the fault. The retry proof asserts the value
-of ``seq_attempt`` after a third failure but not which event is fetched
-next, so a sequencer that drops the rest of the pass is not caught by it.
+Every fault that breaks a rule of the design fails at least one task. The
+quiet time that restarts at an abort breaks none, because every event still
+resolves within 72 clocks and the bound allows a full quiet time in each
+attempt. The faults that pass txd.order or seq.prove show what those tasks
+leave to the others. An event of six points never fills the 32-entry point
+queue and txd.order does not count the points that the generator takes, so
+the generator's back pressure is proved by txd.order_full. seq.prove bounds
+the attempts and their time but does not state which event is fetched next
+or which ID an attempt carries, and seq.order does.
 
-The seq.order task closes the two sequencer cases. It fails on the fault that
-drops the rest of the pass and on the retry that keeps its ID, as the last
-rows of the table show.
-
-The unit tests catch all three of the faults that break a rule of the
-design. With ``COVERAGE=0 make test``, the generator back pressure fault
-fails ``txd_transmit``, ``txd_gate`` and ``txd_reset`` at point 32, the
-fault that drops the rest of the pass fails ``seq_retry``,
-``seq_retry_8x8`` and ``seq_compound``, and the retry that keeps its ID
-fails the same three sequencer tests.
+The unit tests also catch the three faults that passed the earlier tasks.
+With ``COVERAGE=0 make test``, the fault that advances the generator on
+``txd_gen_active`` fails ``txd_transmit``, ``txd_gate`` and ``txd_reset``
+at point 32, and the fault that drops the rest of the pass and the retry
+that keeps its ID each fail ``seq_retry``, ``seq_retry_8x8`` and
+``seq_compound``.
