@@ -56,6 +56,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # BC on the detailed route's parasitics
 export HOLD_SLACK_MARGIN = 20
 
+# Let the repair after the clock tree insert more buffers in a unit whose
+# inputs feed many registers directly. Its hold repair runs in its own step
+# in place of the flow's, which stops at 20% of the instances.
+GBF_REPAIR_BUFFER_PERCENT.gbf_hlth = 45 # 2809 hold endpoints, 7548 buffers left -123 ps
+GBF_REPAIR_BUFFER_PERCENT := $(strip $(GBF_REPAIR_BUFFER_PERCENT.$(DESIGN_NAME)))
+ifneq ($(GBF_REPAIR_BUFFER_PERCENT),)
+  export GBF_REPAIR_BUFFER_PERCENT
+  export SKIP_CTS_REPAIR_TIMING = 1
+  export POST_CTS_TCL = $(GBF_ROOT)/syn/cts_repair.tcl
+endif
+
 # Floorplan
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
