@@ -33,27 +33,19 @@ Results
 -------
 
 Every task passed in each of the runs below. The run times are the minimum,
-median and maximum of ten runs of ``make formal``, in seconds, as the
-target prints them. Both sets ran on two cores (``taskset -c 0,1``) of an
-eight-core machine whose other six cores ran a place and route. The first
-set ran as CI runs the proofs on a two-core machine
-(``make -j2 --output-sync=target formal``), and in eight of its ten runs
-other formal and simulation jobs shared the two cores. The second set started
-all tasks at once with ``make -j8 --output-sync=target formal``, four jobs to
-a core. No task came near a third of the 600 s limit. Yosys writes the same
-model in every run, and every task other than win.prove runs a solver that
-takes the same steps on it each time, so its time only follows the share of
-the processor that it gets. PDR proves win.prove in its first frame.
-
-The txd.order_full and txd.cover_full tasks were added after these runs, and
-their ``-j2`` times come from ten runs of::
-
-    taskset -c 0,1 make -j2 --output-sync=target formal.txd.order formal.txd.order_full formal.txd.cover_full
-
-on the same machine, in which other formal jobs shared the two cores at
-times. txd.order took 8 / 9 / 21 s in those runs. An earlier set of ten
-runs of the same command without txd.cover_full gave 23 / 32.5 / 40 s for
-txd.order_full and 9 / 18.5 / 21 s for txd.order.
+median and maximum of ten runs of ``make formal``, in seconds, as the target
+prints them. Both sets ran on two cores (``taskset -c 0,1``) of an
+eight-core machine whose other cores were idle. The first set ran as CI runs
+the proofs on a two-core machine (``make -j2 --output-sync=target formal``).
+The second started all tasks at once with
+``make -j8 --output-sync=target formal``, four jobs to a core. The slowest
+task stays below a tenth of the 600 s limit. Yosys writes the same model in
+every run, and every task other than win.prove runs a solver that takes the
+same steps on it each time, so its time only follows the share of the
+processor that it gets. PDR proves win.prove in its first frame. An earlier
+set of ten ``-j2`` runs, before txd.order_full, txd.cover_full and seq.order
+were added and with other formal and simulation jobs sharing the two cores,
+had a slowest task of 37 s (txd.order).
 
 .. list-table::
    :header-rows: 1
@@ -68,128 +60,118 @@ txd.order_full and 9 / 18.5 / 21 s for txd.order.
      - Window safety of bank writes and erasures
      - abc pdr
      - unbounded
-     - 1 / 3 / 4
-     - 5 / 6.5 / 8
+     - 1 / 1 / 2
+     - 4 / 4 / 5
+   * - win.cover
+     - Reachability of the cases below
+     - smtbmc
+     - 12 steps
+     - 2 / 2 / 3
+     - 7 / 8 / 8
    * - txd.order
      - Every focal point issues once, in order (N = 3, L = 2)
      - smtbmc k-induction
      - unbounded (k = 80)
-     - 8 / 21 / 37
-     - 27 / 38 / 44
+     - 7 / 8 / 9
+     - 33 / 35 / 37
    * - txd.order_single
      - The same for an event of one point (N = L = 1)
      - smtbmc k-induction
      - unbounded (k = 80)
-     - 5 / 15 / 25
-     - 21 / 28.5 / 37
+     - 5 / 5 / 6
+     - 18 / 20 / 22
    * - txd.order_full
      - The same with a point queue that fills (N = 3, L = 11), and the
        generator takes every point once, in order
      - smtbmc k-induction
      - unbounded (k = 50)
-     - 18 / 21.5 / 37
-     - not run
+     - 16 / 18 / 20
+     - 51 / 54 / 59
    * - txd.pending
      - ``txd_lo_pending`` never falls within an event and never passes a
        point in flight
      - smtbmc k-induction
      - unbounded (k = 20)
-     - 5 / 16 / 26
-     - 28 / 37.5 / 41
+     - 5 / 6 / 6
+     - 30 / 31 / 32
    * - txd.progress
      - An event with open gates ends within 53 clocks
      - smtbmc k-induction
      - unbounded (k = 60)
-     - 2 / 6.5 / 10
-     - 12 / 17.5 / 19
+     - 3 / 3 / 4
+     - 11 / 11.5 / 13
+   * - txd.cover
+     - Reachability of the cases below
+     - smtbmc
+     - 80 steps
+     - 6 / 7 / 7
+     - 24 / 26 / 29
+   * - txd.cover_full
+     - Reachability of a full point queue
+     - smtbmc
+     - 66 steps
+     - 13 / 14 / 15
+     - 43 / 47 / 49
    * - seq.prove
      - Every attempt ends, at most three attempts per event, every event
        resolved within 72 clocks
      - smtbmc k-induction
      - unbounded (k = 40)
-     - 9 / 22.5 / 36
-     - 30 / 41 / 50
+     - 9 / 10 / 11
+     - 34 / 39 / 44
    * - seq.order
      - After each resolved event the next entry, entry 0 of the next pass or
        the volume end follows, and every transmit request carries the next
        event ID
      - smtbmc k-induction
      - unbounded (k = 40)
-     - 6 / 14.5 / 17
-     - not measured
+     - 5 / 5.5 / 7
+     - 22 / 23.5 / 27
+   * - seq.cover
+     - Reachability of the cases below
+     - smtbmc
+     - 40 steps
+     - 6 / 6 / 8
+     - 21 / 23 / 28
    * - cmp.table
      - At most 16 bursts outstanding, each with its own table entry, and no
        two writes of one block in flight
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 1)
-     - 1 / 4 / 10
-     - 7 / 9.5 / 11
+     - 1 / 2 / 2
+     - 6 / 7 / 8
    * - cmp.chunk
      - Every accepted chunk gets one AW and 16 W beats, or is killed after an
        error of either engine
      - smtbmc k-induction
      - unbounded (k = 4)
-     - 1 / 2.5 / 6
-     - 4 / 6 / 7
+     - 0 / 1 / 1
+     - 4 / 4 / 5
    * - cmp.drain
      - Every burst outstanding at an AXI error is answered within 70 clocks
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 2)
-     - 2 / 4 / 13
-     - 9 / 12 / 13
+     - 1 / 2 / 2
+     - 7 / 8 / 9
+   * - cmp.cover
+     - Reachability of the cases below
+     - smtbmc
+     - 40 steps
+     - 1 / 1 / 2
+     - 4 / 4 / 5
    * - reg.prove
      - Every granted record is queued or counted as lost exactly once, and
        queued records leave in order
      - smtbmc k-induction (bitwuzla)
      - unbounded (k = 2)
-     - 1 / 2.5 / 4
-     - 3 / 5 / 5
-   * - win.cover
-     - Reachability of the cases below
-     - smtbmc
-     - 12 steps
-     - 2 / 4 / 6
-     - 8 / 11 / 13
-   * - txd.cover
-     - Reachability of the cases below
-     - smtbmc
-     - 80 steps
-     - 7 / 16 / 36
-     - 29 / 37.5 / 41
-   * - txd.cover_full
-     - Reachability of a full point queue
-     - smtbmc
-     - 66 steps
-     - 13 / 15 / 18
-     - not run
-   * - seq.cover
-     - Reachability of the cases below
-     - smtbmc
-     - 40 steps
-     - 4 / 9.5 / 17
-     - 16 / 22.5 / 26
-   * - cmp.cover
-     - Reachability of the cases below
-     - smtbmc
-     - 40 steps
-     - 1 / 2 / 9
-     - 4 / 6 / 7
+     - 0 / 1 / 1
+     - 3 / 3 / 4
    * - reg.cover
      - Reachability of the cases below
      - smtbmc
      - 40 steps
-     - 1 / 2 / 3
-     - 4 / 6 / 7
-
-The seq.order task was added after these runs, so its figure comes from ten
-runs of the three sequencer tasks alone::
-
-    taskset -c 0,1 make -j2 --output-sync=target formal.seq.prove formal.seq.order formal.seq.cover
-
-on the same machine, with formal jobs of another unit on the same two cores
-in some of the runs. Every run passed all three tasks. In the same runs
-seq.prove took 10 / 21.5 / 31 s and seq.cover 7 / 11.5 / 15 s, as the target
-prints them, and the whole command took 15.3 / 24.9 / 33.2 s of wall time.
+     - 1 / 1 / 2
+     - 4 / 5 / 7
 
 Window safety
 -------------
