@@ -116,10 +116,11 @@ literal widths take them from the include files, a change that eqy proved
 equivalent (doc/test_plan.rst). The full-size unit synthesis comes from the
 commits named in syn/README.rst.
 
-On commit `657b8ba`, whose RTL and tests are those of this revision apart
-from `tbl_dbe_group_1x64`, which is now built with coverage again, `.ci/run`
-passed with an empty HOME on the eight cores of the machine in 1884 s
-(12,242 s of CPU time), with only the known issues failing. The two-core
+On commit `b030542`, whose RTL, tests, proofs and scripts are those of this
+revision, `.ci/run` passed with an empty HOME on the eight cores of the
+machine in 959 s (6,578 s of CPU time): `make lint` 51 s, `make test` 645 s,
+`make coverage` 1 s, `make elab` 14 s, `make formal` 18 s and `make mutants`
+230 s, with only the known issues failing. The two-core
 measurement under `taskset -c 0,1` was last made on commit `3692c18` and was
 not made again (known issues). `make test-full` ran on commit `8ed2dc5`,
 whose RTL and tests are those of this revision (results table). The results
@@ -229,9 +230,9 @@ from synthesis alone, without placement.
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `657b8ba`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, before the last two RTL changes (Status) | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 515 s of CPU time for the run), on the same netlist, with the Verilator build of an earlier `make gate` call reused (syn/README.rst) | `make gate` |
-| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 98.9% of lines and 98.0% of branches in total on commit `657b8ba`, lowest unit gbf_cmp with 96.6% and 92.5%, with 58 top-level tests built without coverage. With `tbl_dbe_group_1x64` built with coverage, as it is now, `dv/coverage/report.py` on the same coverage files and that test's own gives 99.0% of lines (gbf_seq 506 of 512 instead of 504) and 98.0% of branches (doc/test_plan.rst) | `make coverage` |
-| Cover points of the test plan hit | all 57 | all 57, on commit `657b8ba` | `make coverage` |
-| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on commit `657b8ba` (baseline 956 s and mutants 1,347 s of CPU time on eight cores) | `make mutants` |
+| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total on commit `b030542`, lowest unit gbf_cmp with 96.6% and 92.5%, with 58 top-level tests built without coverage (doc/test_plan.rst) | `make coverage` |
+| Cover points of the test plan hit | all 57 | all 57, on commit `b030542` | `make coverage` |
+| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, on commit `b030542` (230 s of wall time and 1,336 s of CPU time on eight cores, baseline included) | `make mutants` |
 | Compounding protocol, two models, with one read ID for every compounding read | no error | no error (184,022 and 90,472 states) | `make model` |
 | Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay, compounding engine, sequencer and memory writer units) | equivalent | cpd, seq (all 5214 partitions by PDR, 4107 s), cmp (229 partitions), cmp_issue (73) and cmp_mrg (68) proved with the current method, every partition by PDR and each planted change caught. lnk and the eight other sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and twice passed a planted change, and were not run again (doc/test_plan.rst) | `make equiv` |
 
