@@ -105,9 +105,11 @@ feature above is in the RTL and runs in `make test`, and none of the known
 issues at the end of this file corrupts data or hangs the block. A release
 also needs every unit through `make pnr`, or listed with its miss after two
 attempts, and every figure of the results table measured on its own RTL.
-Four of the twelve units (`gbf_reg`, `gbf_lnk`, `gbf_wgt` and `gbf_seq`)
-have passed `make pnr`, each on its first attempt on the floorplan of
-syn/config.mk. The other eight have not been run. The whole-top synthesis
+Six of the twelve units have passed `make pnr` on the floorplan of
+syn/config.mk: `gbf_reg`, `gbf_lnk`, `gbf_wgt` and `gbf_seq` on their first
+attempt, and `gbf_env` and `gbf_hlth` on their second, after a hold margin
+and, for `gbf_hlth`, a larger hold buffer allowance were added. The other
+six have not been run. The whole-top synthesis
 and timing and the gate-level checks come from commit `bb9e643`. Since then
 the RTL changed in two places: the sequencer no longer reads a line group
 through an event entry with a double-bit error in the event fetch of a
@@ -226,6 +228,7 @@ from synthesis alone, without placement.
 | Layout of `gbf_wgt`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1298.7 ps (WC) and 2138.0 ps (BC), hold 48.7 ps (WC) and 20.4 ps (BC), 38,711 cells on a 121.8 um die, on commit `85e9206`, whose rtl/wgt is that of this revision | `make pnr PNR_UNITS=wgt` |
 | Layout of `gbf_seq`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1315.8 ps (WC) and 1961.4 ps (BC), hold 58.7 ps (WC) and 21.5 ps (BC), 37,904 cells on a 121.2 um die, on commit `6cc0aa4`, whose rtl/seq is that of this revision | `make pnr PNR_UNITS=seq` |
 | Layout of `gbf_env`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 914.4 ps (WC) and 1701.1 ps (BC), hold 57.4 ps (WC) and 10.0 ps (BC), 41,892 cells on a 123.1 um die, on commit `27a855e` (second attempt, with the hold margin of syn/config.mk), whose rtl/env is that of this revision. The first attempt, without the margin, ended with -4.9 ps of hold slack at BC | `make pnr PNR_UNITS=env` |
+| Layout of `gbf_hlth`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1232.8 ps (WC) and 1562.9 ps (BC), hold 58.2 ps (WC) and 23.8 ps (BC), 50,205 cells and 43 macros on a 152.1 um die, on commit `4d1e51d` (second attempt, with its own hold repair step of syn/config.mk), whose rtl/hlth is that of this revision. The first attempt stopped in the clock tree step when the hold repair reached its buffer limit | `make pnr PNR_UNITS=hlth` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`, whose proofs are those of this revision; the slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst) | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `657b8ba`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, before the last two RTL changes (Status) | `make gate` |
