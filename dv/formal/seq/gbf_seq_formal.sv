@@ -28,6 +28,7 @@ module gbf_seq_formal (
     input wire        fair
 );
 
+  localparam [3:0] ST_VSTART = 4'd3;
   localparam [3:0] ST_FETCH = 4'd4;
   localparam [3:0] ST_REQ = 4'd5;
   localparam [3:0] ST_ARMED = 4'd6;
@@ -241,12 +242,16 @@ module gbf_seq_formal (
   wire [39:0] evt_timeout = cfg_evt_timeout;
   wire [39:0] attempt_base = 40'd4 + ATTEMPT_CLOCKS * attempt;
 
+  // Hold a transmit request only in the request state
+  always @(*) begin
+    if (rst_n && request_held) assert (requesting);
+  end
+
 `ifndef SEQ_ORDER
   // Relate the retry counter, the request and the quiet time to the harness
   always @(*) begin
     if (rst_n) begin
       assert (attempt != 2'd3);
-      if (request_held) assert (requesting);
       assert (quiet <= quiet_limit);
       if (fetching) assert (fetch_step <= 3'd4);
       if (fetching && fetch_step != 3'd0) begin
@@ -300,8 +305,6 @@ module gbf_seq_formal (
   end
 
   // Follow the entry and pass of the current event and the next event ID
-  localparam [3:0] ST_VSTART = 4'd3;
-
   reg  [7:0] entry;
   reg  [4:0] pass_number;
   reg        after_start;
@@ -373,7 +376,6 @@ module gbf_seq_formal (
   always @(*) begin
     if (rst_n) begin
       assert (next_id == request_id);
-      if (request_held) assert (requesting);
       assert (entry == 8'd0 || {1'b0, entry} < cfg_events);
       assert (pass_number == 5'd0 || pass_number < cfg_passes);
       if (after_start) assert (fetch_begin);
