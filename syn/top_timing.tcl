@@ -91,3 +91,6 @@ if {$worst_slack eq ""} {
     [get_full_name $worst_end] ([unit_of $worst_end]) slack [format %.1f $worst_slack]"
   report_checks -path_delay max -from $worst_start -to $worst_end -fields {fanout capacitance slew} -digits 1
 }
+
+# Mark the end, so that a report cut short fails
+puts "== end of report"
