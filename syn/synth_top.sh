@@ -142,13 +142,15 @@ else
     finish "synthesis failed, see ${log#"$root"/}"
   fi
   [ "$(digest_of $sources)" = "$source_digest" ] || finish "the sources changed during synthesis"
-  printf 'commit %s\nsources %s\ndigest %s\nnetlist %s\n' "$commit" "$sources" "$source_digest" \
-    "$(md5sum <"$flow_netlist" | cut -d ' ' -f 1)" >"$record"
-  origin="synthesized in this run"
   echo "synth-top: synthesis took $synth_seconds s"
 fi
 grep -q -E "^module $top[ (]" "$netlist" || finish "no module $top in the netlist"
 tail -c 4096 "$netlist" | grep -q '^endmodule' || finish "the netlist ends before its last endmodule"
+if [ "$step" != timing ]; then
+  printf 'commit %s\nsources %s\ndigest %s\nnetlist %s\n' "$commit" "$sources" "$source_digest" \
+    "$(md5sum <"$flow_netlist" | cut -d ' ' -f 1)" >"$record"
+  origin="synthesized in this run"
+fi
 if [ "$step" = synth ]; then
   echo "synth-top: netlist in ${netlist#"$root"/}, timing left out (SYNTH_STEP=synth)"
   exit 0
