@@ -56,10 +56,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # BC on the detailed route's parasitics
 export HOLD_SLACK_MARGIN = 20
 
-# Let the repair after the clock tree insert more buffers in a unit whose
-# inputs feed many registers directly. Its hold repair runs in its own step
-# in place of the flow's, which stops at 20% of the instances.
+# Let the repair after the clock tree insert more buffers in a unit with
+# many short hold paths from its inputs or into its macros. Its hold repair
+# runs in its own step in place of the flow's, which stops at 20% of the
+# instances. The buffer figures of das and win are estimates from synthesis.
 GBF_REPAIR_BUFFER_PERCENT.gbf_hlth = 45 # 2809 hold endpoints, 7548 buffers left -123 ps
+GBF_REPAIR_BUFFER_PERCENT.gbf_das = 60 # 1633 input hold endpoints, about 17,900 buffers
+GBF_REPAIR_BUFFER_PERCENT.gbf_win = 60 # 1969 input hold endpoints, about 13,400 buffers
 GBF_REPAIR_BUFFER_PERCENT := $(strip $(GBF_REPAIR_BUFFER_PERCENT.$(DESIGN_NAME)))
 ifneq ($(GBF_REPAIR_BUFFER_PERCENT),)
   export GBF_REPAIR_BUFFER_PERCENT
@@ -80,7 +83,7 @@ export IO_PLACER_V = M5 M7
 # pin layer (port bits x 0.75 / 8). The unlisted units are sized by
 # CORE_UTILIZATION, because their cell and macro area gives the longer edge.
 GBF_DIE_SIDE.gbf_reg = 190 # 2068 port bits, 3754 um2 of cells
-GBF_DIE_SIDE.gbf_das = 205 # 2182 port bits, about 6000 um2 of cells
+GBF_DIE_SIDE.gbf_das = 205 # 2182 port bits, 6077 um2 of cells
 GBF_DIE_SIDE := $(strip $(GBF_DIE_SIDE.$(DESIGN_NAME)))
 ifneq ($(GBF_DIE_SIDE),)
   export CORE_UTILIZATION =
