@@ -85,7 +85,7 @@ run_unit() {
     openroad -no_init -no_splash -exit "$root/syn/pnr_check.tcl" >"$report" 2>&1
   status=$?
   line=$(sed -n "s/^== summary $top //p" "$report")
-  grep -E '^(FAIL|drc|unrouted|no (min|max) delay)' "$report" | head -n 20 | sed 's/^/  /'
+  grep -E '^(FAIL|\[ERROR|Error|drc|unrouted|partially|no (min|max) delay)' "$report" | head -n 20 | sed 's/^/  /'
   if [ -z "$line" ]; then
     echo "pnr: $top, check did not finish (${report#"$root"/})"
     record "$top" "$variant" - - - - - - - - - "$minutes" "$commit" "FAIL check"
@@ -93,7 +93,9 @@ run_unit() {
   fi
   set -- $line
   local verdict=PASS
-  [ $status -eq 0 ] || verdict=FAIL
+  if [ $status -ne 0 ] || ! grep -q "^PASS $top\$" "$report" || grep -q '^FAIL' "$report"; then
+    verdict=FAIL
+  fi
   record "$top" "$variant" "$2" "$4" "$6" "$8" "${10}" "${11}" "${13}" "${14}" "${16}" "$minutes" "$commit" "$verdict"
   echo "pnr: $top, $2 cells, slack WC ${10}/${11} BC ${13}/${14} ps, ${16} DRC ($verdict)"
   [ "$verdict" = PASS ]

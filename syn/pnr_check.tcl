@@ -6,6 +6,9 @@ set reports $::env(GBF_REPORTS)
 set logs $::env(GBF_LOGS)
 set failures {}
 
+# Clock periods in ps
+set periods [dict create clk 3125 lnk_clk 2941]
+
 proc fail {message} {
   global failures
   puts "FAIL $message"
@@ -24,42 +27,78 @@ proc slurp {path} {
   return $text
 }
 
-# Check every file of the flow
+# Check every file of the flow and the Liberty lists
 foreach path [list $logs/5_2_route.log $reports/5_route_drc.rpt $logs/6_report.log \
     $results/6_final.odb $results/6_final.spef $results/6_final.sdc] {
   if {![file readable $path]} {
     fail "missing report $path"
   }
 }
+foreach corner {WC BC} {
+  if {[llength $::env(GBF_${corner}_LIBS)] == 0} {
+    fail "no Liberty files for $corner"
+  }
+}
 if {[llength $failures] > 0} {
   exit 1
 }
 
-# Take the violation count of the last router iteration
-set drc ""
+# Take the violation count of each router iteration
+set iterations 0
+set counts {}
+set complete 0
 foreach line [split [slurp $logs/5_2_route.log] "\n"] {
-  if {[regexp {Number of violations = } $line]} {
-    if {![regexp {Number of violations = ([0-9]+)\.?\s*$} $line -> drc]} {
+  if {[regexp {DRT-0195} $line]} {
+    incr iterations
+    set complete 0
+  } elseif {[regexp {DRT-0199|Number of violations} $line]} {
+    if {[regexp {^\[INFO DRT-0199\]\s+Number of violations = ([0-9]+)\.?\s*$} $line -> count]} {
+      lappend counts $count
+    } else {
       fail "cannot parse router line: $line"
+      lappend counts -
     }
+    set complete 0
+  } elseif {[regexp {DRT-0198} $line]} {
+    set complete 1
+  } elseif {[regexp {^\[ERROR} $line]} {
+    fail "router log has an error: $line"
   }
-}
-if {$drc eq ""} {
-  fail "no violation count in 5_2_route.log"
-  set drc -
-} elseif {$drc != 0} {
-  fail "detailed router left $drc DRC violations"
 }
 
-# Count the violations in the router report as well
-set listed [regexp -all -line {^\s*violation type:} [slurp $reports/5_route_drc.rpt]]
+# Require a count after every iteration and a finished router
+set drc -
+if {$iterations == 0} {
+  fail "no router iteration in 5_2_route.log"
+} elseif {[llength $counts] != $iterations} {
+  fail "5_2_route.log has $iterations router iterations but [llength $counts] violation counts"
+} else {
+  set drc [lindex $counts end]
+  if {$drc ne "-" && $drc != 0} {
+    fail "last router iteration left $drc DRC violations"
+  }
+}
+if {!$complete} {
+  fail "5_2_route.log does not end the detailed route (no DRT-0198 after the last count)"
+}
+
+# List the violations of the router report
+set listed 0
+foreach line [split [slurp $reports/5_route_drc.rpt] "\n"] {
+  if {[string trim $line] eq ""} {
+    continue
+  }
+  if {[regexp {^violation type:\s*(.*)$} $line -> type]} {
+    if {$listed < 20} {
+      puts "drc $type"
+    }
+    incr listed
+  } elseif {![regexp {^\s+(srcs:|bbox = )} $line]} {
+    fail "cannot parse DRC report line: $line"
+  }
+}
 if {$listed != 0} {
   fail "5_route_drc.rpt lists $listed violations"
-}
-foreach line [split [slurp $reports/5_route_drc.rpt] "\n"] {
-  if {[regexp {violation type:\s*(.*)$} $line -> type]} {
-    puts "drc $type"
-  }
 }
 
 # Take the area and utilization of the final report
@@ -91,9 +130,12 @@ set_propagated_clock [all_clocks]
 foreach corner {WC BC} {
   read_spef -corner $corner $results/6_final.spef
 }
+set block [ord::get_db_block]
+if {[$block getName] ne $top} {
+  fail "6_final.odb holds [$block getName], not $top"
+}
 
 # Count cells, macros and nets without wires
-set block [ord::get_db_block]
 set cells 0
 set macros 0
 foreach inst [$block getInsts] {
@@ -126,33 +168,129 @@ if {$unrouted != 0} {
   fail "$unrouted nets are not routed"
 }
 
-# Check that every port has a minimum and a maximum delay
+# Require exactly the two clocks, each on its own port
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  if {![dict exists $periods $name]} {
+    fail "unexpected clock $name"
+    continue
+  }
+  set period [get_property $clock period]
+  if {abs($period - [dict get $periods $name]) > 0.001} {
+    fail "clock $name has a period of $period ps, not [dict get $periods $name] ps"
+  }
+  set sources [get_property $clock sources]
+  if {[llength $sources] != 1 || [get_full_name $sources] ne $name} {
+    fail "clock $name is not on port $name"
+  }
+}
+dict for {name period} $periods {
+  if {[llength [get_ports -quiet $name]] > 0 && [llength [get_clocks -quiet $name]] == 0} {
+    fail "port $name has no clock"
+  }
+}
+
+# Parse the constraints as written back. Every port needs a minimum and a
+# maximum delay on both edges against a clock, and the only exception
+# allowed is the asynchronous pair of clk and lnk_clk.
 set sdc_file [file join [expr {[info exists ::env(TMPDIR)] ? $::env(TMPDIR) : "/tmp"}] "gbf_pnr_[pid].sdc"]
 write_sdc -no_timestamp $sdc_file
+set text [string map [list "\\\n" " "] [slurp $sdc_file]]
+file delete $sdc_file
 set delays [dict create]
-foreach line [split [slurp $sdc_file] "\n"] {
-  if {[regexp {^set_(input|output)_delay .*\[get_ports \{(.*)\}\]} $line -> kind ports]} {
-    foreach bound {min max} {
-      if {[regexp -- "-$bound\\M" $line] || ![regexp -- {-(min|max)\M} $line]} {
-        foreach port $ports {
-          dict set delays "$port $bound" 1
+set async_group {-group \[get_clocks \{clk\}\] -group \[get_clocks \{lnk_clk\}\]}
+foreach line [split $text "\n"] {
+  set line [regsub -all {\s+} [string trim $line] " "]
+  if {$line eq "" || [string match #* $line]} {
+    continue
+  }
+  if {[regexp {^current_design (\S+)$} $line -> design]} {
+    if {$design ne $top} {
+      fail "6_final.sdc is for $design, not $top"
+    }
+  } elseif {[regexp {^create_clock -name \S+ -period [0-9.]+ (\[get_ports \{\S+\}\])?$} $line]} {
+    continue
+  } elseif {[regexp {^set_propagated_clock \[get_clocks \{\S+\}\]$} $line]} {
+    continue
+  } elseif {[regexp "^set_clock_groups -name \\S+ -asynchronous $async_group\$" $line]} {
+    continue
+  } elseif {[regexp {^set_(input|output)_delay -?[0-9.]+ -clock \[get_clocks \{\S+\}\]((?: -(?:rise|fall|min|max|add_delay))*) \[get_ports \{([^\}]+)\}\]$} $line -> kind options ports]} {
+    set bounds [expr {[regexp -- {-(min|max)} $options -> bound] ? $bound : "min max"}]
+    set edges [expr {[regexp -- {-(rise|fall)} $options -> edge] ? $edge : "rise fall"}]
+    foreach port $ports {
+      foreach bound $bounds {
+        foreach edge $edges {
+          dict set delays "$port $bound $edge" 1
         }
       }
     }
+  } else {
+    fail "cannot parse SDC line: $line"
   }
 }
-file delete $sdc_file
 set missing 0
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   foreach bound {min max} {
-    if {![dict exists $delays "[get_full_name $port] $bound"]} {
-      puts "no $bound delay on port [get_full_name $port]"
-      incr missing
+    foreach edge {rise fall} {
+      if {![dict exists $delays "[get_full_name $port] $bound $edge"]} {
+        puts "no $bound delay on port [get_full_name $port] ($edge)"
+        incr missing
+      }
     }
   }
 }
 if {$missing != 0} {
   fail "$missing port delays are missing"
+}
+
+# Require every register clocked and every endpoint constrained
+with_output_to_variable setup {
+  check_setup -no_clock -unconstrained_endpoints -multiple_clock -loops -generated_clocks
+}
+foreach line [split $setup "\n"] {
+  if {[string trim $line] ne ""} {
+    fail "check_setup: [string trim $line]"
+  }
+}
+
+# Require parasitics on every net that has a load. A driver without one is
+# only allowed on a net with no other pin, such as an unused macro output.
+with_output_to_variable annotation {
+  report_parasitic_annotation -report_unannotated
+}
+set section ""
+set found {}
+foreach line [split $annotation "\n"] {
+  if {[string trim $line] eq ""} {
+    continue
+  }
+  if {[regexp {^Found ([0-9]+) (unannotated|partially unannotated) drivers\.$} $line -> count kind]} {
+    set section $kind
+    dict set found $kind $count
+  } elseif {$section eq "unannotated" && [regexp {^\s+(\S+)$} $line -> name]} {
+    set iterm [$block findITerm $name]
+    set term [expr {$iterm ne "NULL" ? $iterm : [$block findBTerm $name]}]
+    if {$term eq "NULL"} {
+      fail "cannot find unannotated driver $name"
+      continue
+    }
+    set net [$term getNet]
+    if {$net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
+      fail "no parasitics on net [$net getName] of driver $name"
+    }
+  } elseif {$section eq "partially unannotated" && [regexp {^\s+(\S+)} $line -> name]} {
+    puts "partially unannotated $name"
+  } else {
+    fail "cannot parse annotation line: $line"
+  }
+}
+foreach kind {unannotated "partially unannotated"} {
+  if {![dict exists $found $kind]} {
+    fail "no count of $kind drivers from report_parasitic_annotation"
+  }
+}
+if {[dict exists $found "partially unannotated"] && [dict get $found "partially unannotated"] != 0} {
+  fail "[dict get $found {partially unannotated}] drivers reach only part of their loads in 6_final.spef"
 }
 
 # Time setup and hold at each corner
@@ -167,11 +305,11 @@ foreach corner {WC BC} {
       lappend slacks -
       continue
     }
-    set slack [format %.1f [expr {[[lindex $paths 0] slack] * 1e12}]]
+    set slack [expr {[[lindex $paths 0] slack] * 1e12}]
     if {$slack < 0} {
-      fail "$check slack $slack ps at $corner"
+      fail "$check slack [format %.2f $slack] ps at $corner"
     }
-    lappend slacks $slack
+    lappend slacks [format %.1f $slack]
   }
 }
 
