@@ -85,7 +85,10 @@ run_unit() {
     openroad -no_init -no_splash -exit "$root/syn/pnr_check.tcl" >"$report" 2>&1
   status=$?
   line=$(sed -n "s/^== summary $top //p" "$report")
-  grep -E '^(FAIL|\[ERROR|Error|drc|unrouted|partially|no (min|max) delay)' "$report" | head -n 20 | sed 's/^/  /'
+  {
+    grep '^FAIL' "$report"
+    grep -E '^(\[ERROR|Error|drc|unrouted|partially|no (min|max) delay)' "$report"
+  } | head -n 20 | sed 's/^/  /'
   if [ -z "$line" ]; then
     echo "pnr: $top, check did not finish (${report#"$root"/})"
     record "$top" "$variant" - - - - - - - - - "$minutes" "$commit" "FAIL check"

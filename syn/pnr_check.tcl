@@ -98,7 +98,7 @@ foreach line [split [slurp $reports/5_route_drc.rpt] "\n"] {
   }
 }
 if {$listed != 0} {
-  fail "5_route_drc.rpt lists $listed violations"
+  fail "5_route_drc.rpt lists $listed DRC violations"
 }
 
 # Take the area and utilization of the final report
@@ -198,7 +198,8 @@ write_sdc -no_timestamp $sdc_file
 set text [string map [list "\\\n" " "] [slurp $sdc_file]]
 file delete $sdc_file
 set delays [dict create]
-set async_group {-group \[get_clocks \{clk\}\] -group \[get_clocks \{lnk_clk\}\]}
+set unclocked 0
+set async_group {-group \[get_clocks \{(clk|lnk_clk)\}\] -group \[get_clocks \{(clk|lnk_clk)\}\]}
 foreach line [split $text "\n"] {
   set line [regsub -all {\s+} [string trim $line] " "]
   if {$line eq "" || [string match #* $line]} {
@@ -212,9 +213,14 @@ foreach line [split $text "\n"] {
     continue
   } elseif {[regexp {^set_propagated_clock \[get_clocks \{\S+\}\]$} $line]} {
     continue
-  } elseif {[regexp "^set_clock_groups -name \\S+ -asynchronous $async_group\$" $line]} {
+  } elseif {[regexp "^set_clock_groups -name \\S+ -asynchronous $async_group\$" $line -> first second]
+      && $first ne $second} {
     continue
-  } elseif {[regexp {^set_(input|output)_delay -?[0-9.]+ -clock \[get_clocks \{\S+\}\]((?: -(?:rise|fall|min|max|add_delay))*) \[get_ports \{([^\}]+)\}\]$} $line -> kind options ports]} {
+  } elseif {[regexp {^set_(input|output)_delay -?[0-9.]+( -clock \[get_clocks \{\S+\}\])?((?: -(?:rise|fall|min|max|add_delay))*) \[get_ports \{([^\}]+)\}\]$} $line -> kind clock options ports]} {
+    if {$clock eq ""} {
+      incr unclocked
+      continue
+    }
     set bounds [expr {[regexp -- {-(min|max)} $options -> bound] ? $bound : "min max"}]
     set edges [expr {[regexp -- {-(rise|fall)} $options -> edge] ? $edge : "rise fall"}]
     foreach port $ports {
@@ -228,12 +234,17 @@ foreach line [split $text "\n"] {
     fail "cannot parse SDC line: $line"
   }
 }
+if {$unclocked != 0} {
+  fail "$unclocked port delays have no clock"
+}
 set missing 0
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   foreach bound {min max} {
     foreach edge {rise fall} {
       if {![dict exists $delays "[get_full_name $port] $bound $edge"]} {
-        puts "no $bound delay on port [get_full_name $port] ($edge)"
+        if {$missing < 20} {
+          puts "no $bound delay on port [get_full_name $port] ($edge)"
+        }
         incr missing
       }
     }
@@ -278,8 +289,8 @@ foreach line [split $annotation "\n"] {
     if {$net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
       fail "no parasitics on net [$net getName] of driver $name"
     }
-  } elseif {$section eq "partially unannotated" && [regexp {^\s+(\S+)} $line -> name]} {
-    puts "partially unannotated $name"
+  } elseif {$section eq "partially unannotated" && [regexp {^\s+\S} $line]} {
+    puts "partially unannotated:$line"
   } else {
     fail "cannot parse annotation line: $line"
   }
