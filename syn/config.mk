@@ -75,7 +75,7 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
 # Spread the cells and pins of a unit whose inputs pulled its cells and
-# hold buffers into one corner of a die sized for its pins. The pin distance
+# hold buffers against one edge of a die sized for its pins. The pin distance
 # is the least spacing on each pin layer, in um.
 GBF_PLACE_DENSITY.gbf_das = 0.35 # 85% of a 25 um tile at the left edge, global route overflow there
 GBF_PIN_DISTANCE.gbf_das = 0.6 # 919 pins on 100 um of the left edge, 2580 slots for 2182 pins at 0.6

@@ -110,8 +110,10 @@ syn/config.mk: `gbf_reg`, `gbf_lnk`, `gbf_wgt` and `gbf_seq` on their first
 attempt, and `gbf_env`, `gbf_hlth` and `gbf_cmp` on their second, after a
 hold margin and, for `gbf_hlth`, a larger hold buffer allowance were added
 (the first attempt on `gbf_cmp` was stopped in routing when its session
-ended). `gbf_das` failed its first attempt in global route, and the other four have not been run. `make synth-top` passes on this revision (results table); `make gate` was not run on it. The gate-level checks come from commit `bb9e643`. Since then
-the RTL changed in two places: the sequencer no longer reads a line group
+ended). `gbf_das` failed its first attempt in global route, and the other
+four have not been run. `make synth-top` passes on this revision (results
+table), and `make gate` was not run on it, so the gate-level checks come from
+commit `bb9e643`. Since then the RTL changed in two places: the sequencer no longer reads a line group
 through an event entry with a double-bit error in the event fetch of a
 running volume, and the six files of the memory writer that still held
 literal widths take them from the include files, a change that eqy proved
