@@ -2,6 +2,9 @@
 
 GBF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# Look up the setting of this unit in a per-unit table
+gbf_unit = $(strip $($(1).$(DESIGN_NAME)))
+
 # Design and build size
 export PLATFORM = asap7
 export DESIGN_NAME ?= gbf_top
@@ -63,7 +66,7 @@ export HOLD_SLACK_MARGIN = 20
 GBF_REPAIR_BUFFER_PERCENT.gbf_hlth = 45 # 2809 hold endpoints, 7548 buffers left -123 ps
 GBF_REPAIR_BUFFER_PERCENT.gbf_das = 60 # 1633 input hold endpoints, about 17,900 buffers
 GBF_REPAIR_BUFFER_PERCENT.gbf_win = 60 # 1969 input hold endpoints, about 13,400 buffers
-GBF_REPAIR_BUFFER_PERCENT := $(strip $(GBF_REPAIR_BUFFER_PERCENT.$(DESIGN_NAME)))
+GBF_REPAIR_BUFFER_PERCENT := $(call gbf_unit,GBF_REPAIR_BUFFER_PERCENT)
 ifneq ($(GBF_REPAIR_BUFFER_PERCENT),)
   export GBF_REPAIR_BUFFER_PERCENT
   export SKIP_CTS_REPAIR_TIMING = 1
@@ -79,8 +82,8 @@ export PLACE_DENSITY ?= 0.60
 # is the least spacing on each pin layer, in um.
 GBF_PLACE_DENSITY.gbf_das = 0.35 # 85% of a 25 um tile at the left edge, global route overflow there
 GBF_PIN_DISTANCE.gbf_das = 0.6 # 919 pins on 100 um of the left edge, 2580 slots for 2182 pins at 0.6
-GBF_PLACE_DENSITY := $(strip $(GBF_PLACE_DENSITY.$(DESIGN_NAME)))
-GBF_PIN_DISTANCE := $(strip $(GBF_PIN_DISTANCE.$(DESIGN_NAME)))
+GBF_PLACE_DENSITY := $(call gbf_unit,GBF_PLACE_DENSITY)
+GBF_PIN_DISTANCE := $(call gbf_unit,GBF_PIN_DISTANCE)
 ifneq ($(GBF_PLACE_DENSITY),)
   export PLACE_DENSITY = $(GBF_PLACE_DENSITY)
 endif
@@ -98,7 +101,7 @@ export IO_PLACER_V = M5 M7
 # CORE_UTILIZATION, because their cell and macro area gives the longer edge.
 GBF_DIE_SIDE.gbf_reg = 190 # 2068 port bits, 3754 um2 of cells
 GBF_DIE_SIDE.gbf_das = 205 # 2182 port bits, 6077 um2 of cells
-GBF_DIE_SIDE := $(strip $(GBF_DIE_SIDE.$(DESIGN_NAME)))
+GBF_DIE_SIDE := $(call gbf_unit,GBF_DIE_SIDE)
 ifneq ($(GBF_DIE_SIDE),)
   export CORE_UTILIZATION =
   export DIE_AREA = 0 0 $(GBF_DIE_SIDE) $(GBF_DIE_SIDE)
