@@ -15,7 +15,7 @@ rows=${GBF_ARRAY_ROWS:-1}
 depth=${GBF_WIN_DEPTH:-}
 summary=$work/summary.txt
 commit=$(git -C "$root" rev-parse --short HEAD)
-git -C "$root" diff --quiet HEAD -- rtl syn/config.mk syn/constraint.sdc || commit="$commit+"
+git -C "$root" diff --quiet HEAD -- rtl syn/config.mk syn/constraint.sdc syn/cts_repair.tcl || commit="$commit+"
 if [ "$rows" != 1 ] && [ "$rows" != 8 ]; then
   echo "FAIL pnr: GBF_ARRAY_ROWS must be 1 or 8"
   exit 1
