@@ -64,7 +64,7 @@ export HOLD_SLACK_MARGIN = 20
 # runs in its own step in place of the flow's, which stops at 20% of the
 # instances. The buffer figures of das and win are estimates from synthesis.
 GBF_REPAIR_BUFFER_PERCENT.gbf_hlth = 45 # 2809 hold endpoints, 7548 buffers left -123 ps
-GBF_REPAIR_BUFFER_PERCENT.gbf_das = 60 # 1633 input hold endpoints, about 17,900 buffers
+GBF_REPAIR_BUFFER_PERCENT.gbf_das = 60 # 1633 input hold endpoints, 26,257 buffers in its first layout
 GBF_REPAIR_BUFFER_PERCENT.gbf_win = 60 # 1969 input hold endpoints, about 13,400 buffers
 GBF_REPAIR_BUFFER_PERCENT := $(call gbf_unit,GBF_REPAIR_BUFFER_PERCENT)
 ifneq ($(GBF_REPAIR_BUFFER_PERCENT),)

@@ -239,7 +239,7 @@ from synthesis alone, without placement.
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass, on the netlists of commit `db51473`. The RTL of every unit has changed since, so no figure times the RTL of this revision (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 1012.2 ps (inside gbf_wgt, gain multiply of a port), worst path between two units 1160.5 ps (gbf_reg to gbf_env), 517,861 cells and 333 macros, on commit `893a204`, whose RTL is that of this revision | `make synth-top` |
-| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other eight units were not run (known issues) | `make pnr PNR_UNITS=reg` |
+| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other units have rows of their own below, and those not yet laid out are in the known issues | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1298.7 ps (WC) and 2138.0 ps (BC), hold 48.7 ps (WC) and 20.4 ps (BC), 38,711 cells on a 121.8 um die, on commit `85e9206`, whose rtl/wgt is that of this revision | `make pnr PNR_UNITS=wgt` |
 | Layout of `gbf_seq`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1315.8 ps (WC) and 1961.4 ps (BC), hold 58.7 ps (WC) and 21.5 ps (BC), 37,904 cells on a 121.2 um die, on commit `6cc0aa4`, whose rtl/seq is that of this revision | `make pnr PNR_UNITS=seq` |
