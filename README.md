@@ -249,6 +249,7 @@ from synthesis alone, without placement.
 | Layout of `gbf_env`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 914.4 ps (WC) and 1701.1 ps (BC), hold 57.4 ps (WC) and 10.0 ps (BC), 41,892 cells on a 123.1 um die, on commit `27a855e` (second attempt, with the hold margin of syn/config.mk), whose rtl/env is that of this revision. The first attempt, without the margin, ended with -4.9 ps of hold slack at BC | `make pnr PNR_UNITS=env` |
 | Layout of `gbf_hlth`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1232.8 ps (WC) and 1562.9 ps (BC), hold 58.2 ps (WC) and 23.8 ps (BC), 50,205 cells and 43 macros on a 152.1 um die, on commit `4d1e51d` (second attempt, with its own hold repair step of syn/config.mk), whose rtl/hlth is that of this revision. The first attempt stopped in the clock tree step when the hold repair reached its buffer limit | `make pnr PNR_UNITS=hlth` |
 | Layout of `gbf_cmp`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 423.0 ps (WC) and 1597.1 ps (BC), hold 58.3 ps (WC) and 24.2 ps (BC), 55,451 cells and 22 macros on a 171.1 um die, on commit `d2a5e18` (second attempt, same settings), whose rtl/cmp is that of this revision. The first attempt was stopped in routing when its session ended | `make pnr PNR_UNITS=cmp` |
+| Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9` (known issues) | `make pnr PNR_UNITS=das` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has changed since (commit `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` were not run on it | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, before the last two RTL changes (Status) | `make gate` |
