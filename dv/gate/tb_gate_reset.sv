@@ -1,82 +1,123 @@
-// Gate-level reset test from unknown state
+// Reset test of the top under traffic
 `timescale 1ps / 1ps
+
+// The gate-level top is the 64-channel build, so the array is 1x64 unless
+// the command line sets its size
+`ifndef GBF_ARRAY_ROWS
+`define GBF_ARRAY_ROWS 1
+`endif
+`ifndef GBF_ARRAY_COLS
+`define GBF_ARRAY_COLS 64
+`endif
+`include "rtl/include/gbf_build.vh"
 
 module tb_gate_reset;
 
-  localparam int CLK_PERIOD = 3125;
-  localparam int LNK_CLK_PERIOD = 2941;
-  localparam int PORTS = 1;
-  localparam int LNK_W = 112;
-  localparam int CHECK_CLOCKS = 48;
+  `include "rtl/include/gbf_params.vh"
+  `include "rtl/include/gbf_regs.vh"
+
+  localparam integer CLK_PERIOD = 3125;
+  localparam integer LNK_CLK_PERIOD = 2941;
+  localparam integer MAX_CLOCKS = 3000;
+  localparam integer LNK_W = `GBF_LNK_W;
+  localparam integer SAMPLE_W = 14;
+  localparam integer FRAME_WORDS = 130;
+  localparam integer TRAILER = FRAME_WORDS - 1;
+  localparam integer PLANE_PIXELS = 512 * 512;
+  localparam integer PLANES = (GBF_ROWS > 1) ? 2 : 1;
+
+  // Acquisition
+  localparam integer LINES = 8;
+  localparam integer NAPPES = 1;
+  localparam integer SAMPLES = 16;
+  localparam integer FRAMES = SAMPLES / 16;
+  localparam integer PASSES = 2;
+  localparam integer SPAN = 8;
+  localparam integer SKEW = 32;
+  localparam integer NAPPE_R0 = 320;
+  localparam integer NAPPE_DR = 32;
+  localparam integer PITCH = 23347;
+  localparam integer ISSUE_A = LINES + 4;
+  localparam integer ISSUE_B = GBF_QUAD / 16 + 4;
+  localparam integer ISSUE_C = GBF_QUAD / 16 + 7 - LINES;
+  localparam integer ISSUE_AB = (ISSUE_A > ISSUE_B) ? ISSUE_A : ISSUE_B;
+  localparam integer STEP = 2 * ((ISSUE_AB > ISSUE_C) ? ISSUE_AB : ISSUE_C) + 8;
+
+  // Memory bursts
+  localparam [`GBF_AXI_LEN_W-1:0] BURST_LEN = 8'd15;
+  localparam [`GBF_AXI_SIZE_W-1:0] BURST_SIZE = 3'd4;
+  localparam [`GBF_AXI_BURST_W-1:0] BURST_INCR = 2'd1;
+  localparam integer MEM_WORDS = 4096;
+  localparam integer MEM_BURSTS = 64;
 
   // Clocks and resets
   logic clk = 1'b0;
   logic lnk_clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic lnk_rst_n = 1'b0;
+  logic rst_n;
+  logic lnk_rst_n;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
   always #(LNK_CLK_PERIOD / 2) lnk_clk = ~lnk_clk;
 
   // Design ports
-  logic [PORTS-1:0] lnk_valid;
-  logic [PORTS-1:0] lnk_ctrl;
-  logic [PORTS*LNK_W-1:0] lnk_data;
+  logic [GBF_PORTS-1:0] lnk_valid;
+  logic [GBF_PORTS-1:0] lnk_ctrl;
+  logic [GBF_PORTS*LNK_W-1:0] lnk_data;
   wire txr_valid;
   logic txr_ready;
-  wire [7:0] txr_event_id;
-  wire [5:0] txr_origin;
+  wire [`GBF_EVT_ID_W-1:0] txr_event_id;
+  wire [`GBF_ORIGIN_W-1:0] txr_origin;
   logic tx_trigger;
   logic s_axil_awvalid;
   wire s_axil_awready;
-  logic [11:0] s_axil_awaddr;
+  logic [`GBF_AXIL_ADDR_W-1:0] s_axil_awaddr;
   logic s_axil_wvalid;
   wire s_axil_wready;
-  logic [31:0] s_axil_wdata;
+  logic [`GBF_AXIL_DATA_W-1:0] s_axil_wdata;
   wire s_axil_bvalid;
   logic s_axil_bready;
-  wire [1:0] s_axil_bresp;
+  wire [`GBF_AXI_RESP_W-1:0] s_axil_bresp;
   logic s_axil_arvalid;
   wire s_axil_arready;
-  logic [11:0] s_axil_araddr;
+  logic [`GBF_AXIL_ADDR_W-1:0] s_axil_araddr;
   wire s_axil_rvalid;
   logic s_axil_rready;
-  wire [31:0] s_axil_rdata;
-  wire [1:0] s_axil_rresp;
+  wire [`GBF_AXIL_DATA_W-1:0] s_axil_rdata;
+  wire [`GBF_AXI_RESP_W-1:0] s_axil_rresp;
   wire m_axi_awvalid;
   logic m_axi_awready;
-  wire [3:0] m_axi_awid;
-  wire [31:0] m_axi_awaddr;
-  wire [7:0] m_axi_awlen;
-  wire [2:0] m_axi_awsize;
-  wire [1:0] m_axi_awburst;
-  wire [3:0] m_axi_awcache;
-  wire [2:0] m_axi_awprot;
+  wire [`GBF_AXI_ID_W-1:0] m_axi_awid;
+  wire [`GBF_AXI_ADDR_W-1:0] m_axi_awaddr;
+  wire [`GBF_AXI_LEN_W-1:0] m_axi_awlen;
+  wire [`GBF_AXI_SIZE_W-1:0] m_axi_awsize;
+  wire [`GBF_AXI_BURST_W-1:0] m_axi_awburst;
+  wire [`GBF_AXI_CACHE_W-1:0] m_axi_awcache;
+  wire [`GBF_AXI_PROT_W-1:0] m_axi_awprot;
   wire m_axi_wvalid;
   logic m_axi_wready;
-  wire [127:0] m_axi_wdata;
-  wire [15:0] m_axi_wstrb;
+  wire [`GBF_AXI_DATA_W-1:0] m_axi_wdata;
+  wire [`GBF_AXI_DATA_W/8-1:0] m_axi_wstrb;
   wire m_axi_wlast;
   logic m_axi_bvalid;
   wire m_axi_bready;
-  logic [3:0] m_axi_bid;
-  logic [1:0] m_axi_bresp;
+  logic [`GBF_AXI_ID_W-1:0] m_axi_bid;
+  logic [`GBF_AXI_RESP_W-1:0] m_axi_bresp;
   wire m_axi_arvalid;
   logic m_axi_arready;
-  wire [3:0] m_axi_arid;
-  wire [31:0] m_axi_araddr;
-  wire [7:0] m_axi_arlen;
-  wire [2:0] m_axi_arsize;
-  wire [1:0] m_axi_arburst;
-  wire [3:0] m_axi_arcache;
-  wire [2:0] m_axi_arprot;
+  wire [`GBF_AXI_ID_W-1:0] m_axi_arid;
+  wire [`GBF_AXI_ADDR_W-1:0] m_axi_araddr;
+  wire [`GBF_AXI_LEN_W-1:0] m_axi_arlen;
+  wire [`GBF_AXI_SIZE_W-1:0] m_axi_arsize;
+  wire [`GBF_AXI_BURST_W-1:0] m_axi_arburst;
+  wire [`GBF_AXI_CACHE_W-1:0] m_axi_arcache;
+  wire [`GBF_AXI_PROT_W-1:0] m_axi_arprot;
   logic m_axi_rvalid;
   wire m_axi_rready;
-  logic [3:0] m_axi_rid;
-  logic [127:0] m_axi_rdata;
-  logic [1:0] m_axi_rresp;
+  logic [`GBF_AXI_ID_W-1:0] m_axi_rid;
+  logic [`GBF_AXI_DATA_W-1:0] m_axi_rdata;
+  logic [`GBF_AXI_RESP_W-1:0] m_axi_rresp;
   logic m_axi_rlast;
-  wire [7:0] m_axis_tdata;
+  wire [`GBF_VOX_W-1:0] m_axis_tdata;
   wire m_axis_tvalid;
   logic m_axis_tready;
   wire m_axis_tlast;
@@ -158,8 +199,42 @@ module tb_gate_reset;
       .irq           (irq)
   );
 
-  // Control outputs under check, one bit each
-  localparam int CONTROLS = 19;
+  // Seeds
+  int seed = 1;
+  int seed_host;
+  int seed_txr;
+  int seed_link;
+  int seed_memory;
+  int seed_stream;
+
+  // Clock count and results
+  int clocks = 0;
+  int errors = 0;
+  int checks = 0;
+  bit checking = 1'b0;
+  bit reset_since_sample = 1'b0;
+
+  task automatic report_error(input string text);
+    errors = errors + 1;
+    if (errors <= 40) $display("ERROR %s at clock %0d", text, clocks);
+  endtask
+
+  task automatic fail_now(input string text);
+    $display("FAIL tb_gate_reset: %s at clock %0d (%0d errors in %0d checks)", text, clocks,
+             errors, checks);
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    clocks = clocks + 1;
+    if (clocks > MAX_CLOCKS)
+      fail_now($sformatf("cycle watchdog, the run passed %0d clocks", MAX_CLOCKS));
+  end
+
+  always @(negedge rst_n) reset_since_sample = 1'b1;
+
+  // Control outputs, one bit each
+  localparam integer CONTROLS = 19;
   wire [CONTROLS-1:0] control = {
     txr_valid,
     s_axil_awready,
@@ -180,7 +255,7 @@ module tb_gate_reset;
     irq
   };
 
-  function automatic string control_name(int bit_index);
+  function automatic string control_name(input int bit_index);
     case (bit_index)
       18: return "txr_valid";
       17: return "s_axil_awready";
@@ -204,192 +279,992 @@ module tb_gate_reset;
     endcase
   endfunction
 
-  // Check state
-  int errors = 0;
-  int checks = 0;
-  int check_left = 0;
-  int check_clock = 0;
-  string check_phase = "";
-  bit traffic = 1'b0;
-  int seed = 1;
+  // Check one known condition and count it
+  task automatic expect_known(input logic value, input string name);
+    checks = checks + 1;
+    if (value !== 1'b0 && value !== 1'b1) report_error($sformatf("%s is %b", name, value));
+  endtask
 
-  // Check every control bit for 0 or 1 in the clocks after a reset ends. The
-  // check samples at the falling edge, where every output has settled.
+  // Check every control bit at every falling edge from the first release,
+  // where every output has settled. While rst_n is low no transfer may be
+  // offered, so every valid output must also be 0 then. The fields that go
+  // with a valid must be known while it is high.
   always @(negedge clk) begin
-    if (check_left > 0) begin
-      check_clock = check_clock + 1;
-      for (int bit_index = 0; bit_index < CONTROLS; bit_index++) begin
-        checks = checks + 1;
-        if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1) begin
-          errors = errors + 1;
-          $display("ERROR %s is %b at clock %0d after %s", control_name(bit_index), control[bit_index],
-                   check_clock, check_phase);
-        end
+    if (checking) begin
+      for (int bit_index = 0; bit_index < CONTROLS; bit_index++)
+      expect_known(control[bit_index], control_name(bit_index));
+      if (!rst_n) begin
+        checks = checks + 7;
+        if (txr_valid !== 1'b0) report_error("txr_valid is not 0 while rst_n is low");
+        if (s_axil_bvalid !== 1'b0) report_error("s_axil_bvalid is not 0 while rst_n is low");
+        if (s_axil_rvalid !== 1'b0) report_error("s_axil_rvalid is not 0 while rst_n is low");
+        if (m_axi_awvalid !== 1'b0) report_error("m_axi_awvalid is not 0 while rst_n is low");
+        if (m_axi_wvalid !== 1'b0) report_error("m_axi_wvalid is not 0 while rst_n is low");
+        if (m_axi_arvalid !== 1'b0) report_error("m_axi_arvalid is not 0 while rst_n is low");
+        if (m_axis_tvalid !== 1'b0) report_error("m_axis_tvalid is not 0 while rst_n is low");
       end
-      check_left = check_left - 1;
+      if (txr_valid === 1'b1)
+        expect_known(^{txr_event_id, txr_origin}, "txr_event_id or txr_origin");
+      if (m_axi_awvalid === 1'b1)
+        expect_known(^{m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst},
+                     "an AW field");
+      if (m_axi_wvalid === 1'b1) expect_known(^m_axi_wstrb, "m_axi_wstrb");
+      if (m_axi_arvalid === 1'b1)
+        expect_known(^{m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst},
+                     "an AR field");
+      if (m_axis_tvalid === 1'b1)
+        expect_known(^{m_axis_tuser, m_axis_tid}, "m_axis_tuser or m_axis_tid");
+      if (s_axil_rvalid === 1'b1) expect_known(^s_axil_rdata, "s_axil_rdata");
     end
   end
 
-  // Count the answered register accesses, to show that traffic reached the design
-  int writes = 0;
-  int reads = 0;
-  int irq_clocks = 0;
-  always @(negedge clk) begin
-    if (rst_n && s_axil_bvalid === 1'b1 && s_axil_bready) writes = writes + 1;
-    if (rst_n && s_axil_rvalid === 1'b1 && s_axil_rready) reads = reads + 1;
-    if (rst_n && irq === 1'b1) irq_clocks = irq_clocks + 1;
-  end
+  // Hold checks: a valid output that was not taken must stay high with the
+  // same fields until it is, unless rst_n fell in between
+  logic held_txr;
+  logic held_aw;
+  logic held_w;
+  logic held_ar;
+  logic held_axis;
+  logic held_b;
+  logic held_r;
+  logic [`GBF_EVT_ID_W+`GBF_ORIGIN_W-1:0] held_txr_fields;
+  logic [`GBF_AXI_ID_W+`GBF_AXI_ADDR_W+`GBF_AXI_LEN_W-1:0] held_aw_fields;
+  logic [`GBF_AXI_DATA_W+`GBF_AXI_DATA_W/8:0] held_w_fields;
+  logic [`GBF_AXI_ID_W+`GBF_AXI_ADDR_W+`GBF_AXI_LEN_W-1:0] held_ar_fields;
+  logic [`GBF_VOX_W+2:0] held_axis_fields;
+  logic [`GBF_AXI_RESP_W-1:0] held_b_fields;
+  logic [`GBF_AXIL_DATA_W+`GBF_AXI_RESP_W-1:0] held_r_fields;
 
-  task automatic show_traffic();
-    $display("traffic: %0d writes and %0d reads answered, irq high for %0d clocks", writes, reads,
-             irq_clocks);
+  task automatic expect_held(input logic held, input logic valid, input logic [255:0] previous,
+                             input logic [255:0] present, input string name);
+    if (held) begin
+      checks = checks + 1;
+      if (valid !== 1'b1) report_error($sformatf("%s fell before it was taken", name));
+      else if (present !== previous)
+        report_error($sformatf("%s changed its fields before it was taken", name));
+    end
   endtask
 
-  // Sample the ready outputs at the falling edge, because the netlist
-  // changes them in the same time step as the rising edge
-  logic awready_sampled;
-  logic wready_sampled;
-  logic arready_sampled;
   always @(negedge clk) begin
-    awready_sampled <= s_axil_awready;
-    wready_sampled <= s_axil_wready;
-    arready_sampled <= s_axil_arready;
+    if (checking && rst_n && !reset_since_sample) begin
+      expect_held(held_txr, txr_valid, 256'(held_txr_fields), 256'({txr_event_id, txr_origin}),
+                  "txr_valid");
+      expect_held(held_aw, m_axi_awvalid, 256'(held_aw_fields), 256'({
+                  m_axi_awid, m_axi_awaddr, m_axi_awlen}), "m_axi_awvalid");
+      expect_held(held_w, m_axi_wvalid, 256'(held_w_fields), 256'({
+                  m_axi_wdata, m_axi_wstrb, m_axi_wlast}), "m_axi_wvalid");
+      expect_held(held_ar, m_axi_arvalid, 256'(held_ar_fields), 256'({
+                  m_axi_arid, m_axi_araddr, m_axi_arlen}), "m_axi_arvalid");
+      expect_held(held_axis, m_axis_tvalid, 256'(held_axis_fields), 256'({
+                  m_axis_tdata, m_axis_tlast, m_axis_tuser, m_axis_tid}), "m_axis_tvalid");
+      expect_held(held_b, s_axil_bvalid, 256'(held_b_fields), 256'(s_axil_bresp), "s_axil_bvalid");
+      expect_held(held_r, s_axil_rvalid, 256'(held_r_fields), 256'({s_axil_rdata, s_axil_rresp}),
+                  "s_axil_rvalid");
+    end
+    held_txr = rst_n && txr_valid === 1'b1 && txr_ready !== 1'b1;
+    held_aw = rst_n && m_axi_awvalid === 1'b1 && m_axi_awready !== 1'b1;
+    held_w = rst_n && m_axi_wvalid === 1'b1 && m_axi_wready !== 1'b1;
+    held_ar = rst_n && m_axi_arvalid === 1'b1 && m_axi_arready !== 1'b1;
+    held_axis = rst_n && m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1;
+    held_b = rst_n && s_axil_bvalid === 1'b1 && s_axil_bready !== 1'b1;
+    held_r = rst_n && s_axil_rvalid === 1'b1 && s_axil_rready !== 1'b1;
+    held_txr_fields = {txr_event_id, txr_origin};
+    held_aw_fields = {m_axi_awid, m_axi_awaddr, m_axi_awlen};
+    held_w_fields = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+    held_ar_fields = {m_axi_arid, m_axi_araddr, m_axi_arlen};
+    held_axis_fields = {m_axis_tdata, m_axis_tlast, m_axis_tuser, m_axis_tid};
+    held_b_fields = s_axil_bresp;
+    held_r_fields = {s_axil_rdata, s_axil_rresp};
+    reset_since_sample = 1'b0;
   end
 
-  // Register host, which drops its requests while the core is in reset
-  logic [11:0] host_addresses[8];
-  initial begin
-    host_addresses[0] = 12'h000;  // ID
-    host_addresses[1] = 12'h00C;  // STATUS
-    host_addresses[2] = 12'h018;  // IRQ_ENABLE
-    host_addresses[3] = 12'h008;  // CTRL
-    host_addresses[4] = 12'h020;  // FAULT_STATUS
-    host_addresses[5] = 12'h02C;  // FAULT_POP
-    host_addresses[6] = 12'h014;  // IRQ_STATUS
-    host_addresses[7] = 12'hFFC;  // unmapped
+  // Register host
+  //
+  // Writes are queued and issued back to back, with AW and W on their own
+  // pointers. One read is outstanding at a time, after every queued write is
+  // answered. The host samples at the falling edge and drives after the
+  // rising edge, and drops everything while rst_n is low.
+  localparam integer HOST_QUEUE = 512;
+  logic [`GBF_AXIL_ADDR_W-1:0] write_address[HOST_QUEUE];
+  logic [`GBF_AXIL_DATA_W-1:0] write_data[HOST_QUEUE];
+  int writes_queued = 0;
+  int aw_sent = 0;
+  int w_sent = 0;
+  int writes_answered = 0;
+  bit read_request = 1'b0;
+  bit ar_sent = 1'b0;
+  bit read_done = 1'b0;
+  logic [`GBF_AXIL_ADDR_W-1:0] read_address = '0;
+  logic [`GBF_AXIL_DATA_W-1:0] read_data;
+  logic [`GBF_AXI_RESP_W-1:0] read_resp;
+  int reads_total = 0;
+  int writes_total = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      writes_queued = 0;
+      aw_sent = 0;
+      w_sent = 0;
+      writes_answered = 0;
+      read_request = 1'b0;
+      ar_sent = 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready === 1'b1) aw_sent = aw_sent + 1;
+      if (s_axil_wvalid && s_axil_wready === 1'b1) w_sent = w_sent + 1;
+      if (s_axil_bvalid === 1'b1 && s_axil_bready) begin
+        checks = checks + 1;
+        if (writes_answered >= aw_sent || writes_answered >= w_sent)
+          report_error("s_axil_bvalid with no write outstanding");
+        else if (s_axil_bresp !== 2'b00)
+          report_error($sformatf(
+                       "write of 0x%08h to 0x%03h answered with response %b",
+                       write_data[writes_answered%HOST_QUEUE],
+                       write_address[writes_answered%HOST_QUEUE],
+                       s_axil_bresp
+                       ));
+        writes_answered = writes_answered + 1;
+        writes_total = writes_total + 1;
+      end
+      if (s_axil_arvalid && s_axil_arready === 1'b1) ar_sent = 1'b1;
+      if (s_axil_rvalid === 1'b1 && s_axil_rready) begin
+        checks = checks + 1;
+        if (!read_request || !ar_sent) report_error("s_axil_rvalid with no read outstanding");
+        else begin
+          read_data = s_axil_rdata;
+          read_resp = s_axil_rresp;
+          read_done = 1'b1;
+          read_request = 1'b0;
+          ar_sent = 1'b0;
+          reads_total = reads_total + 1;
+        end
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s_axil_awvalid <= 1'b0;
-      s_axil_wvalid <= 1'b0;
+      s_axil_wvalid  <= 1'b0;
       s_axil_arvalid <= 1'b0;
-      s_axil_bready <= 1'b0;
-      s_axil_rready <= 1'b0;
-      s_axil_awaddr <= '0;
-      s_axil_wdata <= '0;
-      s_axil_araddr <= '0;
+      s_axil_bready  <= 1'b0;
+      s_axil_rready  <= 1'b0;
+      s_axil_awaddr  <= '0;
+      s_axil_wdata   <= '0;
+      s_axil_araddr  <= '0;
     end else begin
-      if (s_axil_awvalid && awready_sampled) s_axil_awvalid <= 1'b0;
-      else if (!s_axil_awvalid && traffic && $random(seed) % 4 == 0) begin
-        s_axil_awvalid <= 1'b1;
-        s_axil_awaddr <= host_addresses[$unsigned($random(seed)) % 8];
-      end
-      if (s_axil_wvalid && wready_sampled) s_axil_wvalid <= 1'b0;
-      else if (!s_axil_wvalid && traffic && $random(seed) % 4 == 0) begin
-        s_axil_wvalid <= 1'b1;
-        s_axil_wdata <= $random(seed);
-      end
-      if (s_axil_arvalid && arready_sampled) s_axil_arvalid <= 1'b0;
-      else if (!s_axil_arvalid && traffic && $random(seed) % 4 == 0) begin
-        s_axil_arvalid <= 1'b1;
-        s_axil_araddr <= host_addresses[$unsigned($random(seed)) % 8];
-      end
-      s_axil_bready <= traffic && $random(seed) % 2 == 0;
-      s_axil_rready <= traffic && $random(seed) % 2 == 0;
+      s_axil_awvalid <= aw_sent < writes_queued;
+      s_axil_awaddr  <= write_address[aw_sent%HOST_QUEUE];
+      s_axil_wvalid  <= w_sent < writes_queued;
+      s_axil_wdata   <= write_data[w_sent%HOST_QUEUE];
+      s_axil_arvalid <= read_request && !ar_sent;
+      s_axil_araddr  <= read_address;
+      s_axil_bready  <= 1'b1;
+      s_axil_rready  <= 1'b1;
     end
   end
 
-  // Memory, stream sink, transmitter and trigger. The memory answers no
-  // request, so every burst stays outstanding.
-  always @(posedge clk) begin
-    txr_ready <= traffic && $random(seed) % 2 == 0;
-    tx_trigger <= traffic && $random(seed) % 64 == 0;
-    m_axi_awready <= traffic && $random(seed) % 2 == 0;
-    m_axi_wready <= traffic && $random(seed) % 2 == 0;
-    m_axi_arready <= traffic && $random(seed) % 2 == 0;
-    m_axis_tready <= traffic && $random(seed) % 2 == 0;
+  // Queue one register write
+  task automatic host_write(input logic [`GBF_AXIL_ADDR_W-1:0] address,
+                            input logic [`GBF_AXIL_DATA_W-1:0] data);
+    while (rst_n && writes_queued - writes_answered >= HOST_QUEUE) @(negedge clk);
+    if (rst_n) begin
+      write_address[writes_queued%HOST_QUEUE] = address;
+      write_data[writes_queued%HOST_QUEUE] = data;
+      writes_queued = writes_queued + 1;
+    end
+  endtask
+
+  // Wait until every queued write is answered
+  task automatic host_drain();
+    while (rst_n && writes_answered < writes_queued) @(negedge clk);
+  endtask
+
+  // Issue a read without waiting for its data
+  task automatic host_read_start(input logic [`GBF_AXIL_ADDR_W-1:0] address);
+    read_address = address;
+    read_done = 1'b0;
+    read_request = 1'b1;
+  endtask
+
+  // Read one register, with ok clear when rst_n cut it or it was refused
+  task automatic host_read(input logic [`GBF_AXIL_ADDR_W-1:0] address,
+                           output logic [`GBF_AXIL_DATA_W-1:0] data, output bit ok);
+    ok   = 1'b0;
+    data = '0;
+    host_drain();
+    if (rst_n) begin
+      host_read_start(address);
+      while (rst_n && !read_done) @(negedge clk);
+      ok = read_done && read_resp === 2'b00;
+      data = read_data;
+      read_done = 1'b0;
+    end
+  endtask
+
+  // Transmitter and trigger
+  //
+  // A request is taken with random txr_ready, and its trigger follows 2 to 6
+  // clocks later. The trigger also starts the PHY on the frames of the event.
+  int requests_total = 0;
+  logic [`GBF_ORIGIN_W-1:0] request_origins[64];
+  logic [`GBF_EVT_ID_W-1:0] request_id;
+  logic [`GBF_ORIGIN_W-1:0] request_origin;
+  int trigger_countdown = 0;
+  bit request_taken = 1'b0;
+  localparam integer PHY_QUEUE = 16;
+  logic [`GBF_EVT_ID_W-1:0] phy_event_id[PHY_QUEUE];
+  int phy_events_queued = 0;
+
+  always @(negedge clk) begin
+    request_taken = 1'b0;
+    if (rst_n && txr_valid === 1'b1 && txr_ready) begin
+      request_taken = 1'b1;
+      request_id = txr_event_id;
+      request_origin = txr_origin;
+      request_origins[requests_total%64] = txr_origin;
+      requests_total = requests_total + 1;
+      $display("txr: request %0d, event %0d, origin %0d, at clock %0d", requests_total,
+               txr_event_id, txr_origin, clocks);
+    end
   end
 
-  // Link words of random control flags and data
-  always @(posedge lnk_clk) begin
-    lnk_valid <= {PORTS{traffic}} & PORTS'($random(seed));
-    lnk_ctrl <= PORTS'($unsigned($random(seed)) % 16 == 0);
-    for (int word = 0; word < PORTS * LNK_W; word += 32) lnk_data[word+:32] <= $random(seed);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txr_ready  <= 1'b0;
+      tx_trigger <= 1'b0;
+      trigger_countdown = 0;
+    end else begin
+      txr_ready  <= ($unsigned($random(seed_txr)) % 2) == 0;
+      tx_trigger <= 1'b0;
+      if (request_taken) trigger_countdown = 2 + ($unsigned($random(seed_txr)) % 5);
+      else if (trigger_countdown > 0) begin
+        trigger_countdown = trigger_countdown - 1;
+        if (trigger_countdown == 0) begin
+          tx_trigger <= 1'b1;
+          phy_event_id[phy_events_queued%PHY_QUEUE] = request_id;
+          phy_events_queued = phy_events_queued + 1;
+        end
+      end
+    end
   end
 
-  // Release a reset and check the next clocks
-  task automatic check_after(string phase);
-    check_phase = phase;
-    check_clock = 0;
-    check_left = CHECK_CLOCKS;
-    $display("check: %s, %0d clocks", phase, CHECK_CLOCKS);
-    wait (check_left == 0);
+  // CRC-32 of the link frames and the table loads, least significant bit first
+  function automatic logic [31:0] crc_update(input logic [31:0] crc, input logic [LNK_W-1:0] word,
+                                             input int bits);
+    logic [31:0] value;
+    value = crc;
+    for (int bit_index = 0; bit_index < bits; bit_index++) begin
+      if (value[0] ^ word[bit_index]) value = (value >> 1) ^ 32'hEDB88320;
+      else value = value >> 1;
+    end
+    return value;
+  endfunction
+
+  // Link PHY
+  //
+  // After each trigger every port sends the event's frames back to back, a
+  // header, 128 payload words of random samples and a trailer with the CRC,
+  // with rare idle cycles. The PHY keeps its schedule through a link reset,
+  // as a far end that does not see the reset would. When a release is armed,
+  // the link reset is released just after a rising edge, and the frame
+  // header that was due follows one cycle later, so the header is the word
+  // of the first lnk_clk cycle after the release.
+  logic [LNK_W-1:0] frame_words[GBF_PORTS*FRAME_WORDS];
+  int phy_events_started = 0;
+  int phy_frames_left = 0;
+  int phy_frame = 0;
+  int phy_word = -1;
+  int phy_lead = 0;
+  int headers_sent = 0;
+  logic [`GBF_EVT_ID_W-1:0] phy_id;
+  bit lnk_release_armed = 1'b0;
+
+  task automatic build_frame(input int port, input int frame);
+    logic [LNK_W-1:0] word;
+    logic [31:0] crc;
+    crc = 32'hFFFFFFFF;
+    word = {4'd1, 16'(frame), 8'(phy_id), 8'(port), 16'(16 * frame), 12'd128, 48'd0};
+    frame_words[port*FRAME_WORDS] = word;
+    crc = crc_update(crc, word, LNK_W);
+    for (int payload = 1; payload < TRAILER; payload++) begin
+      for (int lane = 0; lane < `GBF_SMP_PER_WORD; lane++)
+      word[lane*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($random(seed_link));
+      frame_words[port*FRAME_WORDS+payload] = word;
+      crc = crc_update(crc, word, LNK_W);
+    end
+    frame_words[port*FRAME_WORDS+TRAILER] = {4'd2, 76'd0, ~crc};
   endtask
 
   initial begin
     lnk_valid = '0;
-    lnk_ctrl = '0;
-    lnk_data = '0;
-    txr_ready = 1'b0;
-    tx_trigger = 1'b0;
-    m_axi_awready = 1'b0;
-    m_axi_wready = 1'b0;
-    m_axi_arready = 1'b0;
-    m_axi_bvalid = 1'b0;
-    m_axi_bid = '0;
-    m_axi_bresp = '0;
-    m_axi_rvalid = 1'b0;
-    m_axi_rid = '0;
-    m_axi_rdata = '0;
-    m_axi_rresp = '0;
-    m_axi_rlast = 1'b0;
-    m_axis_tready = 1'b0;
-    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    lnk_ctrl  = '0;
+    lnk_data  = '0;
+  end
 
-    // Hold both resets, then release the core alone and the link after it
+  always @(posedge lnk_clk) begin
+    lnk_valid <= '0;
+    lnk_ctrl  <= '0;
+
+    // Take the next triggered event
+    if (phy_word < 0 && phy_frames_left == 0 && phy_events_started < phy_events_queued) begin
+      phy_id = phy_event_id[phy_events_started%PHY_QUEUE];
+      phy_events_started = phy_events_started + 1;
+      phy_frames_left = FRAMES;
+      phy_frame = 0;
+      phy_lead = 2;
+    end
+
+    // Open the next frame
+    if (phy_word < 0 && phy_frames_left > 0) begin
+      if (phy_lead > 0) phy_lead = phy_lead - 1;
+      else begin
+        for (int port = 0; port < GBF_PORTS; port++) build_frame(port, phy_frame);
+        phy_word = 0;
+      end
+    end
+
+    // Send one word of every port
+    if (phy_word == 0 && lnk_release_armed && !lnk_rst_n) begin
+      lnk_rst_n <= #(LNK_CLK_PERIOD / 4) 1'b1;
+      lnk_release_armed = 1'b0;
+    end else if (phy_word >= 0) begin
+      if (phy_word == 0 || phy_word == TRAILER || ($unsigned($random(seed_link)) % 64) != 0) begin
+        for (int port = 0; port < GBF_PORTS; port++) begin
+          lnk_valid[port] <= 1'b1;
+          lnk_ctrl[port] <= phy_word == 0 || phy_word == TRAILER;
+          lnk_data[port*LNK_W+:LNK_W] <= frame_words[port*FRAME_WORDS+phy_word];
+        end
+        if (phy_word == 0) headers_sent = headers_sent + 1;
+        phy_word = phy_word + 1;
+        if (phy_word == FRAME_WORDS) begin
+          phy_word = -1;
+          phy_frame = phy_frame + 1;
+          phy_frames_left = phy_frames_left - 1;
+          phy_lead = ($unsigned($random(seed_link)) % 3);
+        end
+      end
+    end
+  end
+
+  // Memory
+  //
+  // AW, W and AR are taken with random ready. W beats may come before their
+  // AW. A burst is stored once its AW and its 16 beats are in, and its B
+  // response, with the burst's ID, follows 2 to 9 clocks later in random
+  // order between IDs. Reads are answered in order, with RLAST on the 16th
+  // beat and random gaps. The memory is reset with the core.
+  logic [`GBF_AXI_DATA_W-1:0] memory_words[MEM_WORDS];
+  logic [`GBF_AXI_ID_W-1:0] aw_id_queue[MEM_BURSTS];
+  logic [`GBF_AXI_ADDR_W-1:0] aw_addr_queue[MEM_BURSTS];
+  logic [`GBF_AXI_DATA_W-1:0] w_beat_queue[MEM_BURSTS*16];
+  logic [`GBF_AXI_ID_W-1:0] ar_id_queue[MEM_BURSTS];
+  logic [`GBF_AXI_ADDR_W-1:0] ar_addr_queue[MEM_BURSTS];
+  bit b_waiting[MEM_BURSTS];
+  logic [`GBF_AXI_ID_W-1:0] b_id[MEM_BURSTS];
+  int b_due[MEM_BURSTS];
+  int b_order[MEM_BURSTS];
+  int aw_taken = 0;
+  int w_beat = 0;
+  int w_bursts = 0;
+  int bursts_stored = 0;
+  int ar_taken = 0;
+  int r_beat = 0;
+  int r_bursts = 0;
+  int r_due = 0;
+  int b_slot = 0;
+  bit b_fire = 1'b0;
+  bit r_fire = 1'b0;
+  int write_bursts_total = 0;
+  int read_bursts_total = 0;
+  int w_beats_total = 0;
+
+  initial for (int index = 0; index < MEM_WORDS; index++) memory_words[index] = '0;
+
+  task automatic memory_clear();
+    aw_taken = 0;
+    w_beat = 0;
+    w_bursts = 0;
+    bursts_stored = 0;
+    ar_taken = 0;
+    r_beat = 0;
+    r_bursts = 0;
+    b_fire = 1'b0;
+    r_fire = 1'b0;
+    for (int slot = 0; slot < MEM_BURSTS; slot++) b_waiting[slot] = 1'b0;
+  endtask
+
+  always @(negedge clk) begin
+    b_fire = 1'b0;
+    r_fire = 1'b0;
+    if (!rst_n) memory_clear();
+    else begin
+
+      // Take AW and AR
+      if (m_axi_awvalid === 1'b1 && m_axi_awready) begin
+        checks = checks + 1;
+        if (m_axi_awlen !== BURST_LEN || m_axi_awsize !== BURST_SIZE || m_axi_awburst !== BURST_INCR ||
+            m_axi_awaddr[7:0] !== 8'd0)
+          report_error($sformatf(
+                       "AW of len %0d, size %0d, burst %0d at 0x%08h",
+                       m_axi_awlen,
+                       m_axi_awsize,
+                       m_axi_awburst,
+                       m_axi_awaddr
+                       ));
+        aw_id_queue[aw_taken%MEM_BURSTS] = m_axi_awid;
+        aw_addr_queue[aw_taken%MEM_BURSTS] = m_axi_awaddr;
+        aw_taken = aw_taken + 1;
+      end
+      if (m_axi_arvalid === 1'b1 && m_axi_arready) begin
+        checks = checks + 1;
+        if (m_axi_arlen !== BURST_LEN || m_axi_arsize !== BURST_SIZE || m_axi_arburst !== BURST_INCR ||
+            m_axi_araddr[7:0] !== 8'd0)
+          report_error($sformatf(
+                       "AR of len %0d, size %0d, burst %0d at 0x%08h",
+                       m_axi_arlen,
+                       m_axi_arsize,
+                       m_axi_arburst,
+                       m_axi_araddr
+                       ));
+        ar_id_queue[ar_taken%MEM_BURSTS] = m_axi_arid;
+        ar_addr_queue[ar_taken%MEM_BURSTS] = m_axi_araddr;
+        ar_taken = ar_taken + 1;
+      end
+
+      // Take a W beat and check WLAST against its place in the burst
+      if (m_axi_wvalid === 1'b1 && m_axi_wready) begin
+        checks = checks + 1;
+        if (m_axi_wlast !== (w_beat == BURST_LEN))
+          report_error($sformatf("m_axi_wlast is %b on beat %0d of a burst", m_axi_wlast, w_beat + 1
+                       ));
+        w_beat_queue[(w_bursts%MEM_BURSTS)*16+w_beat] = m_axi_wdata;
+        w_beats_total = w_beats_total + 1;
+        if (w_beat == BURST_LEN) begin
+          w_beat   = 0;
+          w_bursts = w_bursts + 1;
+        end else w_beat = w_beat + 1;
+      end
+
+      // Store each complete burst and queue its response
+      while (bursts_stored < aw_taken && bursts_stored < w_bursts) begin
+        for (int beat = 0; beat < 16; beat++)
+        memory_words[((aw_addr_queue[bursts_stored%MEM_BURSTS]>>4)+beat)%MEM_WORDS] =
+              w_beat_queue[(bursts_stored%MEM_BURSTS)*16+beat];
+        b_waiting[bursts_stored%MEM_BURSTS] = 1'b1;
+        b_id[bursts_stored%MEM_BURSTS] = aw_id_queue[bursts_stored%MEM_BURSTS];
+        b_due[bursts_stored%MEM_BURSTS] = clocks + 2 + ($unsigned($random(seed_memory)) % 8);
+        b_order[bursts_stored%MEM_BURSTS] = bursts_stored;
+        bursts_stored = bursts_stored + 1;
+      end
+
+      // Retire B and R handshakes
+      if (m_axi_bvalid && m_axi_bready === 1'b1) begin
+        b_fire = 1'b1;
+        b_waiting[b_slot] = 1'b0;
+        write_bursts_total = write_bursts_total + 1;
+      end
+      if (m_axi_rvalid && m_axi_rready === 1'b1) begin
+        r_fire = 1'b1;
+        if (r_beat == BURST_LEN) begin
+          r_beat = 0;
+          r_bursts = r_bursts + 1;
+          r_due = clocks + 1 + ($unsigned($random(seed_memory)) % 6);
+          read_bursts_total = read_bursts_total + 1;
+        end else r_beat = r_beat + 1;
+      end
+    end
+  end
+
+  // Pick a due response whose ID has no older response waiting
+  function automatic int pick_response(input int start);
+    int slot;
+    bit older;
+    for (int step = 0; step < MEM_BURSTS; step++) begin
+      slot = (start + step) % MEM_BURSTS;
+      if (b_waiting[slot] && b_due[slot] <= clocks) begin
+        older = 1'b0;
+        for (int other = 0; other < MEM_BURSTS; other++)
+        if (b_waiting[other] && b_id[other] == b_id[slot] && b_order[other] < b_order[slot])
+          older = 1'b1;
+        if (!older) return slot;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    int slot;
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_arready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+      m_axi_bid <= '0;
+      m_axi_bresp <= '0;
+      m_axi_rvalid <= 1'b0;
+      m_axi_rid <= '0;
+      m_axi_rdata <= '0;
+      m_axi_rresp <= '0;
+      m_axi_rlast <= 1'b0;
+    end else begin
+      m_axi_awready <= ($unsigned($random(seed_memory)) % 2) == 0;
+      m_axi_wready  <= ($unsigned($random(seed_memory)) % 2) == 0;
+      m_axi_arready <= ($unsigned($random(seed_memory)) % 2) == 0;
+
+      // Write responses
+      if (!m_axi_bvalid || b_fire) begin
+        slot = pick_response(($unsigned($random(seed_memory)) % MEM_BURSTS));
+        m_axi_bvalid <= slot >= 0;
+        if (slot >= 0) begin
+          b_slot = slot;
+          m_axi_bid   <= b_id[slot];
+          m_axi_bresp <= 2'b00;
+        end
+      end
+
+      // Read beats
+      if (!m_axi_rvalid || r_fire) begin
+        if (r_bursts < ar_taken && r_due <= clocks && ($unsigned(
+                $random(seed_memory)
+            ) % 4) != 0) begin
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid <= ar_id_queue[r_bursts%MEM_BURSTS];
+          m_axi_rdata <= memory_words[((ar_addr_queue[r_bursts%MEM_BURSTS]>>4)+r_beat)%MEM_WORDS];
+          m_axi_rresp <= 2'b00;
+          m_axi_rlast <= r_beat == BURST_LEN;
+        end else begin
+          m_axi_rvalid <= 1'b0;
+          m_axi_rlast  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Stream sink
+  //
+  // TREADY is random. TLAST must mark pixel 511 of every row and TUSER the
+  // first pixel of every plane, so the first pixel after a core reset must
+  // carry TUSER.
+  int stream_pixel = 0;
+  int stream_total = 0;
+  int stream_x;
+  int stream_y;
+  int stream_plane;
+
+  always @(negedge clk) begin
+    if (!rst_n) stream_pixel = 0;
+    else if (m_axis_tvalid === 1'b1 && m_axis_tready) begin
+      stream_x = stream_pixel % 512;
+      stream_y = (stream_pixel / 512) % 512;
+      stream_plane = (stream_pixel / PLANE_PIXELS) % PLANES;
+      checks = checks + 1;
+      if (m_axis_tlast !== (stream_x == 511) || m_axis_tuser !== (stream_x == 0 && stream_y == 0) ||
+          m_axis_tid !== 1'(stream_plane))
+        report_error($sformatf(
+                     "pixel %0d of row %0d of plane %0d has tlast %b, tuser %b and tid %b",
+                     stream_x,
+                     stream_y,
+                     stream_plane,
+                     m_axis_tlast,
+                     m_axis_tuser,
+                     m_axis_tid
+                     ));
+      stream_pixel = stream_pixel + 1;
+      stream_total = stream_total + 1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m_axis_tready <= 1'b0;
+    else m_axis_tready <= ($unsigned($random(seed_stream)) % 2) == 0;
+  end
+
+  // Tables
+  function automatic logic [31:0] table_word(input int table_id, input int index);
+    real pitch;
+    real radius;
+    real x;
+    real y;
+    real angle;
+    int  nappe;
+    int  quad;
+    pitch = PITCH / 4096.0;
+    case (table_id)
+      0: return 32'(40000 + (index * 997) % 25000);
+      1: return 32'(4096 + 64 * index);
+      2: begin
+        nappe = index / GBF_QUAD;
+        quad = index % GBF_QUAD;
+        radius = (NAPPE_R0 + nappe * NAPPE_DR) / 16.0;
+        x = (quad % GBF_QCOLS + 0.5) * pitch;
+        y = (GBF_ROWS > 1) ? (quad / GBF_QCOLS + 0.5) * pitch : 0.0;
+        return 32'($rtoi(16.0 * $sqrt(radius * radius + x * x + y * y) + 0.5));
+      end
+      3: return (index % 4 == 0) ? 32'(18'(48 * (index / 4))) : 32'd0;
+      4: begin
+        angle = (index - (LINES - 1) / 2.0) * 2.0 * 3.14159265358979 / 180.0;
+        return {16'($rtoi($cos(angle) * 16384.0)), 16'($rtoi($sin(angle) * 16384.0))};
+      end
+      5: return {16'd16384, 16'd0};
+      6: return {1'b0, 7'd1, 1'b0, 7'(LINES), 2'b00, 6'd0, 2'b00, 6'd0};
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  function automatic int table_words(input int table_id);
+    case (table_id)
+      0: return GBF_N_CH;
+      1: return SAMPLES / 16;
+      2: return NAPPES * GBF_QUAD;
+      3: return 4 * PASSES;
+      4: return LINES;
+      default: return 1;
+    endcase
+  endfunction
+
+  // Configure the block and start it, loading the tables in full or, after
+  // a core reset, validating them again with the CRC of an empty load,
+  // because rst_n keeps their contents and a full load does not fit the
+  // clock budget
+  task automatic configure_and_start(input bit load_tables, input bit compound);
+    logic [31:0] crc;
+    logic [31:0] value;
+    bit ok;
+    int start;
+    string mode_name;
+    string load_name;
+    start = clocks;
+    for (int table_id = 0; table_id < `GBF_TABLES; table_id++) begin
+      host_write(GBF_R_TBL_SEL, 32'(table_id));
+      crc = 32'hFFFFFFFF;
+      if (load_tables)
+        for (int index = 0; index < table_words(table_id); index++) begin
+          value = table_word(table_id, index);
+          host_write(GBF_R_TBL_DATA, value);
+          crc = crc_update(crc, 112'(value), 32);
+        end
+      host_write(GBF_R_TBL_CRC, ~crc);
+    end
+
+    // Volume
+    host_write(GBF_R_MODE,
+               compound ? 32'(GBF_MODE_COMPOUND | (PASSES << 8)) : 32'(GBF_MODE_SIRI | (1 << 8)));
+    host_write(GBF_R_EVENTS, 32'd1);
+    host_write(GBF_R_LINES, 32'(LINES));
+    host_write(GBF_R_NAPPES, 32'(NAPPES));
+    host_write(GBF_R_SAMPLES, 32'(SAMPLES));
+    host_write(GBF_R_STEP, 32'(STEP));
+    host_write(GBF_R_SPAN, 32'(SPAN));
+    host_write(GBF_R_NAPPE_R0, 32'(NAPPE_R0));
+    host_write(GBF_R_NAPPE_DR, 32'(NAPPE_DR));
+    host_write(GBF_R_PITCH, 32'(PITCH));
+    host_write(GBF_R_FNUM, 32'h18);
+    host_write(GBF_R_SKEW, 32'(SKEW));
+    host_write(GBF_R_GRID, 32'((1 << 8) | LINES));
+    host_write(GBF_R_TRIG_TIMEOUT, 32'd64);
+    host_write(GBF_R_EVT_TIMEOUT, 32'd4096);
+
+    // Envelope and memory
+    host_write(GBF_R_ENV_SHIFT, 32'd4);
+    host_write(GBF_R_LOG_GAIN, 32'h2000);
+    for (int word = 0; word < 4; word++) begin
+      host_write(GBF_R_FIR_I + 12'(4 * word), {16'(word % 2 ? -6000 : 0), 16'(word % 2 ? 0 : 8000)
+                 });
+      host_write(GBF_R_FIR_Q + 12'(4 * word), {16'(word % 2 ? 0 : 8000), 16'(word % 2 ? 6000 : 0)});
+    end
+    host_write(GBF_R_VOL_BASE, 32'h0100_0000);
+    host_write(GBF_R_VOL_STRIDE, 32'h0008_0000);
+    host_write(GBF_R_VOL_RING, 32'd2);
+
+    // Live view of the azimuth plane
+    host_write(GBF_R_LV_CTRL, 32'd1);
+    host_write(GBF_R_LV_NAPPE_SCALE, 32'((1 << 18) / NAPPE_DR));
+    host_write(GBF_R_LV_AZ_X0, -32'sd262144);
+    host_write(GBF_R_LV_AZ_PIXEL, 32'd1024);
+    host_write(GBF_R_LV_AZ_A0, -32'sd8007);
+    host_write(GBF_R_LV_AZ_LSCALE, 32'd7334);
+    host_write(GBF_R_IRQ_ENABLE, 32'h1F);
+
+    // Start once every table is valid
+    host_read(GBF_R_TBL_VALID, value, ok);
+    checks = checks + 1;
+    if (!ok || value[`GBF_TABLES-1:0] !== {`GBF_TABLES{1'b1}})
+      fail_now($sformatf("TBL_VALID reads 0x%08h after the table loads", value));
+    host_write(GBF_R_CTRL, 32'(1 << GBF_CTRL_START));
+    host_drain();
+    repeat (16) @(negedge clk);
+    host_read(GBF_R_STATUS, value, ok);
+    checks = checks + 1;
+    if (!ok || !value[GBF_ST_RUNNING] || value[GBF_ST_CONFIG_ERROR])
+      fail_now($sformatf("the engine did not start, STATUS reads 0x%08h", value));
+    mode_name = compound ? "compound with 2 passes" : "SIRI";
+    load_name = load_tables ? "loaded" : "validated again";
+    $display("config: %s, tables %s, started after %0d clocks at clock %0d", mode_name, load_name,
+             clocks - start, clocks);
+  endtask
+
+  // Interrupts and polling
+  //
+  // While the test waits, the host serves the interrupt as a driver would,
+  // by reading IRQ_STATUS, clearing it and popping the fault records, and
+  // otherwise reads STATUS and LINK_GOOD every 16 clocks
+  logic [31:0] link_good = '0;
+  int link_good_reads = 0;
+  int last_poll = 0;
+
+  task automatic serve_interrupt();
+    logic [31:0] pending;
+    logic [31:0] queued;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    bit ok;
+    host_read(GBF_R_IRQ_STATUS, pending, ok);
+    if (ok) begin
+      host_write(GBF_R_IRQ_STATUS, pending);
+      if (pending[GBF_IRQ_FAULT]) begin
+        host_read(GBF_R_FAULT_STATUS, queued, ok);
+        for (int record = 0; ok && record < queued[5:0] && record < 4; record++) begin
+          host_read(GBF_R_FAULT_WORD0, word0, ok);
+          if (ok) host_read(GBF_R_FAULT_WORD1, word1, ok);
+          if (ok) host_write(GBF_R_FAULT_POP, 32'd1);
+          if (ok)
+            $display(
+                "fault: type 0x%02h, unit %0d, index %0d, event %0d, detail %0d, at clock %0d",
+                word0[31:24],
+                word0[23:20],
+                word0[19:8],
+                word0[7:0],
+                word1[15:0],
+                clocks
+            );
+        end
+      end
+      host_drain();
+      repeat (2) @(negedge clk);
+    end
+  endtask
+
+  task automatic poll();
+    logic [31:0] value;
+    bit ok;
+    last_poll = clocks;
+    host_read(GBF_R_STATUS, value, ok);
+    host_read(GBF_R_LINK_GOOD, value, ok);
+    if (ok) begin
+      link_good = value;
+      link_good_reads = link_good_reads + 1;
+    end
+  endtask
+
+  // Spend one clock, or serve the host when it has work
+  task automatic step();
+    if (rst_n && irq === 1'b1) serve_interrupt();
+    else if (rst_n && clocks - last_poll >= 16) poll();
+    else @(negedge clk);
+  endtask
+
+  // Restart evidence
+  int since_reads;
+  int since_write_bursts;
+  int since_read_bursts;
+  int since_pixels;
+  int since_link_reads;
+  logic [31:0] link_good_before;
+  int release_clock;
+
+  task automatic mark_release();
+    since_reads = reads_total;
+    since_write_bursts = write_bursts_total;
+    since_read_bursts = read_bursts_total;
+    since_pixels = stream_total;
+    since_link_reads = link_good_reads;
+    release_clock = clocks;
+  endtask
+
+  // Wait until register reads, memory bursts, stream pixels and verified
+  // frames have come back after a release, so that a block that stays idle
+  // fails
+  task automatic expect_restart(input string phase, input bit reads_needed, input bit pixels_needed,
+                                input int limit);
+    bit reads_seen;
+    bit writes_seen;
+    bit bursts_seen;
+    bit pixels_seen;
+    bit frames_seen;
+    int start;
+    start = clocks;
+    forever begin
+      reads_seen  = reads_total > since_reads;
+      writes_seen = write_bursts_total > since_write_bursts;
+      bursts_seen = !reads_needed || read_bursts_total > since_read_bursts;
+      pixels_seen = !pixels_needed || stream_total > since_pixels;
+      frames_seen = link_good_reads > since_link_reads && link_good > link_good_before;
+      if (reads_seen && writes_seen && bursts_seen && pixels_seen && frames_seen) break;
+      if (clocks - start > limit)
+        fail_now($sformatf(
+                 "no restart after %s (register reads %0d, write bursts %0d, read bursts %0d, pixels %0d, LINK_GOOD %0d)",
+                 phase,
+                 reads_total - since_reads,
+                 write_bursts_total - since_write_bursts,
+                 read_bursts_total - since_read_bursts,
+                 stream_total - since_pixels,
+                 link_good
+                 ));
+      step();
+    end
+    checks = checks + 1;
+    $display(
+        "restart: %s, after %0d clocks %0d register reads, %0d write and %0d read bursts, %0d pixels, LINK_GOOD %0d",
+        phase, clocks - release_clock, reads_total - since_reads,
+        write_bursts_total - since_write_bursts, read_bursts_total - since_read_bursts,
+        stream_total - since_pixels, link_good);
+  endtask
+
+  // Assert a reset a quarter clock after a rising edge
+  task automatic assert_resets(input bit core, input bit link);
+    @(posedge clk);
+    #(CLK_PERIOD / 4);
+    if (core) rst_n = 1'b0;
+    if (link) lnk_rst_n = 1'b0;
+  endtask
+
+  logic [`GBF_AXIL_ADDR_W-1:0] cleared_registers[4];
+  initial begin
+    cleared_registers[0] = GBF_R_STATUS;
+    cleared_registers[1] = GBF_R_IRQ_STATUS;
+    cleared_registers[2] = GBF_R_FAULT_STATUS;
+    cleared_registers[3] = GBF_R_LINK_GOOD;
+  end
+
+  // Release rst_n away from a clock edge, with a read of ID presented in the
+  // first clock after the release
+  task automatic release_core(input string phase);
+    logic [31:0] value;
+    bit ok;
+    @(posedge clk);
+    #(CLK_PERIOD / 3) rst_n = 1'b1;
+    link_good_before = '0;
+    link_good = '0;
+    mark_release();
+    $display("reset: rst_n released, %s, at clock %0d", phase, clocks);
+    host_read(GBF_R_ID, value, ok);
+    checks = checks + 1;
+    if (!ok || value !== GBF_ID_VALUE)
+      report_error($sformatf("the first read after the rst_n release returned 0x%08h", value));
+
+    // Read back registers that rst_n clears
+    for (int index = 0; index < 4; index++) begin
+      host_read(cleared_registers[index], value, ok);
+      checks = checks + 1;
+      if (!ok || value !== '0)
+        report_error(
+            $sformatf(
+            "register 0x%03h reads 0x%08h after the rst_n release", cleared_registers[index], value
+            ));
+    end
+  endtask
+
+  int requests_before;
+  logic [`GBF_ORIGIN_W-1:0] header_origin;
+
+  initial begin
+    logic [31:0] value;
+    bit ok;
+    int start;
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    seed_host = seed * 7 + 1;
+    seed_txr = seed * 7 + 2;
+    seed_link = seed * 7 + 3;
+    seed_memory = seed * 7 + 4;
+    seed_stream = seed * 7 + 5;
+
+    // Power up with both resets asserted, then release rst_n while the link
+    // is held, and the link after it
+    rst_n = 1'b0;
+    lnk_rst_n = 1'b0;
     $display("reset: both resets asserted from unknown state");
     repeat (16) @(posedge clk);
-    #(CLK_PERIOD / 3) rst_n = 1'b1;
-    check_after("rst_n release with lnk_rst_n held");
+    checking = 1'b1;
+    release_core("lnk_rst_n held");
+    repeat (8) @(negedge clk);
     #(LNK_CLK_PERIOD / 5) lnk_rst_n = 1'b1;
-    check_after("lnk_rst_n release");
+    $display("reset: lnk_rst_n released at clock %0d", clocks);
 
-    // Assert the core reset in mid-traffic
-    traffic = 1'b1;
-    $display("traffic: host, link, memory and stream");
-    repeat (400) @(posedge clk);
-    show_traffic();
-    #(CLK_PERIOD / 4) rst_n = 1'b0;
-    $display("reset: rst_n asserted in mid-traffic");
-    repeat (8) @(posedge clk);
-    #(CLK_PERIOD / 3) rst_n = 1'b1;
-    check_after("rst_n release in mid-traffic");
-
-    // Assert the link reset in mid-traffic
-    repeat (300) @(posedge clk);
-    show_traffic();
-    #(LNK_CLK_PERIOD / 7) lnk_rst_n = 1'b0;
-    $display("reset: lnk_rst_n asserted in mid-traffic");
-    repeat (8) @(posedge lnk_clk);
-    #(LNK_CLK_PERIOD / 3) lnk_rst_n = 1'b1;
-    check_after("lnk_rst_n release in mid-traffic");
-
-    // Assert both in mid-traffic and release the link first
-    repeat (300) @(posedge clk);
-    show_traffic();
-    #(CLK_PERIOD / 5) rst_n = 1'b0;
+    // Load, configure and start a compound volume. Cut the first frame with
+    // a link reset and hold the reset until the header of the retried
+    // event's frame. That frame must be verified, so the event completes and
+    // the next request is of the other pass, not a retry.
+    configure_and_start(1'b1, 1'b1);
+    host_read(GBF_R_LINK_GOOD, link_good_before, ok);
+    start = clocks;
+    while (!(phy_word >= 40 && phy_word < 100)) begin
+      if (clocks - start > 400) fail_now("no frame to cut with lnk_rst_n");
+      step();
+    end
     lnk_rst_n = 1'b0;
-    $display("reset: both resets asserted in mid-traffic");
+    $display("reset: lnk_rst_n asserted alone at payload word %0d of a frame, at clock %0d",
+             phy_word - 1, clocks);
+    lnk_release_armed = 1'b1;
+    start = clocks;
+    while (!lnk_rst_n) begin
+      if (clocks - start > 600) fail_now("no frame header came to release lnk_rst_n");
+      step();
+    end
+    header_origin   = request_origin;
+    requests_before = requests_total;
+    mark_release();
+    $display("reset: lnk_rst_n released one cycle before a frame header, at clock %0d", clocks);
+    expect_restart("lnk_rst_n alone in a frame", 1'b1, 1'b1, 1200);
+    checks = checks + 1;
+    if (requests_total == requests_before) fail_now("no transmit request after the link reset");
+    if (request_origins[requests_before%64] == header_origin)
+      report_error($sformatf(
+                   "origin %0d was requested again, so the frame after the lnk_rst_n release was lost",
+                   header_origin
+                   ));
+
+    // Assert the core reset in the middle of a write burst while the stream
+    // runs and a register read is outstanding
+    start = clocks;
+    while (!(w_beat >= 4 && w_beat <= 12 && stream_pixel > 0)) begin
+      if (clocks - start > 900) fail_now("no write burst to cut with rst_n");
+      step();
+    end
+    host_drain();
+    host_read_start(GBF_R_STATUS);
+    assert_resets(1'b1, 1'b0);
+    $display("reset: rst_n asserted alone at beat %0d of a write burst, pixel %0d, at clock %0d",
+             w_beat, stream_pixel, clocks);
+    repeat (8) @(posedge clk);
+    release_core("lnk_rst_n high");
+    configure_and_start(1'b0, 1'b0);
+    expect_restart("rst_n alone in a write burst", 1'b0, 1'b1, 900);
+
+    // Assert both resets in the middle of a stream row, and release the link
+    // first
+    start = clocks;
+    while (!(stream_pixel % 512 >= 64 && stream_pixel % 512 < 448)) begin
+      if (clocks - start > 900) fail_now("no stream row to cut with both resets");
+      step();
+    end
+    host_drain();
+    host_read_start(GBF_R_LINK_GOOD);
+    assert_resets(1'b1, 1'b1);
+    $display("reset: both resets asserted at pixel %0d of row %0d, link word %0d, at clock %0d",
+             stream_pixel % 512, stream_pixel / 512, phy_word, clocks);
     repeat (8) @(posedge clk);
     #(LNK_CLK_PERIOD / 3) lnk_rst_n = 1'b1;
-    check_after("lnk_rst_n release with rst_n held");
-    #(CLK_PERIOD / 3) rst_n = 1'b1;
-    check_after("rst_n release after lnk_rst_n");
+    $display("reset: lnk_rst_n released with rst_n held, at clock %0d", clocks);
+    repeat (12) @(posedge clk);
+    release_core("after lnk_rst_n");
+    configure_and_start(1'b0, 1'b0);
+    expect_restart("both resets in a stream row", 1'b0, 1'b1, 900);
 
-    show_traffic();
-    if (errors != 0) $display("FAIL tb_gate_reset: %0d unknown control bits in %0d checks", errors, checks);
-    else if (writes == 0 || reads == 0) $display("FAIL tb_gate_reset: no register access was answered");
+    $display(
+        "traffic: %0d register writes and %0d reads answered, %0d write and %0d read bursts, %0d pixels, %0d frame headers in %0d clocks",
+        writes_total, reads_total, write_bursts_total, read_bursts_total, stream_total,
+        headers_sent, clocks);
+    if (errors != 0) $display("FAIL tb_gate_reset: %0d errors in %0d checks", errors, checks);
     else $display("PASS tb_gate_reset (%0d checks)", checks);
     $finish;
   end
