@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# Reset faults against the RTL reset test
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 1
+table=dv/gate/reset_faults.tsv
+out=build/reset/faults
+results=$out/results.tsv
+for file in "$table" dv/mutants/locate.py dv/gate/reset_rtl.sh; do
+  [ -f "$file" ] || { echo "FAIL reset_faults: $file not found"; exit 1; }
+done
+command -v python3 >/dev/null 2>&1 || { echo "FAIL reset_faults: python3 not found on PATH"; exit 1; }
+mkdir -p "$out"
+: >"$results"
+
+# Plant each fault in its own copy of rtl/ and run the reset test on it
+grep -v -E '^(#|[[:space:]]*$)' "$table" | while IFS=$'\t' read -r id file line old new fault; do
+  dir=$out/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  if ! python3 dv/mutants/locate.py apply "$dir/$file" "$line" "$old" "$new" 2>"$dir/apply.log"; then
+    verdict="not planted"
+    detail=$(head -n 1 "$dir/apply.log")
+  else
+    echo "reset_faults: $id, $fault"
+    RESET_RTL=$dir/rtl RESET_WORK=$dir bash dv/gate/reset_rtl.sh >"$dir/run.log" 2>&1
+    log=$dir/tb_gate_reset.log
+    if grep -q '^FAIL tb_gate_reset (rtl): Icarus build' "$dir/summary.txt" 2>/dev/null; then
+      verdict="no build"
+      detail=$(grep -m 1 '^FAIL' "$dir/summary.txt")
+    elif grep -q '^FAIL tb_gate_reset (rtl): not finished' "$dir/summary.txt" 2>/dev/null; then
+      verdict="undecided"
+      detail=$(grep -m 1 '^FAIL' "$dir/summary.txt")
+    elif grep -q '^PASS' "$dir/summary.txt" 2>/dev/null; then
+      verdict="survives"
+      detail=$(grep -m 1 '^PASS' "$dir/summary.txt")
+    elif detail=$(grep -m 1 -E '^(ERROR|FAIL) ' "$log" 2>/dev/null); then
+      verdict="killed"
+    else
+      verdict="undecided"
+      detail=$(grep -m 1 '^FAIL' "$dir/summary.txt" 2>/dev/null || echo "no result")
+    fi
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$fault" "$detail" | tee -a "$results"
+done
+
+killed=$(awk -F '\t' '$2 == "killed"' "$results" | wc -l)
+total=$(wc -l <"$results")
+echo "reset_faults: $killed of $total faults killed, results in $results"
