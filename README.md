@@ -234,7 +234,7 @@ from synthesis alone, without placement.
 | Layout of `gbf_cmp`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 423.0 ps (WC) and 1597.1 ps (BC), hold 58.3 ps (WC) and 24.2 ps (BC), 55,451 cells and 22 macros on a 171.1 um die, on commit `d2a5e18` (second attempt, same settings), whose rtl/cmp is that of this revision. The first attempt was stopped in routing when its session ended | `make pnr PNR_UNITS=cmp` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`, whose proofs are those of this revision; the slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst) | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `657b8ba`. The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks pass, on the netlist of `make synth-top` on commit `bb9e643`, before the last two RTL changes (Status) | `make gate` |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks passed with the earlier version of the reset test, which ran no volume, on the netlist of `make synth-top` on commit `bb9e643`, before the last two RTL changes (Status). The present test, with volumes, framed link traffic, an answering memory and a stream sink, passes on the RTL with 55,560 checks in 2,819 clocks (`bash dv/gate/reset_rtl.sh`, seed 1) and has not been run on a netlist (syn/README.rst) | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 515 s of CPU time for the run), on the same netlist, with the Verilator build of an earlier `make gate` call reused (syn/README.rst) | `make gate` |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total on commit `b030542`, lowest unit gbf_cmp with 96.6% and 92.5%, with 58 top-level tests built without coverage (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, on commit `b030542` | `make coverage` |
@@ -268,6 +268,7 @@ cells and area including the macros and the buffers of the repair step):
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. No test of `make test` swaps the live view buffers of the 1x64 build (`lv_stall_1x64` and `scv_compound_1x64` send one volume each) or sends a compound plane under random `m_axis_tready` (`scv_compound_1x64` holds it high), because every further plane adds at least 262,144 clocks, about 40 s of CPU time. `lv_swap_1x64` in `make test-full` does both, and checks that the samples its first volume left in a buffer read as zero in its third. In `make test`, `lv_dropped_8x8` checks this for samples of dropped volumes, and `lv_group_twice_8x8` and `lv_stall_1x64` for samples of an earlier event of the same volume. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
+| Reset test escapes | Of 20 reset faults planted in copies of the RTL (`dv/gate/reset_faults.sh`, syn/README.rst), 8 pass the reset test. Five are bypassed synchronizers or have no effect at the ports. Two act only on link words that arrive after a link release in mid-frame or between a core reset and the next event, which the test does not produce. One is a real escape: with the scan converter's issue flag left out of reset, stale planes are sent after a core reset before any new volume completes, because the test takes any pixel after a release as a restart. |
 | CI time on two cores was not measured on this revision | The target is `.ci/run` within 100 minutes of wall time under `taskset -c 0,1`, because a session's machine may have only two cores and a landing fails past 120 minutes. On commit `3692c18` it passed in 5982 s (99.7 minutes, 11,425 s of CPU time): `make lint` 88 s, `make test` 3974 s (7,936 s of CPU time), `make coverage` 2 s, `make elab` 42 s, `make formal` 152 s and `make mutants` 1718 s (3,105 s of CPU time), a margin of 18 s. Since then each mutant test runs to a cycle watchdog of twice its baseline clocks, the killing test of each row runs first and the live-view and compounding tests of the mutant run keep `-O1` for their clocked code. On two cores and rows measured one at a time this took m52 from 527 s to 71 s of CPU time and a set of 15 rows from 1,744 s to 1,008 s, and the full table is estimated at about 2,000 s of CPU time and 1,100 s of wall time (doc/test_plan.rst). `make test` gained `tbl_dbe_fetch_1x64` and a longer `lv_stall_1x64` case, and `tbl_dbe_group_1x64` is built with coverage again, together about 30 s of CPU time. The two-core time of this revision is therefore estimated at about 90 minutes, but the only `.ci/run` of this revision ran on eight cores (1884 s; `make test` 1255 s with 9,493 s of CPU time and `make mutants` 392 s with 2,330 s of CPU time), because a layout ran on six cores for most of the session and no CI run may share the machine with it. The proofs now take 46 to 53 s of wall time at `-j2` on two cores (ten runs of `make formal`, doc/formal.rst), against 152 s in the two-core run on `3692c18`. The CI run of this revision ran on eight cores in 959 s (Status). |
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Limits of the proofs | Planted faults (doc/formal.rst) showed that `txd.order` never fills the 32-entry point queue and that `seq.prove` does not state which event is fetched after a resolved event or which ID a retry carries. `txd.order_full` (33 points) and `seq.order` now prove these and fail on those faults, and the unit tests also catch them. The base case of `txd.order_full` runs 50 clocks and reaches a generator held by its credit but not a full queue (clock 62), so the rule against writing a full queue rests on the induction, and `txd.cover_full` shows that the full queue is reachable. `seq.order` takes the abort that may end a volume early from the sequencer's own abort request, and the retry proofs assume that the fault queue takes every sequencer record at once. The lemmas of the proofs are asserted in the proofs only, not in the checkers of the unit tests. |
@@ -278,6 +279,6 @@ cells and area including the macros and the buffers of the repair step):
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
 | Five units are not laid out (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk`, `gbf_wgt`, `gbf_seq`, `gbf_env` and `gbf_hlth` on dies sized for 40% utilization (syn/README.rst). `gbf_env` and `gbf_hlth` passed on their second attempts. The first attempt on `gbf_env` ended 4.9 ps short of hold at BC, so every layout now repairs hold with a 20 ps margin. The first attempt on `gbf_hlth` stopped when the hold repair after the clock tree reached the flow's limit of 20% buffers, because the unit loads many registers straight from its inputs, whose minimum delay is measured from the ideal clock, so that unit repairs in its own step with up to 45% (14,815 hold buffers were needed). `gbf_das` and `gbf_win` are set to 60% from a hold estimate on their synthesized netlists, and the other units not yet laid out keep 20% (syn/README.rst). The four units laid out earlier ran without the margin. The first attempt on `gbf_cmp` was stopped in its second router iteration, 16,888 violations after the first, when the session that ran it ended, and the second, with the same settings, passed after nine router iterations with 423.0 ps of setup slack at WC. The passes of `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq` and `gbf_env` were found by the layout check before it compared the clock periods, read the constraints back for exceptions, ran `check_setup` and looked at the SPEF annotation; their layout databases were not kept, so they were not checked again with the current check, which passes `gbf_hlth` and `gbf_cmp`. `gbf_das` failed its first attempt in global route with 10,426 overflows beside its left edge (syn/README.rst), and the other four units (`gbf_win`, `gbf_scv`, `gbf_txd` and `gbf_rxd`) were not run, because one layout at a time fits the machine and a layout cannot run beside CI or the synthesis of the whole top. `gbf_das` has 2182 port bits on its 205 um die. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` is to be laid out in the 8x8 build (`GBF_ARRAY_ROWS=8`, 43,648 cells after synthesis against 74,065 for 1x64) to fit 24 GB and a session, and `gbf_txd`, which no build setting makes smaller, in the 64-channel build (syn/README.rst). |
-| Gate-level checks reuse a build | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. Both checks pass on the netlist of commit `bb9e643`, before the last two RTL changes (Status). The Verilator build of the flat module took 1233 s (3844 s of CPU time) in a first `make gate` call, whose `siri_1x64` run failed before its first clock because the checkout had no NumPy and SciPy for the case generator. The passing call was `REUSE_BUILDS=1 make gate`, which wrote the flat module again and reused that build (syn/README.rst). |
+| Gate-level checks reuse a build | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. Both checks passed on the netlist of commit `bb9e643`, before the last two RTL changes (Status), the reset check in its earlier version. The Verilator build of the flat module took 1233 s (3844 s of CPU time) in a first `make gate` call, whose `siri_1x64` run failed before its first clock because the checkout had no NumPy and SciPy for the case generator. The passing call was `REUSE_BUILDS=1 make gate`, which wrote the flat module again and reused that build (syn/README.rst). |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
