@@ -114,14 +114,10 @@ ended). The passes of `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq` and
 `gbf_env` rest on the earlier, looser layout check (known issues).
 `gbf_das` failed both of its attempts, the second when the detailed router
 ran out of the machine's 24 GB, and is listed with its miss. The other four
-have not been run. `make synth-top` passes on this revision (results
-table), and `make gate` was not run on it, so the gate-level checks come from
-commit `bb9e643`. Since then the RTL changed in two places: the sequencer no longer reads a line group
-through an event entry with a double-bit error in the event fetch of a
-running volume, and the six files of the memory writer that still held
-literal widths take them from the include files, a change that eqy proved
-equivalent (doc/test_plan.rst). The full-size unit synthesis comes from the
-commits named in syn/README.rst.
+have not been run. `make synth-top` passes on commit `c780931`, whose
+RTL is that of this revision, and `make gate` passes on commit `0f2caaa`
+with that netlist (results table). The full-size
+unit synthesis comes from the commits named in syn/README.rst.
 
 On commit `b030542`, whose RTL, tests and CI scripts are those of this
 revision, `.ci/run` passed with an empty HOME on the eight cores of the
@@ -241,7 +237,7 @@ from synthesis alone, without placement.
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB, first given on commit `ad3c4dc` | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass, on the netlists of commit `db51473`. The RTL of every unit has changed since, so no figure times the RTL of this revision (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 1012.2 ps (inside gbf_wgt, gain multiply of a port), worst path between two units 1160.5 ps (gbf_reg to gbf_env), 517,861 cells and 333 macros, on commit `893a204`, whose RTL is that of this revision | `make synth-top` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 1012.2 ps (inside gbf_wgt, gain multiply of a port), worst path between two units 1160.5 ps (gbf_reg to gbf_env), 517,861 cells and 333 macros, on commit `c780931`, whose RTL is that of this revision (synthesis 1883 s and timing 440 s on five cores of a machine that also ran a layout trial on two). The same figures came from commit `893a204`, with the same RTL | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other units have rows of their own below, and those not yet laid out are in the known issues | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1298.7 ps (WC) and 2138.0 ps (BC), hold 48.7 ps (WC) and 20.4 ps (BC), 38,711 cells on a 121.8 um die, on commit `85e9206`, whose rtl/wgt is that of this revision | `make pnr PNR_UNITS=wgt` |
@@ -252,8 +248,8 @@ from synthesis alone, without placement.
 | Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9` (known issues) | `make pnr PNR_UNITS=das` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has changed since (commit `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` were not run on it | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 5472 checks passed with the earlier version of the reset test, which ran no volume, on the netlist of `make synth-top` on commit `bb9e643`, before the last two RTL changes (Status). The present test, with volumes, framed link traffic, an answering memory and a stream sink, passes on the RTL with 55,560 checks in 2,819 clocks (`bash dv/gate/reset_rtl.sh`, seed 1) and has not been run on a netlist (syn/README.rst) | `make gate` |
-| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 515 s of CPU time for the run), on the same netlist, with the Verilator build of an earlier `make gate` call reused (syn/README.rst) | `make gate` |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 55,759 checks pass in 2829 clocks (278 register writes and 253 reads answered, 7 write and 1 read bursts, 195 stream pixels, 9 frame headers), on the netlist of `make synth-top` on commit `c780931`, whose RTL is that of this revision, with the testbench of commit `0f2caaa` (Icarus build 78 s, run 492 s). The same test passes on the RTL with 55,560 checks (`bash dv/gate/reset_rtl.sh`, seed 1) | `make gate` |
+| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 0 memory words differ), on the same netlist, in the same `make gate` call (flat netlist 186 s, Verilator build 1149 s with 3270 s of CPU time, run 290 s) | `make gate` |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total on commit `b030542`, lowest unit gbf_cmp with 96.6% and 92.5%, with 57 top-level tests and `tb_selftest` built without coverage (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, on commit `b030542` | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `b030542` (230 s of wall time and 1,336 s of CPU time on eight cores, baseline included). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
@@ -299,6 +295,5 @@ of every unit has changed since (syn/README.rst):
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
 | Five units are not laid out, `gbf_das` after two attempts (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk`, `gbf_wgt`, `gbf_seq`, `gbf_env` and `gbf_hlth` on dies sized for 40% utilization (syn/README.rst). `gbf_env` and `gbf_hlth` passed on their second attempts. The first attempt on `gbf_env` ended 4.9 ps short of hold at BC, so every layout now repairs hold with a 20 ps margin. The first attempt on `gbf_hlth` stopped when the hold repair after the clock tree reached the flow's limit of 20% buffers, because the unit loads many registers straight from its inputs, whose minimum delay is measured from the ideal clock, so that unit repairs in its own step with up to 45% (14,815 hold buffers were needed). `gbf_das` and `gbf_win` are set to 60% from a hold estimate on their synthesized netlists, and the other units not yet laid out keep 20% (syn/README.rst). The four units laid out earlier ran without the margin. The first attempt on `gbf_cmp` was stopped in its second router iteration, 16,888 violations after the first, when the session that ran it ended, and the second, with the same settings, passed after nine router iterations with 423.0 ps of setup slack at WC. The passes of `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq` and `gbf_env` were found by the layout check before it compared the clock periods, read the constraints back for exceptions, ran `check_setup` and looked at the SPEF annotation; their layout databases were not kept, so they were not checked again with the current check, which passes `gbf_hlth` and `gbf_cmp`. `gbf_das` misses its layout after two attempts. The first failed in global route with 10,426 overflows beside its left edge. The second, with its pins at least 0.6 um apart and a placement density of 0.35, passed global route without overflow and was stopped by the kernel for want of memory at 24.3 GB in the first detailed router iteration, with 2398 violations at 70% of it, which is its best figure. A run of the router on fewer threads was not tried (syn/README.rst). The other four units (`gbf_win`, `gbf_scv`, `gbf_txd` and `gbf_rxd`) were not run, because one layout at a time fits the machine and a layout cannot run beside CI or the synthesis of the whole top. `gbf_das` has 2182 port bits on its 205 um die. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` is to be laid out in the 8x8 build (`GBF_ARRAY_ROWS=8`, 43,648 cells after synthesis against 74,065 for 1x64) to fit 24 GB and a session, and `gbf_txd`, which no build setting makes smaller, in the 64-channel build (syn/README.rst). |
-| Gate-level checks reuse a build | `make gate` flattens the netlist into one module for Verilator, because Verilator did not finish its front end on the half million cell instances. Both checks passed on the netlist of commit `bb9e643`, before the last two RTL changes (Status), the reset check in its earlier version. The Verilator build of the flat module took 1233 s (3844 s of CPU time) in a first `make gate` call, whose `siri_1x64` run failed before its first clock because the checkout had no NumPy for the case generator. The passing call was `REUSE_BUILDS=1 make gate`, which wrote the flat module again and reused that build (syn/README.rst). |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
