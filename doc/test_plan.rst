@@ -735,40 +735,59 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` must finish within 100 minutes of wall time on two cores
-(``taskset -c 0,1``). On commit ``3692c18`` it passed in 5982 s (99.7
-minutes) under ``taskset -c 0,1`` with an empty HOME, while the other six
-cores of the machine ran ``make synth-top`` and ``make gate``. The table gives
-each target as ``make ci`` printed it.
+(``taskset -c 0,1``). On commit ``6e0dafb`` it passed in 4791 s (79.9
+minutes) under ``taskset -c 6,7`` with an empty HOME, while flow trials ran
+on two to four of the other cores. On commit ``3692c18`` it had passed in
+5982 s (99.7 minutes) under ``taskset -c 0,1``, while the other six cores ran
+``make synth-top`` and ``make gate``. The table gives each target as ``make
+ci`` printed it.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Wall time (s)
-     - CPU time (s)
+     - ``6e0dafb`` wall (s)
+     - ``6e0dafb`` CPU (s)
+     - ``3692c18`` wall (s)
+     - ``3692c18`` CPU (s)
    * - ``make lint``
+     - 72
+     - 84
      - 88
      - 101
-   * - ``make test``, 53 builds and 217 runs
+   * - ``make test``, 217 runs
+     - 3752
+     - 7488
      - 3974
      - 7936
    * - ``make coverage``
      - 2
      - 2
+     - 2
+     - 2
    * - ``make elab``
+     - 38
+     - 60
      - 42
      - 68
    * - ``make formal``
+     - 75
+     - 148
      - 152
      - 213
    * - ``make mutants``, baseline and 51 rows
+     - 843
+     - 1668
      - 1718
      - 3105
    * - all
+     - 4781
+     - 9449
      - 5976
      - 11425
 
-``make test`` took 4157 s of CPU time for its builds and 3752 s for its runs.
+On commit ``6e0dafb`` ``make test`` took 3785 s of CPU time for its builds and
+3686 s for its runs, and on commit ``3692c18`` 4157 s and 3752 s.
 Against the first measurement on commit ``03f319c`` (14,995 s for ``make
 test`` with coverage), four changes account for the difference:
 
@@ -785,15 +804,15 @@ test`` with coverage), four changes account for the difference:
 - The case generator takes half its former CPU time with the same output, so
   ``model_cases`` takes 97 s instead of 265 s.
 
-The margin was 18 s. The mutant run has since been cut (derived watchdogs,
+The margin on ``3692c18`` was 18 s. The mutant run has since been cut (derived watchdogs,
 the killing test first and ``-O1`` for the clocked code of the live-view and
 compounding rows, see Mutation testing), which on two cores took m52 from
 527 s to 71 s of CPU time, and the full table is estimated at about 2,000 s
 of CPU time instead of 3,105 s. That estimate and the about 30 s of CPU time
 that ``tbl_dbe_fetch_1x64``, the longer ``lv_stall_1x64`` case and the
-coverage of ``tbl_dbe_group_1x64`` add were not checked by a two-core
-``.ci/run``. The only ``.ci/run`` of that revision, on commit ``657b8ba``,
-ran on eight cores in 1884 s. The largest items left are the mutant baseline
+coverage of ``tbl_dbe_group_1x64`` add were checked by the two-core
+``.ci/run`` on commit ``6e0dafb`` above, where the mutant table took 1,668 s
+of CPU time and 843 s of wall time. The largest items left are the mutant baseline
 (956 s of CPU time on eight cores), the 32x32 build of ``siri_32x32``
 (424 s) and the runs that measure targets (``compound_overrun_1x64`` 240 s,
 ``siri_32x32`` 238 s, ``overrun_1x64`` 191 s, ``compound_busy_1x64``

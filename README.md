@@ -125,11 +125,17 @@ machine in 959 s (6,578 s of CPU time): `make lint` 51 s, `make test` 645 s,
 `make coverage` 1 s, `make elab` 14 s, `make formal` 18 s and `make mutants`
 230 s, with only the known issues failing. Since then one assertion of the
 sequencer proof harness is stated once for both of its tasks (commit
-`d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` were not run on that
-harness. The scripts of `make gate`, `make synth-top` and `make pnr` and the
-flow configuration changed too, and CI runs none of them. The two-core
-measurement under `taskset -c 0,1` was last made on commit `3692c18` and was
-not made again (known issues). `make test-full` ran on commit `8ed2dc5`,
+`d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` passed on that
+harness in the two-core run below. The scripts of `make gate`, `make synth-top` and `make pnr` and the
+flow configuration changed too, and CI runs none of them. On commit
+`6e0dafb`, whose RTL, tests and CI scripts are those of this revision,
+`.ci/run` passed on two cores (`taskset -c 6,7`) with an empty HOME in 4791 s
+(79.9 minutes, 9,449 s of CPU time), against the target of 100 minutes:
+`make lint` 72 s, `make test` 3752 s (7,488 s of CPU time), `make coverage`
+2 s, `make elab` 38 s, `make formal` 75 s and `make mutants` 843 s (1,668 s
+of CPU time, 49 killed and 2 waived), with only the known issues failing.
+Flow trials ran on two to four of the other cores for most of that time.
+`make test-full` ran on commit `8ed2dc5`,
 whose RTL is that of this revision (results table). Since then the table
 error taps of dv/tb/tb_ram_inject.sv, which no test of `make test-full` turns
 on, were moved into one function, and `tbl_dbe_group_1x64` is built with
@@ -246,7 +252,7 @@ from synthesis alone, without placement.
 | Layout of `gbf_hlth`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1232.8 ps (WC) and 1562.9 ps (BC), hold 58.2 ps (WC) and 23.8 ps (BC), 50,205 cells and 43 macros on a 152.1 um die, on commit `4d1e51d` (second attempt, with its own hold repair step of syn/config.mk), whose rtl/hlth is that of this revision. The first attempt stopped in the clock tree step when the hold repair reached its buffer limit | `make pnr PNR_UNITS=hlth` |
 | Layout of `gbf_cmp`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 423.0 ps (WC) and 1597.1 ps (BC), hold 58.3 ps (WC) and 24.2 ps (BC), 55,451 cells and 22 macros on a 171.1 um die, on commit `d2a5e18` (second attempt, same settings), whose rtl/cmp is that of this revision. The first attempt was stopped in routing when its session ended | `make pnr PNR_UNITS=cmp` |
 | Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9` (known issues) | `make pnr PNR_UNITS=das` |
-| Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has changed since (commit `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` were not run on it | `make formal` |
+| Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has changed since (commit `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` passed on it in the two-core CI run on commit `6e0dafb` (17, 8 and 10 s), where every proof and cover of `make formal` passed in 75 s (Status) | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 55,759 checks pass in 2829 clocks (278 register writes and 253 reads answered, 7 write and 1 read bursts, 195 stream pixels, 9 frame headers), on the netlist of `make synth-top` on commit `c780931`, whose RTL is that of this revision, with the testbench of commit `0f2caaa` (Icarus build 78 s, run 492 s). The same test passes on the RTL with 55,560 checks (`bash dv/gate/reset_rtl.sh`, seed 1) | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 0 memory words differ), on the same netlist, in the same `make gate` call (flat netlist 186 s, Verilator build 1149 s with 3270 s of CPU time, run 290 s) | `make gate` |
@@ -285,7 +291,6 @@ of every unit has changed since (syn/README.rst):
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. No test of `make test` swaps the live view buffers of the 1x64 build (`lv_stall_1x64` and `scv_compound_1x64` send one volume each) or sends a compound plane under random `m_axis_tready` (`scv_compound_1x64` holds it high), because every further plane adds at least 262,144 clocks, about 40 s of CPU time. `lv_swap_1x64` in `make test-full` does both, and checks that the samples its first volume left in a buffer read as zero in its third. In `make test`, `lv_dropped_8x8` checks this for samples of dropped volumes, and `lv_group_twice_8x8` and `lv_stall_1x64` for samples of an earlier event of the same volume. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
 | Reset test escapes | Of 20 reset faults planted in copies of the RTL (`dv/gate/reset_faults.sh`, syn/README.rst), 8 pass the reset test. Two are bypassed reset synchronizers, which a simulation without delays cannot show, and three have no effect at the ports as far as a reading of the code shows, which was not proved. Two act only on link words that arrive after a link release in mid-frame or between a core reset and the next event, which the test does not produce. One is a real escape: with the scan converter's issue flag left out of reset, stale planes are sent after a core reset before any new volume completes, because the test takes any pixel after a release as a restart. |
-| CI time on two cores was not measured on this revision | The target is `.ci/run` within 100 minutes of wall time under `taskset -c 0,1`, because a session's machine may have only two cores and a landing fails past 120 minutes. On commit `3692c18` it passed in 5982 s (99.7 minutes, 11,425 s of CPU time): `make lint` 88 s, `make test` 3974 s (7,936 s of CPU time), `make coverage` 2 s, `make elab` 42 s, `make formal` 152 s and `make mutants` 1718 s (3,105 s of CPU time), a margin of 18 s. Since then each mutant test runs to a cycle watchdog of twice its baseline clocks, the killing test of each row runs first and the live-view and compounding tests of the mutant run keep `-O1` for their clocked code. On two cores and rows measured one at a time this took m52 from 527 s to 71 s of CPU time and a set of 15 rows from 1,744 s to 1,008 s, and the full table is estimated at about 2,000 s of CPU time and 1,100 s of wall time (doc/test_plan.rst). `make test` gained `tbl_dbe_fetch_1x64` and a longer `lv_stall_1x64` case, and `tbl_dbe_group_1x64` is built with coverage again, together about 30 s of CPU time. The two-core time of this revision is therefore estimated at about 90 minutes. It was not measured, because a layout ran on six cores for most of the session and no CI run may share the machine with it. The `.ci/run` on commit `657b8ba` ran on eight cores in 1884 s (`make test` 1255 s with 9,493 s of CPU time and `make mutants` 392 s with 2,330 s of CPU time). The proofs now take 46 to 53 s of wall time at `-j2` on two cores (ten runs of `make formal`, doc/formal.rst), against 152 s in the two-core run on `3692c18`. The CI run on commit `b030542`, whose RTL and tests are those of this revision, ran on eight cores in 959 s (Status). |
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Limits of the proofs | Planted faults (doc/formal.rst) showed that `txd.order` never fills the 32-entry point queue and that `seq.prove` does not state which event is fetched after a resolved event or which ID a retry carries. `txd.order_full` (33 points) and `seq.order` now prove these and fail on those faults, and the unit tests also catch them. The base case of `txd.order_full` runs 50 clocks and reaches a generator held by its credit but not a full queue (clock 62), so the rule against writing a full queue rests on the induction, and `txd.cover_full` shows that the full queue is reachable. `seq.order` takes the abort that may end a volume early from the sequencer's own abort request, and the retry proofs assume that the fault queue takes every sequencer record at once. The lemmas of the proofs are asserted in the proofs only, not in the checkers of the unit tests. |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their reset rules from the first clock of every reset that starts with a falling edge, and skip the first clock only of a reset that is low from time zero. |
