@@ -181,6 +181,7 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 | `make synth` | Synthesizes and times each unit of the 1024-channel build with its RAM macros as black boxes, then runs `make synth-top` (outside CI, hours) |
 | `make synth-top` | Synthesizes the whole 64-channel top as one netlist and times it, with the worst path between two units (outside CI, 1237 s of synthesis and 231 s of timing on four cores on commit `893a204`) |
 | `make gate` | Runs the synthesized 64-channel top, flattened by Yosys with the Liberty function of each cell, through `siri_1x64` in Verilator, and the netlist through a reset test from unknown values in Icarus (outside CI) |
+| `bash dv/gate/reset_rtl.sh` | Runs the reset test of `make gate` on the 64-channel RTL in Icarus, in about half a minute (outside CI). `bash dv/gate/reset_faults.sh` runs it on each deliberate reset fault of dv/gate/reset_faults.tsv, planted in a copy of the RTL |
 | `make pnr PNR_UNITS="reg lnk"` | Lays out each named unit of the 64-channel build with the OpenROAD flow and checks routing, DRC and setup and hold at both corners (outside CI, hours per unit) |
 | `make model` | Model-checks the compounding protocol with Rumur (outside CI) |
 | `make equiv` | Proves the refactors listed in dv/equiv/proofs.list equivalent with eqy, each commit before the change against the one after it (outside CI, doc/test_plan.rst) |
