@@ -18,6 +18,17 @@ latches='t:$dlatch t:$adlatch %u t:$dlatchsr %u t:$sr %u'
 # variable shared by several processes is otherwise reported as multiply driven.
 checks="tee -q -o $out/NAME.latches select -list $latches %x:+[Q]; select -assert-none $latches;
   opt_clean; check -assert"
+
+# Select the reset network for syn/reset_structure.py: the flops with an
+# asynchronous reset, their clocks, the gates back from their reset pins and
+# the cells that the top-level reset inputs reach
+flops='t:$aldff t:$aldffe t:$adff t:$adffe t:$dffsr t:$dffsre t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u %u %u %u %u %u %u'
+gates='$pos,$buf,$not,$logic_not,$and,$logic_and,$reduce_and,$or,$logic_or,$reduce_or,$reduce_bool[A,B,Y]'
+reset_net="select -set flops $flops; select -set clocks @flops %ci:+[CLK];
+  select -set cone @flops %ci:+[ALOAD,ARST,SET,CLR] %ci*:+$gates %ci;
+  select -set fanout i:*rst* %co*:+$gates %co;
+  select @flops @clocks @cone @fanout i:* %u %u %u %u; write_json -selected NAME"
+
 shopt -s nullglob
 macros=(rtl/common/macros/*.v)
 read_macros=""
@@ -48,8 +59,29 @@ check_module() {
     hierarchy -top $module; proc; ${checks//NAME/1024.$module}"
 }
 
+# Check the reset structure of the 64-channel build of another RTL folder,
+# such as a copy with a planted fault
+check_reset() {
+  local rtl=$1 work=$2 files
+  mkdir -p "$work"
+  files=$work/files.f
+  sed -e "s#^+incdir+rtl/#+incdir+$rtl/#" -e "s#^rtl/#$rtl/#" "$rtl/gbf.f" >"$files"
+  echo "elab: reset structure of $rtl"
+  yosys -q -l "$work/reset.log" -p "read_verilog -lib -I $rtl/include $rtl/common/macros/*.v;
+    read_slang -f $files --top $top ${small[*]}; hierarchy -top $top; proc; opt_clean;
+    ${reset_net//NAME/$work/reset.json}" >/dev/null 2>&1 ||
+    { echo "FAIL reset_structure: Yosys failed on $rtl (log in $work/reset.log)"; return 1; }
+  python3 syn/reset_structure.py "$work/reset.json"
+}
+
+# Check the tools
+for tool in yosys slang python3; do
+  command -v "$tool" >/dev/null || { echo "FAIL elab: $tool not found on PATH"; exit 1; }
+done
+
 case "${1:-}" in
   --module) check_module "$2"; exit $? ;;
+  --reset) check_reset "$2" "${3:-$out/reset}"; exit $? ;;
 esac
 
 rm -rf "$out"
@@ -60,10 +92,15 @@ mkdir -p "$out"
 echo "elab: 64-channel build, whole design"
 status=0
 check_design 64 "$read_macros read_slang -f $filelist --top $top ${small[*]};
-  hierarchy -top $top; proc; ${checks//NAME/64}; tee -q -o $out/64.stat stat" || status=1
+  hierarchy -top $top; proc; ${checks//NAME/64}; tee -q -o $out/64.stat stat;
+  ${reset_net//NAME/$out/64.reset.json}" || status=1
 if [ $status -eq 0 ]; then
   echo "elab: 64-channel build has $(awk '/cells$/ { n = $1 } END { print n + 0 }' "$out/64.stat") cells"
 fi
+
+# Check that each reset input reaches its flops through its synchronizers
+echo "elab: reset structure of the 64-channel build"
+python3 syn/reset_structure.py "$out/64.reset.json" || status=1
 
 # List the modules under the top level, one per file
 libraries=()
