@@ -1079,6 +1079,200 @@ that keep coverage, and splits a build only when the runs save more than the
 second build costs. It prints the arithmetic of every build and the tests to
 mark with ``nocoverage``.
 
+Elaboration checks
+------------------
+
+``make elab`` runs syn/elab.sh with the shipped defines
+(``GBF_ASAP7_MACROS``). It elaborates the whole 64-channel build in Yosys,
+flattened by read_slang, and each of the 63 modules of the 1024-channel build
+on its own, and fails on a latch, a combinational loop, or an undriven or
+multiply driven net.
+
+Reset structure
+~~~~~~~~~~~~~~~
+
+The RTL reset test has no delays, so it cannot tell a synchronizer that
+passes its reset straight through, or a link FIFO whose sides leave reset in
+the wrong order, from a correct one. The 64-channel run of ``make elab``
+therefore also writes the reset network of the flattened design to
+build/elab/64.reset.json, and syn/reset_structure.py checks it against the
+rule below. The check prints ``PASS reset_structure`` with the number of flops
+and synchronizers, or a ``FAIL reset_structure`` line for each break of the
+rule (the first 20 are shown). A missing tool, a Yosys failure, a missing or
+unreadable netlist, and a flop or gate type that the reader does not know all
+fail.
+
+The rule has six parts:
+
+1. The top-level inputs whose names contain ``rst`` are exactly ``rst_n`` and
+   ``lnk_rst_n``.
+2. Every ``gbf_rst_sync`` instance is a chain of two flops on one rising
+   clock, both cleared to 0 while ``arst_n`` is low, with ``meta`` taking 1
+   and ``stable`` taking ``meta``.
+3. The asynchronous reset pin of every other flop is traced back through
+   buffers, inverters, AND gates of active-low signals and OR gates of
+   active-high signals. Each source found must be the ``stable`` flop of a
+   synchronizer clocked by the flop's own clock, and must assert the reset
+   when it is low. A top-level input, a constant or any other driver fails.
+4. The sources of each flop must also be the synchronizers of the first row
+   of the flop table below that matches the flop's path.
+5. The ``arst_n`` of each synchronizer, traced the same way, must come from
+   exactly the sources of its row in the synchronizer table, and the
+   synchronizer must run on the clock of that row.
+6. Followed forward through the same gates, ``rst_n`` and ``lnk_rst_n`` reach
+   nothing but the ``arst_n`` of synchronizers.
+
+Every synchronizer must match one row of its table and every row of both
+tables must match at least one flop or synchronizer, so a renamed, added or
+removed synchronizer fails until the tables (``SYNCHRONIZERS`` and
+``RESET_OWNERS`` in syn/reset_structure.py) are updated. In the paths,
+``N`` stands for the port number and ``F`` for a link FIFO
+(``u_lnk.g_port[N].u_data_fifo`` or ``u_lnk.g_port[N].u_hdr_fifo``).
+
+.. list-table:: Synchronizers
+   :header-rows: 1
+
+   * - Instance
+     - Clock
+     - Sources of ``arst_n``
+   * - ``u_core_rst_sync``
+     - ``clk``
+     - ``rst_n``
+   * - ``u_lnk.u_lnk_rst_sync``
+     - ``lnk_clk``
+     - ``lnk_rst_n``
+   * - ``u_lnk.u_core_rst_sync``
+     - ``lnk_clk``
+     - ``u_core_rst_sync``
+   * - ``F.u_rd_rst_sync``
+     - ``clk``
+     - ``lnk_rst_n`` AND ``u_core_rst_sync``
+   * - ``F.u_wr_rst_sync``
+     - ``lnk_clk``
+     - ``F.u_rd_rst_sync`` of the same FIFO
+
+.. list-table:: Flops
+   :header-rows: 1
+
+   * - Flop path
+     - Synchronizers of its reset
+   * - inside ``F``
+     - ``F.u_rd_rst_sync`` or ``F.u_wr_rst_sync``
+   * - inside ``u_lnk.g_port[N].u_rx``
+     - ``u_lnk.u_lnk_rst_sync``
+   * - ``u_lnk.g_port[N].lnk_hwm``, ``u_lnk.g_port[N].lnk_hwm_gray``
+     - ``u_lnk.u_core_rst_sync``
+   * - any other
+     - ``u_core_rst_sync``
+
+The last two rows of the synchronizer table set the release order of the
+link FIFOs. The read side leaves reset on ``clk`` once both ``lnk_rst_n`` and
+the core reset are high, and the write side leaves reset on the second
+``lnk_clk`` edge after the read side. Together with part 3, the flop table
+puts the write-side flops of a FIFO on ``F.u_wr_rst_sync`` and its read-side
+flops on ``F.u_rd_rst_sync``.
+
+To check another RTL folder, such as a copy with a planted fault, run
+``bash syn/elab.sh --reset DIR WORK``. It elaborates the 64-channel build of
+DIR with the same defines and writes its netlist and log to WORK.
+``bash dv/gate/reset_structure_faults.sh`` runs the check on rtl/, which must
+pass, and on copies with one fault each planted: ``f01`` and ``f02`` of
+dv/gate/reset_faults.tsv, which the RTL reset test misses, and the six
+structure faults of dv/gate/reset_structure_faults.tsv. The faults are
+deliberate test bugs and are never applied to rtl/. The script passes only if
+every fault is caught, and writes build/reset/structure/results.tsv.
+
+The table gives the result of that script on commit ``d5f958a``. The failure
+count is the number of ``FAIL reset_structure`` messages, of which the first
+20 are printed, and the lines are shown without that prefix.
+
+.. list-table:: Reset structure check on rtl/ and on the planted faults
+   :header-rows: 1
+
+   * - Copy
+     - Fault
+     - Failures
+     - First failing line
+   * - rtl/
+     - none
+     - 0
+     - ``PASS reset_structure: 1314 flops reset through 7 synchronizers,
+       inputs rst_n, lnk_rst_n``
+   * - ``f01``
+     - every reset synchronizer passes ``arst_n`` straight through
+     - 2775
+     - ``no synchronizer matches u_core_rst_sync``
+   * - ``f02``
+     - the write side of the link FIFO leaves reset without waiting for the
+       read side
+     - 2
+     - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_wr_rst_sync: arst_n
+       comes from input lnk_rst_n, sync u_core_rst_sync, expected sync
+       u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync``
+   * - ``s01``
+     - the link receiver is reset by ``lnk_rst_n`` without a synchronizer
+     - 31
+     - ``no synchronizer matches u_lnk.u_lnk_rst_sync``, then
+       ``u_lnk.g_port[0].u_rx.lnk_count: top-level input lnk_rst_n reaches
+       the reset pin without a synchronizer``
+   * - ``s02``
+     - the link receiver is reset by the core reset synchronized to
+       ``lnk_clk``
+     - 16
+     - ``no synchronizer matches u_lnk.u_lnk_rst_sync``, then
+       ``u_lnk.g_port[0].u_rx.lnk_count: reset by u_lnk.u_core_rst_sync,
+       expected u_lnk.u_lnk_rst_sync``
+   * - ``s03``
+     - the link receiver (``lnk_clk``) is reset by the core reset
+       synchronized to ``clk``
+     - 31
+     - ``no synchronizer matches u_lnk.u_lnk_rst_sync``, then
+       ``u_lnk.g_port[0].u_rx.lnk_count: clocked by lnk_clk, reset by
+       synchronizer u_core_rst_sync on clk``
+   * - ``s04``
+     - the core reset synchronizer of the link unit takes ``lnk_rst_n``
+     - 1
+     - ``synchronizer u_lnk.u_core_rst_sync: arst_n comes from input
+       lnk_rst_n, expected sync u_core_rst_sync``
+   * - ``s05``
+     - the read side of the link FIFO ignores the write-side reset
+     - 2
+     - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync: arst_n
+       comes from sync u_core_rst_sync, expected input lnk_rst_n, sync
+       u_core_rst_sync``
+   * - ``s06``
+     - every reset synchronizer has one flop
+     - 1339
+     - ``synchronizer u_core_rst_sync: has only stable``
+
+In ``s01`` to ``s03`` the unused ``u_lnk.u_lnk_rst_sync`` is removed by
+Yosys, so the missing synchronizer is reported first and the flop rule
+follows. The whole script took 144 s under ``taskset -c 0,1``, about 16 s
+for each of its nine elaborations.
+
+The reset structure step adds little to ``make elab``. In a run of Yosys with
+timestamps, the statistics and the selection and write of the reset network
+took 1.3 s together, and the reader takes 0.3 s of CPU time (0.6 to 0.9 s of
+wall time). ``make elab`` passed four times under ``taskset -c 0,1`` with
+``JOBS=2``, in 71 to 159 s of wall time (65 to 83 s of CPU time), while other
+jobs kept the load average of the eight cores between 6 and 15. The first of
+those runs took 71 s, and the script before this change took 69 s (80 s of
+CPU time) right after it, so these wall times do not resolve the cost of the
+check.
+
+The check has these limits:
+
+* Only the 64-channel build, which has one link port, is checked as a whole.
+  The 1024-channel build is elaborated module by module, where the reset
+  network is not visible, so its other 15 ports are not checked. They are
+  instances of the same generate loop as port 0.
+* The check is structural. The timing of a release is left to the reset
+  recovery and removal checks of the layout.
+* A synchronized reset that is used as data (``wr_full``, ``rd_empty``) is
+  not checked. A top-level reset input used as data fails by part 6.
+* Flops and synchronizers are named from the paths that read_slang gives the
+  registers (``$driver$`` and the hierarchical name).
+
 Mutation testing
 ----------------
 
