@@ -1174,7 +1174,8 @@ flops on ``F.u_rd_rst_sync``.
 
 To check another RTL folder, such as a copy with a planted fault, run
 ``bash syn/elab.sh --reset DIR WORK``. It elaborates the 64-channel build of
-DIR with the same defines and writes its netlist and log to WORK.
+DIR with the same defines and writes its netlist and log to WORK
+(build/elab/reset when WORK is left out).
 ``bash dv/gate/reset_structure_faults.sh`` runs the check on rtl/, which must
 pass, and on copies with one fault each planted: ``f01`` and ``f02`` of
 dv/gate/reset_faults.tsv, which the RTL reset test misses, and the six
@@ -1262,10 +1263,12 @@ check.
 
 The check has these limits:
 
-* Only the 64-channel build, which has one link port, is checked as a whole.
-  The 1024-channel build is elaborated module by module, where the reset
-  network is not visible, so its other 15 ports are not checked. They are
-  instances of the same generate loop as port 0.
+* ``make elab`` checks only the 64-channel build, which has one link port.
+  Its 1024-channel run elaborates module by module, where the reset network
+  is not visible. To check the flattened 1024-channel build (16 ports), run
+  ``bash syn/elab.sh --reset-full rtl``. It passed with 4954 flops and 67
+  synchronizers in 210 s of wall time (96 s of CPU time, 2.6 GB) under
+  ``taskset -c 0,1``, which is too long for CI.
 * The check is structural. The timing of a release is left to the reset
   recovery and removal checks of the layout.
 * A synchronized reset that is used as data (``wr_full``, ``rd_empty``) is

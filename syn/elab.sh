@@ -59,16 +59,16 @@ check_module() {
     hierarchy -top $module; proc; ${checks//NAME/1024.$module}"
 }
 
-# Check the reset structure of the 64-channel build of another RTL folder,
-# such as a copy with a planted fault
+# Check the reset structure of one build of an RTL folder, such as a copy
+# with a planted fault
 check_reset() {
-  local rtl=$1 work=$2 files
+  local rtl=$1 work=$2 defines=$3 files
   mkdir -p "$work"
   files=$work/files.f
   sed -e "s#^+incdir+rtl/#+incdir+$rtl/#" -e "s#^rtl/#$rtl/#" "$rtl/gbf.f" >"$files"
   echo "elab: reset structure of $rtl"
   yosys -q -l "$work/reset.log" -p "read_verilog -lib -I $rtl/include $rtl/common/macros/*.v;
-    read_slang -f $files --top $top ${small[*]}; hierarchy -top $top; proc; opt_clean;
+    read_slang -f $files --top $top $defines; hierarchy -top $top; proc; opt_clean;
     ${reset_net//NAME/$work/reset.json}" >/dev/null 2>&1 ||
     { echo "FAIL reset_structure: Yosys failed on $rtl (log in $work/reset.log)"; return 1; }
   python3 syn/reset_structure.py "$work/reset.json"
@@ -81,7 +81,8 @@ done
 
 case "${1:-}" in
   --module) check_module "$2"; exit $? ;;
-  --reset) check_reset "$2" "${3:-$out/reset}"; exit $? ;;
+  --reset) check_reset "$2" "${3:-$out/reset}" "${small[*]}"; exit $? ;;
+  --reset-full) check_reset "$2" "${3:-$out/reset_full}" "${shipped[*]}"; exit $? ;;
 esac
 
 rm -rf "$out"
