@@ -1183,7 +1183,8 @@ structure faults of dv/gate/reset_structure_faults.tsv. The faults are
 deliberate test bugs and are never applied to rtl/. The script passes only if
 every fault is caught, and writes build/reset/structure/results.tsv.
 
-The table gives the result of that script on commit ``d5f958a``. The failure
+The table gives the result of that script, the same on commits ``d5f958a``
+and ``c546db3``. The failure
 count is the number of ``FAIL reset_structure`` messages, of which the first
 20 are printed, and the lines are shown without that prefix.
 
@@ -1248,15 +1249,15 @@ count is the number of ``FAIL reset_structure`` messages, of which the first
 
 In ``s01`` to ``s03`` the unused ``u_lnk.u_lnk_rst_sync`` is removed by
 Yosys, so the missing synchronizer is reported first and the flop rule
-follows. The whole script took 144 s under ``taskset -c 0,1``, about 16 s
-for each of its nine elaborations.
+follows. The whole script took 144 and 230 s under ``taskset -c 0,1``
+(92 and 110 s of CPU time) for its nine elaborations.
 
 The reset structure step adds little to ``make elab``. In a run of Yosys with
 timestamps, the statistics and the selection and write of the reset network
 took 1.3 s together, and the reader takes 0.3 s of CPU time (0.6 to 0.9 s of
-wall time). ``make elab`` passed four times under ``taskset -c 0,1`` with
-``JOBS=2``, in 71 to 159 s of wall time (65 to 83 s of CPU time), while other
-jobs kept the load average of the eight cores between 6 and 15. The first of
+wall time). ``make elab`` passed five times under ``taskset -c 0,1`` with
+``JOBS=2``, in 71 to 159 s of wall time (65 to 92 s of CPU time), while other
+jobs kept the load average of the eight cores between 6 and 18. The first of
 those runs took 71 s, and the script before this change took 69 s (80 s of
 CPU time) right after it, so these wall times do not resolve the cost of the
 check.
