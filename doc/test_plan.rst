@@ -484,11 +484,12 @@ Top-level tests
        a plane and the first pixel must come within 64 clocks of the header
        write response
    * - ``scv_compound_1x64``
-     - The azimuth plane of a three-pass compound volume (the only plane of
-       the 1x64 build), pixel for pixel with ``m_axis_tready`` held high.
-       ``m_axis_tvalid`` must be high on at least 99 % of the clocks of the
-       plane, and the first pixel must come within 64 clocks of the header
-       write response
+     - The azimuth plane (the only plane of the 1x64 build) of two three-pass
+       compound volumes, pixel for pixel. The first plane is sent under
+       random ``m_axis_tready`` and the second with ``m_axis_tready`` held
+       high, where ``m_axis_tvalid`` must be high on at least 99 % of the
+       clocks of the plane and the first pixel must come within 64 clocks of
+       the header write response
    * - ``scv_invalid_group_8x8``
      - The line group that crosses both centre planes loses every trigger in
        the second volume: its lines are zero and the rest of the planes are
@@ -621,8 +622,7 @@ proofs also run ``JOBS`` at a time.
 The following top-level tests run in ``make test-full`` (dv/tests_full.list)
 instead of ``make test``, so that CI fits a machine with two cores. Each
 size sweep test runs at another size a kind of volume that the 1x64 and 8x8
-tests of ``make test`` already run, and ``lv_swap_1x64`` sends more live view
-planes than a CI test can afford. None of them measures a target or counts
+tests of ``make test`` already run. None of them measures a target or counts
 for coverage.
 
 .. list-table::
@@ -639,20 +639,9 @@ for coverage.
        window budget. The unit tests ``win_1x64_d256``, ``win_1x64_d1024``,
        ``win_16x16_d256`` and ``win_16x16_d1024`` still check both depths in
        CI
-   * - ``lv_swap_1x64``
-     - A buffer swap needs a second plane, and every plane sent adds at
-       least 262,144 clocks, about 40 s of CPU time in the 1x64 build
-       without coverage. The test took 197 s and 225 s of CPU time in two
-       runs, and the generation of its case adds about 2 s to
-       ``model_cases``. In ``make test`` only the 8x8 tests send several
-       volumes, ``scv_compound_1x64`` sends its compound plane with
-       ``m_axis_tready`` held high, and the stale samples that must read as
-       zero are those of dropped volumes (``lv_dropped_8x8``) or of an
-       earlier event of the same volume (``lv_group_twice_8x8``,
-       ``lv_stall_1x64``)
 
-Run ``make test-full`` before a release, and whenever the port count, the
-window depth handling or the live view buffers change.
+Run ``make test-full`` before a release, and whenever the port count or the
+window depth handling changes.
 
 Compiler options
 ~~~~~~~~~~~~~~~~
@@ -817,6 +806,13 @@ of CPU time and 843 s of wall time. The largest items left are the mutant baseli
 (424 s) and the runs that measure targets (``compound_overrun_1x64`` 240 s,
 ``siri_32x32`` 238 s, ``overrun_1x64`` 191 s, ``compound_busy_1x64``
 151 s).
+
+Since commit ``6e0dafb``, ``lv_swap_1x64`` runs in ``make test`` with
+coverage, and ``scv_compound_1x64`` sends a second volume. Neither needs a
+build of its own. On two cores shared with other jobs (``taskset -c 0,1``),
+``lv_swap_1x64`` took 431 s of CPU time with coverage and 239 s without, and
+``scv_compound_1x64`` took 247 s against 94 s for its one-volume case. The
+two-core CI run has not been repeated with them.
 
 Reference model tests
 ---------------------
@@ -984,7 +980,12 @@ coverage, apart from Verilator's closing lines with the wall and CPU time.
        adds to their runs (40 s)
 
 ``tbl_dbe_fetch_1x64`` came after this selection and is built with coverage,
-because its share of the points has not been measured.
+because its share of the points has not been measured. For the same reason
+``lv_swap_1x64``, which moved from ``make test-full`` to ``make test``, is
+built with coverage, in the build it shares with ``lv_stall_1x64``.
+``scv_compound_1x64`` is still built without coverage, although its case
+gained a plane under random ``m_axis_tready`` and a second volume after the
+selection was checked.
 
 ``tbl_dbe_group_1x64`` is built with coverage again, although selection.txt
 lists it as checked. Before the event fetch stopped reading a line group

@@ -119,7 +119,7 @@ RTL is that of this revision, and `make gate` passes on commit `0f2caaa`
 with that netlist (results table). The full-size
 unit synthesis comes from the commits named in syn/README.rst.
 
-On commit `b030542`, whose RTL, tests and CI scripts are those of this
+On commit `b030542`, whose RTL and CI scripts are those of this
 revision, `.ci/run` passed with an empty HOME on the eight cores of the
 machine in 959 s (6,578 s of CPU time): `make lint` 51 s, `make test` 645 s,
 `make coverage` 1 s, `make elab` 14 s, `make formal` 18 s and `make mutants`
@@ -128,13 +128,15 @@ sequencer proof harness is stated once for both of its tasks (commit
 `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` passed on that
 harness in the two-core run below. The scripts of `make gate`, `make synth-top` and `make pnr` and the
 flow configuration changed too, and CI runs none of them. On commit
-`6e0dafb`, whose RTL, tests and CI scripts are those of this revision,
+`6e0dafb`, whose RTL and CI scripts are those of this revision,
 `.ci/run` passed on two cores (`taskset -c 6,7`) with an empty HOME in 4791 s
 (79.9 minutes, 9,449 s of CPU time), against the target of 100 minutes:
 `make lint` 72 s, `make test` 3752 s (7,488 s of CPU time), `make coverage`
 2 s, `make elab` 38 s, `make formal` 75 s and `make mutants` 843 s (1,668 s
 of CPU time, 49 killed and 2 waived), with only the known issues failing.
 Flow trials ran on two to four of the other cores for most of that time.
+Neither CI run held `lv_swap_1x64`, which has since moved from `make
+test-full` to `make test`, or the second volume of `scv_compound_1x64`.
 `make test-full` ran on commit `8ed2dc5`,
 whose RTL is that of this revision (results table). Since then the table
 error taps of dv/tb/tb_ram_inject.sv, which no test of `make test-full` turns
@@ -176,7 +178,7 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 | `make test TESTS=a,b` | Runs the named tests only |
 | `COVERAGE=0 make test` | Builds and runs the tests without coverage |
 | `make coverage` | Merges the coverage of the last full `make test` and checks 90% of lines and branches per unit and in total, and the cover points |
-| `make test-full` | Runs the top-level tests of the 1024-channel build, the size sweep and `lv_swap_1x64` (dv/tests_full.list, outside CI) |
+| `make test-full` | Runs the top-level tests of the 1024-channel build and the size sweep (dv/tests_full.list, outside CI) |
 | `make synth-units` | Synthesizes and times each unit of the 64-channel build (outside CI) |
 | `make synth` | Synthesizes and times each unit of the 1024-channel build with its RAM macros as black boxes, then runs `make synth-top` (outside CI, hours) |
 | `make synth-top` | Synthesizes the whole 64-channel top as one netlist and times it, with the worst path between two units (outside CI, 1237 s of synthesis and 231 s of timing on four cores on commit `893a204`) |
@@ -195,7 +197,7 @@ tests run the 1x64 and 8x8 builds (one port) for most cases, 8x16 (two ports)
 for the health tests that need them, and 16, 64 and 128 lines per group on
 8x8. The runner keys a build on its file list, top module and Verilator
 arguments, so the 1x64 top-level tests of `make test` share two builds, one
-with coverage (11 tests) and one without (36 tests and `tb_selftest`). Both
+with coverage (12 tests) and one without (36 tests and `tb_selftest`). Both
 hold the RAM error taps of the window and table double-bit-error tests, and
 a test turns the taps on with `+ram_inject`. The shipped 32x32 build (16 ports) runs
 `siri_32x32` in `make test`, so every CI run builds and simulates it. `make
@@ -203,8 +205,7 @@ test-full` (dv/tests_full.list) runs `compound_32x32`, `zone_32x32` and
 `lines64_32x32`, the size sweep at 16x16 (`siri_16x16`, `zone_16x16`,
 `compound_16x16`) and at window depths 256 and 1024 (`siri_8x8_d256`,
 `siri_8x8_d1024`), whose cases repeat cases of the 1x64 and 8x8 builds at
-other sizes, and `lv_swap_1x64`, which sends three compound planes of the
-1x64 build in turn under random `m_axis_tready` (doc/test_plan.rst). The 32x32 build is made without coverage
+other sizes (doc/test_plan.rst). The 32x32 build is made without coverage
 (`nocoverage` in its row), which nearly halves both its build and its run
 time. The runner compiles the code of every testbench that runs each clock
 at `-O1` and the rest at `-O0` (`CXX_OPT` sets both). The 32x32
@@ -228,7 +229,7 @@ from synthesis alone, without placement.
 | --- | --- | --- | --- |
 | Top-level SIRI volume of the shipped 32x32 build (16 ports) bit for bit against the model | every voxel, header and record | match, on commit `b030542` | `make test` (`siri_32x32`) |
 | Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build, and the size sweep at 16x16 and at window depths 256 and 1024 | every voxel, header and record | all nine tests match on commit `8ed2dc5` (`COVERAGE=0 make test-full`, 10 of 10 passed), whose RTL is that of this revision | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`, `siri_32x32`, `siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`) |
-| Live view of three compound volumes of the 1x64 build sent in turn under random TREADY, with a buffer swap and stale samples read as zero | every pixel, status and counter | match on commit `8ed2dc5` (`COVERAGE=0`), whose RTL is that of this revision | `make test-full` (`lv_swap_1x64`) |
+| Live view of three compound volumes of the 1x64 build sent in turn under random TREADY, with a buffer swap and stale samples read as zero | every pixel, status and counter | match on commit `99465f6` with coverage, and on `c26f987` with `COVERAGE=0` | `make test` (`lv_swap_1x64`) |
 | Steering-based indices within one sample of the exact index beyond 2 cm (32x32, full sector) | at least 95% | 98.28%, first given on commit `a65c628` | `make test` (`model_index_target`) |
 | Beamformed SNR against the double-precision sum with the same indices, overall | at least 60 dB | 81.0 dB (1x64), 79.0 dB (16x16), 83.7 dB (16x16 near field), first given on commit `ad3c4dc` | `make test` (`model_snr_target`) |
 | Same, worst class of focal point by the share of elements included | at least 63 dB (60 dB and 3 dB margin) | 78.8 dB (1x64), 52.1 dB (16x16, below 5% of elements included), first given on commit `ad3c4dc` | `make test` (`model_snr_target`) |
@@ -287,10 +288,10 @@ of every unit has changed since (syn/README.rst):
 
 | Item | Reason |
 | --- | --- |
-| Nine top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each), the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) and `lv_swap_1x64` (about 200 s of CPU time) run with `make test-full` to keep CI within its time. All ten tests of `make test-full`, `siri_32x32` among them, passed on commit `8ed2dc5`, whose RTL is that of this revision (about 14 minutes of wall time on eight cores). |
+| Eight top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. On commit `8ed2dc5`, whose RTL is that of this revision, `make test-full` held ten tests, `siri_32x32` and `lv_swap_1x64` among them, and all of them passed (about 14 minutes of wall time on eight cores). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
-| Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. No test of `make test` swaps the live view buffers of the 1x64 build (`lv_stall_1x64` and `scv_compound_1x64` send one volume each) or sends a compound plane under random `m_axis_tready` (`scv_compound_1x64` holds it high), because every further plane adds at least 262,144 clocks, about 40 s of CPU time. `lv_swap_1x64` in `make test-full` does both, and checks that the samples its first volume left in a buffer read as zero in its third. In `make test`, `lv_dropped_8x8` checks this for samples of dropped volumes, and `lv_group_twice_8x8` and `lv_stall_1x64` for samples of an earlier event of the same volume. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
+| Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. `scv_compound_1x64` is still built without coverage and listed as checked in dv/coverage/selection.txt, although its case gained a plane under random `m_axis_tready` and a second volume after the selection was made, so a point that only this case reaches would not be counted. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
 | Reset test escapes | Of 20 reset faults planted in copies of the RTL (`dv/gate/reset_faults.sh`, syn/README.rst), 8 pass the reset test. Two are bypassed reset synchronizers, which a simulation without delays cannot show, and three have no effect at the ports as far as a reading of the code shows, which was not proved. Two act only on link words that arrive after a link release in mid-frame or between a core reset and the next event, which the test does not produce. One is a real escape: with the scan converter's issue flag left out of reset, stale planes are sent after a core reset before any new volume completes, because the test takes any pixel after a release as a restart. |
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Limits of the proofs | Planted faults (doc/formal.rst) showed that `txd.order` never fills the 32-entry point queue and that `seq.prove` does not state which event is fetched after a resolved event or which ID a retry carries. `txd.order_full` (33 points) and `seq.order` now prove these and fail on those faults, and the unit tests also catch them. The base case of `txd.order_full` runs 50 clocks and reaches a generator held by its credit but not a full queue (clock 62), so the rule against writing a full queue rests on the induction, and `txd.cover_full` shows that the full queue is reachable. `seq.order` takes the abort that may end a volume early from the sequencer's own abort request, and the retry proofs assume that the fault queue takes every sequencer record at once. The lemmas of the proofs are asserted in the proofs only, not in the checkers of the unit tests. |
