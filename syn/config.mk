@@ -60,18 +60,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN = 20
 
 # Let the repair after the clock tree insert more buffers in a unit with
-# many short hold paths from its inputs or into its macros. Its hold repair
-# runs in its own step in place of the flow's, which stops at 20% of the
-# instances. The buffer figures of das and win are estimates from synthesis.
+# many short hold paths from its inputs or into its macros, where the flow
+# stops at 20% of the instances. The buffer figures of das and win are
+# estimates from synthesis, made with the port delays on the ideal clock.
 GBF_REPAIR_BUFFER_PERCENT.gbf_hlth = 45 # 2809 hold endpoints, 7548 buffers left -123 ps
 GBF_REPAIR_BUFFER_PERCENT.gbf_das = 60 # 1633 input hold endpoints, 26,257 buffers in its first layout
 GBF_REPAIR_BUFFER_PERCENT.gbf_win = 60 # 1969 input hold endpoints, about 13,400 buffers
 GBF_REPAIR_BUFFER_PERCENT := $(call gbf_unit,GBF_REPAIR_BUFFER_PERCENT)
-ifneq ($(GBF_REPAIR_BUFFER_PERCENT),)
-  export GBF_REPAIR_BUFFER_PERCENT
-  export SKIP_CTS_REPAIR_TIMING = 1
-  export POST_CTS_TCL = $(GBF_ROOT)/syn/cts_repair.tcl
-endif
+export GBF_REPAIR_BUFFER_PERCENT
+
+# Repair after the clock tree in a step of its own for every unit, because
+# the port delays must be referred to the new tree before hold is repaired,
+# and the flow repairs before POST_CTS_TCL runs
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(GBF_ROOT)/syn/cts_repair.tcl
 
 # Floorplan
 export CORE_UTILIZATION ?= 40

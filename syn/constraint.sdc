@@ -23,6 +23,11 @@ if {[llength $clocks] == 2} {
   set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks lnk_clk]
 }
 
+# The port delays below refer to the ideal clock edge. After the clock tree,
+# syn/cts_repair.tcl refers each of them to the clock pin of a register at
+# the median latency of its clock, because the blocks around a unit hang on
+# the same balanced tree and see about the same latency.
+
 # Sort the ports by domain
 set lnk_inputs {}
 set core_inputs {}
