@@ -44,14 +44,17 @@ foreach clock [all_clocks] {
     [gbf_pin_latency $best BC] [dict get $medians BC]]
 }
 
-# Report hold before the repair
-foreach corner {WC BC} {
-  set paths [find_timing_paths -scenes $corner -path_delay min -group_path_count 1 -sort_by_slack]
-  if {[llength $paths] > 0} {
-    puts [format "cts_repair: %s worst hold slack %.1f ps with ideal port timing" $corner \
-      [expr {[[lindex $paths 0] slack] * 1e12}]]
+# Print the worst hold slack at each corner
+proc report_worst_hold {reference} {
+  foreach corner {WC BC} {
+    set paths [find_timing_paths -scenes $corner -path_delay min -group_path_count 1 -sort_by_slack]
+    if {[llength $paths] > 0} {
+      puts [format "cts_repair: %s worst hold slack %.1f ps with the ports on %s" $corner \
+        [expr {[[lindex $paths 0] slack] * 1e12}] $reference]
+    }
   }
 }
+report_worst_hold "the ideal clock"
 
 # Refer every port delay to the reference pin of its clock. The delays are
 # read back with write_sdc, so their values stay those of constraint.sdc.
@@ -82,14 +85,7 @@ foreach command $commands {
   eval $command
 }
 
-# Report hold with the new reference
-foreach corner {WC BC} {
-  set paths [find_timing_paths -scenes $corner -path_delay min -group_path_count 1 -sort_by_slack]
-  if {[llength $paths] > 0} {
-    puts [format "cts_repair: %s worst hold slack %.1f ps with port timing on the tree" $corner \
-      [expr {[[lindex $paths 0] slack] * 1e12}]]
-  }
-}
+report_worst_hold "the tree"
 
 # Repair setup and hold, then legalize the inserted buffers
 if {[info exists ::env(GBF_REPAIR_BUFFER_PERCENT)] && $::env(GBF_REPAIR_BUFFER_PERCENT) ne ""} {
