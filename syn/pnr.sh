@@ -15,7 +15,7 @@ rows=${GBF_ARRAY_ROWS:-1}
 depth=${GBF_WIN_DEPTH:-}
 summary=$work/summary.txt
 commit=$(git -C "$root" rev-parse --short HEAD)
-git -C "$root" diff --quiet HEAD -- rtl syn/config.mk syn/constraint.sdc syn/cts_repair.tcl || commit="$commit+"
+git -C "$root" diff --quiet HEAD -- rtl syn/config.mk syn/constraint.sdc syn/cts_repair.tcl syn/clock_sinks.tcl || commit="$commit+"
 if [ "$rows" != 1 ] && [ "$rows" != 8 ]; then
   echo "FAIL pnr: GBF_ARRAY_ROWS must be 1 or 8"
   exit 1
@@ -99,8 +99,15 @@ run_unit() {
   if [ $status -ne 0 ] || ! grep -q "^PASS $top\$" "$report" || grep -q '^FAIL' "$report"; then
     verdict=FAIL
   fi
+  if ! grep -q '^== latency .* registers [1-9]' "$report"; then
+    echo "pnr: $top, check gave no clock latency of its registers"
+    verdict=FAIL
+  fi
   record "$top" "$variant" "$2" "$4" "$6" "$8" "${10}" "${11}" "${13}" "${14}" "${16}" "$minutes" "$commit" "$verdict"
   echo "pnr: $top, $2 cells, slack WC ${10}/${11} BC ${13}/${14} ps, ${16} DRC ($verdict)"
+
+  # Give the port reference and the sink latencies under the result
+  sed -n 's/^== \(reference\|latency\) /  \1 /p' "$report" | tee -a "$summary"
   [ "$verdict" = PASS ]
 }
 

@@ -199,6 +199,8 @@ set text [string map [list "\\\n" " "] [slurp $sdc_file]]
 file delete $sdc_file
 set delays [dict create]
 set unclocked 0
+set ideal 0
+set references [dict create]
 set async_group {-group \[get_clocks \{(clk|lnk_clk)\}\] -group \[get_clocks \{(clk|lnk_clk)\}\]}
 foreach line [split $text "\n"] {
   set line [regsub -all {\s+} [string trim $line] " "]
@@ -216,10 +218,15 @@ foreach line [split $text "\n"] {
   } elseif {[regexp "^set_clock_groups -name \\S+ -asynchronous $async_group\$" $line -> first second]
       && $first ne $second} {
     continue
-  } elseif {[regexp {^set_(input|output)_delay -?[0-9.]+( -clock \[get_clocks \{\S+\}\])?((?: -(?:rise|fall|min|max|add_delay))*) \[get_ports \{([^\}]+)\}\]$} $line -> kind clock options ports]} {
+  } elseif {[regexp {^set_(input|output)_delay -?[0-9.]+( -clock \[get_clocks \{(\S+)\}\])?((?: -(?:rise|fall|min|max|add_delay))*)( -reference_pin \[get_pins \{(\S+)\}\])? \[get_ports \{([^\}]+)\}\]$} $line -> kind clock clock_name options reference reference_pin ports]} {
     if {$clock eq ""} {
       incr unclocked
       continue
+    }
+    if {$reference eq ""} {
+      incr ideal
+    } else {
+      dict set references $clock_name $reference_pin 1
     }
     set bounds [expr {[regexp -- {-(min|max)} $options -> bound] ? $bound : "min max"}]
     set edges [expr {[regexp -- {-(rise|fall)} $options -> edge] ? $edge : "rise fall"}]
@@ -237,6 +244,9 @@ foreach line [split $text "\n"] {
 if {$unclocked != 0} {
   fail "$unclocked port delays have no clock"
 }
+if {$ideal != 0} {
+  fail "$ideal port delays refer to the ideal clock edge, not to a clock pin of the tree"
+}
 set missing 0
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   foreach bound {min max} {
@@ -252,6 +262,83 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
 }
 if {$missing != 0} {
   fail "$missing port delays are missing"
+}
+
+# Measure the clock latency of the register and macro sinks
+source [file join [file dirname [info script]] clock_sinks.tcl]
+set middle [dict create]
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  lassign [gbf_clock_sinks $name] register_pins macro_pins
+  if {[llength $register_pins] == 0} {
+    fail "clock $name reaches no register"
+    continue
+  }
+  set latencies [dict create]
+  foreach corner {WC BC} {
+    set all {}
+    foreach {kind pins} [list registers $register_pins macros $macro_pins] {
+      set values {}
+      foreach pin $pins {
+        set value [gbf_pin_latency $pin $corner]
+        if {![string is double -strict $value] || abs($value) > 1e6} {
+          fail "no clock arrival of $name at [get_full_name $pin] at $corner"
+          continue
+        }
+        dict set latencies [get_full_name $pin] $corner $value
+        lappend values $value
+      }
+      lappend all {*}$values
+      if {[llength $pins] == 0} {
+        puts "== latency $name $corner $kind 0"
+        continue
+      }
+      if {[llength $values] == 0} {
+        fail "no latency of the $kind of $name at $corner"
+        continue
+      }
+      puts [format "== latency %s %s %s %d min %.1f median %.1f max %.1f" $name $corner $kind \
+        [llength $pins] {*}[gbf_spread $values]]
+    }
+    if {[llength $all] > 0} {
+      dict set middle $name $corner [list {*}[gbf_quartiles $all] [lindex [gbf_spread $all] 1]]
+    }
+  }
+
+  # Require one reference pin, a register of this clock, whose latency lies
+  # in the middle half of the sinks at each corner
+  if {![dict exists $references $name]} {
+    continue
+  }
+  set pins [dict keys [dict get $references $name]]
+  if {[llength $pins] != 1} {
+    fail "port delays of $name refer to [llength $pins] clock pins"
+    continue
+  }
+  set pin [lindex $pins 0]
+  if {![dict exists $latencies $pin]} {
+    fail "reference pin $pin of $name is not a register or macro clock pin of $name"
+    continue
+  }
+  if {[lsearch -exact [lmap sink $register_pins {get_full_name $sink}] $pin] < 0} {
+    fail "reference pin $pin of $name is not a register clock pin"
+  }
+  set figures {}
+  foreach corner {WC BC} {
+    set latency [dict get $latencies $pin $corner]
+    lassign [dict get $middle $name $corner] low high median
+    if {$latency < $low || $latency > $high} {
+      fail [format "reference latency of %s at %s is %.1f ps, outside the middle half of its sinks (%.1f to %.1f ps)" \
+        $name $corner $latency $low $high]
+    }
+    lappend figures $corner [format %.1f $latency] [format %.1f $median]
+  }
+  puts [format "== reference %s %s wc %s median %s bc %s median %s" $name $pin {*}[lrange $figures 1 2] {*}[lrange $figures 4 5]]
+}
+foreach clock [dict keys $references] {
+  if {[llength [get_clocks -quiet $clock]] == 0} {
+    fail "port delays refer to the unknown clock $clock"
+  }
 }
 
 # Require every register clocked and every endpoint constrained

@@ -1,0 +1,187 @@
+#!/usr/bin/env bash
+# Planted faults of the layout check
+set -uo pipefail
+export TMPDIR=/tmp
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}
+unit=${UNIT:?UNIT must name a finished unit, such as env}
+top=gbf_$unit
+work=${PNR_WORK:-$root/build/pnr}
+variant=${FLOW_VARIANT:-64}
+out=$root/build/pnr_faults/$top
+results=$out/results.tsv
+source_dirs=("$work/results/asap7/$top/$variant" "$work/logs/asap7/$top/$variant" "$work/reports/asap7/$top/$variant")
+for dir in "${source_dirs[@]}"; do
+  [ -d "$dir" ] || { echo "FAIL pnr_check_faults: $dir not found"; exit 1; }
+done
+command -v python3 >/dev/null 2>&1 || { echo "FAIL pnr_check_faults: python3 not found on PATH"; exit 1; }
+flow=(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" FLOW_VARIANT="$variant"
+  GBF_CHANNELS=64 DESIGN_NAME="$top")
+libs_wc=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+libs_bc=$("${flow[@]}" print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+mkdir -p "$out"
+: >"$results"
+
+# Find the pins that the reference faults need
+echo "pnr_check_faults: finding the latest register and a clock buffer of $top"
+cat >"$out/pins.tcl" <<'TCL'
+suppress_msg 1212 1111 1140
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(GBF_${corner}_LIBS) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_db $::env(GBF_RESULTS)/6_final.odb
+read_sdc $::env(GBF_RESULTS)/6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef -corner WC $::env(GBF_RESULTS)/6_final.spef
+source $::env(GBF_ROOT)/syn/clock_sinks.tcl
+set latest ""
+foreach pin [lindex [gbf_clock_sinks clk] 0] {
+  set latency [gbf_pin_latency $pin WC]
+  if {$latest eq "" || $latency > $latest_latency} {
+    set latest [get_full_name $pin]
+    set latest_latency $latency
+  }
+}
+puts "latest $latest"
+puts "buffer [get_full_name [lindex [get_pins -of_objects [get_nets clk] -filter {direction == input}] 0]]"
+TCL
+pins=$(GBF_ROOT=$root GBF_RESULTS=${source_dirs[0]} GBF_WC_LIBS=$libs_wc GBF_BC_LIBS=$libs_bc \
+  openroad -no_init -no_splash -exit "$out/pins.tcl" 2>&1)
+latest=$(sed -n 's/^latest //p' <<<"$pins")
+buffer=$(sed -n 's/^buffer //p' <<<"$pins")
+if [ -z "$latest" ] || [ -z "$buffer" ]; then
+  echo "FAIL pnr_check_faults: cannot find the pins of the reference faults"
+  echo "$pins" | tail -n 5
+  exit 1
+fi
+
+# Edit one file of the copy with a Python expression on its text
+edit() {
+  local file=$1 expression=$2
+  FAULT_LATEST=$latest FAULT_BUFFER=$buffer python3 - "$file" "$expression" <<'PY'
+import os, re, sys
+path, expression = sys.argv[1], sys.argv[2]
+latest, buffer = os.environ["FAULT_LATEST"], os.environ["FAULT_BUFFER"]
+text = open(path).read()
+lines = text.split("\n")
+
+def last_index(pattern):
+    found = [i for i, line in enumerate(lines) if re.search(pattern, line)]
+    if not found:
+        sys.exit("no line matches " + pattern)
+    return found[-1]
+
+def first_index(pattern):
+    found = [i for i, line in enumerate(lines) if re.search(pattern, line)]
+    if not found:
+        sys.exit("no line matches " + pattern)
+    return found[0]
+
+def port_of(pattern):
+    return re.search(r"\[get_ports \{[^}]+\}\]$", lines[first_index(pattern)]).group(0)
+
+def on_port(pattern, change):
+    port = port_of(pattern)
+    return "\n".join(change(line) if line.endswith(port) else line for line in lines)
+
+reference = re.compile(r" -reference_pin \[get_pins \{[^}]+\}\]")
+
+new = eval(expression)
+if new == text:
+    sys.exit("the fault changes nothing")
+open(path, "w").write(new)
+PY
+}
+
+# Plant one fault in a fresh copy, run the check and record its first failure
+run_fault() {
+  local id=$1 description=$2 file=$3 expression=$4
+  local dir=$out/$id verdict detail
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "${source_dirs[0]}" "$dir/results"
+  cp -r "${source_dirs[1]}" "$dir/logs"
+  cp -r "${source_dirs[2]}" "$dir/reports"
+  echo "pnr_check_faults: $id, $description"
+  if [ "$file" = - ]; then
+    :
+  elif [ "$expression" = delete ]; then
+    rm -f "$dir/$file"
+  elif ! edit "$dir/$file" "$expression" 2>"$dir/plant.log"; then
+    printf '%s\t%s\t%s\n' "$id" "not planted" "$(tail -n 1 "$dir/plant.log")" >>"$results"
+    return
+  fi
+  GBF_TOP=$top GBF_RESULTS=$dir/results GBF_REPORTS=$dir/reports GBF_LOGS=$dir/logs \
+    GBF_WC_LIBS=$libs_wc GBF_BC_LIBS=$libs_bc \
+    openroad -no_init -no_splash -exit "$root/syn/pnr_check.tcl" >"$dir/check.rpt" 2>&1
+  local status=$?
+  if [ $status -eq 0 ] && grep -q "^PASS $top\$" "$dir/check.rpt" && ! grep -q '^FAIL' "$dir/check.rpt"; then
+    verdict=passes
+    detail="PASS $top"
+  else
+    verdict=fails
+    detail=$(grep -m 1 -E '^(FAIL|\[ERROR)' "$dir/check.rpt" || echo "exit status $status")
+  fi
+  printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail" >>"$results"
+}
+
+sdc=results/6_final.sdc
+run_fault clean "unchanged copy" - -
+run_fault route_log "5_2_route.log deleted" logs/5_2_route.log delete
+run_fault drc_report "5_route_drc.rpt deleted" reports/5_route_drc.rpt delete
+run_fault spef "6_final.spef deleted" results/6_final.spef delete
+run_fault area "Design area line deleted" logs/6_report.log 're.sub(r"(?m)^Design area.*\n", "", text)'
+run_fault area_comma "area written with a thousands comma" logs/6_report.log \
+  're.sub(r"(?m)^Design area ([0-9]+)([0-9]{3})", r"Design area \1,\2", text)'
+run_fault count_deleted "last DRT-0199 count deleted" logs/5_2_route.log \
+  '"\n".join(lines[:last_index("DRT-0199")] + lines[last_index("DRT-0199") + 1:])'
+run_fault end_deleted "DRT-0198 line deleted" logs/5_2_route.log 're.sub(r"(?m)^.*DRT-0198.*\n", "", text)'
+run_fault count_none "last count written as none" logs/5_2_route.log \
+  '"\n".join(lines[:last_index("DRT-0199")] + [re.sub(r"= [0-9]+", "= none", lines[last_index("DRT-0199")])] + lines[last_index("DRT-0199") + 1:])'
+run_fault count_two "last count set to 2" logs/5_2_route.log \
+  '"\n".join(lines[:last_index("DRT-0199")] + [re.sub(r"= [0-9]+", "= 2", lines[last_index("DRT-0199")])] + lines[last_index("DRT-0199") + 1:])'
+run_fault drc_format "DRC report line in another format" reports/5_route_drc.rpt \
+  'text + "Metal Spacing at (23.0580, 75.8530) on M3\n"'
+run_fault output_max "maximum delay of the first output set to 2500 ps" $sdc \
+  '"\n".join(lines[:first_index("^set_output_delay .* -max")] + [re.sub(r"^set_output_delay \S+", "set_output_delay 2500.0000", lines[first_index("^set_output_delay .* -max")])] + lines[first_index("^set_output_delay .* -max") + 1:])'
+run_fault input_deleted "both delays of the first input deleted" $sdc \
+  '"\n".join(line for line in lines if not line.endswith(port_of("^set_input_delay")))'
+run_fault output_min "minimum delay of the first output deleted" $sdc \
+  '"\n".join(lines[:first_index("^set_output_delay .* -min")] + lines[first_index("^set_output_delay .* -min") + 1:])'
+run_fault period "clk period set to 3500 ps" $sdc 'text.replace("-period 3125.0000", "-period 3500.0000")'
+run_fault clock "create_clock and set_propagated_clock deleted" $sdc \
+  're.sub(r"(?m)^(create_clock|set_propagated_clock) .*\n", "", text)'
+run_fault false_path "false path from the first input added" $sdc \
+  'text + "set_false_path -from " + port_of("^set_input_delay") + "\n"'
+run_fault unclosed "input delay without its closing bracket added" $sdc \
+  'text + "set_input_delay 10 -clock [get_clocks {clk}] [get_ports {clk}\n"'
+run_fault reference_port "reference pin removed from both delays of the first input" $sdc \
+  'on_port("^set_input_delay", lambda line: reference.sub("", line))'
+run_fault reference_all "reference pin removed from every port delay" $sdc 'reference.sub("", text)'
+run_fault reference_latest "reference moved to the latest register" $sdc \
+  'reference.sub(lambda match: " -reference_pin [get_pins {" + latest + "}]", text)'
+run_fault reference_two "reference of both delays of the first output moved to the latest register" $sdc \
+  'on_port("^set_output_delay", lambda line: reference.sub(lambda match: " -reference_pin [get_pins {" + latest + "}]", line))'
+run_fault reference_buffer "reference moved to a clock buffer input" $sdc \
+  'reference.sub(lambda match: " -reference_pin [get_pins {" + buffer + "}]", text)'
+
+# The unchanged copy must pass and every fault must fail
+echo "pnr_check_faults: results in ${results#"$root"/}"
+column -t -s $'\t' "$results"
+failed=0
+while IFS=$'\t' read -r id verdict detail; do
+  if [ "$id" = clean ]; then
+    [ "$verdict" = passes ] || failed=1
+  elif [ "$verdict" != fails ]; then
+    failed=1
+  fi
+done <"$results"
+if [ $failed -ne 0 ]; then
+  echo "FAIL pnr_check_faults: the unchanged copy fails or a fault is not caught"
+  exit 1
+fi
+echo "PASS pnr_check_faults"
