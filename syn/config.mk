@@ -60,12 +60,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN = 20
 
 # Let the repair after the clock tree insert more buffers in a unit with
-# many short hold paths from its inputs or into its macros. Its hold repair
+# many short hold paths into its macros or to its outputs. Its hold repair
 # runs in its own step in place of the flow's, which stops at 20% of the
-# instances. The buffer figures of das and win are estimates from synthesis.
-GBF_REPAIR_BUFFER_PERCENT.gbf_hlth = 45 # 2809 hold endpoints, 7548 buffers left -123 ps
-GBF_REPAIR_BUFFER_PERCENT.gbf_das = 60 # 1633 input hold endpoints, 26,257 buffers in its first layout
-GBF_REPAIR_BUFFER_PERCENT.gbf_win = 60 # 1969 input hold endpoints, about 13,400 buffers
+# instances. The buffer figures are hold census estimates from synthesis.
+GBF_REPAIR_BUFFER_PERCENT.gbf_hlth = 45 # 2137 macro hold endpoints, about 11,800 buffers (31%) with 150 ps for the macros
+GBF_REPAIR_BUFFER_PERCENT.gbf_win = 60 # 1635 output hold endpoints, about 8000 buffers (27%)
 GBF_REPAIR_BUFFER_PERCENT := $(call gbf_unit,GBF_REPAIR_BUFFER_PERCENT)
 ifneq ($(GBF_REPAIR_BUFFER_PERCENT),)
   export GBF_REPAIR_BUFFER_PERCENT
@@ -77,10 +76,10 @@ endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
-# Spread the cells and pins of a unit whose inputs pulled its cells and
-# hold buffers against one edge of a die sized for its pins. The pin distance
-# is the least spacing on each pin layer, in um.
-GBF_PLACE_DENSITY.gbf_das = 0.35 # 85% of a 25 um tile at the left edge, global route overflow there
+# Spread the pins of a unit whose pins would otherwise bunch in the middle
+# of each edge of a die sized for them. The pin distance is the least
+# spacing on each pin layer, in um. A unit can also take its own placement
+# density.
 GBF_PIN_DISTANCE.gbf_das = 0.6 # 919 pins on 100 um of the left edge, 2580 slots for 2182 pins at 0.6
 GBF_PLACE_DENSITY := $(call gbf_unit,GBF_PLACE_DENSITY)
 GBF_PIN_DISTANCE := $(call gbf_unit,GBF_PIN_DISTANCE)
