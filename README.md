@@ -300,6 +300,6 @@ of every unit has changed since (syn/README.rst):
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| Five units are not laid out, `gbf_das` after two attempts (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk`, `gbf_wgt`, `gbf_seq`, `gbf_env` and `gbf_hlth` on dies sized for 40% utilization (syn/README.rst). `gbf_env` and `gbf_hlth` passed on their second attempts. The first attempt on `gbf_env` ended 4.9 ps short of hold at BC, so every layout now repairs hold with a 20 ps margin. The first attempt on `gbf_hlth` stopped when the hold repair after the clock tree reached the flow's limit of 20% buffers, because the unit loads many registers straight from its inputs, whose minimum delay is measured from the ideal clock, so that unit repairs in its own step with up to 45% (14,815 hold buffers were needed). `gbf_das` and `gbf_win` are set to 60% from a hold estimate on their synthesized netlists, and the other units not yet laid out keep 20% (syn/README.rst). The four units laid out earlier ran without the margin. The first attempt on `gbf_cmp` was stopped in its second router iteration, 16,888 violations after the first, when the session that ran it ended, and the second, with the same settings, passed after nine router iterations with 423.0 ps of setup slack at WC. The passes of `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq` and `gbf_env` were found by the layout check before it compared the clock periods, read the constraints back for exceptions, ran `check_setup` and looked at the SPEF annotation; their layout databases were not kept, so they were not checked again with the current check, which passes `gbf_hlth` and `gbf_cmp`. `gbf_das` misses its layout after two attempts. The first failed in global route with 10,426 overflows beside its left edge. The second, with its pins at least 0.6 um apart and a placement density of 0.35, passed global route without overflow and was stopped by the kernel for want of memory at 24.3 GB in the first detailed router iteration, with 2398 violations at 70% of it, which is its best figure. A run of the router on fewer threads was not tried (syn/README.rst). The other four units (`gbf_win`, `gbf_scv`, `gbf_txd` and `gbf_rxd`) were not run, because one layout at a time fits the machine and a layout cannot run beside CI or the synthesis of the whole top. Trials up to the clock tree found no working setting yet for `gbf_scv` and `gbf_win`: the hold buffers that their repair needs (12,277 and 26,083) do not all legalize, and a larger `gbf_win` die doubles its worst hold violation, because the window read indices drive its macro read addresses straight from the ports. `gbf_txd` and `gbf_rxd` pass the clock tree step on their present settings (syn/README.rst). `gbf_das` has 2182 port bits on its 205 um die. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` is to be laid out in the 8x8 build (`GBF_ARRAY_ROWS=8`, 43,648 cells after synthesis against 74,065 for 1x64) to fit 24 GB and a session, and `gbf_txd`, which no build setting makes smaller, in the 64-channel build (syn/README.rst). |
+| Five units are not laid out, `gbf_das` after two attempts (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk`, `gbf_wgt`, `gbf_seq`, `gbf_env` and `gbf_hlth` on dies sized for 40% utilization (syn/README.rst). `gbf_env` and `gbf_hlth` passed on their second attempts. The first attempt on `gbf_env` ended 4.9 ps short of hold at BC, so every layout now repairs hold with a 20 ps margin. The first attempt on `gbf_hlth` stopped when the hold repair after the clock tree reached the flow's limit of 20% buffers, because the unit loads many registers straight from its inputs, whose minimum delay is measured from the ideal clock, so that unit repairs in its own step with up to 45% (14,815 hold buffers were needed). `gbf_win` is set to 60% from a hold estimate on its synthesized netlist, most of it for its registered outputs once the port delays refer to the clock tree, and the other units not yet laid out keep 20% (syn/README.rst). The four units laid out earlier ran without the margin. The first attempt on `gbf_cmp` was stopped in its second router iteration, 16,888 violations after the first, when the session that ran it ended, and the second, with the same settings, passed after nine router iterations with 423.0 ps of setup slack at WC. The passes of `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq` and `gbf_env` were found by the layout check before it compared the clock periods, read the constraints back for exceptions, ran `check_setup` and looked at the SPEF annotation; their layout databases were not kept, so they were not checked again with the current check, which passes `gbf_hlth` and `gbf_cmp`. `gbf_das` misses its layout after two attempts. The first failed in global route with 10,426 overflows beside its left edge. The second, with its pins at least 0.6 um apart and a placement density of 0.35, passed global route without overflow and was stopped by the kernel for want of memory at 24.3 GB in the first detailed router iteration, with 2398 violations at 70% of it, which is its best figure. A run of the router on fewer threads was not tried (syn/README.rst). The other four units (`gbf_win`, `gbf_scv`, `gbf_txd` and `gbf_rxd`) were not run, because one layout at a time fits the machine and a layout cannot run beside CI or the synthesis of the whole top. Trials up to the clock tree found no working setting yet for `gbf_scv` and `gbf_win`: the hold buffers that their repair needs (12,277 and 26,083) do not all legalize, and a larger `gbf_win` die doubles its worst hold violation, because the window read indices drive its macro read addresses straight from the ports. `gbf_txd` and `gbf_rxd` pass the clock tree step on their present settings (syn/README.rst). `gbf_das` has 2182 port bits on its 205 um die. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` is to be laid out in the 8x8 build (`GBF_ARRAY_ROWS=8`, 43,648 cells after synthesis against 74,065 for 1x64) to fit 24 GB and a session, and `gbf_txd`, which no build setting makes smaller, in the 64-channel build (syn/README.rst). |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
