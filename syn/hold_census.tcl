@@ -23,13 +23,15 @@ if {[info exists ::env(GBF_SDC)]} {
 set ps_per_buffer 18.0
 set instance_growth 1.15
 
-# Read the netlist at the fast corner
+# Check the design settings
 foreach variable {GBF_LIBS GBF_NETLIST GBF_TOP} {
   if {![info exists ::env($variable)] || $::env($variable) eq ""} {
     puts "Error: $variable is not set"
     exit 1
   }
 }
+
+# Read the netlist at the fast corner
 suppress_msg 1212
 foreach lib $::env(GBF_LIBS) {
   read_liberty $lib
