@@ -22,13 +22,24 @@ fail_now() {
 
 # Check the tools, the limits and every input
 echo "reset_rtl: checking tools and inputs"
-for tool in iverilog vvp timeout sed; do
+for tool in iverilog vvp timeout sed python3; do
   command -v "$tool" >/dev/null 2>&1 || fail_now "$tool not found on PATH"
 done
 [[ $limit =~ ^[1-9][0-9]*$ ]] || fail_now "RESET_LIMIT '$limit' is not a positive number"
 [[ $seed =~ ^[1-9][0-9]*$ ]] || fail_now "RESET_SEED '$seed' is not a positive number"
 [ -f "$rtl/gbf_sim.f" ] || fail_now "$rtl/gbf_sim.f not found"
-[ -f dv/gate/tb_gate_reset.sv ] || fail_now "dv/gate/tb_gate_reset.sv not found"
+for file in dv/gate/tb_gate_reset.sv dv/gate/reset_case.py dv/tests/cases/reset/reset_1x64.json; do
+  [ -f "$file" ] || fail_now "$file not found"
+done
+
+# Write the registers, tables, payload and expected plane with the model
+echo "reset_rtl: generating the case with the model"
+rm -rf "$work/case"
+if ! PYTHONPATH="${PYDEPS:-$root/build/pydeps}${PYTHONPATH:+:$PYTHONPATH}" timeout -k 10 600 \
+  python3 dv/gate/reset_case.py dv/tests/cases/reset/reset_1x64.json "$work/case" >"$work/case.log" 2>&1; then
+  fail_now "the case generator failed ($(tail -n 1 "$work/case.log")), see $work/case.log"
+fi
+cat "$work/case.log"
 
 # Point the file list at the RTL folder, which can be a copy with a planted
 # fault, and check every file that it names
@@ -63,7 +74,7 @@ echo "reset_rtl: Icarus build took $build_seconds s"
 
 # Run, showing the progress lines and the first errors
 start=$SECONDS
-timeout -k 10 "$limit" vvp -n "$work/tb_gate_reset.vvp" +seed="$seed" >"$work/tb_gate_reset.log" 2>&1
+timeout -k 10 "$limit" vvp -n "$work/tb_gate_reset.vvp" +seed="$seed" +case="$work/case" >"$work/tb_gate_reset.log" 2>&1
 status=$?
 run_seconds=$((SECONDS - start))
 grep -v '^ERROR' "$work/tb_gate_reset.log"

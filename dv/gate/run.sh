@@ -81,7 +81,7 @@ echo "gate: checking tools and inputs"
 tools="git timeout md5sum realpath"
 compiler=${CXX:-c++}
 [ $run_siri = 1 ] && tools="$tools yosys verilator make ${compiler%% *} python3"
-[ $run_reset = 1 ] && tools="$tools iverilog vvp"
+[ $run_reset = 1 ] && tools="$tools iverilog vvp python3"
 for tool in $tools; do
   command -v "$tool" >/dev/null 2>&1 || fail_now "$tool not found on PATH"
 done
@@ -97,7 +97,8 @@ if [ $run_siri = 1 ]; then
   inputs+=($(grep -v -E '^\+|gbf_top_flat\.v' dv/gate/files.f))
 fi
 if [ $run_reset = 1 ]; then
-  inputs+=("$cells"/*RVT*.v "$cells"/empty.v dv/gate/tb_gate_reset.sv)
+  inputs+=("$cells"/*RVT*.v "$cells"/empty.v dv/gate/tb_gate_reset.sv dv/gate/reset_case.py)
+  inputs+=(dv/tests/cases/reset/reset_1x64.json)
 fi
 for file in "${inputs[@]}"; do
   [ -f "$file" ] || fail_now "$file not found"
@@ -116,6 +117,16 @@ if [ $run_siri = 1 ]; then
     fi
     echo "gate: case generator ran on $model"
   done
+fi
+
+# Write the case of the reset test with the model before the long steps
+if [ $run_reset = 1 ]; then
+  rm -rf $work/reset_case
+  if ! PYTHONPATH="$pydeps${PYTHONPATH:+:$PYTHONPATH}" timeout -k 10 600 \
+    python3 dv/gate/reset_case.py dv/tests/cases/reset/reset_1x64.json $work/reset_case >$work/reset_case.log 2>&1; then
+    fail_now "the reset case generator failed ($(tail -n 1 $work/reset_case.log)), see $work/reset_case.log"
+  fi
+  echo "gate: reset case written to $work/reset_case"
 fi
 
 # Use the netlist of build/top when it was made from the current sources,
@@ -240,7 +251,7 @@ else
   else
     echo "gate: Icarus build took $build_seconds s"
     start=$SECONDS
-    timeout -k 10 "$reset_limit" vvp -n $work/tb_gate_reset.vvp >$work/tb_gate_reset.log 2>&1
+    timeout -k 10 "$reset_limit" vvp -n $work/tb_gate_reset.vvp +case=$work/reset_case >$work/tb_gate_reset.log 2>&1
     status=$?
     run_seconds=$((SECONDS - start))
     grep -v '^ERROR' $work/tb_gate_reset.log

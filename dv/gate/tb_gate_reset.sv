@@ -18,30 +18,19 @@ module tb_gate_reset;
 
   localparam integer CLK_PERIOD = 3125;
   localparam integer LNK_CLK_PERIOD = 2941;
-  localparam integer MAX_CLOCKS = 3000;
+  localparam integer MAX_CLOCKS = 6000;
   localparam integer LNK_W = `GBF_LNK_W;
-  localparam integer SAMPLE_W = 14;
   localparam integer FRAME_WORDS = 130;
   localparam integer TRAILER = FRAME_WORDS - 1;
   localparam integer PLANE_PIXELS = 512 * 512;
   localparam integer PLANES = (GBF_ROWS > 1) ? 2 : 1;
 
-  // Acquisition
-  localparam integer LINES = 8;
-  localparam integer NAPPES = 1;
+  // Acquisition, whose other registers come from the case folder
   localparam integer SAMPLES = 16;
   localparam integer FRAMES = SAMPLES / 16;
   localparam integer PASSES = 2;
-  localparam integer SPAN = 8;
-  localparam integer SKEW = 32;
-  localparam integer NAPPE_R0 = 320;
-  localparam integer NAPPE_DR = 32;
-  localparam integer PITCH = 23347;
-  localparam integer ISSUE_A = LINES + 4;
-  localparam integer ISSUE_B = GBF_QUAD / 16 + 4;
-  localparam integer ISSUE_C = GBF_QUAD / 16 + 7 - LINES;
-  localparam integer ISSUE_AB = (ISSUE_A > ISSUE_B) ? ISSUE_A : ISSUE_B;
-  localparam integer STEP = 2 * ((ISSUE_AB > ISSUE_C) ? ISSUE_AB : ISSUE_C) + 8;
+  localparam integer TABLE_WORDS_MAX = 1024;
+  localparam integer REGISTERS_MAX = 128;
 
   // Memory bursts
   localparam [`GBF_AXI_LEN_W-1:0] BURST_LEN = 8'd15;
@@ -232,6 +221,74 @@ module tb_gate_reset;
   end
 
   always @(negedge rst_n) reset_since_sample = 1'b1;
+
+  // Case files
+  //
+  // The registers, the tables, the payload of every frame and the azimuth
+  // plane of the single-pass volume come from dv/gate/reset_case.py, which
+  // writes them into the folder given by +case
+  string case_dir;
+  logic [LNK_W-1:0] payload_words[FRAMES*128];
+  logic [7:0] view_pixels[PLANE_PIXELS];
+  logic [3:0] table_ids[TABLE_WORDS_MAX];
+  logic [31:0] table_data[TABLE_WORDS_MAX];
+  int table_entries = 0;
+  logic [`GBF_AXIL_ADDR_W-1:0] register_addresses[REGISTERS_MAX];
+  logic [31:0] register_values[REGISTERS_MAX];
+  int register_entries = 0;
+  logic [31:0] vol_base = '0;
+  logic [31:0] vol_stride = '0;
+
+  task automatic load_case();
+    int file;
+    logic [31:0] first;
+    logic [31:0] second;
+    if (!$value$plusargs("case=%s", case_dir)) fail_now("no case folder given with +case");
+    $readmemh({case_dir, "/payload.hex"}, payload_words);
+    $readmemh({case_dir, "/view_t0.hex"}, view_pixels);
+    if (^payload_words[FRAMES*128-1] === 1'bx || ^view_pixels[PLANE_PIXELS-1] === 1'bx)
+      fail_now($sformatf("%s/payload.hex or %s/view_t0.hex is missing or short", case_dir, case_dir
+               ));
+
+    // Read the table words in load order
+    file = $fopen({case_dir, "/tables.txt"}, "r");
+    if (file == 0) fail_now($sformatf("%s/tables.txt not found", case_dir));
+    while (table_entries < TABLE_WORDS_MAX && $fscanf(
+        file, "%h %h\n", first, second
+    ) == 2) begin
+      table_ids[table_entries] = first[3:0];
+      table_data[table_entries] = second;
+      table_entries = table_entries + 1;
+    end
+    if (!$feof(file) || table_entries == 0)
+      fail_now($sformatf(
+               "%s/tables.txt has an unparsed line after %0d words", case_dir, table_entries));
+    $fclose(file);
+
+    // Read the register writes
+    file = $fopen({case_dir, "/registers.txt"}, "r");
+    if (file == 0) fail_now($sformatf("%s/registers.txt not found", case_dir));
+    while (register_entries < REGISTERS_MAX && $fscanf(
+        file, "%h %h\n", first, second
+    ) == 2) begin
+      register_addresses[register_entries] = first[`GBF_AXIL_ADDR_W-1:0];
+      register_values[register_entries] = second;
+      register_entries = register_entries + 1;
+      if (first == GBF_R_VOL_BASE) vol_base = second;
+      if (first == GBF_R_VOL_STRIDE) vol_stride = second;
+      if (first == GBF_R_SAMPLES && second != SAMPLES)
+        fail_now($sformatf("the case sets SAMPLES to %0d, the testbench sends %0d", second, SAMPLES
+                 ));
+    end
+    if (!$feof(file) || register_entries == 0)
+      fail_now($sformatf(
+               "%s/registers.txt has an unparsed line after %0d writes", case_dir, register_entries
+               ));
+    $fclose(file);
+    if (vol_stride == 0) fail_now("the case sets no VOL_STRIDE");
+    $display("case: %0d table words and %0d register writes from %s", table_entries,
+             register_entries, case_dir);
+  endtask
 
   // Control outputs, one bit each
   localparam integer CONTROLS = 19;
@@ -563,7 +620,7 @@ module tb_gate_reset;
   // Link PHY
   //
   // After each trigger every port sends the event's frames back to back, a
-  // header, 128 payload words of random samples and a trailer with the CRC,
+  // header, the 128 payload words of the case and a trailer with the CRC,
   // with rare idle cycles. The PHY keeps its schedule through a link reset,
   // as a far end that does not see the reset would. When a release is armed,
   // the link reset is released just after a rising edge, and the frame
@@ -587,8 +644,7 @@ module tb_gate_reset;
     frame_words[port*FRAME_WORDS] = word;
     crc = crc_update(crc, word, LNK_W);
     for (int payload = 1; payload < TRAILER; payload++) begin
-      for (int lane = 0; lane < `GBF_SMP_PER_WORD; lane++)
-      word[lane*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'($random(seed_link));
+      word = payload_words[frame*128+payload-1];
       frame_words[port*FRAME_WORDS+payload] = word;
       crc = crc_update(crc, word, LNK_W);
     end
@@ -652,7 +708,9 @@ module tb_gate_reset;
   // AW. A burst is stored once its AW and its 16 beats are in, and its B
   // response, with the burst's ID, follows 2 to 9 clocks later in random
   // order between IDs. Reads are answered in order, with RLAST on the 16th
-  // beat and random gaps. The memory is reset with the core.
+  // beat and random gaps. The memory is reset with the core. Every header
+  // must show a complete volume with line group 0 valid, and it marks the
+  // volume complete at its B response.
   logic [`GBF_AXI_DATA_W-1:0] memory_words[MEM_WORDS];
   logic [`GBF_AXI_ID_W-1:0] aw_id_queue[MEM_BURSTS];
   logic [`GBF_AXI_ADDR_W-1:0] aw_addr_queue[MEM_BURSTS];
@@ -660,6 +718,8 @@ module tb_gate_reset;
   logic [`GBF_AXI_ID_W-1:0] ar_id_queue[MEM_BURSTS];
   logic [`GBF_AXI_ADDR_W-1:0] ar_addr_queue[MEM_BURSTS];
   bit b_waiting[MEM_BURSTS];
+  bit b_header[MEM_BURSTS];
+  logic [`GBF_AXI_ADDR_W-1:0] b_address[MEM_BURSTS];
   logic [`GBF_AXI_ID_W-1:0] b_id[MEM_BURSTS];
   int b_due[MEM_BURSTS];
   int b_order[MEM_BURSTS];
@@ -677,6 +737,9 @@ module tb_gate_reset;
   int write_bursts_total = 0;
   int read_bursts_total = 0;
   int w_beats_total = 0;
+  int headers_written = 0;
+  bit volume_since_reset = 1'b0;
+  logic [31:0] header_word[3];
 
   initial for (int index = 0; index < MEM_WORDS; index++) memory_words[index] = '0;
 
@@ -690,7 +753,28 @@ module tb_gate_reset;
     r_bursts = 0;
     b_fire = 1'b0;
     r_fire = 1'b0;
+    volume_since_reset = 1'b0;
     for (int slot = 0; slot < MEM_BURSTS; slot++) b_waiting[slot] = 1'b0;
+  endtask
+
+  // Check the header of a volume whose B response came
+  task automatic check_header(input logic [`GBF_AXI_ADDR_W-1:0] address);
+    int row;
+    row = (address >> 4) % MEM_WORDS;
+    header_word[0] = memory_words[row][31:0];
+    header_word[1] = memory_words[row][95:64];
+    header_word[2] = memory_words[(row+2)%MEM_WORDS][31:0];
+    checks = checks + 1;
+    if (header_word[0] !== 32'h47424656 || header_word[1][0] !== 1'b1 || header_word[2][0] !== 1'b1)
+      report_error($sformatf(
+                   "header at 0x%08h has magic 0x%08h, status 0x%08h and group valid word 0x%08h",
+                   address,
+                   header_word[0],
+                   header_word[1],
+                   header_word[2]
+                   ));
+    headers_written = headers_written + 1;
+    volume_since_reset = 1'b1;
   endtask
 
   always @(negedge clk) begin
@@ -751,6 +835,9 @@ module tb_gate_reset;
         memory_words[((aw_addr_queue[bursts_stored%MEM_BURSTS]>>4)+beat)%MEM_WORDS] =
               w_beat_queue[(bursts_stored%MEM_BURSTS)*16+beat];
         b_waiting[bursts_stored%MEM_BURSTS] = 1'b1;
+        b_address[bursts_stored%MEM_BURSTS] = aw_addr_queue[bursts_stored%MEM_BURSTS];
+        b_header[bursts_stored%MEM_BURSTS] = aw_addr_queue[bursts_stored%MEM_BURSTS] >= vol_base &&
+            (aw_addr_queue[bursts_stored%MEM_BURSTS] - vol_base) % vol_stride == 0;
         b_id[bursts_stored%MEM_BURSTS] = aw_id_queue[bursts_stored%MEM_BURSTS];
         b_due[bursts_stored%MEM_BURSTS] = clocks + 2 + ($unsigned($random(seed_memory)) % 8);
         b_order[bursts_stored%MEM_BURSTS] = bursts_stored;
@@ -762,6 +849,7 @@ module tb_gate_reset;
         b_fire = 1'b1;
         b_waiting[b_slot] = 1'b0;
         write_bursts_total = write_bursts_total + 1;
+        if (b_header[b_slot]) check_header(b_address[b_slot]);
       end
       if (m_axi_rvalid && m_axi_rready === 1'b1) begin
         r_fire = 1'b1;
@@ -844,16 +932,41 @@ module tb_gate_reset;
   //
   // TREADY is random. TLAST must mark pixel 511 of every row and TUSER the
   // first pixel of every plane, so the first pixel after a core reset must
-  // carry TUSER.
+  // carry TUSER. No pixel may be offered after a core reset before the B
+  // response of a volume header, and once the volumes are single-pass every
+  // pixel of the first plane after a core reset must match the model.
   int stream_pixel = 0;
   int stream_total = 0;
   int stream_x;
   int stream_y;
   int stream_plane;
+  bit view_modeled = 1'b0;
+  int view_checked = 0;
+  int view_lit = 0;
 
   always @(negedge clk) begin
     if (!rst_n) stream_pixel = 0;
-    else if (m_axis_tvalid === 1'b1 && m_axis_tready) begin
+    else if (checking && m_axis_tvalid === 1'b1 && !volume_since_reset) begin
+      checks = checks + 1;
+      report_error($sformatf(
+                   "m_axis_tvalid is high with pixel %0d before any volume completed after the rst_n release",
+                   stream_pixel
+                   ));
+    end
+    if (rst_n && m_axis_tvalid === 1'b1 && m_axis_tready) begin
+      if (view_modeled && stream_pixel < PLANE_PIXELS) begin
+        checks = checks + 1;
+        view_checked = view_checked + 1;
+        if (view_pixels[stream_pixel] != 0) view_lit = view_lit + 1;
+        if (m_axis_tdata !== view_pixels[stream_pixel])
+          report_error($sformatf(
+                       "pixel %0d of row %0d after the rst_n release is 0x%02h, the model gives 0x%02h",
+                       stream_pixel % 512,
+                       stream_pixel / 512,
+                       m_axis_tdata,
+                       view_pixels[stream_pixel]
+                       ));
+      end
       stream_x = stream_pixel % 512;
       stream_y = (stream_pixel / 512) % 512;
       stream_plane = (stream_pixel / PLANE_PIXELS) % PLANES;
@@ -879,49 +992,6 @@ module tb_gate_reset;
     else m_axis_tready <= ($unsigned($random(seed_stream)) % 2) == 0;
   end
 
-  // Tables
-  function automatic logic [31:0] table_word(input int table_id, input int index);
-    real pitch;
-    real radius;
-    real x;
-    real y;
-    real angle;
-    int  nappe;
-    int  quad;
-    pitch = PITCH / 4096.0;
-    case (table_id)
-      0: return 32'(40000 + (index * 997) % 25000);
-      1: return 32'(4096 + 64 * index);
-      2: begin
-        nappe = index / GBF_QUAD;
-        quad = index % GBF_QUAD;
-        radius = (NAPPE_R0 + nappe * NAPPE_DR) / 16.0;
-        x = (quad % GBF_QCOLS + 0.5) * pitch;
-        y = (GBF_ROWS > 1) ? (quad / GBF_QCOLS + 0.5) * pitch : 0.0;
-        return 32'($rtoi(16.0 * $sqrt(radius * radius + x * x + y * y) + 0.5));
-      end
-      3: return (index % 4 == 0) ? 32'(18'(48 * (index / 4))) : 32'd0;
-      4: begin
-        angle = (index - (LINES - 1) / 2.0) * 2.0 * 3.14159265358979 / 180.0;
-        return {16'($rtoi($cos(angle) * 16384.0)), 16'($rtoi($sin(angle) * 16384.0))};
-      end
-      5: return {16'd16384, 16'd0};
-      6: return {1'b0, 7'd1, 1'b0, 7'(LINES), 2'b00, 6'd0, 2'b00, 6'd0};
-      default: return 32'd0;
-    endcase
-  endfunction
-
-  function automatic int table_words(input int table_id);
-    case (table_id)
-      0: return GBF_N_CH;
-      1: return SAMPLES / 16;
-      2: return NAPPES * GBF_QUAD;
-      3: return 4 * PASSES;
-      4: return LINES;
-      default: return 1;
-    endcase
-  endfunction
-
   // Configure the block and start it, loading the tables in full or, after
   // a core reset, validating them again with the CRC of an empty load,
   // because rst_n keeps their contents and a full load does not fit the
@@ -938,51 +1008,18 @@ module tb_gate_reset;
       host_write(GBF_R_TBL_SEL, 32'(table_id));
       crc = 32'hFFFFFFFF;
       if (load_tables)
-        for (int index = 0; index < table_words(table_id); index++) begin
-          value = table_word(table_id, index);
-          host_write(GBF_R_TBL_DATA, value);
-          crc = crc_update(crc, 112'(value), 32);
+        for (int entry = 0; entry < table_entries; entry++)
+        if (table_ids[entry] == table_id) begin
+          host_write(GBF_R_TBL_DATA, table_data[entry]);
+          crc = crc_update(crc, 112'(table_data[entry]), 32);
         end
       host_write(GBF_R_TBL_CRC, ~crc);
     end
 
-    // Volume
-    host_write(GBF_R_MODE,
-               compound ? 32'(GBF_MODE_COMPOUND | (PASSES << 8)) : 32'(GBF_MODE_SIRI | (1 << 8)));
-    host_write(GBF_R_EVENTS, 32'd1);
-    host_write(GBF_R_LINES, 32'(LINES));
-    host_write(GBF_R_NAPPES, 32'(NAPPES));
-    host_write(GBF_R_SAMPLES, 32'(SAMPLES));
-    host_write(GBF_R_STEP, 32'(STEP));
-    host_write(GBF_R_SPAN, 32'(SPAN));
-    host_write(GBF_R_NAPPE_R0, 32'(NAPPE_R0));
-    host_write(GBF_R_NAPPE_DR, 32'(NAPPE_DR));
-    host_write(GBF_R_PITCH, 32'(PITCH));
-    host_write(GBF_R_FNUM, 32'h18);
-    host_write(GBF_R_SKEW, 32'(SKEW));
-    host_write(GBF_R_GRID, 32'((1 << 8) | LINES));
-    host_write(GBF_R_TRIG_TIMEOUT, 32'd64);
-    host_write(GBF_R_EVT_TIMEOUT, 32'd4096);
-
-    // Envelope and memory
-    host_write(GBF_R_ENV_SHIFT, 32'd4);
-    host_write(GBF_R_LOG_GAIN, 32'h2000);
-    for (int word = 0; word < 4; word++) begin
-      host_write(GBF_R_FIR_I + 12'(4 * word), {16'(word % 2 ? -6000 : 0), 16'(word % 2 ? 0 : 8000)
-                 });
-      host_write(GBF_R_FIR_Q + 12'(4 * word), {16'(word % 2 ? 0 : 8000), 16'(word % 2 ? 6000 : 0)});
-    end
-    host_write(GBF_R_VOL_BASE, 32'h0100_0000);
-    host_write(GBF_R_VOL_STRIDE, 32'h0008_0000);
-    host_write(GBF_R_VOL_RING, 32'd2);
-
-    // Live view of the azimuth plane
-    host_write(GBF_R_LV_CTRL, 32'd1);
-    host_write(GBF_R_LV_NAPPE_SCALE, 32'((1 << 18) / NAPPE_DR));
-    host_write(GBF_R_LV_AZ_X0, -32'sd262144);
-    host_write(GBF_R_LV_AZ_PIXEL, 32'd1024);
-    host_write(GBF_R_LV_AZ_A0, -32'sd8007);
-    host_write(GBF_R_LV_AZ_LSCALE, 32'd7334);
+    // Write the single-pass registers of the case, then the compound mode
+    for (int entry = 0; entry < register_entries; entry++)
+      host_write(register_addresses[entry], register_values[entry]);
+    if (compound) host_write(GBF_R_MODE, 32'(GBF_MODE_COMPOUND | (PASSES << 8)));
     host_write(GBF_R_IRQ_ENABLE, 32'h1F);
 
     // Start once every table is valid
@@ -1011,6 +1048,9 @@ module tb_gate_reset;
   logic [31:0] link_good = '0;
   int link_good_reads = 0;
   int last_poll = 0;
+  localparam integer RECORD_LOG = 256;
+  logic [31:0] record_word0[RECORD_LOG];
+  int records_popped = 0;
 
   task automatic serve_interrupt();
     logic [31:0] pending;
@@ -1027,6 +1067,10 @@ module tb_gate_reset;
           host_read(GBF_R_FAULT_WORD0, word0, ok);
           if (ok) host_read(GBF_R_FAULT_WORD1, word1, ok);
           if (ok) host_write(GBF_R_FAULT_POP, 32'd1);
+          if (ok && records_popped < RECORD_LOG) begin
+            record_word0[records_popped] = word0;
+            records_popped = records_popped + 1;
+          end
           if (ok)
             $display(
                 "fault: type 0x%02h, unit %0d, index %0d, event %0d, detail %0d, at clock %0d",
@@ -1054,6 +1098,47 @@ module tb_gate_reset;
       link_good = value;
       link_good_reads = link_good_reads + 1;
     end
+  endtask
+
+  // Read the link counters of port 0
+  task automatic read_link_counters(output logic [31:0] good, output logic [31:0] erased,
+                                    output logic [31:0] dropped, output logic [31:0] late,
+                                    input string phase);
+    bit ok;
+    bit all_ok;
+    host_read(GBF_R_LINK_GOOD, good, ok);
+    all_ok = ok;
+    host_read(GBF_R_LINK_ERASED, erased, ok);
+    all_ok = all_ok && ok;
+    host_read(GBF_R_LINK_DROPPED, dropped, ok);
+    all_ok = all_ok && ok;
+    host_read(GBF_R_LINK_LATE, late, ok);
+    if (!all_ok || !ok) fail_now($sformatf("the link counters could not be read %s", phase));
+    $display(
+        "link: %s, LINK_GOOD %0d, LINK_ERASED %0d, LINK_DROPPED %0d, LINK_LATE %0d, at clock %0d",
+        phase, good, erased, dropped, late, clocks);
+  endtask
+
+  // Count the link records popped since a given record with a type and event
+  function automatic int link_records(input int first, input logic [7:0] kind,
+                                      input logic [7:0] event_id, input bit any_type);
+    int count;
+    count = 0;
+    for (int record = first; record < records_popped; record++)
+    if (record_word0[record][23:20] == 4'd1 && (any_type || (record_word0[record][31:24] == kind &&
+                                                record_word0[record][19:8] == 12'd0 &&
+                                                record_word0[record][7:0] == event_id)))
+      count = count + 1;
+    return count;
+  endfunction
+
+  // Report the pixels of the plane checked against the model
+  task automatic report_view(input string phase);
+    $display(
+        "view: %0d pixels of the first plane after the rst_n release match the model (%0d lit), %s",
+        view_checked, view_lit, phase);
+    view_checked = 0;
+    view_lit = 0;
   endtask
 
   // Spend one clock, or serve the host when it has work
@@ -1167,6 +1252,18 @@ module tb_gate_reset;
 
   int requests_before;
   logic [`GBF_ORIGIN_W-1:0] header_origin;
+  int records_before;
+  int headers_before;
+  logic [`GBF_EVT_ID_W-1:0] cut_id;
+  logic [`GBF_EVT_ID_W-1:0] stray_id;
+  logic [31:0] good_before;
+  logic [31:0] erased_before;
+  logic [31:0] dropped_before;
+  logic [31:0] late_before;
+  logic [31:0] good_after;
+  logic [31:0] erased_after;
+  logic [31:0] dropped_after;
+  logic [31:0] late_after;
 
   initial begin
     logic [31:0] value;
@@ -1178,6 +1275,7 @@ module tb_gate_reset;
     seed_link = seed * 7 + 3;
     seed_memory = seed * 7 + 4;
     seed_stream = seed * 7 + 5;
+    load_case();
 
     // Power up with both resets asserted, then release rst_n while the link
     // is held, and the link after it
@@ -1233,12 +1331,92 @@ module tb_gate_reset;
     host_drain();
     host_read_start(GBF_R_STATUS);
     assert_resets(1'b1, 1'b0);
+    view_modeled = 1'b1;
     $display("reset: rst_n asserted alone at beat %0d of a write burst, pixel %0d, at clock %0d",
              w_beat, stream_pixel, clocks);
     repeat (8) @(posedge clk);
     release_core("lnk_rst_n high");
     configure_and_start(1'b0, 1'b0);
     expect_restart("rst_n alone in a write burst", 1'b0, 1'b1, 900);
+
+    // Cut a later frame with lnk_rst_n while the core runs, and release the
+    // link reset within the same frame. The rest of the frame lies outside a
+    // frame and is dropped, so the slot misses its deadline, the event fails
+    // with every port lost and is retried, and its volume completes.
+    read_link_counters(good_before, erased_before, dropped_before, late_before,
+                       "before the mid-frame link reset");
+    records_before = records_popped;
+    headers_before = headers_written;
+    start = clocks;
+    while (!(phy_word >= 20 && phy_word < 60)) begin
+      if (clocks - start > 900) fail_now("no frame to cut with lnk_rst_n while the core runs");
+      step();
+    end
+    cut_id = phy_id;
+    lnk_rst_n = 1'b0;
+    $display("reset: lnk_rst_n asserted alone at payload word %0d of event %0d, at clock %0d",
+             phy_word - 1, cut_id, clocks);
+    while (phy_word >= 0 && phy_word < 90) @(negedge clk);
+    checks = checks + 1;
+    if (phy_word < 0) fail_now("the frame ended before the mid-frame link release");
+    lnk_rst_n = 1'b1;
+    $display("reset: lnk_rst_n released at payload word %0d of the same frame, at clock %0d",
+             phy_word - 1, clocks);
+
+    // Wait for the retry, its verified frame and the header of its volume
+    requests_before = requests_total;
+    start = clocks;
+    while (!(requests_total > requests_before && link_good > good_before &&
+             headers_written > headers_before)) begin
+      if (clocks - start > 1200)
+        fail_now($sformatf(
+                 "no retry, verified frame and header after the mid-frame link release (requests %0d, LINK_GOOD %0d, headers %0d)",
+                 requests_total - requests_before,
+                 link_good,
+                 headers_written - headers_before
+                 ));
+      step();
+    end
+    repeat (16) step();
+    read_link_counters(good_after, erased_after, dropped_after, late_after,
+                       "after the mid-frame link reset");
+    checks = checks + 6;
+    if (erased_after != erased_before + 1 || late_after != late_before + 1)
+      report_error($sformatf(
+                   "LINK_ERASED went from %0d to %0d and LINK_LATE from %0d to %0d over the mid-frame link reset, not up by 1",
+                   erased_before,
+                   erased_after,
+                   late_before,
+                   late_after
+                   ));
+    if (good_after <= good_before)
+      report_error("LINK_GOOD did not grow over the retry after the mid-frame link reset");
+    if (dropped_after <= dropped_before)
+      report_error("LINK_DROPPED did not count the payload words after the mid-frame link release");
+    if (link_records(records_before, 8'h05, cut_id, 1'b0) != 1)
+      report_error($sformatf(
+                   "event %0d has %0d missed deadline records after the mid-frame link reset",
+                   cut_id,
+                   link_records(
+                       records_before, 8'h05, cut_id, 1'b0
+                   )
+                   ));
+    if (link_records(records_before, 8'h06, cut_id, 1'b0) != 1)
+      report_error($sformatf(
+                   "event %0d has %0d every port lost records after the mid-frame link reset",
+                   cut_id,
+                   link_records(
+                       records_before, 8'h06, cut_id, 1'b0
+                   )
+                   ));
+    if (link_records(records_before, 8'h00, 8'h00, 1'b1) != 2)
+      report_error($sformatf(
+                   "%0d link records after the mid-frame link reset, not the 2 of event %0d",
+                   link_records(
+                       records_before, 8'h00, 8'h00, 1'b1
+                   ),
+                   cut_id
+                   ));
 
     // Assert both resets in the middle of a stream row, and release the link
     // first
@@ -1247,8 +1425,10 @@ module tb_gate_reset;
       if (clocks - start > 900) fail_now("no stream row to cut with both resets");
       step();
     end
+    report_view("until both resets");
     host_drain();
     host_read_start(GBF_R_LINK_GOOD);
+    stray_id = phy_id;
     assert_resets(1'b1, 1'b1);
     $display("reset: both resets asserted at pixel %0d of row %0d, link word %0d, at clock %0d",
              stream_pixel % 512, stream_pixel / 512, phy_word, clocks);
@@ -1257,13 +1437,62 @@ module tb_gate_reset;
     $display("reset: lnk_rst_n released with rst_n held, at clock %0d", clocks);
     repeat (12) @(posedge clk);
     release_core("after lnk_rst_n");
+
+    // Send two whole frames before the first event after the core reset, one
+    // with the ID of the last event and one with ID 0, which the next event
+    // will carry. No event is open, so both must be dropped and counted, with
+    // no slot verified or erased and no record. Wait for the end of the frame
+    // cut by the resets first, because its rest also counts as dropped.
+    start = clocks;
+    while (!(phy_events_started == phy_events_queued && phy_word < 0 && phy_frames_left == 0)) begin
+      if (clocks - start > 600) fail_now("the PHY did not end the frame cut by both resets");
+      @(negedge clk);
+    end
+    repeat (16) @(negedge clk);
+    read_link_counters(good_before, erased_before, dropped_before, late_before,
+                       "before two frames with no event");
+    phy_event_id[phy_events_queued%PHY_QUEUE] = stray_id;
+    phy_event_id[(phy_events_queued+1)%PHY_QUEUE] = '0;
+    phy_events_queued = phy_events_queued + 2;
+    $display("link: frames of events %0d and 0 sent before the first event, at clock %0d",
+             stray_id, clocks);
+    start = clocks;
+    while (!(phy_events_started == phy_events_queued && phy_word < 0 && phy_frames_left == 0)) begin
+      if (clocks - start > 600) fail_now("the PHY did not send the frames before the first event");
+      @(negedge clk);
+    end
+    repeat (64) @(negedge clk);
+    read_link_counters(good_after, erased_after, dropped_after, late_after,
+                       "after two frames with no event");
+    host_read(GBF_R_FAULT_STATUS, value, ok);
+    checks = checks + 5;
+    if (good_after != 0 || erased_after != 0 || late_after != 0)
+      report_error("a frame before the first event after the core reset was verified or erased");
+    if (dropped_after != dropped_before + 2)
+      report_error($sformatf(
+                   "LINK_DROPPED went from %0d to %0d over two frames before the first event, not up by 2",
+                   dropped_before,
+                   dropped_after
+                   ));
+    if (!ok || value[5:0] !== 6'd0)
+      report_error($sformatf(
+                   "FAULT_STATUS reads 0x%08h after two frames before the first event", value));
     configure_and_start(1'b0, 1'b0);
     expect_restart("both resets in a stream row", 1'b0, 1'b1, 900);
 
+    // Take the first row of the plane, which the model gives in full
+    start = clocks;
+    while (stream_pixel < 512) begin
+      if (clocks - start > 2400)
+        fail_now($sformatf("only %0d pixels of the first row came", stream_pixel));
+      step();
+    end
+    report_view("first row");
+
     $display(
-        "traffic: %0d register writes and %0d reads answered, %0d write and %0d read bursts, %0d pixels, %0d frame headers in %0d clocks",
-        writes_total, reads_total, write_bursts_total, read_bursts_total, stream_total,
-        headers_sent, clocks);
+        "traffic: %0d register writes and %0d reads answered, %0d write and %0d read bursts, %0d volume headers, %0d pixels, %0d frame headers in %0d clocks",
+        writes_total, reads_total, write_bursts_total, read_bursts_total, headers_written,
+        stream_total, headers_sent, clocks);
     if (errors != 0) $display("FAIL tb_gate_reset: %0d errors in %0d checks", errors, checks);
     else $display("PASS tb_gate_reset (%0d checks)", checks);
     $finish;
