@@ -5,7 +5,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 table=dv/gate/reset_faults.tsv
-out=build/reset/faults
+out=${RESET_FAULTS_OUT:-build/reset/faults}
 results=$out/results.tsv
 for file in "$table" dv/mutants/locate.py dv/gate/reset_rtl.sh; do
   [ -f "$file" ] || { echo "FAIL reset_faults: $file not found"; exit 1; }
@@ -14,8 +14,12 @@ command -v python3 >/dev/null 2>&1 || { echo "FAIL reset_faults: python3 not fou
 mkdir -p "$out"
 : >"$results"
 
-# Plant each fault in its own copy of rtl/ and run the reset test on it
+# Plant each fault, or each one named on the command line, in its own copy
+# of rtl/ and run the reset test on it up to its first error
 grep -v -E '^(#|[[:space:]]*$)' "$table" | while IFS=$'\t' read -r id file line old new fault; do
+  if [ $# -gt 0 ] && [[ " $* " != *" $id "* ]]; then
+    continue
+  fi
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -25,7 +29,7 @@ grep -v -E '^(#|[[:space:]]*$)' "$table" | while IFS=$'\t' read -r id file line 
     detail=$(head -n 1 "$dir/apply.log")
   else
     echo "reset_faults: $id, $fault"
-    RESET_RTL=$dir/rtl RESET_WORK=$dir bash dv/gate/reset_rtl.sh >"$dir/run.log" 2>&1
+    RESET_RTL=$dir/rtl RESET_WORK=$dir RESET_STOP=1 bash dv/gate/reset_rtl.sh >"$dir/run.log" 2>&1
     log=$dir/tb_gate_reset.log
     if grep -q '^FAIL tb_gate_reset (rtl): Icarus build' "$dir/summary.txt" 2>/dev/null; then
       verdict="no build"

@@ -9,6 +9,7 @@ work=${RESET_WORK:-build/reset}
 rtl=${RESET_RTL:-rtl}
 limit=${RESET_LIMIT:-1800}
 seed=${RESET_SEED:-1}
+stop=${RESET_STOP:-0}
 defines="-DGBF_ASAP7_MACROS -DGBF_ARRAY_ROWS=1 -DGBF_ARRAY_COLS=64"
 mkdir -p "$work"
 summary=$work/summary.txt
@@ -74,7 +75,10 @@ echo "reset_rtl: Icarus build took $build_seconds s"
 
 # Run, showing the progress lines and the first errors
 start=$SECONDS
-timeout -k 10 "$limit" vvp -n "$work/tb_gate_reset.vvp" +seed="$seed" +case="$work/case" >"$work/tb_gate_reset.log" 2>&1
+plusargs="+seed=$seed +case=$work/case"
+[ "$stop" = 1 ] && plusargs="$plusargs +stop_on_error"
+# shellcheck disable=SC2086
+timeout -k 10 "$limit" vvp -n "$work/tb_gate_reset.vvp" $plusargs >"$work/tb_gate_reset.log" 2>&1
 status=$?
 run_seconds=$((SECONDS - start))
 grep -v '^ERROR' "$work/tb_gate_reset.log"

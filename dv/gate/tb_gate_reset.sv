@@ -203,9 +203,12 @@ module tb_gate_reset;
   bit checking = 1'b0;
   bit reset_since_sample = 1'b0;
 
+  bit stop_on_error = 1'b0;
+
   task automatic report_error(input string text);
     errors = errors + 1;
     if (errors <= 40) $display("ERROR %s at clock %0d", text, clocks);
+    if (stop_on_error) fail_now("stopped at the first error (+stop_on_error)");
   endtask
 
   task automatic fail_now(input string text);
@@ -1270,6 +1273,7 @@ module tb_gate_reset;
     bit ok;
     int start;
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    stop_on_error = $test$plusargs("stop_on_error");
     seed_host = seed * 7 + 1;
     seed_txr = seed * 7 + 2;
     seed_link = seed * 7 + 3;
