@@ -571,6 +571,7 @@ module tb_gate_reset;
   logic [`GBF_ORIGIN_W-1:0] request_origin;
   int trigger_countdown = 0;
   bit request_taken = 1'b0;
+  bit hold_requests = 1'b0;
   localparam integer PHY_QUEUE = 16;
   logic [`GBF_EVT_ID_W-1:0] phy_event_id[PHY_QUEUE];
   int phy_events_queued = 0;
@@ -594,7 +595,7 @@ module tb_gate_reset;
       tx_trigger <= 1'b0;
       trigger_countdown = 0;
     end else begin
-      txr_ready  <= ($unsigned($random(seed_txr)) % 2) == 0;
+      txr_ready  <= !hold_requests && ($unsigned($random(seed_txr)) % 2) == 0;
       tx_trigger <= 1'b0;
       if (request_taken) trigger_countdown = 2 + ($unsigned($random(seed_txr)) % 5);
       else if (trigger_countdown > 0) begin
@@ -1442,11 +1443,15 @@ module tb_gate_reset;
     repeat (12) @(posedge clk);
     release_core("after lnk_rst_n");
 
-    // Send two whole frames before the first event after the core reset, one
-    // with the ID of the last event and one with ID 0, which the next event
-    // will carry. No event is open, so both must be dropped and counted, with
-    // no slot verified or erased and no record. Wait for the end of the frame
-    // cut by the resets first, because its rest also counts as dropped.
+    // Start the engine but hold its first transmit request, and send two
+    // whole frames before the first event after the core reset, one with the
+    // ID of the last event and one with ID 0, which the next event will
+    // carry. No event is open until the trigger, so both must be dropped and
+    // counted, with no slot verified or erased and no record. Wait for the
+    // end of the frame cut by the resets first, because its rest also counts
+    // as dropped.
+    hold_requests = 1'b1;
+    configure_and_start(1'b0, 1'b0);
     start = clocks;
     while (!(phy_events_started == phy_events_queued && phy_word < 0 && phy_frames_left == 0)) begin
       if (clocks - start > 600) fail_now("the PHY did not end the frame cut by both resets");
@@ -1481,7 +1486,7 @@ module tb_gate_reset;
     if (!ok || value[5:0] !== 6'd0)
       report_error($sformatf(
                    "FAULT_STATUS reads 0x%08h after two frames before the first event", value));
-    configure_and_start(1'b0, 1'b0);
+    hold_requests = 1'b0;
     expect_restart("both resets in a stream row", 1'b0, 1'b1, 900);
 
     // Take the first row of the plane, which the model gives in full
