@@ -27,3 +27,15 @@ $(addprefix formal.,$(FORMAL_TASKS)): formal.%:
 	if [ $$status -ne 0 ] || [ "$$verdict" != PASS ]; then \
 	  grep -E 'summary|ERROR|failed' $(FORMAL_OUT)/$*.log | tail -5; exit 1; \
 	fi
+
+# Reset fault miters, outside CI. The control runs (f10, f13, f15, f11.wlast) must
+# end in a counterexample.
+RSTFAULT_RUNS := f11 f14 f16 f10 f13 f15 f11.wlast
+
+.PHONY: rstfault $(addprefix rstfault.,$(RSTFAULT_RUNS))
+
+rstfault: $(addprefix rstfault.,$(RSTFAULT_RUNS))
+	@echo "rstfault: every miter gave its expected result"
+
+$(addprefix rstfault.,$(RSTFAULT_RUNS)): rstfault.%:
+	@bash dv/formal/rstfault/run.sh $*

@@ -1,0 +1,116 @@
+#!/usr/bin/env bash
+# Reset fault miter proof
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+id=${1:?usage: run.sh ID}
+here=$root/dv/formal/rstfault
+out=${RSTFAULT_OUT:-$root/build/formal}
+src=$out/rstfault_src/$id
+work=$out/rstfault.$id
+export TMPDIR=/tmp
+
+# Unit, sources, planted register and the registers compared at the start only.
+# The control faults are caught by the reset test, so their miters must fail, and
+# so must f11.wlast, which compares WLAST of gbf_cmp_axi while WVALID is low.
+cmp_files="rtl/common/gbf_ram_1r1w.v rtl/common/gbf_ram_1r1w_macro.v rtl/cmp/gbf_cmp_axi.v"
+cpd_files="rtl/common/gbf_ram_1r1w.v rtl/common/gbf_ram_1r1w_macro.v rtl/common/gbf_fifo.v
+  rtl/cmp/gbf_cmp_cpd_issue.v rtl/cmp/gbf_cmp_mrg.v rtl/cmp/gbf_cmp_cpd_write.v rtl/cmp/gbf_cmp_cpd.v"
+scv_files="rtl/common/gbf_ram_1r1w.v rtl/common/gbf_ram_1r1w_macro.v rtl/common/gbf_fifo.v
+  rtl/common/gbf_sat_count.v rtl/scv/gbf_scv_map.v rtl/scv/gbf_scv_interp.v rtl/scv/gbf_scv_cap.v
+  rtl/scv/gbf_scv_plane.v rtl/scv/gbf_scv.v"
+scv_loose=('u_map\.g_iter\[\d+\]\.tag' 'u_map\.scv_tag_\w+' 'u_interp\.scv_tag_\w+')
+loose=()
+expect=PASS
+defines=
+fault=${id%%.*}
+case $id in
+  f10 | f11 | f11.wlast)
+    top=rstfault_cmp_axi files=$cmp_files
+    ;;
+  f13 | f14)
+    top=rstfault_cmp_cpd files=$cpd_files
+    ;;
+  f15 | f16)
+    top=rstfault_scv files=$scv_files loose=("${scv_loose[@]}")
+    ;;
+  *)
+    echo "FAIL rstfault.$id: no miter for this fault"
+    exit 1
+    ;;
+esac
+case $id in
+  f10) planted=cmp_w_valid expect=FAIL ;;
+  f11) planted=cmp_w_beat ;;
+  f11.wlast) planted=cmp_w_beat defines=-DRSTFAULT_WLAST expect=FAIL ;;
+  f13) planted=cpd_ar_valid expect=FAIL ;;
+  f14) planted=cpd_tbl_rbeat ;;
+  f15) planted=scv_issuing expect=FAIL ;;
+  f16) planted=scv_px ;;
+esac
+for tool in yosys sby python3; do
+  command -v $tool >/dev/null 2>&1 || { echo "FAIL rstfault.$id: $tool not found on PATH"; exit 1; }
+done
+
+# Plant the fault in a copy
+rm -rf "$src"
+mkdir -p "$src"
+echo "rstfault: $id planting"
+bash "$here/plant.sh" "$fault" "$src" || { echo "FAIL rstfault.$id: not planted"; exit 1; }
+fault_file=$(ls "$src"/*_fault.v)
+read_files="$(for file in $files; do echo -n "$root/$file "; done)$fault_file $here/$top.sv"
+
+# List the registers of both copies and write their lemmas
+echo "rstfault: $id listing registers"
+yosys -q -l "$src/list.log" -p "read_slang -I $root/rtl/include -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 \
+  -D RSTFAULT_LIST $defines $read_files --top $top; proc; write_rtlil $src/design.il" >/dev/null 2>&1 ||
+  { echo "FAIL rstfault.$id: Yosys could not read the miter (see $src/list.log)"; exit 1; }
+python3 "$here/lemmas.py" "$src/design.il" "$src/rstfault_state.vh" "$planted" "${loose[@]}" ||
+  { echo "FAIL rstfault.$id: no lemmas"; exit 1; }
+
+# Write the proof
+cat >"$src/rstfault.sby" <<SBY
+[options]
+mode prove
+depth 1
+
+[engines]
+${RSTFAULT_ENGINE:-smtbmc bitwuzla}
+
+[script]
+read_slang -I $root/rtl/include -I $src -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 $defines $read_files --top $top
+prep -top $top
+
+# Turn ROMs into logic, because the induction leaves memory contents free
+memory_map -rom-only
+
+# Cut the read data of every RAM wrapper in both copies
+select -assert-min 2 $top/w:*.g_behavioural.rd_data_s1
+cutpoint $top/w:*.g_behavioural.rd_data_s1
+
+# Turn the planted reset branch into a hold, and leave no other async load
+select -assert-min 1 t:\$aldff w:fault.$planted %ci1:+[Q] %i
+techmap -map $here/hold_map.v t:\$aldff w:fault.$planted %ci1:+[Q] %i
+opt_dff
+select -assert-none t:\$aldff t:\$aldffe %u
+opt_clean
+SBY
+
+# Prove
+echo "rstfault: $id proof started, $expect expected"
+start=$(date +%s)
+timeout -k 10 "${RSTFAULT_TIMEOUT:-1800}" sby -f -d "$work" "$src/rstfault.sby" >"$work.log" 2>&1
+status=$?
+verdict=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
+echo "rstfault: $id ${verdict:-no verdict} (rc $status, $(($(date +%s) - start)) s)"
+if [ "$verdict" != "$expect" ]; then
+  grep -E 'summary|ERROR|failed' "$work.log" | tail -5
+  echo "FAIL rstfault.$id: $expect expected"
+  exit 1
+fi
+if [ "$expect" = FAIL ]; then
+  grep -m 1 'failed assertion' "$work.log"
+  grep -q 'returned FAIL for basecase' "$work.log" ||
+    { echo "FAIL rstfault.$id: no counterexample from reset"; exit 1; }
+fi
+echo "PASS rstfault.$id"
