@@ -47,7 +47,8 @@ def main():
     for pattern in [planted] + loose:
         if not any(matches(pattern, name) for name in names):
             fail(f"{pattern} matches no register")
-    # The RAM wrappers' read data is cut and shared, so their read registers go
+
+    # Drop the read registers of the RAM wrappers, whose read data is cut
     names = [name for name in names if not any(name.startswith(ram + ".g_behavioural.") for ram in rams)]
     start = sorted(name for name in names if not matches(planted, name))
     kept = [name for name in start if not any(matches(pattern, name) for pattern in loose)]

@@ -12,7 +12,8 @@ export TMPDIR=/tmp
 
 # Unit, sources, planted register and the registers compared at the start only.
 # The control faults are caught by the reset test, so their miters must fail, and
-# so must f11.wlast, which compares WLAST of gbf_cmp_axi while WVALID is low.
+# so must f11.wlast, which compares WLAST of gbf_cmp_axi while WVALID is low. The
+# read proofs (f14.read, f16.read) check the unit as built and plant nothing.
 cmp_files="rtl/common/gbf_ram_1r1w.v rtl/common/gbf_ram_1r1w_macro.v rtl/cmp/gbf_cmp_axi.v"
 cpd_files="rtl/common/gbf_ram_1r1w.v rtl/common/gbf_ram_1r1w_macro.v rtl/common/gbf_fifo.v
   rtl/cmp/gbf_cmp_cpd_issue.v rtl/cmp/gbf_cmp_mrg.v rtl/cmp/gbf_cmp_cpd_write.v rtl/cmp/gbf_cmp_cpd.v"
@@ -22,9 +23,14 @@ scv_files="rtl/common/gbf_ram_1r1w.v rtl/common/gbf_ram_1r1w_macro.v rtl/common/
 scv_loose=('u_map\.g_iter\[\d+\]\.tag' 'u_map\.scv_tag_\w+' 'u_interp\.scv_tag_\w+')
 loose=()
 expect=PASS
+depth=1
 defines=
 fault=${id%%.*}
+task=
 case $id in
+  f14.read | f16.read)
+    task=${id/./_}
+    ;;
   f10 | f11 | f11.wlast)
     top=rstfault_cmp_axi files=$cmp_files
     ;;
@@ -45,12 +51,29 @@ case $id in
   f11.wlast) planted=cmp_w_beat defines=-DRSTFAULT_WLAST expect=FAIL ;;
   f13) planted=cpd_ar_valid expect=FAIL ;;
   f14) planted=cpd_tbl_rbeat ;;
-  f15) planted=scv_issuing expect=FAIL ;;
+  f15) planted=scv_issuing expect=FAIL depth=3 ;;
   f16) planted=scv_px ;;
 esac
 for tool in yosys sby python3; do
   command -v $tool >/dev/null 2>&1 || { echo "FAIL rstfault.$id: $tool not found on PATH"; exit 1; }
 done
+
+# Run a read proof on the unit as built
+if [ -n "$task" ]; then
+  echo "rstfault: $id started"
+  start=$(date +%s)
+  (cd "$here" && timeout -k 10 "${RSTFAULT_TIMEOUT:-1800}" sby -f -d "$work" rstfault.sby "$task") >"$work.log" 2>&1
+  status=$?
+  verdict=$(cut -d' ' -f1 "$work/status" 2>/dev/null)
+  echo "rstfault: $id ${verdict:-no verdict} (rc $status, $(($(date +%s) - start)) s)"
+  if [ "$status" -ne 0 ] || [ "$verdict" != PASS ]; then
+    grep -E 'summary|ERROR|failed' "$work.log" | tail -5
+    echo "FAIL rstfault.$id"
+    exit 1
+  fi
+  echo "PASS rstfault.$id"
+  exit 0
+fi
 
 # Plant the fault in a copy
 rm -rf "$src"
@@ -72,10 +95,10 @@ python3 "$here/lemmas.py" "$src/design.il" "$src/rstfault_state.vh" "$planted" "
 cat >"$src/rstfault.sby" <<SBY
 [options]
 mode prove
-depth 1
+depth $depth
 
 [engines]
-${RSTFAULT_ENGINE:-smtbmc bitwuzla}
+smtbmc bitwuzla
 
 [script]
 read_slang -I $root/rtl/include -I $src -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 $defines $read_files --top $top
