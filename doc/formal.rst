@@ -10,7 +10,8 @@ with assumptions and checks immediate assertions, with one ``.sby`` file that
 holds its tasks. The same properties are written as concurrent SVA in the
 unit's checker in ``dv/checkers/``, so they are also checked in every unit
 test under Verilator. Every harness applies reset in the first clock only and
-leaves it released after that.
+leaves it released after that. The reset fault proofs at the end of this page
+are separate, run outside CI and assert reset at will.
 
 Running the proofs
 ------------------
@@ -798,3 +799,206 @@ With ``COVERAGE=0 make test``, the fault that advances the generator on
 at point 32, and the fault that drops the rest of the pass and the retry
 that keeps its ID each fail ``seq_retry``, ``seq_retry_8x8`` and
 ``seq_compound``.
+
+Reset faults
+------------
+
+Three deliberate reset faults of ``dv/gate/reset_faults.tsv`` (f11, f14 and
+f16) survive the reset test. A miter checks whether the faulted unit can
+differ from the unit as built at its output ports after a reset, and for f14
+and f16, whose miters did not close, a proof on the unit as built shows that
+the planted register is written before it is read. You run them all with
+``make rstfault``, or one with ``make rstfault.<run>`` (for example
+``make rstfault.f11``). They are outside CI because the controls and the
+unclosed miters take minutes.
+
+The miter
+~~~~~~~~~
+
+``dv/formal/rstfault/run.sh`` plants the fault at run time. ``plant.sh``
+copies the unit's file from ``rtl``, applies the fault's row of the table
+with ``dv/mutants/locate.py apply`` and renames the module of the copy (for
+example ``gbf_cmp_axi_fault``), so the planted copy exists only under
+``build/formal/rstfault_src/<run>``. The harness
+``dv/formal/rstfault/rstfault_<unit>.sv`` instantiates the unit as built
+(``good``) and the planted copy (``fault``) in the 64-channel build, with
+every input shared. Reset is asserted in the first clock and is free after
+that, so it can be asserted again at any time.
+
+In the first clock both copies are in their reset state except for the
+planted register, which starts at any value and holds it through the reset.
+That covers a value from power-up as well as the one held before a later
+reset. The state that has no reset (RAM contents, FIFO storage and pipeline
+registers) starts equal in both copies, because both stand for one chip.
+
+The harness asserts in every clock that every output port of the two copies
+is equal. ``lemmas.py`` lists every register and memory word of ``good`` in
+the elaborated miter and asserts each one equal to its twin in ``fault``,
+except the planted register. These lemmas are meant to make the property
+inductive in one step, and SymbiYosys runs k-induction (smtbmc with
+bitwuzla, depth 1). The planted register is compared only where the design
+reads it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Unit
+     - Planted register compared
+   * - f11
+     - gbf_cmp_axi
+     - ``cmp_w_beat`` while ``cmp_w_valid`` is high
+   * - f14
+     - gbf_cmp_cpd
+     - ``cpd_tbl_rbeat`` of each entry opened since the last reset, with
+       the lemmas of f14.read below
+   * - f16
+     - gbf_scv
+     - ``scv_px`` while ``scv_issuing`` is high. The pixel tags of the map
+       and interpolation stages are loaded in every clock, so they are
+       compared only while their stage is valid, and their plane bit in
+       every clock
+
+Each RAM wrapper (``gbf_ram_1r1w``) keeps its ports, but its read data is
+cut in both copies and assumed equal. In return the harness asserts in every
+clock that both copies have equal enables, write the same word to the same
+address and read the same address. Two RAMs that see the same writes and
+reads from equal contents return the same data, so the cut hides no
+difference, and the plane RAMs of gbf_scv drop out of the lemmas. Note that
+an address may differ while its enable is low (the slot RAM read address of
+gbf_cmp_axi under f11 and the buffer write address of gbf_cmp_cpd under
+f14). The behavioural wrapper ignores it then, and the macro wrapper is
+assumed to do the same, because the fakeregfile macros have no simulation
+model.
+
+Yosys reads the planted reset branch (``x <= x`` under ``!rst_n``) as an
+asynchronous load of the register's own value, which ``async2sync`` would
+turn into a combinational loop. ``hold_map.v`` maps that cell to a flip-flop
+that holds its value while reset is asserted, which is what the planted line
+does, and the script checks that no other asynchronous load is left. ROMs
+are mapped to logic with ``memory_map -rom-only``, because the induction
+leaves memory contents free, and two free copies of the reciprocal table of
+gbf_cmp_mrg differ.
+
+Read proofs
+~~~~~~~~~~~
+
+The f14 and f16 miters pass their base case but did not finish the
+induction step (below), so a narrower proof in
+``dv/formal/rstfault/rstfault.sby`` covers each of them on the unit as
+built, with the RAM read data cut and free:
+
+* ``f14.read`` marks each entry opened since the last reset and asserts that
+  every R beat (``cpd_r_fire``) fills an opened entry. The lemmas say that
+  ``cpd_ar_entry`` is opened while ``cpd_ar_valid`` is high, that every
+  entry held in the read queue is opened, and that the queue's write pointer
+  equals its read pointer plus its level. ``cpd_tbl_rbeat`` is read in two
+  places, the increment and the buffer write address, and both act only on
+  ``cpd_r_fire`` at ``cpd_r_entry``. Opening an entry clears its count, so
+  the planted counts never reach the ports.
+* ``f16.read`` marks the pixel column loaded by ``scv_take`` since the last
+  reset, and marks each map and interpolation stage whose tag was built
+  from a column that was not loaded. It asserts that ``scv_issuing`` is high
+  only with a loaded column and that no valid stage carries such a tag, up
+  to ``pix_valid`` at the output FIFO. ``scv_px`` is read in its own
+  ``scv_issue`` branch and in ``scv_issue_tag``, and the stages read only
+  the plane bit of a tag, which does not come from ``scv_px``. The FIFO
+  takes a tag only with ``pix_valid``, so the planted column never reaches
+  the ports.
+
+Unlike the miters, these two proofs rely on the list of places that read
+the register, which was taken from the RTL by reading it.
+
+Results
+~~~~~~~
+
+The times below come from one ``make rstfault`` run, which took 153 s on
+two cores (``taskset -c 0,1``) of a machine shared with other jobs. The f14
+and f16 miters were run with ``bash dv/formal/rstfault/run.sh`` on the same
+two cores, next to one other proof. The time is the one that ``run.sh``
+prints for SymbiYosys. Planting the fault and listing the registers add a
+few seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Proof
+     - Result
+     - Time
+   * - f11
+     - Miter of gbf_cmp_axi, WLAST compared while WVALID is high
+     - PASS, unbounded (k = 1)
+     - 25 s
+   * - f14
+     - Miter of gbf_cmp_cpd
+     - Undecided. The base case (the first clock) passed, and the induction
+       step was stopped by the 1800 s limit of ``run.sh`` after 29 minutes
+     - stopped
+   * - f14.read
+     - Every R beat fills an entry opened since the last reset
+     - PASS, unbounded (k = 2)
+     - 15 s
+   * - f16
+     - Miter of gbf_scv
+     - Undecided. The base case (the first clock) passed, and the induction
+       step was stopped after 16 minutes without a result
+     - stopped
+   * - f16.read
+     - No tag of a column loaded before the last ``scv_take`` reaches a
+       valid stage
+     - PASS, unbounded (k = 2)
+     - 9 s
+
+Under f11 WLAST of gbf_cmp_axi itself differs while WVALID is low. The
+control run f11.wlast compares it in every clock and fails in the first
+clock, while reset is still asserted, with ``cmp_w_beat`` at the last beat
+in the planted copy. gbf_cmp drives its ``m_axi_wlast`` from this WLAST only while the
+single-pass writer's WVALID is high, so the port of gbf_cmp and the top
+never show the difference, and AXI ignores WLAST without WVALID.
+
+Controls
+~~~~~~~~
+
+Each miter also runs on a fault of the same unit that the reset test
+catches, and must end in a counterexample from reset. ``run.sh`` fails when
+it does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Planted fault
+     - Result
+     - Time
+   * - f10
+     - ``cmp_w_valid`` left out of reset
+     - FAIL at clock 0, a port of gbf_cmp_axi
+     - 7 s
+   * - f13
+     - ``cpd_ar_valid`` left out of reset
+     - FAIL at clock 0, ``cpd_idle``
+     - 39 s
+   * - f15
+     - ``scv_issuing`` left out of reset
+     - FAIL at clock 2, the ``scv_px`` lemma (base case of 3 clocks)
+     - 39 s
+   * - f11.wlast
+     - f11, with WLAST of gbf_cmp_axi compared in every clock
+     - FAIL at clock 0, WLAST
+     - 6 s
+
+The f15 control stops at a lemma within its three clocks. A pixel issued
+under the planted flag passes the 26 map and interpolation stages before it
+can reach ``m_axis_tvalid``, which is beyond that base case.
+
+Limits
+~~~~~~
+
+The proofs run on the 64-channel build, which is the build of the reset
+test. gbf_cmp_axi and gbf_cmp_cpd take no size from the channel count, so
+their proofs also hold for the 1024-channel build. gbf_scv has one plane in
+this build (``TWO_PLANES`` is 0) and two in the 1024-channel build, so its
+elevation plane path is not covered. The RAM wrappers are the behavioural ones. The f14 and f16 miters
+are undecided, and the f14.read and f16.read proofs rest on the read places
+listed above.
