@@ -11,7 +11,7 @@ holds its tasks. The same properties are written as concurrent SVA in the
 unit's checker in ``dv/checkers/``, so they are also checked in every unit
 test under Verilator. Every harness applies reset in the first clock only and
 leaves it released after that. The reset fault proofs at the end of this page
-are separate, run outside CI and assert reset at will.
+have their own harnesses and assert reset at will.
 
 Running the proofs
 ------------------
@@ -809,8 +809,9 @@ differ from the unit as built at its output ports after a reset, and for f14
 and f16, whose miters did not close, a proof on the unit as built shows that
 the planted register is written before it is read. You run them all with
 ``make rstfault``, or one with ``make rstfault.<run>`` (for example
-``make rstfault.f11``). They are outside CI because the controls and the
-unclosed miters take minutes.
+``make rstfault.f11``), and ``make formal`` runs them as well. The f14 and
+f16 miters, which did not close, are left out of both and run only as
+``make rstfault.f14`` and ``make rstfault.f16``.
 
 The miter
 ~~~~~~~~~
@@ -912,10 +913,13 @@ the register, which was taken from the RTL by reading it.
 Results
 ~~~~~~~
 
-The times below come from one ``make rstfault`` run, which took 153 s on
-two cores (``taskset -c 0,1``) of a machine shared with other jobs. The f14
-and f16 miters were run with ``bash dv/formal/rstfault/run.sh`` on the same
-two cores, next to one other proof. The time is the one that ``run.sh``
+The times below come from one ``make rstfault`` run, which took 38 s on two
+cores (``taskset -c 0,1``) of a shared machine. An earlier run with the
+same results took 153 s on the same cores under a heavier load, and
+``make -j2 --output-sync=target formal``, with these runs included, passed
+in 164 s. The f14 and f16 miters were run with
+``bash dv/formal/rstfault/run.sh`` on the same two cores, next to one other
+proof. The time is the one that ``run.sh``
 prints for SymbiYosys. Planting the fault and listing the registers add a
 few seconds.
 
@@ -929,7 +933,7 @@ few seconds.
    * - f11
      - Miter of gbf_cmp_axi, WLAST compared while WVALID is high
      - PASS, unbounded (k = 1)
-     - 25 s
+     - 6 s
    * - f14
      - Miter of gbf_cmp_cpd
      - Undecided. The base case (the first clock) passed, and the induction
@@ -938,7 +942,7 @@ few seconds.
    * - f14.read
      - Every R beat fills an entry opened since the last reset
      - PASS, unbounded (k = 2)
-     - 15 s
+     - 3 s
    * - f16
      - Miter of gbf_scv
      - Undecided. The base case (the first clock) passed, and the induction
@@ -948,7 +952,7 @@ few seconds.
      - No tag of a column loaded before the last ``scv_take`` reaches a
        valid stage
      - PASS, unbounded (k = 2)
-     - 9 s
+     - 3 s
 
 Under f11 WLAST of gbf_cmp_axi itself differs while WVALID is low. The
 control run f11.wlast compares it in every clock and fails in the first
@@ -974,19 +978,19 @@ it does not.
    * - f10
      - ``cmp_w_valid`` left out of reset
      - FAIL at clock 0, a port of gbf_cmp_axi
-     - 7 s
+     - 2 s
    * - f13
      - ``cpd_ar_valid`` left out of reset
      - FAIL at clock 0, ``cpd_idle``
-     - 39 s
+     - 10 s
    * - f15
      - ``scv_issuing`` left out of reset
      - FAIL at clock 2, the ``scv_px`` lemma (base case of 3 clocks)
-     - 39 s
+     - 9 s
    * - f11.wlast
      - f11, with WLAST of gbf_cmp_axi compared in every clock
      - FAIL at clock 0, WLAST
-     - 6 s
+     - 1 s
 
 The f15 control stops at a lemma within its three clocks. A pixel issued
 under the planted flag passes the 26 map and interpolation stages before it

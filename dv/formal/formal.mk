@@ -10,7 +10,7 @@ formal_task = $(word 2,$(subst ., ,$1))
 
 .PHONY: formal $(addprefix formal.,$(FORMAL_TASKS))
 
-formal: $(addprefix formal.,$(FORMAL_TASKS))
+formal: $(addprefix formal.,$(FORMAL_TASKS)) rstfault
 	@echo "formal: every proof and cover passed"
 
 # Run one task, and fail unless sby reports PASS within the time limit
@@ -28,8 +28,8 @@ $(addprefix formal.,$(FORMAL_TASKS)): formal.%:
 	  grep -E 'summary|ERROR|failed' $(FORMAL_OUT)/$*.log | tail -5; exit 1; \
 	fi
 
-# Reset fault proofs, outside CI. The control runs (f10, f13, f15, f11.wlast) must
-# end in a counterexample. The f14 and f16 miters are left out of rstfault,
+# Reset fault proofs, also run by formal. The control runs (f10, f13, f15,
+# f11.wlast) must end in a counterexample. The f14 and f16 miters are left out,
 # because their induction has not closed.
 RSTFAULT_RUNS := f11 f14.read f16.read f10 f13 f15 f11.wlast
 

@@ -183,7 +183,7 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 | `make gate` | Runs the synthesized 64-channel top, flattened by Yosys with the Liberty function of each cell, through `siri_1x64` in Verilator, and the netlist through a reset test from unknown values in Icarus (outside CI) |
 | `bash dv/gate/reset_rtl.sh` | Runs the reset test of `make gate` on the 64-channel RTL in Icarus, in about half a minute (outside CI). `bash dv/gate/reset_faults.sh` runs it on each deliberate reset fault of dv/gate/reset_faults.tsv, planted in a copy of the RTL |
 | `make pnr PNR_UNITS="reg lnk"` | Lays out each named unit of the 64-channel build with the OpenROAD flow and checks routing, DRC and setup and hold at both corners (outside CI, hours per unit) |
-| `make rstfault` | Proves with a miter that reset fault f11 of dv/gate/reset_faults.tsv cannot change the ports, and for f14 and f16 that the planted register is written before it is read after a reset. Faults that the reset test catches check the miters (outside CI, 153 s on two cores, doc/formal.rst) |
+| `make rstfault` | Proves with a miter that reset fault f11 of dv/gate/reset_faults.tsv cannot change the ports, and for f14 and f16 that the planted register is written before it is read after a reset. Faults that the reset test catches check the miters (also run by `make formal`, 38 s on two cores, doc/formal.rst) |
 | `make model` | Model-checks the compounding protocol with Rumur (outside CI) |
 | `make equiv` | Proves the refactors listed in dv/equiv/proofs.list equivalent with eqy, each commit before the change against the one after it (outside CI, doc/test_plan.rst) |
 | `UNITS="a b" bash dv/mutants/draw.sh N` | Draws N mutant lines of the named units into dv/mutants/mutants.tsv (rows are only ever added) |
