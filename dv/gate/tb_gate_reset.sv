@@ -18,7 +18,7 @@ module tb_gate_reset;
 
   localparam integer CLK_PERIOD = 3125;
   localparam integer LNK_CLK_PERIOD = 2941;
-  localparam integer MAX_CLOCKS = 6000;
+  localparam integer MAX_CLOCKS = 9000;
   localparam integer LNK_W = `GBF_LNK_W;
   localparam integer FRAME_WORDS = 130;
   localparam integer TRAILER = FRAME_WORDS - 1;
@@ -564,7 +564,8 @@ module tb_gate_reset;
   // Transmitter and trigger
   //
   // A request is taken with random txr_ready, and its trigger follows 2 to 6
-  // clocks later. The trigger also starts the PHY on the frames of the event.
+  // clocks later unless the test holds it. The trigger also starts the PHY
+  // on the frames of the event.
   int requests_total = 0;
   logic [`GBF_ORIGIN_W-1:0] request_origins[64];
   logic [`GBF_EVT_ID_W-1:0] request_id;
@@ -572,9 +573,18 @@ module tb_gate_reset;
   int trigger_countdown = 0;
   bit request_taken = 1'b0;
   bit hold_requests = 1'b0;
+  bit hold_trigger = 1'b0;
+  int triggers_total = 0;
+  int trigger_clock = 0;
+  int trigger_phy_word = 0;
+  logic [`GBF_EVT_ID_W-1:0] trigger_phy_id;
   localparam integer PHY_QUEUE = 16;
   logic [`GBF_EVT_ID_W-1:0] phy_event_id[PHY_QUEUE];
+  bit phy_event_blank[PHY_QUEUE];
+  bit phy_event_bad_crc[PHY_QUEUE];
   int phy_events_queued = 0;
+  int phy_word = -1;
+  logic [`GBF_EVT_ID_W-1:0] phy_id;
 
   always @(negedge clk) begin
     request_taken = 1'b0;
@@ -598,11 +608,17 @@ module tb_gate_reset;
       txr_ready  <= !hold_requests && ($unsigned($random(seed_txr)) % 2) == 0;
       tx_trigger <= 1'b0;
       if (request_taken) trigger_countdown = 2 + ($unsigned($random(seed_txr)) % 5);
-      else if (trigger_countdown > 0) begin
+      else if (trigger_countdown > 1 || (trigger_countdown == 1 && !hold_trigger)) begin
         trigger_countdown = trigger_countdown - 1;
         if (trigger_countdown == 0) begin
           tx_trigger <= 1'b1;
+          triggers_total = triggers_total + 1;
+          trigger_clock = clocks;
+          trigger_phy_word = phy_word;
+          trigger_phy_id = phy_id;
           phy_event_id[phy_events_queued%PHY_QUEUE] = request_id;
+          phy_event_blank[phy_events_queued%PHY_QUEUE] = 1'b0;
+          phy_event_bad_crc[phy_events_queued%PHY_QUEUE] = 1'b0;
           phy_events_queued = phy_events_queued + 1;
         end
       end
@@ -634,10 +650,10 @@ module tb_gate_reset;
   int phy_events_started = 0;
   int phy_frames_left = 0;
   int phy_frame = 0;
-  int phy_word = -1;
   int phy_lead = 0;
   int headers_sent = 0;
-  logic [`GBF_EVT_ID_W-1:0] phy_id;
+  bit phy_blank = 1'b0;
+  bit phy_bad_crc = 1'b0;
   bit lnk_release_armed = 1'b0;
 
   task automatic build_frame(input int port, input int frame);
@@ -648,11 +664,11 @@ module tb_gate_reset;
     frame_words[port*FRAME_WORDS] = word;
     crc = crc_update(crc, word, LNK_W);
     for (int payload = 1; payload < TRAILER; payload++) begin
-      word = payload_words[frame*128+payload-1];
+      word = phy_blank ? '0 : payload_words[frame*128+payload-1];
       frame_words[port*FRAME_WORDS+payload] = word;
       crc = crc_update(crc, word, LNK_W);
     end
-    frame_words[port*FRAME_WORDS+TRAILER] = {4'd2, 76'd0, ~crc};
+    frame_words[port*FRAME_WORDS+TRAILER] = {4'd2, 76'd0, ~crc ^ {31'd0, phy_bad_crc}};
   endtask
 
   initial begin
@@ -668,6 +684,8 @@ module tb_gate_reset;
     // Take the next triggered event
     if (phy_word < 0 && phy_frames_left == 0 && phy_events_started < phy_events_queued) begin
       phy_id = phy_event_id[phy_events_started%PHY_QUEUE];
+      phy_blank = phy_event_blank[phy_events_started%PHY_QUEUE];
+      phy_bad_crc = phy_event_bad_crc[phy_events_started%PHY_QUEUE];
       phy_events_started = phy_events_started + 1;
       phy_frames_left = FRAMES;
       phy_frame = 0;
@@ -1269,6 +1287,167 @@ module tb_gate_reset;
   logic [31:0] dropped_after;
   logic [31:0] late_after;
 
+  // Wait until the PHY has no frame left to send
+  task automatic wait_phy_idle(input string phase);
+    int start;
+    start = clocks;
+    while (!(phy_events_started == phy_events_queued && phy_word < 0 && phy_frames_left == 0)) begin
+      if (clocks - start > 600) fail_now($sformatf("the PHY did not end its frames %s", phase));
+      @(negedge clk);
+    end
+  endtask
+
+  // Frame open at a trigger
+  //
+  // The PHY sends a frame with the ID and slot 0 of the next event, and the
+  // trigger of that event is held until the frame is near its trailer. The
+  // event's own frame follows at once and must still meet the deadline of
+  // slot 0. The open frame with a good CRC carries zero samples, so that a
+  // design that writes it in place of the event's own frame can show in the
+  // pixels compared with the model.
+  int skew_clocks = -1;
+
+  task automatic frame_open_at_trigger(input logic [`GBF_EVT_ID_W-1:0] event_id, input bit bad_crc);
+    logic [31:0] value;
+    logic [31:0] queued_before;
+    bit ok;
+    int start;
+    int requests_start;
+    int triggers_start;
+    int headers_start;
+    int lateness;
+    string frame_name;
+    frame_name = bad_crc ? "bad CRC" : "good CRC";
+
+    // Read the counters with the PHY idle. The rest of a frame cut by rst_n
+    // arrives outside a frame, and no exact count is defined for its
+    // trailer, so only the changes from here are checked.
+    wait_phy_idle($sformatf("before the %s frame open at a trigger", frame_name));
+    repeat (16) @(negedge clk);
+    read_link_counters(good_before, erased_before, dropped_before, late_before, $sformatf(
+                       "before a %s frame open at the trigger of event %0d", frame_name, event_id));
+    host_read(GBF_R_FAULT_STATUS, queued_before, ok);
+    if (!ok) fail_now("FAULT_STATUS could not be read before the frame open at a trigger");
+    headers_start = headers_written;
+    requests_start = requests_total;
+    triggers_start = triggers_total;
+
+    // Queue the open frame
+    hold_trigger = 1'b1;
+    phy_event_id[phy_events_queued%PHY_QUEUE] = event_id;
+    phy_event_blank[phy_events_queued%PHY_QUEUE] = !bad_crc;
+    phy_event_bad_crc[phy_events_queued%PHY_QUEUE] = bad_crc;
+    phy_events_queued = phy_events_queued + 1;
+
+    // Take the request late in the frame, so that TRIG_TIMEOUT does not run out
+    start = clocks;
+    while (!(phy_events_started == phy_events_queued && phy_word >= 90)) begin
+      if (clocks - start > 400)
+        fail_now($sformatf("the PHY did not send the %s frame", frame_name));
+      @(negedge clk);
+    end
+    hold_requests = 1'b0;
+    start = clocks;
+    while (requests_total == requests_start) begin
+      if (clocks - start > 24)
+        fail_now($sformatf(
+                 "no transmit request during the %s frame of event %0d", frame_name, event_id));
+      @(negedge clk);
+    end
+    hold_requests = 1'b1;
+    checks = checks + 1;
+    if (request_id !== event_id)
+      report_error($sformatf(
+                   "the request carries event %0d, not event %0d, which is attempt %0d after the rst_n release",
+                   request_id,
+                   event_id,
+                   event_id + 1
+                   ));
+
+    // Release the trigger a few words before the trailer
+    while (phy_word >= 0 && phy_word < TRAILER - 14) @(negedge clk);
+    hold_trigger = 1'b0;
+    start = clocks;
+    while (triggers_total == triggers_start) begin
+      if (clocks - start > 8) fail_now("the held trigger did not come");
+      @(negedge clk);
+    end
+    if (trigger_phy_id !== event_id || trigger_phy_word <= 0 || trigger_phy_word > TRAILER - 8)
+      fail_now($sformatf(
+               "the trigger came at link word %0d of event %0d, not inside the open frame",
+               trigger_phy_word,
+               trigger_phy_id
+               ));
+    $display("link: trigger of event %0d at payload word %0d of its %s frame, at clock %0d",
+             event_id, trigger_phy_word - 1, frame_name, trigger_clock);
+
+    // Wait for the event's own frame and for the deadline of slot 0 and its
+    // record time
+    wait_phy_idle($sformatf("after the %s frame open at a trigger", frame_name));
+    lateness = clocks - trigger_clock;
+    checks   = checks + 1;
+    if (skew_clocks < 0 || lateness > 128 + skew_clocks - 8)
+      fail_now($sformatf(
+               "the frame of event %0d ended %0d clocks after its trigger, too late for SKEW %0d",
+               event_id,
+               lateness,
+               skew_clocks
+               ));
+    while (clocks - trigger_clock < 128 + skew_clocks + 64) @(negedge clk);
+
+    // The open frame is dropped and counted, and the event's own frame
+    // verifies slot 0 with no record
+    read_link_counters(good_after, erased_after, dropped_after, late_after, $sformatf(
+                       "after a %s frame open at the trigger of event %0d", frame_name, event_id));
+    host_read(GBF_R_FAULT_STATUS, value, ok);
+    checks = checks + 4;
+    if (dropped_after != dropped_before + 1)
+      report_error($sformatf(
+                   "LINK_DROPPED went from %0d to %0d over a %s frame open at the trigger, not up by 1",
+                   dropped_before,
+                   dropped_after,
+                   frame_name
+                   ));
+    if (good_after != good_before + 1)
+      report_error($sformatf(
+                   "LINK_GOOD went from %0d to %0d over event %0d with a %s frame open at its trigger, not up by 1",
+                   good_before,
+                   good_after,
+                   event_id,
+                   frame_name
+                   ));
+    if (erased_after != erased_before || late_after != late_before)
+      report_error($sformatf(
+                   "LINK_ERASED went from %0d to %0d and LINK_LATE from %0d to %0d over a %s frame open at the trigger",
+                   erased_before,
+                   erased_after,
+                   late_before,
+                   late_after,
+                   frame_name
+                   ));
+    if (!ok || value[5:0] !== queued_before[5:0])
+      report_error($sformatf(
+                   "FAULT_STATUS went from 0x%08h to 0x%08h over a %s frame open at the trigger",
+                   queued_before,
+                   value,
+                   frame_name
+                   ));
+
+    // Wait for the header of the event's volume
+    start = clocks;
+    while (headers_written == headers_start) begin
+      if (clocks - start > 900)
+        fail_now($sformatf(
+                 "no volume header after event %0d with a %s frame open at its trigger",
+                 event_id,
+                 frame_name
+                 ));
+      @(negedge clk);
+    end
+    checks = checks + 1;
+    $display("memory: volume header of event %0d written, at clock %0d", event_id, clocks);
+  endtask
+
   initial begin
     logic [31:0] value;
     bit ok;
@@ -1281,6 +1460,9 @@ module tb_gate_reset;
     seed_memory = seed * 7 + 4;
     seed_stream = seed * 7 + 5;
     load_case();
+    for (int entry = 0; entry < register_entries; entry++)
+    if (register_addresses[entry] == GBF_R_SKEW) skew_clocks = int'(register_values[entry]);
+    if (skew_clocks < 0) fail_now("the case sets no SKEW");
 
     // Power up with both resets asserted, then release rst_n while the link
     // is held, and the link after it
@@ -1462,6 +1644,10 @@ module tb_gate_reset;
                        "before two frames with no event");
     phy_event_id[phy_events_queued%PHY_QUEUE] = stray_id;
     phy_event_id[(phy_events_queued+1)%PHY_QUEUE] = '0;
+    for (int index = 0; index < 2; index++) begin
+      phy_event_blank[(phy_events_queued+index)%PHY_QUEUE]   = 1'b0;
+      phy_event_bad_crc[(phy_events_queued+index)%PHY_QUEUE] = 1'b0;
+    end
     phy_events_queued = phy_events_queued + 2;
     $display("link: frames of events %0d and 0 sent before the first event, at clock %0d",
              stray_id, clocks);
@@ -1497,6 +1683,38 @@ module tb_gate_reset;
       step();
     end
     report_view("first row");
+
+    // Assert rst_n alone in the frame of a running event, then send a frame
+    // open at the trigger of each of the first two events after the release
+    start = clocks;
+    while (!(phy_word >= 20 && phy_word < 80 && phy_events_started == phy_events_queued)) begin
+      if (clocks - start > 900) fail_now("no frame of a running event to cut with rst_n");
+      step();
+    end
+    host_drain();
+    cut_id = phy_id;
+    assert_resets(1'b1, 1'b0);
+    if (phy_word < 0) fail_now("the frame ended before rst_n was asserted");
+    $display("reset: rst_n asserted alone at payload word %0d of event %0d, at clock %0d",
+             phy_word - 1, cut_id, clocks);
+    repeat (8) @(posedge clk);
+    release_core("in a frame of a running event");
+    hold_requests = 1'b1;
+    configure_and_start(1'b0, 1'b0);
+    frame_open_at_trigger(8'd0, 1'b0);
+    frame_open_at_trigger(8'd1, 1'b1);
+    hold_requests = 1'b0;
+
+    // Take the first row of the plane again
+    start = clocks;
+    while (stream_pixel < 512) begin
+      if (clocks - start > 2400)
+        fail_now($sformatf(
+                 "only %0d pixels of the first row came after the last rst_n release", stream_pixel
+                 ));
+      step();
+    end
+    report_view("first row after frames open at a trigger");
 
     $display(
         "traffic: %0d register writes and %0d reads answered, %0d write and %0d read bursts, %0d volume headers, %0d pixels, %0d frame headers in %0d clocks",
