@@ -11,6 +11,7 @@ work=${PNR_WORK:-$root/build/pnr}
 variant=${FLOW_VARIANT:-64}
 out=$root/build/pnr_faults/$top
 results=$out/results.tsv
+jobs=${JOBS:-1}
 source_dirs=("$work/results/asap7/$top/$variant" "$work/logs/asap7/$top/$variant" "$work/reports/asap7/$top/$variant")
 for dir in "${source_dirs[@]}"; do
   [ -d "$dir" ] || { echo "FAIL pnr_check_faults: $dir not found"; exit 1; }
@@ -99,6 +100,14 @@ PY
 
 # Plant one fault in a fresh copy, run the check and record its first failure
 run_fault() {
+  ids+=" $1"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  check_fault "$@" &
+}
+
+check_fault() {
   local id=$1 description=$2 file=$3 expression=$4
   local dir=$out/$id verdict detail
   rm -rf "$dir"
@@ -112,7 +121,7 @@ run_fault() {
   elif [ "$expression" = delete ]; then
     rm -f "$dir/$file"
   elif ! edit "$dir/$file" "$expression" 2>"$dir/plant.log"; then
-    printf '%s\t%s\t%s\n' "$id" "not planted" "$(tail -n 1 "$dir/plant.log")" >>"$results"
+    printf '%s\t%s\t%s\n' "$id" "not planted" "$(tail -n 1 "$dir/plant.log")" >"$dir/result.tsv"
     return
   fi
   GBF_TOP=$top GBF_RESULTS=$dir/results GBF_REPORTS=$dir/reports GBF_LOGS=$dir/logs \
@@ -126,10 +135,11 @@ run_fault() {
     verdict=fails
     detail=$(grep -m 1 -E '^(FAIL|\[ERROR)' "$dir/check.rpt" || echo "exit status $status")
   fi
-  printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail" >>"$results"
+  printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail" >"$dir/result.tsv"
 }
 
 sdc=results/6_final.sdc
+ids=
 run_fault clean "unchanged copy" - -
 run_fault route_log "5_2_route.log deleted" logs/5_2_route.log delete
 run_fault drc_report "5_route_drc.rpt deleted" reports/5_route_drc.rpt delete
@@ -168,6 +178,11 @@ run_fault reference_two "reference of both delays of the first output moved to t
   'on_port("^set_output_delay", lambda line: reference.sub(lambda match: " -reference_pin [get_pins {" + latest + "}]", line))'
 run_fault reference_buffer "reference moved to a clock buffer input" $sdc \
   'reference.sub(lambda match: " -reference_pin [get_pins {" + buffer + "}]", text)'
+
+wait
+for id in $ids; do
+  cat "$out/$id/result.tsv" 2>/dev/null || printf "%s\t%s\t%s\n" "$id" "no result" -
+done >"$results"
 
 # The unchanged copy must pass and every fault must fail
 echo "pnr_check_faults: results in ${results#"$root"/}"
