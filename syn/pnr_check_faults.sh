@@ -156,8 +156,8 @@ run_fault count_two "last count set to 2" logs/5_2_route.log \
   '"\n".join(lines[:last_index("DRT-0199")] + [re.sub(r"= [0-9]+", "= 2", lines[last_index("DRT-0199")])] + lines[last_index("DRT-0199") + 1:])'
 run_fault drc_format "DRC report line in another format" reports/5_route_drc.rpt \
   'text + "Metal Spacing at (23.0580, 75.8530) on M3\n"'
-run_fault output_max "maximum delay of the first output set to 2500 ps" $sdc \
-  '"\n".join(lines[:first_index("^set_output_delay .* -max")] + [re.sub(r"^set_output_delay \S+", "set_output_delay 2500.0000", lines[first_index("^set_output_delay .* -max")])] + lines[first_index("^set_output_delay .* -max") + 1:])'
+run_fault output_max "maximum delay of the first output set to 3100 ps" $sdc \
+  '"\n".join(lines[:first_index("^set_output_delay .* -max")] + [re.sub(r"^set_output_delay \S+", "set_output_delay 3100.0000", lines[first_index("^set_output_delay .* -max")])] + lines[first_index("^set_output_delay .* -max") + 1:])'
 run_fault input_deleted "both delays of the first input deleted" $sdc \
   '"\n".join(line for line in lines if not line.endswith(port_of("^set_input_delay")))'
 run_fault output_min "minimum delay of the first output deleted" $sdc \
