@@ -30,13 +30,15 @@ $(addprefix formal.,$(FORMAL_TASKS)): formal.%:
 
 # Reset fault proofs, also run by formal. The control runs (f10, f13, f15,
 # f11.wlast) must end in a counterexample. The f14 and f16 miters are left out,
-# because their induction has not closed.
+# because their induction has not closed. The f07 miter and its control
+# (f07.count) are run only on their own.
 RSTFAULT_RUNS := f11 f14.read f16.read f10 f13 f15 f11.wlast
+RSTFAULT_ALONE := f14 f16 f07 f07.count
 
-.PHONY: rstfault $(addprefix rstfault.,$(RSTFAULT_RUNS) f14 f16)
+.PHONY: rstfault $(addprefix rstfault.,$(RSTFAULT_RUNS) $(RSTFAULT_ALONE))
 
 rstfault: $(addprefix rstfault.,$(RSTFAULT_RUNS))
 	@echo "rstfault: every proof and control gave its expected result"
 
-$(addprefix rstfault.,$(RSTFAULT_RUNS) f14 f16): rstfault.%:
+$(addprefix rstfault.,$(RSTFAULT_RUNS) $(RSTFAULT_ALONE)): rstfault.%:
 	@bash dv/formal/rstfault/run.sh $*
