@@ -803,15 +803,17 @@ that keeps its ID each fail ``seq_retry``, ``seq_retry_8x8`` and
 Reset faults
 ------------
 
-Three deliberate reset faults of ``dv/gate/reset_faults.tsv`` (f11, f14 and
-f16) survive the reset test. A miter checks whether the faulted unit can
+Four deliberate reset faults of ``dv/gate/reset_faults.tsv`` (f07, f11, f14
+and f16) survive the reset test. A miter checks whether the faulted unit can
 differ from the unit as built at its output ports after a reset, and for f14
 and f16, whose miters did not close, a proof on the unit as built shows that
 the planted register is written before it is read. You run them all with
 ``make rstfault``, or one with ``make rstfault.<run>`` (for example
 ``make rstfault.f11``), and ``make formal`` runs them as well. The f14 and
 f16 miters, which did not close, are left out of both and run only as
-``make rstfault.f14`` and ``make rstfault.f16``.
+``make rstfault.f14`` and ``make rstfault.f16``. The f07 miter and its
+control are also left out of both, and you run them as
+``make rstfault.f07`` and ``make rstfault.f07.count``.
 
 The miter
 ~~~~~~~~~
@@ -846,6 +848,11 @@ reads it:
    * - Fault
      - Unit
      - Planted register compared
+   * - f07
+     - gbf_lnk
+     - ``lnk_evt_open`` while ``lnk_slots`` is not 0, with the deadline
+       counter ``lnk_dl_count`` and the frame flag ``lnk_frame_in_event``
+       of the port. While ``lnk_slots`` is 0, ``lnk_dl_fire`` must be low
    * - f11
      - gbf_cmp_axi
      - ``cmp_w_beat`` while ``cmp_w_valid`` is high
@@ -871,6 +878,16 @@ gbf_cmp_axi under f11 and the buffer write address of gbf_cmp_cpd under
 f14). The behavioural wrapper ignores it then, and the macro wrapper is
 assumed to do the same, because the fakeregfile macros have no simulation
 model.
+
+gbf_lnk has a link clock (``lnk_clk``) beside the core clock. Its miter cuts
+the read data and empty flags of both link FIFOs (``gbf_afifo``) and the
+link-domain high-water mark (``lnk_hwm_gray``) in both copies, and assumes
+them equal. The core domain reads the link domain only through these wires,
+so it is checked against any sequence the link side could send, at any
+ratio of the two clocks. The proof itself runs on one clock. That the link
+domain stays equal in both copies rests on reading the RTL: it reads from
+the core domain only the FIFO read pointers, which the lemmas keep equal,
+and ``rst_n`` through its synchronizers.
 
 Yosys reads the planted reset branch (``x <= x`` under ``!rst_n``) as an
 asynchronous load of the register's own value, which ``async2sync`` would
@@ -917,7 +934,9 @@ The times below come from one ``make rstfault`` run, which took 38 s on two
 cores (``taskset -c 0,1``) of a shared machine. An earlier run with the
 same results took 153 s on the same cores under a heavier load, and
 ``make -j2 --output-sync=target formal``, with these runs included, passed
-in 164 s. The f14 and f16 miters were run with
+in 164 s. The f07 miter and its control were run with
+``bash dv/formal/rstfault/run.sh`` on one core (``taskset -c 2``), one at a
+time, and the f14 and f16 miters were run with
 ``bash dv/formal/rstfault/run.sh`` on the same two cores, next to one other
 proof. The time is the one that ``run.sh``
 prints for SymbiYosys. Planting the fault and listing the registers add a
@@ -930,6 +949,10 @@ few seconds.
      - Proof
      - Result
      - Time
+   * - f07
+     - Miter of gbf_lnk
+     - PASS, unbounded (k = 1)
+     - 33 s
    * - f11
      - Miter of gbf_cmp_axi, WLAST compared while WVALID is high
      - PASS, unbounded (k = 1)
@@ -991,6 +1014,18 @@ it does not.
      - f11, with WLAST of gbf_cmp_axi compared in every clock
      - FAIL at clock 0, WLAST
      - 1 s
+   * - f07.count
+     - f07, with a frame counted while ``lnk_slots`` is 0 in both copies
+     - FAIL at clock 3, the ``lnk_count_dropped`` lemma of the port (base
+       case of 6 clocks)
+     - 109 s
+
+The f07 control keeps f07 and adds a second planted change, so that the
+planted event flag can reach the ports. It removes ``lnk_slot_live`` from
+``lnk_counts`` in a copy of gbf_lnk_port that both copies use, which lets a
+frame that closes under the planted event flag count before the first
+event. The port's dropped count then differs one
+clock before ``lnk_stat_dropped`` shows it.
 
 The f15 control stops at a lemma within its three clocks. A pixel issued
 under the planted flag passes the 26 map and interpolation stages before it
@@ -1005,4 +1040,5 @@ their proofs also hold for the 1024-channel build. gbf_scv has one plane in
 this build (``TWO_PLANES`` is 0) and two in the 1024-channel build, so its
 elevation plane path is not covered. The RAM wrappers are the behavioural ones. The f14 and f16 miters
 are undecided, and the f14.read and f16.read proofs rest on the read places
-listed above.
+listed above. The f07 miter has one port, which is the port count of this
+build, and its link domain is covered only as described above.

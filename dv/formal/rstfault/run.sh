@@ -100,6 +100,7 @@ fault_file=$(ls "$src"/*_fault.v)
 # Let a frame count while the ports have no slot, in both copies, so that the
 # planted event flag reaches the ports
 if [ "$control" = count ]; then
+  echo "rstfault: $id planting the control in gbf_lnk_port"
   cp "$root/rtl/lnk/gbf_lnk_port.v" "$src/gbf_lnk_port.v"
   python3 "$root/dv/mutants/locate.py" apply "$src/gbf_lnk_port.v" 150 \
     "wire lnk_counts = lnk_closing && lnk_live && lnk_cur_in_event && lnk_slot_live;" \
