@@ -14,6 +14,15 @@ command -v python3 >/dev/null 2>&1 || { echo "FAIL reset_faults: python3 not fou
 mkdir -p "$out"
 : >"$results"
 
+# Run the unchanged RTL first, because a test that fails without a fault
+# would count every fault as caught
+echo "reset_faults: unchanged RTL"
+RESET_WORK=$out/none bash dv/gate/reset_rtl.sh >"$out/none.log" 2>&1
+if ! grep -q '^PASS' "$out/none/summary.txt" 2>/dev/null; then
+  echo "FAIL reset_faults: the reset test does not pass on rtl/ (log in $out/none.log)"
+  exit 1
+fi
+
 # Plant each fault, or each one named on the command line, in its own copy
 # of rtl/ and run the reset test on it up to its first error
 grep -v -E '^(#|[[:space:]]*$)' "$table" | while IFS=$'\t' read -r id file line old new fault; do

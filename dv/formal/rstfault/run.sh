@@ -8,6 +8,7 @@ here=$root/dv/formal/rstfault
 out=${RSTFAULT_OUT:-$root/build/formal}
 src=$out/rstfault_src/$id
 work=$out/rstfault.$id
+mkdir -p "$out"
 export TMPDIR=/tmp
 
 # Unit, sources, planted register and the registers compared at the start only.
