@@ -811,8 +811,13 @@ Since commit ``6e0dafb``, ``lv_swap_1x64`` runs in ``make test`` with
 coverage, and ``scv_compound_1x64`` sends a second volume. Neither needs a
 build of its own. On two cores shared with other jobs (``taskset -c 0,1``),
 ``lv_swap_1x64`` took 431 s of CPU time with coverage and 239 s without, and
-``scv_compound_1x64`` took 247 s against 94 s for its one-volume case. The
-two-core CI run has not been repeated with them.
+``scv_compound_1x64`` took 247 s against 94 s for its one-volume case.
+With them, the reset structure check and the reset fault proofs, ``.ci/run``
+passed on commit ``6c577a3`` in 5379 s (89.6 minutes) under ``taskset -c
+0,1`` with an empty HOME, while a layout and flow trials ran on the other six
+cores: ``make lint`` 100 s, ``make test`` 4293 s (8516 s of CPU time, 219
+runs), ``make coverage`` 2 s, ``make elab`` 42 s, ``make formal`` 100 s and
+``make mutants`` 827 s.
 
 Reference model tests
 ---------------------

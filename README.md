@@ -103,50 +103,53 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
 This revision is feature complete, and it is not yet release 1.0. Every
 feature above is in the RTL and runs in `make test`, and none of the known
 issues at the end of this file corrupts data or hangs the block. A release
-also needs every unit through `make pnr`, or listed with its miss after two
-attempts, and every figure of the results table measured on its own RTL.
-Seven of the twelve units have passed `make pnr` on the floorplan of
-syn/config.mk: `gbf_reg`, `gbf_lnk`, `gbf_wgt` and `gbf_seq` on their first
-attempt, and `gbf_env`, `gbf_hlth` and `gbf_cmp` on their second, after a
-hold margin and, for `gbf_hlth`, a larger hold buffer allowance were added
-(the first attempt on `gbf_cmp` was stopped in routing when its session
-ended). The passes of `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq` and
-`gbf_env` rest on the earlier, looser layout check (known issues).
-`gbf_das` failed both of its attempts, the second when the detailed router
-ran out of the machine's 24 GB, and is listed with its miss. The other four
-have not been run. `make synth-top` passes on commit `c780931`, whose
-RTL is that of this revision, and `make gate` passes on commit `0f2caaa`
-with that netlist (results table). The full-size
-unit synthesis comes from the commits named in syn/README.rst.
+also needs every unit through `make pnr` under one set of constraints, or
+listed with its miss after two attempts, and every figure of the results
+table measured on its own RTL.
 
-On commit `b030542`, whose RTL and CI scripts are those of this
-revision, `.ci/run` passed with an empty HOME on the eight cores of the
-machine in 959 s (6,578 s of CPU time): `make lint` 51 s, `make test` 645 s,
-`make coverage` 1 s, `make elab` 14 s, `make formal` 18 s and `make mutants`
-230 s, with only the known issues failing. Since then one assertion of the
-sequencer proof harness is stated once for both of its tasks (commit
-`d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` passed on that
-harness in the two-core run below. The scripts of `make gate`, `make synth-top` and `make pnr` and the
-flow configuration changed too, and CI runs none of them. On commit
-`6e0dafb`, whose RTL and CI scripts are those of this revision,
-`.ci/run` passed on two cores (`taskset -c 6,7`) with an empty HOME in 4791 s
-(79.9 minutes, 9,449 s of CPU time), against the target of 100 minutes:
-`make lint` 72 s, `make test` 3752 s (7,488 s of CPU time), `make coverage`
-2 s, `make elab` 38 s, `make formal` 75 s and `make mutants` 843 s (1,668 s
-of CPU time, 49 killed and 2 waived), with only the known issues failing.
-Flow trials ran on two to four of the other cores for most of that time.
-Neither CI run held `lv_swap_1x64`, which has since moved from `make
-test-full` to `make test`, or the second volume of `scv_compound_1x64`.
-`make test-full` ran on commit `8ed2dc5`,
-whose RTL is that of this revision (results table). Since then the table
-error taps of dv/tb/tb_ram_inject.sv, which no test of `make test-full` turns
-on, were moved into one function, and `tbl_dbe_group_1x64` is built with
-coverage again. A row of the results table names the commit of its figure
-where the repository records one. Most figures that `make test` prints were
-not recorded with the run that measured them, so their rows name the commit
-on which the figure first appeared in this file, and the RTL has changed
-since. Every test of those rows passed in the CI run on `b030542`, except
-`model_snr_target` (known issues).
+The layout constraints changed in this revision. From the clock tree step
+on, every port delay refers to the clock pin of a register at the median
+latency of the unit's own tree, as the blocks around a unit see about the
+same latency (syn/README.rst). Before the clock tree nothing changed, and
+the timing of a synthesized unit netlist is the same under both constraint
+files (the timing report of the synthesized `gbf_win` netlist is the same
+line for line), so `make synth-units` and `make synth-top` were not run
+again. Under
+the new constraints `gbf_rxd` (8x8 build) passes `make pnr` on its first
+attempt, with 583 hold buffers where the earlier trial needed 4957, and a
+trial run of the whole flow on `gbf_env` passes the layout check. The other
+ten units have not been laid out under them yet. Seven of those passed
+`make pnr` under the earlier constraints (results table), `gbf_das` missed
+both attempts under them and gets two new ones, and `gbf_win` needs a
+floorplan change before its attempt (known issues). `make synth-top` passes
+on commit `c780931`, whose RTL is that of this revision, and `make gate`
+passes on commit `0f2caaa` with that netlist and the reset test of that
+commit (results table). The reset test has changed since and was run on the
+RTL only. The full-size unit synthesis comes from the commits named in
+syn/README.rst.
+
+On commit `6c577a3`, whose RTL, tests and CI scripts are those of this
+revision except for the proof script named below, `.ci/run` passed on two
+cores (`taskset -c 0,1`) with an empty HOME in 5379 s (89.6 minutes, 10,537
+s of CPU time), against the target of 100 minutes, while a layout and flow
+trials ran on the other six cores: `make lint` 100 s, `make test` 4293 s
+(8,516 s of CPU time, 218 passed and only `model_snr_target` failing, as
+listed), `make coverage` 2 s (99.0% of lines and 98.0% of branches, all 57
+cover points), `make elab` 42 s, `make formal` 100 s and `make mutants` 827
+s (49 killed and 2 waived). That run holds `lv_swap_1x64`, the compound
+plane of `scv_compound_1x64` under random `m_axis_tready`, the reset
+structure check and the reset fault proofs of `make rstfault`. Since then
+dv/formal/rstfault/run.sh gained the `f07` miter, which `make formal` does
+not run, and makes its output folder before a read proof writes its log,
+and `make rstfault` passed on that script.
+
+`make test-full` ran on commit `8ed2dc5`, whose RTL is that of this
+revision (results table). A row of the results table names the commit of
+its figure where the repository records one. Most figures that `make test`
+prints were not recorded with the run that measured them, so their rows
+name the commit on which the figure first appeared in this file, and the
+RTL has changed since. Every test of those rows passed in the CI run above,
+except `model_snr_target` (known issues).
 
 ## Build and test
 
@@ -249,7 +252,7 @@ from synthesis alone, without placement.
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass, on the netlists of commit `db51473`. The RTL of every unit has changed since, so no figure times the RTL of this revision (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 1012.2 ps (inside gbf_wgt, gain multiply of a port), worst path between two units 1160.5 ps (gbf_reg to gbf_env), 517,861 cells and 333 macros, on commit `c780931`, whose RTL is that of this revision (synthesis 1883 s and timing 440 s on five cores of a machine that also ran a layout trial on two). The same figures came from commit `893a204`, with the same RTL | `make synth-top` |
-| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other units have rows of their own below, and those not yet laid out are in the known issues | `make pnr PNR_UNITS=reg` |
+| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | with the port delays on the ideal clock (the constraints before the port reference), routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other units have rows of their own below, and those not yet laid out are in the known issues | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1298.7 ps (WC) and 2138.0 ps (BC), hold 48.7 ps (WC) and 20.4 ps (BC), 38,711 cells on a 121.8 um die, on commit `85e9206`, whose rtl/wgt is that of this revision | `make pnr PNR_UNITS=wgt` |
 | Layout of `gbf_seq`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1315.8 ps (WC) and 1961.4 ps (BC), hold 58.7 ps (WC) and 21.5 ps (BC), 37,904 cells on a 121.2 um die, on commit `6cc0aa4`, whose rtl/seq is that of this revision | `make pnr PNR_UNITS=seq` |
@@ -257,6 +260,7 @@ from synthesis alone, without placement.
 | Layout of `gbf_hlth`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1232.8 ps (WC) and 1562.9 ps (BC), hold 58.2 ps (WC) and 23.8 ps (BC), 50,205 cells and 43 macros on a 152.1 um die, on commit `4d1e51d` (second attempt, with its own hold repair step of syn/config.mk), whose rtl/hlth is that of this revision. The first attempt stopped in the clock tree step when the hold repair reached its buffer limit | `make pnr PNR_UNITS=hlth` |
 | Layout of `gbf_cmp`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 423.0 ps (WC) and 1597.1 ps (BC), hold 58.3 ps (WC) and 24.2 ps (BC), 55,451 cells and 22 macros on a 171.1 um die, on commit `d2a5e18` (second attempt, same settings), whose rtl/cmp is that of this revision. The first attempt was stopped in routing when its session ended | `make pnr PNR_UNITS=cmp` |
 | Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9` (known issues) | `make pnr PNR_UNITS=das` |
+| Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), ASAP7, with the port delays on the clock tree, every net routed, router DRC, setup and hold at WC and BC against 3125 ps | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 999.0 ps (WC) and 1697.2 ps (BC), hold 52.3 ps (WC) and 8.8 ps (BC), 46,821 cells and 32 macros on a 210.3 um die, 583 hold buffers, register clock latency 355.4 to 402.4 ps (WC, median 376.9), port reference 379.4 ps (WC) and 221.1 ps (BC), router peak 21.4 GB, 94 minutes, first attempt, on commit `25a7fbe`, whose RTL is that of this revision | `make pnr PNR_UNITS=rxd GBF_ARRAY_ROWS=8` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has changed since (commit `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` passed on it in the two-core CI run on commit `6e0dafb` (17, 8 and 10 s), where every proof and cover of `make formal` passed in 75 s (Status) | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 55,759 checks pass in 2829 clocks (278 register writes and 253 reads answered, 7 write and 1 read bursts, 195 stream pixels, 9 frame headers), on the netlist of `make synth-top` on commit `c780931`, whose RTL is that of this revision, with the testbench of commit `0f2caaa` (Icarus build 78 s, run 492 s). The test has since gained the live view against the model, link words after a mid-frame link release and before the first event after a core reset, and frames open at the first two triggers after a core reset taken during an event. That version passes on the RTL with 139,034 checks in 6712 clocks (`bash dv/gate/reset_rtl.sh`, seed 1) and was not run on a netlist | `make gate` |
@@ -304,6 +308,6 @@ of every unit has changed since (syn/README.rst):
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| Five units are not laid out, `gbf_das` after two attempts (`make pnr` misses its target) | `gbf_reg` passes `make pnr` on a die of 190 um a side sized from its 2068 port bits, with pins on two layers of each edge, and `gbf_lnk`, `gbf_wgt`, `gbf_seq`, `gbf_env` and `gbf_hlth` on dies sized for 40% utilization (syn/README.rst). `gbf_env` and `gbf_hlth` passed on their second attempts. The first attempt on `gbf_env` ended 4.9 ps short of hold at BC, so every layout now repairs hold with a 20 ps margin. The first attempt on `gbf_hlth` stopped when the hold repair after the clock tree reached the flow's limit of 20% buffers, because the unit loads many registers straight from its inputs, whose minimum delay is measured from the ideal clock, so that unit repairs in its own step with up to 45% (14,815 hold buffers were needed). `gbf_win` is set to 60% from a hold estimate on its synthesized netlist, most of it for its registered outputs once the port delays refer to the clock tree, and the other units not yet laid out keep 20% (syn/README.rst). The four units laid out earlier ran without the margin. The first attempt on `gbf_cmp` was stopped in its second router iteration, 16,888 violations after the first, when the session that ran it ended, and the second, with the same settings, passed after nine router iterations with 423.0 ps of setup slack at WC. The passes of `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq` and `gbf_env` were found by the layout check before it compared the clock periods, read the constraints back for exceptions, ran `check_setup` and looked at the SPEF annotation; their layout databases were not kept, so they were not checked again with the current check, which passes `gbf_hlth` and `gbf_cmp`. `gbf_das` misses its layout after two attempts. The first failed in global route with 10,426 overflows beside its left edge. The second, with its pins at least 0.6 um apart and a placement density of 0.35, passed global route without overflow and was stopped by the kernel for want of memory at 24.3 GB in the first detailed router iteration, with 2398 violations at 70% of it, which is its best figure. A run of the router on fewer threads was not tried (syn/README.rst). The other four units (`gbf_win`, `gbf_scv`, `gbf_txd` and `gbf_rxd`) were not run, because one layout at a time fits the machine and a layout cannot run beside CI or the synthesis of the whole top. Trials up to the clock tree found no working setting yet for `gbf_scv` and `gbf_win`: the hold buffers that their repair needs (12,277 and 26,083) do not all legalize, and a larger `gbf_win` die doubles its worst hold violation, because the window read indices drive its macro read addresses straight from the ports. `gbf_txd` and `gbf_rxd` pass the clock tree step on their present settings (syn/README.rst). `gbf_das` has 2182 port bits on its 205 um die. The two earlier attempts on `gbf_reg`, on a core of about 100 um with pins on one layer of each edge, ended in detailed routing with 355 and 7703 violations. `gbf_rxd` is to be laid out in the 8x8 build (`GBF_ARRAY_ROWS=8`, 43,648 cells after synthesis against 74,065 for 1x64) to fit 24 GB and a session, and `gbf_txd`, which no build setting makes smaller, in the 64-channel build (syn/README.rst). |
+| Layout of every unit under one set of constraints is not done (`make pnr`) | From the clock tree step on, every port delay now refers to the clock pin of a register at the median latency of the unit's own tree (syn/README.rst, Constraints). Under these constraints `gbf_rxd` (8x8 build, `GBF_ARRAY_ROWS=8`, 46,821 cells after layout, chosen because the 1x64 build has 74,065 cells after synthesis against 43,648) passes `make pnr` on its first attempt, and a trial run of the whole flow on `gbf_env` passes the layout check. The other ten units have no layout under these constraints yet. `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq`, `gbf_env`, `gbf_hlth` and `gbf_cmp` passed `make pnr` with the port delays on the ideal clock, and the passes of `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq` and `gbf_env` were found by an earlier, looser layout check whose databases were not kept. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), when its repair had inserted 16,288 hold buffers, and it gets two new attempts under these constraints, which the hold census puts at about 1,100 hold buffers. `gbf_scv` passes its clock tree trial with 1026 hold buffers. `gbf_win` does not yet: its 128 window macros fill its core with only their 2 um halos between them, so the legalization after the clock tree moves 75 clock buffers up to 153 um and the macro clock reaches 1393.9 ps at WC against a register median of 770.5 ps, and 13 hold buffers do not legalize. No clock tree setting fixed this, and a floorplan with rows between the macro columns is the next step (syn/README.rst). `gbf_txd` has not been run under these constraints. One detailed router at a time fits the machine (`gbf_rxd` peaked at 21.4 GB), so a session of four hours holds two or three layouts. |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
