@@ -48,6 +48,19 @@ export ADDITIONAL_LIBS = $(foreach macro,$(GBF_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Leave rows between the window macro columns of gbf_win for the clock
+# buffers of its macros. With 2 um halos the macros filled its core, and the
+# legalization after the clock tree moved those buffers up to 153 um, so the
+# macros saw the clock 482 ps after the latest register.
+GBF_MACRO_PLACE_HALO.gbf_win = 4 2 # macro clock at most 36.5 ps after the latest register in a trial
+GBF_MACRO_BLOCKAGE_HALO.gbf_win = 1
+GBF_MACRO_PLACE_HALO := $(call gbf_unit,GBF_MACRO_PLACE_HALO)
+GBF_MACRO_BLOCKAGE_HALO := $(call gbf_unit,GBF_MACRO_BLOCKAGE_HALO)
+ifneq ($(GBF_MACRO_PLACE_HALO),)
+  export MACRO_PLACE_HALO = $(GBF_MACRO_PLACE_HALO)
+  export MACRO_BLOCKAGE_HALO = $(GBF_MACRO_BLOCKAGE_HALO)
+endif
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -64,7 +77,6 @@ export HOLD_SLACK_MARGIN = 20
 # stops at 20% of the instances. The buffer figures are hold census
 # estimates from synthesis.
 GBF_REPAIR_BUFFER_PERCENT.gbf_hlth = 45 # 2137 macro hold endpoints, about 11,800 buffers (31%) with 150 ps for the macros
-GBF_REPAIR_BUFFER_PERCENT.gbf_win = 60 # 1635 output hold endpoints, about 8000 buffers (27%)
 GBF_REPAIR_BUFFER_PERCENT := $(call gbf_unit,GBF_REPAIR_BUFFER_PERCENT)
 export GBF_REPAIR_BUFFER_PERCENT
 
