@@ -110,22 +110,22 @@ table measured on its own RTL.
 The layout constraints changed in this revision. From the clock tree step
 on, every port delay refers to the clock pin of a register at the median
 latency of the unit's own tree, as the blocks around a unit see about the
-same latency (syn/README.rst). Before the clock tree nothing changed, and
-the timing of a synthesized unit netlist is the same under both constraint
-files (the timing report of the synthesized `gbf_win` netlist is the same
-line for line), so `make synth-units` and `make synth-top` were not run
-again. Under
-the new constraints `gbf_rxd` (8x8 build) passes `make pnr` on its first
-attempt, with 583 hold buffers where the earlier trial needed 4957, and a
-trial run of the whole flow on `gbf_env` passes the layout check. The other
-ten units have not been laid out under them yet. Seven of those passed
-`make pnr` under the earlier constraints (results table), `gbf_das` missed
-both attempts under them and gets two new ones, and `gbf_win` has a new
-floorplan from a clock tree trial and no attempt yet (known issues). `make synth-top` passes
-on commit `c780931`, whose RTL is that of this revision, and `make gate`
-passes on commit `0f2caaa` with that netlist and the reset test of that
-commit (results table). The reset test has changed since and was run on the
-RTL only. The full-size unit synthesis comes from the commits named in
+same latency (syn/README.rst). The repair step after the clock tree sets
+this reference, and syn/constraint.sdc gained only a comment, so synthesis
+and placement are timed as before (the timing report of the synthesized
+`gbf_win` netlist is the same line for line under both files), and `make
+synth-units` and `make synth-top` were not run again. Under the new
+constraints `gbf_rxd` (8x8 build) passes `make pnr` on its first attempt,
+with 583 hold buffers where its earlier trial needed 4957, and a trial run
+of the whole flow on `gbf_env` passes the layout check. The other ten units
+have not been laid out under them yet. Seven of those passed `make pnr`
+under the earlier constraints (results table), `gbf_das` missed both
+attempts under them and gets two new ones, and `gbf_win` has a new floorplan
+from a clock tree trial and no attempt yet (known issues). `make synth-top`
+passes on commit `c780931`, whose RTL is that of this revision, and `make
+gate` passes on commit `0f2caaa` with that netlist and the reset test of
+that commit (results table). The reset test has changed since and was run on
+the RTL only. The full-size unit synthesis comes from the commits named in
 syn/README.rst.
 
 On commit `6c577a3`, whose RTL, tests and CI scripts are those of this
