@@ -199,8 +199,9 @@ with bits 7:0 first.
 A frame is malformed when a header field breaks its rule. It has the wrong
 length when anything other than 128 payload words comes between its header
 and its trailer, including a new header before the trailer. A control word of
-another type is malformed. Payload words outside a frame are dropped and
-counted.
+another type is malformed. Outside a frame, it starts a frame that is
+malformed, which closes at its trailer or at the next header. Payload words
+outside a frame are dropped and counted.
 
 The payload words of each port cross to the core clock through a FIFO of 32
 words, and ``LINK_FIFO_HWM`` gives its high-water mark. The FIFO fills when a
@@ -230,13 +231,16 @@ trailer. At the trailer:
    * - good, written
      - the slot is verified and the expected slot advances by one
    * - CRC failure, malformed, wrong length
-     - the expected slot is erased and the expected slot advances by one
+     - the expected slot is erased and the expected slot advances by one.
+       When every slot of the event is already decided, the frame is dropped
+       and counted, with no record
    * - good, index later than expected
      - every slot from the expected slot up to and including this frame's
        slot is erased, and the expected slot continues after it
    * - good, not written for any other reason (its slot was erased by its
        deadline while it arrived)
-     - every slot up to and including this frame's is erased if not done yet
+     - every slot up to and including this frame's is erased if not done
+       yet, with a gap record from the first slot that it erases
    * - good, index earlier than expected, or another event ID
      - dropped and counted, no slot changes
 
@@ -248,12 +252,13 @@ exactly once per event, in increasing order.
 
 Each erasure and each dropped frame is counted per port, and each erasure
 writes a fault record (CRC, malformed, length, gap or deadline) within 64
-clocks of the trailer or deadline that revealed it. An erasure is counted
-when it is decided, and a gap counts every slot that it erases. When every
-port misses the deadline of frame 0, nothing of the event has arrived, and the
-event fails with a ports-lost record. A port, or every port, that stops later
-in the event has its remaining slots erased by their deadlines, and the event
-completes.
+clocks of the trailer or deadline that revealed it. An erasure is counted when
+it is decided, and a gap counts every slot that it erases. When every port
+misses the deadline of frame 0, nothing of the event has arrived, and the
+event fails with a ports-lost record. The deadline of frame 0 still erases
+slot 0 of every port, with its count and deadline record, before the event
+fails. A port, or every port, that stops later in the event has its remaining
+slots erased by their deadlines, and the event completes.
 
 The commit pointer is the smallest verified pointer over all ports, where a
 port's verified pointer is 16 times the number of its slots that are verified
@@ -800,13 +805,14 @@ Double buffering and drops
 
 Each plane has two buffers. One fills with the volume being formed while the
 other is converted and sent. A volume completes when the memory writer has
-written its header. If the previous volume has been sent in full at that
-clock, including a last transfer in that same clock, the buffers swap and the
-new volume is sent. Otherwise the new volume is dropped, ``LV_DROPPED``
-counts it, and the next volume fills the same buffer. An aborted volume (AXI
-error or table double-bit error) is neither sent nor counted, because the
-voxels after the abort were never presented. A volume that starts with
-``LV_CTRL.enable`` clear is neither captured nor sent.
+written its header, in the second clock after the handshake of the header's B
+response. If the previous volume has been sent in full at that clock,
+including a last transfer in that same clock, the buffers swap and the new
+volume is sent. Otherwise the new volume is dropped, ``LV_DROPPED`` counts it,
+and the next volume fills the same buffer. An aborted volume (AXI error or
+table double-bit error) is neither sent nor counted, because the voxels after
+the abort were never presented. A volume that starts with ``LV_CTRL.enable``
+clear is neither captured nor sent.
 
 .. list-table:: Live view status registers
    :header-rows: 1
@@ -873,7 +879,8 @@ single-pass volume are written in full 256-byte bursts.
    * - 3
      - bits 7:0 L, bits 25:16 N
    * - 8 to 15
-     - valid bit of line group ``g`` at bit ``g mod 32`` of word ``8 + g div 32``
+     - valid bit of line group ``g`` at bit ``g mod 32`` of word ``8 + g div 32``.
+       A group that no event of the volume uses has its bit clear
 
 The header is written after the last B response of the volume's voxel writes,
 once ``seq_vol_end`` has come and every event that was started has ended. An
@@ -915,6 +922,9 @@ The output byte is ``min(((S - M) * RC[C - 1] + 2^15) >> 16, 255)`` with
 ``RC[k] = (2^17 + k) div (2k)`` for the average excluding the brightest, and
 ``M`` for the maximum and the minimum. doc/compounding_protocol.rst gives the
 order of reads and writes.
+
+In SIRI and zone modes every pass writes the output bytes, no records are
+kept, and the last pass stands.
 
 Registers
 ---------
@@ -1004,15 +1014,17 @@ registers, get SLVERR with no effect.
    * - 0x044
      - ``TBL_SBE_COUNT``
      - RO
-     - corrected table words (saturating)
+     - bits 31:0 corrected table words (saturating)
    * - 0x048
      - ``WIN_SBE_COUNT``
      - RO
-     - corrected window words read for included elements (saturating)
+     - bits 31:0 corrected window words read for included elements
+       (saturating)
    * - 0x04C
      - ``WIN_DBE_COUNT``
      - RO
-     - uncorrectable window words read for elements otherwise included
+     - bits 31:0 uncorrectable window words read for elements otherwise
+       included (saturating)
    * - 0x050
      - ``LINK_SEL``
      - RW
@@ -1022,7 +1034,8 @@ registers, get SLVERR with no effect.
        ``LINK_FIFO_HWM``
      - RO
      - verified slots, erased slots, dropped frames and deadline-erased slots
-       since reset, and the port FIFO's high-water mark
+       since reset, each in bits 15:0 and wrapping, and the port FIFO's
+       high-water mark
    * - 0x068
      - ``BUSY_CYCLES``
      - RO
@@ -1042,7 +1055,7 @@ registers, get SLVERR with no effect.
    * - 0x078
      - ``EMPTY_COUNT``
      - RO
-     - focal points emitted empty since reset (saturating)
+     - bits 31:0 focal points emitted empty since reset (saturating)
    * - 0x080
      - ``HLTH_CTRL``
      - RW
@@ -1087,30 +1100,31 @@ registers, get SLVERR with no effect.
    * - 0x0C0
      - ``REC_LOST_LNK``
      - RO
-     - link records not written because the port's previous record still
-       waited, since reset (saturating)
+     - bits 31:0 link records not written because the port's previous
+       record still waited, since reset (saturating)
    * - 0x0C4
      - ``REC_MERGED_DAS``
      - RO
-     - banks whose first window double-bit error of an event got no record
-       of its own, since reset (saturating)
+     - bits 31:0 banks whose first window double-bit error of an event got
+       no record of its own, since reset (saturating)
    * - 0x0C8
      - ``REC_LOST_SEQ``
      - RO
-     - unexpected trigger records not written because the previous one still
-       waited, since reset (saturating)
+     - bits 31:0 unexpected trigger records not written because the
+       previous one still waited, since reset (saturating)
    * - 0x0CC
      - ``REC_LOST_REG``
      - RO
-     - table CRC mismatch records not written because the previous one still
-       waited, since reset (saturating)
+     - bits 31:0 table CRC mismatch records not written because the
+       previous one still waited, since reset (saturating)
    * - 0x0D0
      - ``REC_LOST_TOTAL``
      - RO
-     - sum of ``REC_LOST_LNK``, ``REC_LOST_SEQ``, ``REC_LOST_REG``, the
-       records lost to a full queue and the health records dropped in the
-       health unit, all counted since reset and kept when ``HLTH_LOST`` or
-       ``FAULT_STATUS`` bits 31:16 are cleared (saturating)
+     - bits 31:0 sum of ``REC_LOST_LNK``, ``REC_LOST_SEQ``,
+       ``REC_LOST_REG``, the records lost to a full queue and the health
+       records dropped in the health unit, all counted since reset and kept
+       when ``HLTH_LOST`` or ``FAULT_STATUS`` bits 31:16 are cleared
+       (saturating)
    * - 0x280 to 0x2FC
      - ``HMASK``
      - W1C
@@ -1122,9 +1136,11 @@ ignored. In a storage register a byte with its strobe clear keeps its value.
 In an action register (``CTRL``, ``COMMIT``, ``IRQ_STATUS``, ``FAULT_POP``,
 ``TBL_DATA``, ``TBL_CRC``, ``HLTH_CLEAR``, ``HMASK``) a byte with its strobe
 clear is taken as zero. A read of a write-only register returns 0 with OKAY.
-``CHMASK`` and ``HMASK`` words at and above ``N_CH / 32`` are unmapped, and so
-are 0x0A8 to 0x0BC and 0x174 to 0x17C. An interrupt that is set in the clock
-of its W1C clear stays set, and ``irq`` follows ``IRQ_STATUS`` one clock later.
+Every offset that no table lists is unmapped, and so are the ``CHMASK`` and
+``HMASK`` words at and above ``N_CH / 32``. Bits outside the listed fields
+read as 0, and writes to them are ignored. An interrupt that is set in the
+clock of its W1C clear stays set, and ``irq`` follows ``IRQ_STATUS`` one clock
+later.
 A read returns its data three clocks after the address is taken.
 
 Tables may be loaded only while the engine is stopped. A write to
@@ -1140,11 +1156,11 @@ Shadow registers
 The registers below are written into a shadow set. The engine works from a
 working set. ``START`` copies the shadow set into the working set when the
 engine is stopped. While the engine runs, the shadow set is copied at a volume
-boundary only when ``COMMIT`` is pending, and the copy clears ``COMMIT``.
-While ``COMMIT`` is pending, a write to a shadow register gets SLVERR and
-changes nothing. Write your whole change, then set ``COMMIT``. A write to
-``COMMIT`` in the clock of a volume boundary takes effect after it, so the
-copy waits for the next boundary.
+boundary only when ``COMMIT`` is pending. Either copy clears ``COMMIT``. While
+``COMMIT`` is pending, a write to a shadow register gets SLVERR and changes
+nothing. Write your whole change, then set ``COMMIT``. A write to ``COMMIT``
+in the clock of a volume boundary takes effect after it, so the copy waits for
+the next boundary.
 
 .. list-table::
    :header-rows: 1
@@ -1432,15 +1448,17 @@ table fault, with no config record.
 
 ``STATUS.running`` is set while the checks run (see Check time below).
 
-A volume runs ``C`` passes over the event list. For every event attempt the
-engine issues a transmit request with a new event ID (incremented by one per
-attempt, from 0 after reset) and waits for ``tx_trigger``. In SIRI mode every
-event uses origin 0, in zone mode the event's own origin, and pass ``k`` of a
-compound volume uses origin ``k``. The next transmit request is made only
-after the last window read of the current event, and no earlier than
-``8 SAMPLES + SKEW`` clocks after the previous trigger, so that the echoes of
-an aborted event have ended. A trigger is taken when it comes within
-``TRIG_TIMEOUT`` clocks after the request was accepted.
+Volumes are numbered from 0 after ``rst_n``, and the number goes on across
+``STOP`` and ``START``. A volume runs ``C`` passes over the event list. For
+every event attempt the engine issues a transmit request with a new event ID
+(incremented by one per attempt, from 0 after reset) and waits for
+``tx_trigger``. In SIRI mode every event uses origin 0, in zone mode the
+event's own origin, and pass ``k`` of a compound volume uses origin ``k``. The
+next transmit request is made only after the last window read of the current
+event, and no earlier than ``8 SAMPLES + SKEW`` clocks after the previous
+trigger, so that the echoes of an aborted event have ended. A trigger is taken
+when it comes no more than ``TRIG_TIMEOUT`` clocks after the clock in which
+the request was accepted.
 
 An event attempt fails on a lost trigger (none within ``TRIG_TIMEOUT`` of the
 accepted request), a window overrun, the event watchdog (``EVT_TIMEOUT``), or
@@ -1633,7 +1651,7 @@ The fault queue holds 32 records of two words.
      - port
      - slot
    * - 0x06
-     - every port lost
+     - every port lost, unit 1 (link)
      - 0
      - slot
    * - 0x10
