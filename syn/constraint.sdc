@@ -2,9 +2,23 @@
 
 set clk_period 3125
 set lnk_clk_period 2941
-set io_max_pct 0.2
-set input_min_pct 0.05
-set output_min_pct -0.02
+
+# Port budgets, as shares of the period. A port of gbf_top meets the SoC,
+# which gives each input 80% of the period and takes each output 20%
+# before the edge. A net between two units is due at the unit that takes
+# it at unit_arrival_pct of the period, which is also where the unit that
+# drives it must have it, so the logic at its two ends never adds up to
+# more than one period. The nets in late_nets pass through one unit from
+# an input of that unit, so they are due later, and the unit that takes
+# them gets less of the period.
+set block_max_pct 0.2
+set unit_arrival_pct 0.25
+set late_nets [dict create rxd_row_ready 0.55 env_vox_valid 0.55 hlth_rd_value 0.55]
+
+# Every output holds its value for hold_pct of the period after the edge,
+# and every input is taken to change no earlier, so the hold repair of the
+# unit that takes a net assumes no more margin than its driver keeps.
+set hold_pct 0.02
 
 # Create the clocks this design has
 set clocks {}
@@ -28,31 +42,44 @@ if {[llength $clocks] == 2} {
 # the median latency of its clock, because the blocks around a unit hang on
 # the same balanced tree and see about the same latency.
 
-# Sort the ports by domain
-set lnk_inputs {}
-set core_inputs {}
+# Give the share of the period at which a port's net arrives
+proc gbf_port_arrival {name} {
+  global block_max_pct unit_arrival_pct late_nets
+  regsub {\[.*$} $name {} base
+  if {[regexp {^(rst_n|lnk_rst_n|lnk_valid|lnk_ctrl|lnk_data|txr_valid|txr_ready|txr_event_id|txr_origin|tx_trigger|s_axil_.*|m_axi_.*|m_axis_.*|irq)$} $base]} {
+    return block
+  }
+  if {[dict exists $late_nets $base]} {
+    return [dict get $late_nets $base]
+  }
+  return $unit_arrival_pct
+}
+
+# Set input delays, the link inputs on lnk_clk and the others on clk
 foreach port [all_inputs -no_clocks] {
-  if {[regexp {^lnk_(rst_n|valid|ctrl|data)(\[|$)} [get_full_name $port]]} {
-    lappend lnk_inputs $port
-  } else {
-    lappend core_inputs $port
+  set name [get_full_name $port]
+  set arrival [gbf_port_arrival $name]
+  if {$arrival eq "block"} {
+    set arrival $block_max_pct
+  }
+  set clock clk
+  set period $clk_period
+  if {[regexp {^lnk_(rst_n|valid|ctrl|data)(\[|$)} $name]} {
+    set clock lnk_clk
+    set period $lnk_clk_period
+  }
+  if {[llength [get_clocks -quiet $clock]] > 0} {
+    set_input_delay -clock $clock -max [expr {$period * $arrival}] $port
+    set_input_delay -clock $clock -min [expr {$period * $hold_pct}] $port
   }
 }
 
-# Set input delays
-if {[llength [get_clocks -quiet clk]] > 0 && [llength $core_inputs] > 0} {
-  set_input_delay -clock clk -max [expr {$clk_period * $io_max_pct}] $core_inputs
-  set_input_delay -clock clk -min [expr {$clk_period * $input_min_pct}] $core_inputs
-}
-if {[llength [get_clocks -quiet lnk_clk]] > 0 && [llength $lnk_inputs] > 0} {
-  set_input_delay -clock lnk_clk -max [expr {$lnk_clk_period * $io_max_pct}] $lnk_inputs
-  set_input_delay -clock lnk_clk -min [expr {$lnk_clk_period * $input_min_pct}] $lnk_inputs
-}
-
-# Set output delays, every output is in the core domain. The negative
-# minimum asks for 62 ps of hold margin at the receiving flop, to cover its
-# hold time and the clock skew between blocks.
+# Set output delays, every output is in the core domain
 if {[llength [get_clocks -quiet clk]] > 0} {
-  set_output_delay -clock clk -max [expr {$clk_period * $io_max_pct}] [all_outputs]
-  set_output_delay -clock clk -min [expr {$clk_period * $output_min_pct}] [all_outputs]
+  foreach port [all_outputs] {
+    set arrival [gbf_port_arrival [get_full_name $port]]
+    set required [expr {$arrival eq "block" ? $block_max_pct : 1.0 - $arrival}]
+    set_output_delay -clock clk -max [expr {$clk_period * $required}] $port
+    set_output_delay -clock clk -min [expr {-$clk_period * $hold_pct}] $port
+  }
 }

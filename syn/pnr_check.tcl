@@ -418,11 +418,30 @@ if {$missing != 0} {
   fail "$missing port delays are missing"
 }
 
-# Compare every port delay with the rule of constraint.sdc. Inputs take 20%
-# of their clock period as maximum and 5% as minimum, and outputs 20% and
-# -2% of the clk period. The link inputs are on lnk_clk, every other port
-# on clk.
-set rule [dict create input,max 0.2 input,min 0.05 output,max 0.2 output,min -0.02]
+# Compare every port delay with the budget of constraint.sdc. The share
+# settings and gbf_port_arrival are taken from that file, so the check and
+# the constraints share one rule, and the shares must leave the logic at
+# the two ends of a net no more than one period.
+set sdc_text [read [set channel [open [file join [file dirname [info script]] constraint.sdc] r]]]
+close $channel
+foreach name {block_max_pct unit_arrival_pct late_nets hold_pct} {
+  if {![regexp -line "^set $name \\S.*\$" $sdc_text line]} {
+    fail "constraint.sdc does not set $name"
+    continue
+  }
+  eval $line
+}
+if {[regexp -lineanchor {^proc gbf_port_arrival .*?\n\}} $sdc_text procedure]} {
+  eval $procedure
+} else {
+  fail "constraint.sdc has no gbf_port_arrival"
+  proc gbf_port_arrival {name} { return -1 }
+}
+foreach {name share} [concat unit_arrival_pct $unit_arrival_pct block_max_pct $block_max_pct hold_pct $hold_pct $late_nets] {
+  if {!($share > 0.0 && $share < 1.0)} {
+    fail "share $name of constraint.sdc is $share, not between 0 and 1"
+  }
+}
 set wrong 0
 set checked [dict create]
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
@@ -432,8 +451,17 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   if {$kind eq "input" && [regexp {^lnk_(rst_n|valid|ctrl|data)(\[|$)} $name]} {
     set clock lnk_clk
   }
+  set arrival [gbf_port_arrival $name]
+  if {$arrival eq "block"} {
+    set max_share $block_max_pct
+  } elseif {$kind eq "input"} {
+    set max_share $arrival
+  } else {
+    set max_share [expr {1.0 - $arrival}]
+  }
+  set min_share [expr {$kind eq "input" ? $hold_pct : -$hold_pct}]
   foreach bound {min max} {
-    set expected [expr {[dict get $periods $clock] * [dict get $rule $kind,$bound]}]
+    set expected [expr {[dict get $periods $clock] * ($bound eq "max" ? $max_share : $min_share)}]
     foreach edge {rise fall} {
       if {![dict exists $delay_values "$name $bound $edge"]} {
         continue
@@ -447,7 +475,7 @@ foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
           }
           incr wrong
         } else {
-          dict set checked "$clock $kind $bound" $value
+          dict set checked "$clock $kind $bound" [format %.2f $value] 1
           dict set checked "$clock $kind" $name 1
         }
       }
@@ -466,7 +494,7 @@ foreach clock {clk lnk_clk} {
     lappend figures "${kind}s [dict size [dict get $checked "$clock $kind"]]"
     foreach bound {max min} {
       if {[dict exists $checked "$clock $kind $bound"]} {
-        lappend figures "$bound [format %.2f [dict get $checked "$clock $kind $bound"]]"
+        lappend figures "$bound [join [lsort -real [dict keys [dict get $checked "$clock $kind $bound"]]] /]"
       }
     }
   }
