@@ -8,12 +8,12 @@ set lnk_clk_period 2941
 # before the edge. A net between two units is due at the unit that takes
 # it at unit_arrival_pct of the period, which is also where the unit that
 # drives it must have it, so the logic at its two ends never adds up to
-# more than one period. The nets in late_nets pass through one unit from
-# an input of that unit, so they are due later, and the unit that takes
-# them gets less of the period.
+# more than one period. The nets in late_nets are due later, and the unit
+# that takes them gets less of the period, because three of them pass
+# through a unit from one of its inputs and cmp_room leaves an adder.
 set block_max_pct 0.2
 set unit_arrival_pct 0.25
-set late_nets [dict create rxd_row_ready 0.55 env_vox_valid 0.55 hlth_rd_value 0.55]
+set late_nets [dict create rxd_row_ready 0.55 env_vox_valid 0.55 hlth_rd_value 0.55 cmp_room 0.45]
 
 # Every output holds its value for hold_pct of the period after the edge,
 # and every input is taken to change no earlier, so the hold repair of the
