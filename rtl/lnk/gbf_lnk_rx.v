@@ -187,8 +187,12 @@ module gbf_lnk_rx #(
   wire lnk_room = (lnk_count != FRAME_WORDS);
   wire lnk_take = lnk_payload_s2 && lnk_in_frame && lnk_room;
 
+  // Open a frame marked malformed on a control word of another type outside
+  // a frame, so that the words after it are judged as one frame.
+  wire lnk_start = lnk_header_s2 || (lnk_other_s2 && !lnk_in_frame);
+
   // Running CRC
-  wire [GBF_LNK_CRC_W-1:0] lnk_crc_base = lnk_header_s2 ? CRC_INIT : lnk_crc;
+  wire [GBF_LNK_CRC_W-1:0] lnk_crc_base = lnk_start ? CRC_INIT : lnk_crc;
   wire [GBF_LNK_CRC_W-1:0] lnk_crc_carry;
   wire [GBF_LNK_CRC_W-1:0] lnk_crc_next = lnk_crc_carry ^ lnk_term_lo_s2 ^ lnk_term_hi_s2;
 
@@ -221,8 +225,7 @@ module gbf_lnk_rx #(
 
   // Entries
   wire lnk_push_word = lnk_take && lnk_held_valid;
-  wire lnk_push_stray = !lnk_in_frame && !lnk_stray_seen &&
-      (lnk_payload_s2 || lnk_trailer_s2 || lnk_other_s2);
+  wire lnk_push_stray = !lnk_in_frame && !lnk_stray_seen && (lnk_payload_s2 || lnk_trailer_s2);
   wire lnk_push_next = lnk_push_word || lnk_close || lnk_push_stray;
 
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
@@ -265,7 +268,7 @@ module gbf_lnk_rx #(
       lnk_frame_slot <= {GBF_SLOT_W{1'b0}};
       lnk_frame_evt <= {GBF_EVT_ID_W{1'b0}};
       lnk_frame_bad <= 1'b0;
-    end else if (lnk_header_s2) begin
+    end else if (lnk_start) begin
       lnk_in_frame <= 1'b1;
       lnk_stray <= 1'b0;
       lnk_count <= {GBF_LNK_WORD_W{1'b0}};
@@ -275,7 +278,7 @@ module gbf_lnk_rx #(
       lnk_held_valid <= 1'b0;
       lnk_frame_slot <= lnk_data_s2[GBF_HDR_INDEX_LSB+GBF_LNK_SMP_W+:GBF_SLOT_W];
       lnk_frame_evt <= lnk_data_s2[GBF_HDR_EVT_LSB+:GBF_EVT_ID_W];
-      lnk_frame_bad <= lnk_hdr_bad_s2;
+      lnk_frame_bad <= lnk_hdr_bad_s2 || lnk_other_s2;
     end else begin
       lnk_damaged <= lnk_damaged_now;
 
@@ -305,7 +308,7 @@ module gbf_lnk_rx #(
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
     if (!lnk_rst_n) begin
       lnk_crc <= CRC_INIT;
-    end else if (lnk_header_s2 || lnk_take) begin
+    end else if (lnk_start || lnk_take) begin
       lnk_crc <= lnk_crc_next;
     end
   end
