@@ -34,6 +34,8 @@ module tb_lnk;
   localparam integer K_BEYOND = 9;
   localparam integer K_SHORT_CRC = 10;
   localparam integer K_STOP = 11;
+  localparam integer K_TYPE = 12;
+  localparam integer K_LONE = 13;
 
   // Word roles on the link
   localparam integer W_HEADER = 0;
@@ -253,6 +255,7 @@ module tb_lnk;
     int  port;
     int  seq;
     int  kind;
+    int  type_field;
     int  index_field;
     int  evt_field;
     int  npay;
@@ -359,6 +362,7 @@ module tb_lnk;
     f.t_trl = 1.0e9;
     index = j * 16;
     length = 128;
+    f.type_field = (kind == K_TYPE) ? ctrl_type[p][j] : GBF_WT_HEADER;
     f.evt_field = evt;
     f.npay = 128;
     case (kind)
@@ -373,7 +377,7 @@ module tb_lnk;
     if (kind == K_BEYOND) f.seq = index / 16;
 
     header = '0;
-    header[GBF_HDR_TYPE_LSB+:4] = GBF_WT_HEADER;
+    header[GBF_HDR_TYPE_LSB+:4] = 4'(f.type_field);
     header[GBF_HDR_SEQ_LSB+:16] = 16'(f.seq);
     header[GBF_HDR_EVT_LSB+:8] = 8'(f.evt_field);
     header[GBF_HDR_PORT_LSB+:8] = 8'(p);
@@ -396,8 +400,8 @@ module tb_lnk;
     f.index_field = index;
 
     // Judge the frame as sent, by the rules of the specification
-    f.hdr_bad = (f.seq != index / 16) || (index % 16 != 0) || (index >= slots * 16) ||
-        (length != 128);
+    f.hdr_bad = (f.type_field != GBF_WT_HEADER) || (f.seq != index / 16) || (index % 16 != 0) ||
+        (index >= slots * 16) || (length != 128);
     begin
       logic [31:0] check;
       check = crc_word(32'hFFFFFFFF, header);
@@ -427,6 +431,32 @@ module tb_lnk;
     phy_q[p].push_back('{1'b1, word, t_start + step * n, fi, W_TRAILER, 0});
   endtask
 
+  // Queue a lone control word of another type. It opens a malformed frame
+  // of no payload that the next header closes.
+  task automatic send_lone(input int ev, input int p, input int j, input int word_type,
+                           input real t_start);
+    frame_t f;
+    logic [111:0] word;
+
+    f = '{default: 0};
+    f.ev = ev;
+    f.port = p;
+    f.seq = j;
+    f.kind = K_LONE;
+    f.type_field = word_type;
+    f.flip_word = -1;
+    f.hdr_bad = 1'b1;
+    f.t_hdr = 1.0e9;
+    f.t_pay1 = 1.0e9;
+    f.t_trl = 1.0e9;
+    frames.push_back(f);
+
+    // Fill the other fields at random, since no field of the word counts
+    word = {$urandom, $urandom, $urandom, $urandom};
+    word[GBF_HDR_TYPE_LSB+:4] = 4'(word_type);
+    phy_q[p].push_back('{1'b1, word, t_start, frames.size() - 1, W_HEADER, 0});
+  endtask
+
   // Event plan
   int plan_ev = 0;
   int plan_evt = 0;
@@ -435,6 +465,7 @@ module tb_lnk;
   int port_skew[P];
   bit port_burst[P];
   int fault_kind[P][MAX_SLOTS];
+  int ctrl_type[P][MAX_SLOTS];
 
   task automatic clear_plan(input int slots, input int skew);
     plan_slots = slots;
@@ -442,7 +473,10 @@ module tb_lnk;
     for (int p = 0; p < n_ports; p++) begin
       port_skew[p]  = 0;
       port_burst[p] = 1'b1;
-      for (int j = 0; j < MAX_SLOTS; j++) fault_kind[p][j] = K_GOOD;
+      for (int j = 0; j < MAX_SLOTS; j++) begin
+        fault_kind[p][j] = K_GOOD;
+        ctrl_type[p][j]  = GBF_WT_HEADER;
+      end
     end
   endtask
 
@@ -452,6 +486,12 @@ module tb_lnk;
       for (int j = 0; j < plan_slots && j <= last_frame; j++) begin
         if (fault_kind[p][j] == K_STOP) break;
         if (fault_kind[p][j] == K_DROP) continue;
+        if (fault_kind[p][j] == K_LONE) begin
+          send_lone(plan_ev, p, j, ctrl_type[p][j], real'(j * 128 + port_skew[p]));
+          send_frame(plan_ev, p, j, plan_evt, K_GOOD, plan_slots, real'(j * 128 + port_skew[p]),
+                     port_burst[p]);
+          continue;
+        end
         send_frame(plan_ev, p, j, plan_evt, fault_kind[p][j], plan_slots,
                    real'(j * 128 + port_skew[p]), port_burst[p]);
       end
@@ -641,14 +681,16 @@ module tb_lnk;
         if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
         continue;
       end
-      t_open = (f.npay >= 2) ? f.t_pay1 : f.t_trl;
+      t_open = (f.kind == K_LONE) ? f.t_hdr : ((f.npay >= 2) ? f.t_pay1 : f.t_trl);
       if (in_window(ev, t_open) || (f.npay == 0 && in_window(ev, f.t_trl))) begin
         if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
         continue;
       end
       if (open_left) cev.push_back('{C_ABANDON, t_open, i});
       cev.push_back('{C_OPEN, t_open, i});
-      if (in_window(ev, f.t_trl) || after_window(ev, f.t_hdr, f.t_trl)) begin
+      if (f.kind == K_LONE) begin
+        open_left = 1'b1;
+      end else if (in_window(ev, f.t_trl) || after_window(ev, f.t_hdr, f.t_trl)) begin
         open_left = 1'b1;
         if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
       end else begin
@@ -1326,6 +1368,41 @@ module tb_lnk;
     expect_record("gap last", GBF_FT_SEQ_GAP, last);
   endtask
 
+  // Control words of a type other than header and trailer. Every port is
+  // less than SKEW late, so that each header comes before the deadline of
+  // the slot ahead of it.
+  task automatic test_ctrl_type();
+    int dropped;
+
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
+    fault_kind[0][3] = K_TYPE;
+    ctrl_type[0][3]  = 3;
+    run_event("header of type 3", MAX_SLOTS);
+    expect_record("header of type 3", GBF_FT_MALFORMED, 3);
+    if (exp_outcome[0][3] != O_ERASE || exp_outcome[0][4] != O_VERIFY || exp_late[0] != 0)
+      fail("header of type 3: model outcome differs from the malformed case");
+
+    // Lone words of every type from 3 to 15 on each port, before frames
+    // 2, 6, 10 and so on. Each erases the slot of the frame that follows
+    // it, so that frame is dropped.
+    clear_plan(64, 64);
+    for (int p = 0; p < n_ports; p++) begin
+      port_skew[p] = $urandom_range(20, 0);
+      for (int n = 0; n < 13; n++) begin
+        fault_kind[p][4*n+2] = K_LONE;
+        ctrl_type[p][4*n+2]  = 3 + (n + p) % 13;
+      end
+    end
+    dropped = exp_dropped[0];
+    run_event("lone control words", MAX_SLOTS);
+    expect_record("lone control word", GBF_FT_MALFORMED, 2);
+    expect_record("lone control word", GBF_FT_MALFORMED, 50);
+    if (exp_outcome[0][2] != O_ERASE || exp_outcome[0][3] != O_VERIFY ||
+        exp_dropped[0] - dropped != 13 || exp_late[0] != 0)
+      fail("lone control words: model outcome differs from the malformed case");
+  endtask
+
   // Send the first frames of port 0 back to back at the link rate, which
   // outruns the core clock, then hold the next frame so that the FIFO reaches
   // 32 words without a write while full. The start and hold were found by a
@@ -1599,6 +1676,8 @@ module tb_lnk;
     else if (test_name == "lnk_late_16x16") test_late();
     else if (test_name == "lnk_edge_faults_1x64" || test_name == "lnk_edge_faults_16x16")
       test_edge_faults();
+    else if (test_name == "lnk_ctrl_type_1x64" || test_name == "lnk_ctrl_type_16x16")
+      test_ctrl_type();
     else if (test_name == "lnk_fifo_full_1x64" || test_name == "lnk_fifo_full_16x16") fill_fifo();
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
     else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
