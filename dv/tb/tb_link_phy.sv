@@ -111,6 +111,7 @@ module tb_link_phy #(
     if (kind == LF_MALFORMED) length = 12'(PAYLOAD_WORDS - 1);
     header = '0;
     header[111:108] = 4'h1;
+    if (kind == LF_TYPE) header[111:108] = 4'(link_ctrl_type_at(started[slot], PORT, frame));
     header[107:92] = 16'(frame);
     header[91:84] = 8'(event_id);
     header[83:76] = 8'(PORT);
@@ -195,6 +196,18 @@ module tb_link_phy #(
     @(posedge lnk_clk);
     put_idle();
     frames_sent++;
+  endtask
+
+  // Send a control word of another type with random other bits, then one idle clock, so that the
+  // next word is the header of the frame that it precedes
+  task automatic send_lone(bit [3:0] ctrl_type);
+    bit [111:0] word;
+    word = 112'({$urandom, $urandom, $urandom, $urandom});
+    word[111:108] = ctrl_type;
+    put(1'b1, 1'b1, word);
+    @(posedge lnk_clk);
+    put_idle();
+    @(posedge lnk_clk);
   endtask
 
   // Reset the link side in the idle gap after a frame, up to the clock before the next header
@@ -286,6 +299,13 @@ module tb_link_phy #(
         continue;
       end
       build_frame(slot, frame, kind, words);
+
+      // Close the frame of a lone control word with this header
+      if (kind == LF_LONE) begin
+        send_lone(4'(link_ctrl_type_at(run, PORT, frame)));
+        add_detection($sformatf("lone_p%0d_f%0d", PORT, frame), 'h02, 'h02, PORT, frame, core_cycle,
+                      1'b1);
+      end
       if (gap_next)
         $display("[%0d] link reset released with the header of frame %0d", core_cycle, frame);
       if (kind == LF_OVERFLOW && !gap_next) send_burst(words, frame);
@@ -306,7 +326,7 @@ module tb_link_phy #(
         LF_INDEX:
         add_detection($sformatf("index_p%0d_f%0d", PORT, frame), 'h01, 'h02, PORT, frame,
                       core_cycle, 1'b1);
-        LF_MALFORMED:
+        LF_MALFORMED, LF_TYPE:
         add_detection($sformatf("malformed_p%0d_f%0d", PORT, frame), 'h02, 'h02, PORT, frame,
                       core_cycle, 1'b1);
         LF_SHORT, LF_LONG, LF_OVERFLOW:

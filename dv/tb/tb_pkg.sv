@@ -12,7 +12,9 @@ package tb_pkg;
     LF_SHORT,
     LF_LONG,
     LF_STOP,
-    LF_OVERFLOW
+    LF_OVERFLOW,
+    LF_TYPE,
+    LF_LONE
   } link_fault_kind_t;
 
   typedef struct {
@@ -23,6 +25,7 @@ package tb_pkg;
     int port;
     int frame;
     link_fault_kind_t kind;
+    int ctrl_type;
   } link_fault_t;
 
   typedef struct {
@@ -293,6 +296,20 @@ package tb_pkg;
         return fault.kind;
     end
     return LF_NONE;
+  endfunction
+
+  // Control word type of a type or lone fault on one frame of an attempt
+  function automatic int link_ctrl_type_at(attempt_t run, int port, int frame);
+    foreach (link_faults[index]) begin
+      link_fault_t fault;
+      fault = link_faults[index];
+      if (fault.volume == run.volume && fault.pass == run.pass &&
+          fault.event_index == run.event_index && fault.attempt == run.attempt &&
+          fault.port == port && fault.frame == frame &&
+          (fault.kind == LF_TYPE || fault.kind == LF_LONE))
+        return fault.ctrl_type;
+    end
+    return 1;
   endfunction
 
   // First silent frame of a port in an attempt, frames if none

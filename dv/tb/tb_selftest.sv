@@ -412,7 +412,7 @@ module tb_selftest (
     kinds[8] = LF_MALFORMED;
     kinds[10] = LF_STOP;
     foreach (kinds[frame]) begin
-      fault = '{0, 0, 0, 0, 0, frame, kinds[frame]};
+      fault = '{0, 0, 0, 0, 0, frame, kinds[frame], 1};
       link_faults.push_back(fault);
     end
     load_echo(0, 0, 0);

@@ -492,7 +492,7 @@ module tb_top;
     if (handle == 0) return;
     while ($fgets(line, handle) != 0) begin
       split_words(line, words);
-      if (words.size() == 8 && words[0] == "LINK") begin
+      if ((words.size() == 8 || words.size() == 9) && words[0] == "LINK") begin
         link_fault_t link;
         link.volume = decimal_word(words[1]);
         link.pass = decimal_word(words[2]);
@@ -510,8 +510,23 @@ module tb_top;
           "long": link.kind = LF_LONG;
           "stop": link.kind = LF_STOP;
           "overflow": link.kind = LF_OVERFLOW;
+          "type": link.kind = LF_TYPE;
+          "lone": link.kind = LF_LONE;
           default: fail_now($sformatf("faults.txt: unknown link fault %s", words[7]));
         endcase
+
+        // Take the control word type of a type or lone fault
+        link.ctrl_type = 1;
+        if ((words.size() == 9) != (link.kind == LF_TYPE || link.kind == LF_LONE))
+          fail_now($sformatf("faults.txt: %s needs a control word type for type and lone only",
+                             line));
+        if (words.size() == 9) begin
+          link.ctrl_type = decimal_word(words[8]);
+          if (link.ctrl_type < 0 || link.ctrl_type > 15 || link.ctrl_type == 1 ||
+              link.ctrl_type == 2)
+            fail_now($sformatf("faults.txt: %s gives a header, trailer or no control word type",
+                               line));
+        end
         if (link.kind == LF_OVERFLOW && ports != 1)
           fail_now("faults.txt: an overflow speeds up the shared link clock, so it needs one port");
         link_faults.push_back(link);

@@ -6,8 +6,14 @@ import numpy as np
 
 from . import fixed
 
-LINK_KINDS = ("crc", "index", "drop", "malformed", "stale", "short", "long", "stop", "overflow")
-ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "long": "03", "overflow": "03"}
+LINK_KINDS = ("crc", "index", "drop", "malformed", "stale", "short", "long", "stop", "overflow",
+              "type", "lone")
+ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "long": "03",
+              "overflow": "03", "type": "02"}
+
+# Kinds that name a control word type, which a ninth field gives
+TYPED_KINDS = ("type", "lone")
+CTRL_TYPES = (0,) + tuple(range(3, 16))
 PORT_FIFO_WORDS = 32
 
 
@@ -42,6 +48,11 @@ class Faults:
                 volume, pass_index, event, attempt, port, frame = (int(w) for w in words[1:7])
                 if words[7] not in LINK_KINDS:
                     raise ValueError(f"unknown link fault kind in '{line}'")
+                if (len(words) == 9) != (words[7] in TYPED_KINDS) or len(words) > 9:
+                    raise ValueError(f"'{line}' needs a control word type exactly when its kind is "
+                                     f"{' or '.join(TYPED_KINDS)}")
+                if len(words) == 9 and int(words[8]) not in CTRL_TYPES:
+                    raise ValueError(f"'{line}' gives type {words[8]}, a header or a trailer")
                 key = (volume, pass_index, event, attempt)
                 faults.link.setdefault(key, []).append((port, frame, words[7]))
             elif words[0] == "TRIG":
@@ -98,6 +109,14 @@ def link_attempt(setup, port_faults, event_id, volume, counters, timing):
                 continue
             if kind in ERASE_TYPE:
                 events.append((frame, port, "erase", ERASE_TYPE[kind]))
+                frame += 1
+            elif kind == "lone":
+                # The next header closes the malformed frame, which erases this slot, so the frame
+                # itself comes in earlier than expected and is dropped
+                if frame == 0:
+                    raise ValueError(f"a lone control word on port {port} needs a frame before it")
+                events.append((frame, port, "erase", "02"))
+                counters[port].dropped += 1
                 frame += 1
             elif kind in ("drop", "stale"):
                 if kind == "stale":
