@@ -393,6 +393,22 @@ Top-level tests
        Each must give a wrong-length record within 64 clocks, and the link
        counters, ``LINK_FIFO_HWM`` at 32 and every volume bit for bit show
        that the frames after it are verified
+   * - ``link_ctrl_type_1x64``, ``link_ctrl_type_8x8``
+     - Control words of another type, over two volumes of four events to
+       20 mm (75 and 67 frames) with ``SKEW`` at 96, so that every header
+       comes before the deadline of the slot before it. A frame whose header
+       has type 3, 7, 12 or 15 with the other fields right and a CRC over the
+       words sent, in the first, the fourth and the last frame of an event.
+       A lone control word of each type from 3 to 15, with random other bits
+       and one idle link clock before the next header, in the second, a
+       middle and the last frame, right after a malformed frame and in two
+       frames in a row. Each
+       must give exactly one malformed record for its slot within 64 clocks
+       (of the trailer, or of the header that closes a lone word) and no gap
+       or deadline record. The frame after a lone word is then dropped,
+       because its slot is already erased, and the frame after it is
+       verified. The link counters and every volume bit for bit show that
+       only these slots are erased
    * - ``queue_full_1x64``
      - 48 CRC failures, six in every event of two volumes of four events,
        with no pop until the end. The first 32 records are queued, the other
