@@ -9,11 +9,12 @@ set lnk_clk_period 2941
 # it at unit_arrival_pct of the period, which is also where the unit that
 # drives it must have it, so the logic at its two ends never adds up to
 # more than one period. The nets in late_nets are due later, and the unit
-# that takes them gets less of the period, because three of them pass
-# through a unit from one of its inputs and cmp_room leaves an adder.
+# that takes them gets less of the period, because they pass through a
+# unit from one of its inputs (the record handshake of gbf_reg, for one) or,
+# for cmp_room, leave an adder. Their names may hold wildcards.
 set block_max_pct 0.2
 set unit_arrival_pct 0.25
-set late_nets [dict create rxd_row_ready 0.55 env_vox_valid 0.55 hlth_rd_value 0.55 cmp_room 0.45]
+set late_nets [dict create rxd_row_ready 0.55 env_vox_valid 0.55 hlth_rd_value 0.55 *_rec_ready 0.5 hlth_wr 0.5 cmp_room 0.45]
 
 # Every output holds its value for hold_pct of the period after the edge,
 # and every input is taken to change no earlier, so the hold repair of the
@@ -49,8 +50,10 @@ proc gbf_port_arrival {name} {
   if {[regexp {^(rst_n|lnk_rst_n|lnk_valid|lnk_ctrl|lnk_data|txr_valid|txr_ready|txr_event_id|txr_origin|tx_trigger|s_axil_.*|m_axi_.*|m_axis_.*|irq)$} $base]} {
     return block
   }
-  if {[dict exists $late_nets $base]} {
-    return [dict get $late_nets $base]
+  dict for {pattern arrival} $late_nets {
+    if {[string match $pattern $base]} {
+      return $arrival
+    }
   }
   return $unit_arrival_pct
 }
