@@ -223,6 +223,12 @@ def generate(case_path, outdir):
     setup.evt_timeout = spec.get("evt_timeout", 2 * 8 * setup.samples + 65536)
     if "evt_timeout_margin" in spec:
         setup.evt_timeout = 8 * setup.samples + setup.skew + spec["evt_timeout_margin"]
+    sweep = spec.get("evt_timeout_sweep")
+    setup.volume_timeouts = {}
+    if sweep:
+        for number in range(sweep["volumes"]):
+            setup.volume_timeouts[number] = (8 * setup.samples + setup.skew + sweep["first"]
+                                             + sweep["step"] * number)
     detail = geometry.check_config(setup)
     if spec.get("rejected_at_start"):
         return generate_rejected(setup, spec, name, outdir, detail, timing)
@@ -271,7 +277,13 @@ def generate(case_path, outdir):
 
     # Walk the events, faults and records
     fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
+    fault_lines += stop_lines(setup, spec.get("stop_every_attempt"))
     faults = volume.Faults.parse(fault_lines)
+    faults.watchdog = watchdog_attempts(setup, faults)
+    fault_lines += [f"EVT {v} {p} {e} {a} watchdog {timeout}"
+                    for (v, p, e, a), timeout in sorted(faults.watchdog.items())]
+    if faults.watchdog:
+        log(f"gen: {len(faults.watchdog)} attempts end on the event watchdog")
     overflow_ports = {port for items in faults.link.values() for port, _, kind in items if kind == "overflow"}
     if overflow_ports and setup.ports != 1:
         raise ValueError("an overflow runs the shared link clock fast, so it needs a build with one port")
@@ -367,7 +379,7 @@ def generate(case_path, outdir):
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(actions.text())
     with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
-        handle.write("".join(f"{word0} {word1}\n" for word0, word1 in records[:32]))
+        handle.write("".join(record_line(item) for item in (records if sweep else records[:32])))
     with open(os.path.join(outdir, "faults.txt"), "w") as handle:
         handle.write("".join(line + "\n" for line in fault_lines))
 
@@ -393,6 +405,10 @@ def generate(case_path, outdir):
         ("frame_latency_max", timing["frame_latency_max"]),
         ("link_clk_mhz", timing["link_clk_mhz"]), ("core_clk_mhz", timing["core_clk_mhz"]),
     ]
+    if "trig_delay_max" in timing:
+        config.append(("trig_delay_max", timing["trig_delay_max"]))
+    if sweep:
+        config.append(("record_window", 3))
     config += [(f"link_skew_{port}", int(skew)) for port, skew in enumerate(skews)]
     config += [("axi_backpressure", spec.get("testbench", {}).get("axi_backpressure", 0))]
     for key, value in spec.get("testbench", {}).items():
@@ -400,13 +416,88 @@ def generate(case_path, outdir):
             config.append((key, value))
     if monitor:
         config.append(("hlth_check_allowance", health.check_allowance(setup)))
-    if len(records) > 32:
+    if len(records) > 32 and not sweep:
         config.append(("records_lost", len(records) - 32))
     config.append(("cycles_estimate", cycles))
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
         handle.write("".join(f"{key}={value}\n" for key, value in config))
     log(f"gen: wrote {outdir}")
     return setup, runs, records
+
+
+def record_line(item):
+    """One line of expected_records.txt."""
+    word0, word1 = item
+    return f"{word0} {word1} optional\n" if isinstance(item, volume.OptionalRecord) else f"{word0} {word1}\n"
+
+
+def stop_lines(setup, stop):
+    """LINK stop lines for every port of every attempt of the first volumes."""
+    if not stop:
+        return []
+    return [f"LINK {number} {pass_index} {event} {attempt} {port} {stop['frame']} stop"
+            for number in range(stop["volumes"]) for pass_index in range(setup.passes)
+            for event in range(len(setup.events)) for attempt in range(3) for port in range(setup.ports)]
+
+
+def watchdog_attempts(setup, faults):
+    """Attempts that the event watchdog must end, as {(volume, pass, event, attempt): EVT_TIMEOUT}.
+
+    A port that stops at frame s leaves every slot k >= s to its deadline, (k + 1) x 128 + SKEW
+    clocks after the trigger. Nappe n issues only once the slot that holds hi(n) is decided (the
+    last slot when hi(n) is past the last sample), and its focal points and those of the later
+    nappes take (N - n) L clocks at one per clock, so no last window read comes before the latest
+    of these bounds. The watchdog must fire when EVT_TIMEOUT is two clocks or more below it.
+    """
+    frames = setup.samples // 16
+    watchdog = {}
+    for number, timeout in sorted(setup.volume_timeouts.items()):
+        for pass_index in range(setup.passes):
+            for event in range(len(setup.events)):
+                lo0 = int(setup.lo0[setup.origin_of(pass_index, event)])
+                for attempt in range(3):
+                    key = (number, pass_index, event, attempt)
+                    stops = {}
+                    for port, frame, kind in faults.link.get(key, []):
+                        if kind == "stop":
+                            stops[port] = min(frame, stops.get(port, frames))
+                    if len(stops) != setup.ports or min(stops.values()) == 0:
+                        raise ValueError(f"attempt {key} runs under a swept EVT_TIMEOUT, "
+                                         "so every port must stop after frame 0")
+                    stop = min(stops.values())
+                    earliest = 0
+                    for nappe in range(setup.nappes):
+                        high = lo0 + ((nappe * setup.step) >> 4) + setup.span - 1
+                        slot = min(high // 16, frames - 1)
+                        if slot >= stop:
+                            earliest = max(earliest, (slot + 1) * 128 + setup.skew
+                                           + (setup.nappes - nappe) * setup.lines - 1)
+                    if timeout > earliest - 2:
+                        raise ValueError(f"EVT_TIMEOUT {timeout} of attempt {key} may let the event end, "
+                                         f"whose last focal point can issue {earliest} clocks after the trigger")
+                    watchdog[key] = timeout
+    return watchdog
+
+
+def sweep_actions(setup, actions, volumes):
+    """One volume per START, each with its own EVT_TIMEOUT. The records are popped as they come,
+    and the window error counts are read after every volume."""
+    regs = host.REG
+    for number in range(volumes):
+        actions.write(regs["EVT_TIMEOUT"], setup.volume_timeouts.get(number, setup.evt_timeout))
+        actions.write(regs["CTRL"], host.CTRL_START)
+        actions.delay(len(setup.events) // 2 + 8)
+        actions.write(regs["CTRL"], host.CTRL_STOP)
+        actions.drain_stopped()
+        actions.read(regs["STATUS"], (number + 1) << 16, 0xFFFF001F)
+        actions.read(regs["VOL_STATUS"], number | (1 << 16), 0x1FFFF)
+        actions.read(regs["WIN_DBE_COUNT"], 0)
+        actions.read(regs["WIN_SBE_COUNT"], 0)
+
+        # Give the last record of the volume its 64 clocks
+        actions.delay(16)
+        actions.check_records()
+        actions.read(regs["FAULT_STATUS"], 0, 0xFFFF003F)
 
 
 def with_nappe(line, nappes):
@@ -459,6 +550,14 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     # Run into an event entry corrupted while the volume runs, then reload and run the rest
     if spec.get("table_dbe_fetch"):
         fetch_fault_actions(setup, actions, records, spec["table_dbe_fetch"], volumes)
+        return actions
+
+    # Run the EVT_TIMEOUT sweep
+    if setup.volume_timeouts:
+        if scv.enabled(spec) or monitor or restart or spec.get("rejects") or win_dbe:
+            raise ValueError("an EVT_TIMEOUT sweep runs without live view, health, table faults, "
+                             "rejects or window faults")
+        sweep_actions(setup, actions, volumes)
         return actions
 
     # Run the volumes

@@ -121,6 +121,9 @@ class HostList:
     def wait_stopped(self):
         self.lines.append("WAIT_STOPPED")
 
+    def drain_stopped(self):
+        self.lines.append("DRAIN_STOPPED")
+
     def wait_stream(self, planes):
         self.lines.append(f"WAIT_STREAM {planes:x}")
 

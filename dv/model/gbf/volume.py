@@ -11,6 +11,10 @@ ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "lon
 PORT_FIFO_WORDS = 32
 
 
+class OptionalRecord(tuple):
+    """Record that may be missing, because its fault and the end of its event come too close to order."""
+
+
 def record(kind, unit, index, event_id, volume, detail):
     """Record words as hex text, with x nibbles for fields given as None."""
     kind_text = kind if isinstance(kind, str) else f"{kind:02x}"
@@ -30,6 +34,7 @@ class Faults:
     axi_read: list = field(default_factory=list)
     win: dict = field(default_factory=dict)
     win_records: list = field(default_factory=list)
+    watchdog: dict = field(default_factory=dict)
 
     @classmethod
     def parse(cls, lines):
@@ -70,8 +75,13 @@ class LinkCounters:
     late: int = 0
 
 
-def link_attempt(setup, port_faults, event_id, volume, counters, timing):
-    """Slot outcomes of one event attempt; returns (erased map, records, failed)."""
+def link_attempt(setup, port_faults, event_id, volume, counters, timing, watchdog=None):
+    """Slot outcomes of one event attempt; returns (erased map, records, failed).
+
+    watchdog is the EVT_TIMEOUT of an attempt that the event watchdog ends. A deadline
+    two clocks or more before it is recorded, one two clocks or more after it is not, and
+    one in between gives an optional record.
+    """
     frames = setup.samples // 16
     erased = np.zeros((setup.ports, frames), dtype=bool)
     records = []
@@ -136,10 +146,16 @@ def link_attempt(setup, port_faults, event_id, volume, counters, timing):
             counters[port].erased += frame + 1 - extra
             records.append(record(fixed.FT_SEQ_GAP, fixed.UNIT_LNK, port, event_id, volume, extra))
         else:
+            deadline = (frame + 1) * 128 + setup.skew
+            if watchdog is not None and deadline >= watchdog + 2:
+                continue
             erased[port, frame] = True
             counters[port].erased += 1
             counters[port].late += 1
-            records.append(record(fixed.FT_DEADLINE, fixed.UNIT_LNK, port, event_id, volume, frame))
+            late = record(fixed.FT_DEADLINE, fixed.UNIT_LNK, port, event_id, volume, frame)
+            if watchdog is not None and deadline > watchdog - 2:
+                late = OptionalRecord(late)
+            records.append(late)
             # Only a loss of every port at frame 0 fails the event ("Frame handling")
             if frame == 0 and len(missed[frame]) == setup.ports and port == missed[frame][-1]:
                 records.append(record(fixed.FT_PORTS_LOST, fixed.UNIT_LNK, 0, event_id, volume, frame))
@@ -239,9 +255,15 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                         records.append(record(fixed.FT_TRIG_LOST, fixed.UNIT_SEQ, 0, current, volume, event))
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "trigger lost"))
                         continue
+                    watchdog = faults.watchdog.get(key)
                     erased, link_records, failed = link_attempt(setup, faults.link.get(key, []), current,
-                                                                volume, counters, timing)
+                                                                volume, counters, timing, watchdog=watchdog)
                     records.extend(link_records)
+                    if watchdog is not None and not failed:
+                        bursts_known = False
+                        records.append(record(fixed.FT_EVT_WDOG, fixed.UNIT_SEQ, group, current, volume, event))
+                        attempts.append(Attempt(volume, pass_index, event, attempt, current, "watchdog"))
+                        continue
                     if failed:
                         # A failed attempt may have written part of its bursts
                         bursts_known = False
