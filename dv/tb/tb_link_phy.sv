@@ -250,6 +250,8 @@ module tb_link_phy #(
     // Ports lost at frame 0, or deadline erasures from the stop frame on
     if (stop_frame < frames) begin
       int skew_limit;
+      int watchdog;
+      int deadline;
       skew_limit = working_value(R_SKEW);
       if (every_port_lost(run)) begin
         if (PORT == 0)
@@ -258,10 +260,15 @@ module tb_link_phy #(
         add_detection($sformatf("deadline_p%0d_f0", PORT), 'h05, 'h05, PORT, 0,
                       start_cycle[slot] + as_cycles(FRAME_CLOCKS + skew_limit), 1'b0);
       end else begin
-        for (int frame = stop_frame; frame < frames; frame++)
+        // Expect no deadline within a clock of the event watchdog or after it. A record that
+        // comes for one in that clock is still compared with the model's optional record.
+        watchdog = watchdog_clocks(run);
+        for (int frame = stop_frame; frame < frames; frame++) begin
+          deadline = (frame + 1) * FRAME_CLOCKS + skew_limit;
+          if (watchdog >= 0 && deadline > watchdog - 2) break;
           add_detection($sformatf("deadline_p%0d_f%0d", PORT, frame), 'h05, 'h05, PORT, frame,
-                        start_cycle[slot] + as_cycles((frame + 1) * FRAME_CLOCKS + skew_limit),
-                        1'b1);
+                        start_cycle[slot] + as_cycles(deadline), 1'b1);
+        end
       end
     end
 

@@ -37,6 +37,15 @@ package tb_pkg;
     int resp;
   } axi_fault_t;
 
+  // An attempt that the event watchdog ends, with its EVT_TIMEOUT
+  typedef struct {
+    int volume;
+    int pass;
+    int event_index;
+    int attempt;
+    int clocks;
+  } watchdog_fault_t;
+
   // A double-bit error written into one window word, and the nappe of its record
   typedef struct {
     int volume;
@@ -142,6 +151,7 @@ package tb_pkg;
   trig_fault_t trig_faults[$];
   axi_fault_t axi_faults[$];
   win_fault_t win_faults[$];
+  watchdog_fault_t watchdog_faults[$];
 
   // Set when a table double-bit error stops the engine, until the next START
   bit table_abort = 1'b0;
@@ -327,6 +337,17 @@ package tb_pkg;
     return 1'b0;
   endfunction
 
+  // EVT_TIMEOUT of an attempt that the event watchdog ends, -1 if it does not
+  function automatic int watchdog_clocks(attempt_t run);
+    foreach (watchdog_faults[index]) begin
+      if (watchdog_faults[index].volume == run.volume && watchdog_faults[index].pass == run.pass &&
+          watchdog_faults[index].event_index == run.event_index &&
+          watchdog_faults[index].attempt == run.attempt)
+        return watchdog_faults[index].clocks;
+    end
+    return -1;
+  endfunction
+
   // Register the point where the testbench sees a fault
   function automatic void add_detection(string name, int rec_type, int rec_type_alt, int index,
                                         int detail, longint cycle, bit required);
@@ -424,7 +445,7 @@ package tb_pkg;
 
     // Decide the outcome
     lost = trigger_lost(run);
-    fails = lost || every_port_lost(run);
+    fails = lost || every_port_lost(run) || watchdog_clocks(run) >= 0;
     if (lost)
       add_detection($sformatf("lost_trigger_e%0d", run.event_index), 'h30, 'h30, 0,
                     run.event_index, cycle + longint'(working_value(R_TRIG_TIMEOUT)), 1'b1);
@@ -436,7 +457,8 @@ package tb_pkg;
                     cycle + longint'(working_value(R_TRIG_TIMEOUT)), 1'b1);
     note = "";
     if (lost) note = ", trigger withheld";
-    else if (fails) note = ", every port silent";
+    else if (every_port_lost(run)) note = ", every port silent";
+    else if (fails) note = ", ended by the event watchdog";
     $display("[%0d] request: volume %0d pass %0d event %0d attempt %0d, ID %0d%s", cycle,
              run.volume, run.pass, run.event_index, run.attempt, event_id, note);
 

@@ -308,6 +308,9 @@ module tb_top;
   int volume_first[$];
   string record_word0[$];
   string record_word1[$];
+  bit record_optional[$];
+  bit record_taken[$];
+  int record_window;
 
   // Scoreboard state
   bit running;
@@ -539,6 +542,14 @@ module tb_top;
 `else
         fail_now("faults.txt has a window fault, which needs a build with GBF_TB_INJECT");
 `endif
+      end else if (words.size() == 7 && words[0] == "EVT" && words[5] == "watchdog") begin
+        watchdog_fault_t watchdog;
+        watchdog.volume = decimal_word(words[1]);
+        watchdog.pass = decimal_word(words[2]);
+        watchdog.event_index = decimal_word(words[3]);
+        watchdog.attempt = decimal_word(words[4]);
+        watchdog.clocks = decimal_word(words[6]);
+        watchdog_faults.push_back(watchdog);
       end else if (words.size() == 3 && words[0] == "AXI" &&
                    (words[2] == "slverr" || words[2] == "decerr")) begin
         axi_fault_t axi;
@@ -558,8 +569,9 @@ module tb_top;
       end
     end
     $fclose(handle);
-    $display("case: %0d link, %0d trigger, %0d AXI and %0d window faults", link_faults.size(),
-             trig_faults.size(), axi_faults.size(), win_faults.size());
+    $display("case: %0d link, %0d trigger, %0d AXI and %0d window faults, %0d event watchdog ends",
+             link_faults.size(), trig_faults.size(), axi_faults.size(), win_faults.size(),
+             watchdog_faults.size());
   endfunction
 
   function automatic bit is_header(bit [31:0] address);
@@ -592,10 +604,13 @@ module tb_top;
     while ($fgets(line, handle) != 0) begin
       split_words(line, words);
       if (words.size() == 0) continue;
-      if (words.size() != 2 || words[0].len() != 8 || words[1].len() != 8)
+      if (!(words.size() == 2 || (words.size() == 3 && words[2] == "optional")) ||
+          words[0].len() != 8 || words[1].len() != 8)
         fail_now($sformatf("expected_records.txt: bad line %s", line));
       record_word0.push_back(words[0]);
       record_word1.push_back(words[1]);
+      record_optional.push_back(words.size() == 3);
+      record_taken.push_back(1'b0);
     end
     $fclose(handle);
     $display("case: %0d volumes with %0d memory words, %0d records expected", volume_first.size(),
@@ -626,6 +641,7 @@ module tb_top;
             (action.command == "READ_AT" && words.size() == 5) ||
             (action.command == "WAIT_VOLUME" && words.size() == 2) ||
             (action.command == "WAIT_STOPPED" && words.size() == 1) ||
+            (action.command == "DRAIN_STOPPED" && words.size() == 1) ||
             (action.command == "INJECT_TBL" && words.size() == 3) ||
             (action.command == "PLANT_TBL" && words.size() == 3) ||
             (action.command == "INJECT_FETCH" && words.size() == 3) ||
@@ -724,6 +740,23 @@ module tb_top;
     mem_mismatches += differ;
     volumes_compared++;
   endfunction
+
+  // Expect the watchdog record of a triggered attempt, and the group record after its last retry
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (running && rst_n === 1'b1 && tx_trigger === 1'b1 && armed.valid &&
+          watchdog_clocks(armed) >= 0) begin
+        longint fired;
+        fired = core_cycle + as_cycles(watchdog_clocks(armed));
+        add_detection($sformatf("watchdog_id%0d", armed.event_id), 'h32, 'h32,
+                      event_group[armed.event_index], armed.event_index, fired, 1'b1);
+        if (armed.attempt == MAX_RETRIES)
+          add_detection($sformatf("group_invalid_e%0d", armed.event_index), 'h33, 'h33,
+                        event_group[armed.event_index], armed.event_index, fired, 1'b1);
+      end
+    end
+  end
 
   // Expect the health records of a triggered attempt by its event ID
   function automatic void expect_health(int event_id, longint trigger);
@@ -852,6 +885,7 @@ module tb_top;
     activity_seen = -1;
     host_state = (action.command == "WAIT_VOLUME") ?
         $sformatf("host waiting for volume count %0d", action.address) : "host waiting for the stop";
+    if (action.command == "DRAIN_STOPPED") host_state = "host popping records until the stop";
     $display("[%0d] host: %s", core_cycle, host_state);
     forever begin
       if (busy_measure && busy_done + 1 < history.size()) read_busy();
@@ -877,7 +911,7 @@ module tb_top;
       if (poll % 4 == 0) begin
         host_read(12'(R_STATUS), data, 1'b0, 1'b0);
         if (action.command == "WAIT_VOLUME" && data[31:16] >= action.address[15:0]) break;
-        if (action.command == "WAIT_STOPPED" && data[1:0] == 2'b00) break;
+        if (action.command != "WAIT_VOLUME" && data[1:0] == 2'b00) break;
         if (core_cycle >= next_report) begin
           $display("[%0d] host: STATUS %08h, %0d attempts so far, %0d volumes compared", core_cycle,
                    data, history.size(), volumes_compared);
@@ -885,6 +919,7 @@ module tb_top;
         end
       end else begin
         host_read(12'(R_FAULT_STATUS), data, 1'b0, 1'b1);
+        if (action.command == "DRAIN_STOPPED" && data[5:0] != 6'd0) check_records();
       end
       poll++;
     end
@@ -913,6 +948,53 @@ module tb_top;
     host_state = "host replaying host.txt";
   endtask
 
+  // Find a popped record among the expected ones not yet seen. It may come up to record_window - 1
+  // places early, and an optional record is passed over.
+  function automatic int find_record(bit [31:0] word0, bit [31:0] word1);
+    int required;
+    required = 0;
+    for (int index = records_checked; index < record_word0.size(); index++) begin
+      if (record_taken[index]) continue;
+      if (hex_matches(record_word0[index], 128'(word0), 8) &&
+          hex_matches(record_word1[index], 128'(word1), 8))
+        return index;
+      if (!record_optional[index]) begin
+        required++;
+        if (required >= record_window) break;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Move past the records seen, and past an optional one once record_window later ones are seen
+  function automatic void advance_records();
+    forever begin
+      int later;
+      if (records_checked >= record_word0.size()) break;
+      if (record_taken[records_checked]) begin
+        records_checked++;
+        continue;
+      end
+      if (!record_optional[records_checked]) break;
+      later = 0;
+      for (int index = records_checked + 1; index < record_word0.size(); index++)
+        if (record_taken[index]) later++;
+      if (later < record_window) break;
+      $display("optional record %0d (%s %s) did not come", records_checked,
+               record_word0[records_checked], record_word1[records_checked]);
+      records_checked++;
+    end
+  endfunction
+
+  // Expected records still missing, optional ones aside
+  function automatic int records_missing();
+    int missing;
+    missing = 0;
+    for (int index = records_checked; index < record_word0.size(); index++)
+      if (!record_taken[index] && !record_optional[index]) missing++;
+    return missing;
+  endfunction
+
   // Pop every queued record and compare it with the model
   task automatic check_records();
     bit [31:0] status;
@@ -924,6 +1006,7 @@ module tb_top;
       bit [31:0] words[2];
       longint appeared;
       bit [1:0] response;
+      int found;
       host_read(12'(R_FAULT_WORD0), words[0], 1'b0, 1'b0);
       host_read(12'(R_FAULT_WORD1), words[1], 1'b0, 1'b0);
       u_host.write(12'(R_FAULT_POP), 32'h1, response);
@@ -933,14 +1016,15 @@ module tb_top;
       if (queued_seen > 0) queued_seen--;
       records_popped++;
       if (words[0][31:24] == 8'h10) overrun_records++;
-      if (records_checked >= record_word0.size()) begin
-        error($sformatf("record %08h %08h not expected by the model", words[0], words[1]));
+      found = (records_checked < record_word0.size()) ? find_record(words[0], words[1]) : -1;
+      if (records_checked >= record_word0.size() || (found < 0 && record_window > 1)) begin
+        error($sformatf("record %08h %08h not expected by the model (next expected is record %0d)",
+                        words[0], words[1], records_checked));
       end else begin
         string expected[2];
         expected[0] = record_word0[records_checked];
         expected[1] = record_word1[records_checked];
-        if (!hex_matches(expected[0], 128'(words[0]), 8) ||
-            !hex_matches(expected[1], 128'(words[1]), 8)) begin
+        if (found < 0) begin
           string note;
           note = "";
           for (int later = records_checked + 1; later < record_word0.size(); later++) begin
@@ -950,11 +1034,12 @@ module tb_top;
           end
           error($sformatf("record %0d is %08h %08h, expected %s %s%s", records_checked, words[0],
                           words[1], expected[0], expected[1], note));
+          found = records_checked;
         end else begin
-          $display("[%0d] record %0d: %08h %08h matches", core_cycle, records_checked, words[0],
-                   words[1]);
+          $display("[%0d] record %0d: %08h %08h matches", core_cycle, found, words[0], words[1]);
         end
-        records_checked++;
+        record_taken[found] = 1'b1;
+        advance_records();
       end
       match_record(words[0], words[1], appeared);
     end
@@ -972,6 +1057,8 @@ module tb_top;
     #1;
     record_word0.push_back("314000xx");
     record_word1.push_back("xxxx0000");
+    record_optional.push_back(1'b0);
+    record_taken.push_back(1'b0);
     deadline = core_cycle + 400;
     do host_read(12'(R_FAULT_STATUS), data, 1'b0, 1'b1);
     while (data[5:0] == 6'd0 && core_cycle < deadline);
@@ -1038,7 +1125,7 @@ module tb_top;
             $display("[%0d] host: %03h read %0d clocks after the B response, %08h as expected",
                      core_cycle, action.address, action.clocks, data);
         end
-        "WAIT_VOLUME", "WAIT_STOPPED": host_wait(action);
+        "WAIT_VOLUME", "WAIT_STOPPED", "DRAIN_STOPPED": host_wait(action);
         "WAIT_STREAM": wait_stream(int'(action.address));
         "STREAM_READY": begin
           u_sink.ready_percent = int'(action.address);
@@ -1098,6 +1185,7 @@ module tb_top;
     u_host.idle();
     volumes_compared = 0;
     records_checked = 0;
+    foreach (record_taken[index]) record_taken[index] = 1'b0;
     busy_done = 0;
     shadow.delete();
     working.delete();
@@ -1144,6 +1232,8 @@ module tb_top;
 
     // Knobs
     u_trigger.delay = trig_delay;
+    u_trigger.delay_max = config_int("trig_delay_max", trig_delay);
+    record_window = config_int("record_window", 1);
     backpressure = config_int("axi_backpressure", 0);
     void'($value$plusargs("axi_backpressure=%d", backpressure));
     u_mem.backpressure = backpressure;
@@ -1175,8 +1265,8 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     $display("case: %0dx%0d, D %0d, %0d volumes of %0d passes x %0d events, %0d samples",
              rows, cols, depth, volumes, passes, events, samples);
-    $display("case: AXI backpressure %0d%%, read interleaving %0d, trigger delay %0d, watchdog %0d clocks",
-             backpressure, u_mem.interleave, trig_delay, max_cycles);
+    $display("case: AXI backpressure %0d%%, read interleaving %0d, trigger delay %0d to %0d, watchdog %0d clocks",
+             backpressure, u_mem.interleave, trig_delay, u_trigger.delay_max, max_cycles);
     $display("case: AXI B latency %0d to %0d clocks, R latency %0d to %0d clocks", u_mem.b_latency_min,
              u_mem.b_latency_max, u_mem.r_latency_min, u_mem.r_latency_max);
 
@@ -1205,7 +1295,7 @@ module tb_top;
     #1;
     if (volumes_compared < volume_first.size())
       error($sformatf("%0d of %0d volumes written", volumes_compared, volume_first.size()));
-    if (records_checked < record_word0.size())
+    if (records_missing() > 0)
       error($sformatf("%0d of %0d expected records seen, next %s %s", records_checked,
                       record_word0.size(), record_word0[records_checked],
                       record_word1[records_checked]));

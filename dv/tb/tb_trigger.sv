@@ -17,6 +17,7 @@ module tb_trigger #(
   // Knobs
   int ready_delay_max = 6;
   int delay = 32;
+  int delay_max = 0;
   bit lose_all = 1'b0;
 
   // Requests seen, for the self-test and the log
@@ -111,7 +112,7 @@ module tb_trigger #(
         lose = lose_all;
         if (TRACK) lose = on_request(last_event_id, last_origin, core_cycle);
         next_ready = 1'b0;
-        fire_left = lose ? -1 : delay - 1;
+        fire_left = lose ? -1 : ((delay_max > delay) ? $urandom_range(delay, delay_max) : delay) - 1;
         wait_left = -1;
       end else if (valid_now) begin
         // Ready after a random delay
@@ -123,7 +124,8 @@ module tb_trigger #(
         else wait_left--;
       end
 
-      // Trigger, sampled by the design exactly delay clocks after the handshake
+      // Trigger, sampled by the design delay clocks after the handshake, or a random number of
+      // clocks from delay to delay_max
       if (fire_left == 0) begin
         next_trigger = 1'b1;
         trigger_cycle = core_cycle + 1;
