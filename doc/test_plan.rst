@@ -375,6 +375,21 @@ Top-level tests
        ``8 SAMPLES + SKEW + 256``. An issue one clock per nappe slower than
        the limit would end about 512 clocks later and trip the event
        watchdog, but no slowed design has been run against these tests
+   * - ``abort_reads_1x64``
+     - Twenty volumes of four 8-line events over 110 nappes, with ``STEP``
+       at the issue limit (24), ``SPAN`` 42, ``SKEW`` 255, no aperture and
+       208 samples, so the last 10 nappes wait for the last frame. In every
+       attempt the port sends frame 0 only, and ``EVT_TIMEOUT`` is
+       ``8 SAMPLES + SKEW`` plus 0, 2, 4 ... 38 clocks in successive
+       volumes, so the watchdog ends every attempt while those nappes issue.
+       Each trigger comes 1 to 12 clocks after its accepted request. After
+       every volume ``WIN_DBE_COUNT`` and ``WIN_SBE_COUNT`` must read 0, and
+       the records (a deadline record per erased slot, a watchdog record per
+       attempt and the group record after the third) and the header, with
+       every group invalid, must match the model. A 21st volume with every
+       frame sent is checked bit for bit. A record may come up to two places
+       early, and a deadline within one clock of the watchdog may have no
+       record
    * - ``link_edges_1x64``
      - Two volumes of eight events to 20 mm, 75 frames each. A CRC failure,
        a corrupted index, a lost frame (sequence gap) and a frame with the
