@@ -6,6 +6,7 @@ rtl/common/gbf_ram_1p_macro.v
 rtl/common/gbf_ram_1r1w.v
 rtl/common/gbf_ram_1r1w_macro.v
 rtl/common/gbf_ram_win.v
+rtl/common/gbf_rst_cross.v
 rtl/common/gbf_rst_sync.v
 rtl/common/gbf_sat_count.v
 rtl/common/gbf_secded_dec.v

@@ -26,7 +26,7 @@ run_top() {
   local top=$1
   local files="$root/syn/standin/$top.v"
   local module
-  for module in gbf_afifo gbf_rst_sync gbf_sync2; do
+  for module in gbf_afifo gbf_rst_sync gbf_rst_cross gbf_sync2; do
     files+=" $root/rtl/common/$module.v"
   done
   local flow=(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"

@@ -24,7 +24,7 @@ cpd_files="rtl/common/gbf_ram_1r1w.v rtl/common/gbf_ram_1r1w_macro.v rtl/common/
 scv_files="rtl/common/gbf_ram_1r1w.v rtl/common/gbf_ram_1r1w_macro.v rtl/common/gbf_fifo.v
   rtl/common/gbf_sat_count.v rtl/scv/gbf_scv_map.v rtl/scv/gbf_scv_interp.v rtl/scv/gbf_scv_cap.v
   rtl/scv/gbf_scv_plane.v rtl/scv/gbf_scv.v"
-lnk_files="rtl/common/gbf_rst_sync.v rtl/common/gbf_sync2.v rtl/common/gbf_afifo.v rtl/common/gbf_fifo.v
+lnk_files="rtl/common/gbf_rst_sync.v rtl/common/gbf_rst_cross.v rtl/common/gbf_sync2.v rtl/common/gbf_afifo.v rtl/common/gbf_fifo.v
   rtl/common/gbf_sat_count.v rtl/lnk/gbf_lnk_rx.v rtl/lnk/gbf_lnk_port.v rtl/lnk/gbf_lnk_rec.v rtl/lnk/gbf_lnk.v"
 lnk_loose=('lnk_dl_count' 'g_port\[0\]\.u_port\.lnk_frame_in_event')
 lnk_cuts="w:*.u_data_fifo.rd_data w:*.u_data_fifo.rd_empty w:*.u_hdr_fifo.rd_data w:*.u_hdr_fifo.rd_empty

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/gbf_rst_sync.v
+rtl/common/gbf_rst_cross.v
 rtl/common/gbf_sync2.v
 rtl/common/gbf_afifo.v
 rtl/common/gbf_fifo.v
