@@ -21,9 +21,10 @@ module gbf_afifo #(
   localparam DEPTH = 1 << ADDR_W;
   localparam PTR_W = ADDR_W + 1;
 
-  wire both_rst_n = wr_rst_n && rd_rst_n;
   wire rd_local_rst_n;
   wire wr_local_rst_n;
+  wire wr_port_rst_n;
+  wire wr_seen_rst_n;
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
 
@@ -56,19 +57,43 @@ module gbf_afifo #(
     end
   endfunction
 
-  // Reset both sides together
-  // The read side leaves reset first and the write side follows it, so no
-  // word can be written while the read side still ignores the write pointer.
-  gbf_rst_sync u_rd_rst_sync (
-      .clk(rd_clk),
-      .arst_n(both_rst_n),
-      .rst_n(rd_local_rst_n)
+  // Read side reset
+  // The write-side reset enters on rd_clk edges, so rd_empty, rd_data and the
+  // levels only change on an edge of rd_clk. After any reset the read side
+  // stays in reset until it has seen the write side in reset, because the
+  // write pointer clears only then, and lnk_clk may have been stopped.
+  gbf_rst_cross u_rd_rst_sync (
+      .clk   (rd_clk),
+      .arst_n(rd_rst_n),
+      .srst_n(wr_rst_n && (rd_local_rst_n || !wr_seen_rst_n)),
+      .rst_n (rd_local_rst_n)
   );
 
-  gbf_rst_sync u_wr_rst_sync (
-      .clk(wr_clk),
-      .arst_n(rd_local_rst_n),
-      .rst_n(wr_local_rst_n)
+  gbf_rst_cross u_wr_seen_sync (
+      .clk   (rd_clk),
+      .arst_n(1'b1),
+      .srst_n(wr_local_rst_n),
+      .rst_n (wr_seen_rst_n)
+  );
+
+  // Write side resets
+  // The pointers follow the read side on wr_clk edges and leave reset after
+  // it, so no word is written while the read side ignores the write pointer.
+  // wr_rst_n closes the port at once but leaves the pointers to the read
+  // side, so the write pointer never jumps while the read side is live. The
+  // port opens with the pointers, never before them.
+  gbf_rst_cross u_wr_rst_sync (
+      .clk   (wr_clk),
+      .arst_n(1'b1),
+      .srst_n(rd_local_rst_n),
+      .rst_n (wr_local_rst_n)
+  );
+
+  gbf_rst_cross u_wr_port_sync (
+      .clk   (wr_clk),
+      .arst_n(wr_rst_n),
+      .srst_n(rd_local_rst_n),
+      .rst_n (wr_port_rst_n)
   );
 
   // Write side
@@ -98,7 +123,7 @@ module gbf_afifo #(
       .q(rd_gray_wr)
   );
 
-  assign wr_full  = wr_level_q[ADDR_W] || !wr_local_rst_n;
+  assign wr_full  = wr_level_q[ADDR_W] || !wr_local_rst_n || !wr_port_rst_n;
   assign wr_level = wr_level_q;
 
   // Read side

@@ -85,9 +85,12 @@ module gbf_lnk (
       .rst_n (lnk_side_rst_n)
   );
 
-  gbf_rst_sync u_core_rst_sync (
+  // Take the core reset on lnk_clk edges, as every reset from the other
+  // domain. The high-water mark therefore clears only while lnk_clk runs.
+  gbf_rst_cross u_core_rst_sync (
       .clk   (lnk_clk),
-      .arst_n(rst_n),
+      .arst_n(1'b1),
+      .srst_n(rst_n),
       .rst_n (lnk_core_rst_n)
   );
 
