@@ -21,10 +21,11 @@ module gbf_afifo_checker #(
 
   localparam DEPTH = 1 << ADDR_W;
 
-  // Internal checks wait for the port resets as well, because a simulation
-  // can start with a local reset high that no edge has cleared yet.
-  wire wr_active = wr_rst_n && rd_rst_n && wr_local_rst_n;
-  wire rd_active = wr_rst_n && rd_rst_n && rd_local_rst_n;
+  // Internal checks wait for the port resets and both local resets, because
+  // a simulation can start with a local reset high that no edge has cleared
+  // yet, and one side can see the other's pointer cleared before its own.
+  wire wr_active = wr_rst_n && rd_rst_n && wr_local_rst_n && rd_local_rst_n;
+  wire rd_active = wr_rst_n && rd_rst_n && rd_local_rst_n && wr_local_rst_n;
 
   // The checker samples the asynchronous resets only to disable its
   // properties, which is not a second flop on the reset nets.
@@ -63,16 +64,32 @@ module gbf_afifo_checker #(
   assert property (@(posedge rd_clk) disable iff (!rd_active) rd_level <= DEPTH)
   else $error("gbf_afifo: read level %0d above depth", rd_level);
 
-  // No transfer while either side is in reset
-  // The flags are checked from the next clock on, because the first edge of a
-  // simulation can come before any reset edge has reached the flops.
+  // A port closes from the clock after its own reset goes low, and within
+  // three clocks of its own after the other reset goes low. The flags are
+  // checked from the next clock on, because the first edge of a simulation
+  // can come before any reset edge has reached the flops.
   a_wr_closed_in_reset :
-  assert property (@(posedge wr_clk) !(wr_rst_n && rd_rst_n) |=> wr_full)
-  else $error("gbf_afifo: wr_full low during a reset");
+  assert property (@(posedge wr_clk) !wr_rst_n |=> wr_full)
+  else $error("gbf_afifo: wr_full low during a write-side reset");
+
+  a_wr_closed_after_read_reset :
+  assert property (@(posedge wr_clk) !rd_rst_n [* 3] |=> wr_full)
+  else $error("gbf_afifo: wr_full low three clocks into a read-side reset");
 
   a_rd_closed_in_reset :
-  assert property (@(posedge rd_clk) !(wr_rst_n && rd_rst_n) |=> rd_empty)
-  else $error("gbf_afifo: rd_empty low during a reset");
+  assert property (@(posedge rd_clk) !rd_rst_n |=> rd_empty)
+  else $error("gbf_afifo: rd_empty low during a read-side reset");
+
+  a_rd_closed_after_write_reset :
+  assert property (@(posedge rd_clk) !wr_rst_n [* 3] |=> rd_empty)
+  else $error("gbf_afifo: rd_empty low three clocks into a write-side reset");
+
+  // Read side out of reset first
+  // The write side must have been in reset for two clocks, because its
+  // synchronizer has no reset and can start with one release from any state.
+  a_release_order :
+  assert property (@(posedge wr_clk) !wr_local_rst_n [* 2] ##1 wr_local_rst_n |-> rd_local_rst_n)
+  else $error("gbf_afifo: write side released before the read side");
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -34,6 +34,7 @@ module afifo_harness #(
   bit clocks_on;
   int wr_percent;
   int rd_percent;
+  bit wr_stop;
 
   // Model and measurements
   logic [WIDTH-1:0] model[$];
@@ -49,6 +50,19 @@ module afifo_harness #(
   int empty_cycles;
   int discarded;
   int unsigned seed;
+
+  // Edge and reset times for the own-edge checks
+  bit flush_pending;
+  bit flush_armed;
+  bit closed_seen;
+  int rd_reset_edges;
+  int wr_reset_edges;
+  longint wr_edge_time;
+  longint rd_edge_time;
+  longint wr_reset_time;
+  longint rd_reset_time;
+  int wr_closes;
+  int rd_closes;
 
   gbf_afifo #(
       .WIDTH (WIDTH),
@@ -80,7 +94,7 @@ module afifo_harness #(
     wr_clk = 1'b0;
     wait (clocks_on);
     #100ps;
-    forever #(wr_half * 1ps) wr_clk = ~wr_clk;
+    forever #(wr_half * 1ps) if (wr_clk || !wr_stop) wr_clk = ~wr_clk;
   end
 
   initial begin
@@ -96,15 +110,28 @@ module afifo_harness #(
   initial
     forever begin
       @(posedge wr_clk);
+      wr_edge_time = $time;
+      rd_reset_edges = rd_rst_n ? 0 : rd_reset_edges + 1;
       if (start) begin
-        if (!(wr_rst_n && rd_rst_n) && !wr_full) fail("wr_full low during a reset");
-        if (int'(wr_level) < model.size())
+        if (!wr_rst_n && !wr_full) fail("wr_full low during a write-side reset");
+        if (rd_reset_edges > 3 && !wr_full) fail("wr_full low three clocks into a read-side reset");
+        if (!flush_pending && int'(wr_level) < model.size())
           fail($sformatf("wr_level %0d below the occupancy %0d", wr_level, model.size()));
-        if (int'(wr_level) > DEPTH) fail($sformatf("wr_level %0d above the depth", wr_level));
+        if (!flush_pending && int'(wr_level) > DEPTH)
+          fail($sformatf("wr_level %0d above the depth", wr_level));
         if (int'(wr_level) == DEPTH && !wr_full) fail("wr_full low at full level");
         if (wr_full) full_cycles++;
       end
+      if (flush_armed && wr_full) closed_seen = 1'b1;
       if (wr_en) begin
+        // Words left from before a reset are gone once the write side reopens
+        if (flush_pending && flush_armed && closed_seen) begin
+          discarded += model.size();
+          model.delete();
+          flush_pending = 1'b0;
+          flush_armed   = 1'b0;
+          closed_seen   = 1'b0;
+        end
         model.push_back(wr_data);
         written++;
         if (write_release_seen != release_count) begin
@@ -122,8 +149,11 @@ module afifo_harness #(
   initial
     forever begin
       @(posedge rd_clk);
+      rd_edge_time = $time;
+      wr_reset_edges = wr_rst_n ? 0 : wr_reset_edges + 1;
       if (start) begin
-        if (!(wr_rst_n && rd_rst_n) && !rd_empty) fail("rd_empty low during a reset");
+        if (!rd_rst_n && !rd_empty) fail("rd_empty low during a read-side reset");
+        if (wr_reset_edges > 3 && !rd_empty) fail("rd_empty low three clocks into a write-side reset");
         if (rd_empty != (rd_level == 0))
           fail($sformatf("rd_empty %0d with rd_level %0d", rd_empty, rd_level));
         if (int'(rd_level) > model.size())
@@ -147,53 +177,140 @@ module afifo_harness #(
     end
 
   // A reset of either side empties the FIFO
-  // The model also starts empty at start, when both sides have been in reset
-  // for several clocks, so words taken at the first edge from start values
-  // are forgotten.
+  // Reads may still take the oldest words until the reset reaches the read
+  // side, and writes may still be taken until it reaches the write side,
+  // which with wr_clk stopped is after the clock restarts. The model forgets
+  // them at the first write after the reset ends and the write side has
+  // been seen closed. The
+  // model also starts empty at start, when both sides have been in reset for
+  // several clocks, so words taken at the first edge from start values are
+  // forgotten.
   initial begin
     wait (start);
     model.delete();
     forever begin
       @(negedge wr_rst_n or negedge rd_rst_n);
-      model.delete();
+      flush_pending = 1'b1;
     end
   end
 
-  // Both ports closed at once
-  task automatic expect_closed(input string which);
+  initial forever begin
+    @(negedge wr_rst_n);
+    wr_reset_time = $time;
+  end
+
+  initial forever begin
+    @(negedge rd_rst_n);
+    rd_reset_time = $time;
+  end
+
+  // Each side sees its flags move only on an edge of its own clock, or at
+  // once on its own reset
+  initial forever begin
+    @(rd_empty or rd_level);
+    if (start && $time != rd_edge_time && $time != rd_reset_time)
+      fail($sformatf("rd_empty %0d or rd_level %0d moved between rd_clk edges", rd_empty, rd_level));
+    if (start && rd_empty && $time == rd_edge_time && (!wr_rst_n || !rd_rst_n)) rd_closes++;
+  end
+
+  initial forever begin
+    @(wr_full or wr_level);
+    if (start && $time != wr_edge_time && $time != wr_reset_time)
+      fail($sformatf("wr_full %0d or wr_level %0d moved between wr_clk edges", wr_full, wr_level));
+    if (start && wr_full && $time == wr_edge_time && (!wr_rst_n || !rd_rst_n)) wr_closes++;
+  end
+
+  // The head word moves only on a read edge while the FIFO is not empty
+  initial forever begin
+    @(rd_data);
+    if (start && $time != rd_edge_time) begin
+      #1ps;
+      if (!rd_empty) fail($sformatf("rd_data moved to %h between rd_clk edges", rd_data));
+    end
+  end
+
+  function automatic string side_name(input bit write_side);
+    return write_side ? "write" : "read";
+  endfunction
+
+  // Own port closed at once
+  task automatic expect_closed(input bit write_side);
     #2ps;
-    if (!wr_full || !rd_empty)
-      fail($sformatf("%s reset: wr_full %0d rd_empty %0d", which, wr_full, rd_empty));
+    if (write_side ? !wr_full : !rd_empty)
+      fail($sformatf("%s side reset: port still open", side_name(write_side)));
   endtask
 
-  // Reset one side alone, with both ports busy, and access at once after it
+  // Hold a reset for some clocks of its own side, and long enough for the
+  // other side to follow
+  task automatic hold_reset(input bit write_side);
+    if (write_side) repeat ($urandom_range(8, 1)) @(posedge wr_clk);
+    else repeat ($urandom_range(8, 1)) @(posedge rd_clk);
+    repeat (4) @(posedge rd_clk);
+    repeat (4) @(posedge wr_clk);
+  endtask
+
+  // Reset one side alone, with both ports busy, at a time unrelated to
+  // either clock, and access at once after it
   task automatic reset_side(input bit write_side);
+    automatic int offset;
     wr_percent = 100;
     rd_percent = write_side ? 10 : 100;
     repeat ($urandom_range(40, 10)) @(posedge rd_clk);
     rd_percent = 100;
+    @(negedge wr_clk);
+    offset = $urandom_range(2 * rd_half, 1) | 1;
+    /* verilator lint_off ZERODLY */
+    #(offset * 1ps);
+    /* verilator lint_on ZERODLY */
+    $display("[%s] W%0d A%0d: %s side reset with %0d words queued", TEST, WIDTH, ADDR_W,
+             side_name(write_side), model.size());
+    if (write_side) wr_rst_n = 1'b0;
+    else rd_rst_n = 1'b0;
+    expect_closed(write_side);
+    hold_reset(write_side);
     if (write_side) begin
-      @(negedge wr_clk);
-      $display("[%s] W%0d A%0d: write side reset with %0d words queued", TEST, WIDTH, ADDR_W,
-               model.size());
-      discarded += model.size();
-      wr_rst_n = 1'b0;
-      expect_closed("write");
-      repeat ($urandom_range(8, 1)) @(posedge wr_clk);
+      @(posedge wr_clk);
       wr_rst_n <= 1'b1;
     end else begin
-      @(negedge rd_clk);
-      $display("[%s] W%0d A%0d: read side reset with %0d words queued", TEST, WIDTH, ADDR_W,
-               model.size());
-      discarded += model.size();
-      rd_rst_n = 1'b0;
-      expect_closed("read");
-      repeat ($urandom_range(8, 1)) @(posedge rd_clk);
+      @(posedge rd_clk);
       rd_rst_n <= 1'b1;
     end
+    flush_armed  = 1'b1;
     release_time = $time;
     release_count++;
     repeat (40) @(posedge rd_clk);
+  endtask
+
+  // Stop the write clock during a reset of either side. The read side must
+  // stay empty until the write clock runs again, and the words queued before
+  // the reset must never be read.
+  task automatic reset_stopped(input bit write_side);
+    wr_percent = 100;
+    rd_percent = 10;
+    repeat ($urandom_range(40, 10)) @(posedge rd_clk);
+    rd_percent = 100;
+    wr_percent = 0;
+    @(negedge wr_clk);
+    wr_stop = 1'b1;
+    repeat (2) @(posedge rd_clk);
+    $display("[%s] W%0d A%0d: %s side reset with wr_clk stopped and %0d words queued", TEST, WIDTH,
+             ADDR_W, side_name(write_side), model.size());
+    if (write_side) wr_rst_n = 1'b0;
+    else rd_rst_n = 1'b0;
+    repeat ($urandom_range(12, 6)) @(posedge rd_clk);
+    if (write_side) wr_rst_n = 1'b1;
+    else rd_rst_n <= 1'b1;
+    flush_armed = 1'b1;
+    repeat (30) begin
+      @(posedge rd_clk);
+      #1ps;
+      if (!rd_empty) fail("rd_empty low after a reset with wr_clk stopped");
+    end
+    wr_percent = 100;
+    @(negedge rd_clk);
+    wr_stop = 1'b0;
+    repeat (60) @(posedge rd_clk);
+    if (flush_pending) fail("no write after a reset with wr_clk stopped");
   endtask
 
   // Traffic at one clock pair with resets of each side in mid-traffic
@@ -217,6 +334,7 @@ module afifo_harness #(
     rd_rst_n <= 1'b1;
     @(posedge wr_clk);
     wr_rst_n <= 1'b1;
+    flush_armed  = 1'b1;
     release_time = $time;
     release_count++;
     $display("[%s] W%0d A%0d: write clock %0d ps, read clock %0d ps", TEST, WIDTH, ADDR_W,
@@ -251,9 +369,15 @@ module afifo_harness #(
       if (stage == 0 && read_count > target - 2 * WORDS / 3) begin
         reset_side(1'b1);
         stage = 1;
-      end else if (stage == 1 && read_count > target - WORDS / 3) begin
+      end else if (stage == 1 && read_count > target - WORDS / 2) begin
         reset_side(1'b0);
         stage = 2;
+      end else if (stage == 2 && read_count > target - WORDS / 3) begin
+        reset_stopped(1'b1);
+        stage = 3;
+      end else if (stage == 3 && read_count > target - WORDS / 6) begin
+        reset_stopped(1'b0);
+        stage = 4;
       end
     end
 
@@ -287,6 +411,18 @@ module afifo_harness #(
     full_cycles = 0;
     empty_cycles = 0;
     discarded = 0;
+    wr_stop = 1'b0;
+    flush_pending = 1'b0;
+    flush_armed = 1'b0;
+    closed_seen = 1'b0;
+    rd_reset_edges = 0;
+    wr_reset_edges = 0;
+    wr_edge_time = -1;
+    rd_edge_time = -1;
+    wr_reset_time = -1;
+    rd_reset_time = -1;
+    wr_closes = 0;
+    rd_closes = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed + WIDTH * 64 + ADDR_W);
 
@@ -303,8 +439,11 @@ module afifo_harness #(
     run_phase(5000, 1470);
 
     if (discarded == 0) fail("no reset met a word in the FIFO");
+    if (wr_closes == 0 || rd_closes == 0) fail("no port closed on an edge during a reset");
     $display("[%s] W%0d A%0d: %0d written, %0d read, %0d discarded, %0d full and %0d empty clocks",
              TEST, WIDTH, ADDR_W, written, read_count, discarded, full_cycles, empty_cycles);
+    $display("[%s] W%0d A%0d: ports closed on their own edges %0d times (write) and %0d (read)",
+             TEST, WIDTH, ADDR_W, wr_closes, rd_closes);
     $display("[%s] W%0d A%0d: first write %0d ps and first read %0d ps after a reset at most",
              TEST, WIDTH, ADDR_W, write_latency_max, read_latency_max);
     done = 1'b1;
