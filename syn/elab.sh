@@ -21,13 +21,15 @@ checks="tee -q -o $out/NAME.latches select -list $latches %x:+[Q]; select -asser
 
 # Select the reset network for syn/reset_structure.py: the flops with an
 # asynchronous reset, their clocks, the gates back from their reset pins and
-# the cells that the top-level reset inputs reach
+# from the srst_n of every gbf_rst_cross, and the cells that the top-level
+# reset inputs reach
 flops='t:$aldff t:$aldffe t:$adff t:$adffe t:$dffsr t:$dffsre t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u %u %u %u %u %u %u'
 gates='$pos,$buf,$not,$logic_not,$and,$logic_and,$reduce_and,$or,$logic_or,$reduce_or,$reduce_bool[A,B,Y]'
 reset_net="select -set flops $flops; select -set clocks @flops %ci:+[CLK];
   select -set cone @flops %ci:+[ALOAD,ARST,SET,CLR] %ci*:+$gates %ci;
+  select -set srst @flops a:src=*gbf_rst_cross.v* %i %ci:+[D] %ci*:+$gates %ci;
   select -set fanout i:*rst* %co*:+$gates %co;
-  select @flops @clocks @cone @fanout i:* %u %u %u %u; write_json -selected NAME"
+  select @flops @clocks @cone @srst @fanout i:* %u %u %u %u %u; write_json -selected NAME"
 
 shopt -s nullglob
 macros=(rtl/common/macros/*.v)

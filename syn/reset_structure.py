@@ -9,9 +9,11 @@ import sys
 # design fails unless all of these hold:
 #   1. Every top-level input whose name contains "rst" is listed in
 #      RESET_INPUTS, and every listed input exists.
-#   2. Every gbf_rst_sync instance is a chain of two flops (meta, stable) on
-#      one rising clock, both cleared to 0 by its arst_n at level 0, with meta
-#      taking 1 and stable taking meta.
+#   2. Every gbf_rst_sync and gbf_rst_cross instance is a chain of two flops
+#      (meta, stable) on one rising clock, both cleared to 0 by its arst_n at
+#      level 0, with stable taking meta. In gbf_rst_sync meta takes 1, and in
+#      gbf_rst_cross meta takes srst_n, whose reset therefore asserts on the
+#      second clock. The arst_n of a gbf_rst_cross may be tied to 1.
 #   3. The asynchronous reset pin of every other flop is traced back through
 #      buffers, inverters, AND gates of active-low signals and OR gates of
 #      active-high signals. Every source found must be the stable flop of a
@@ -22,36 +24,50 @@ import sys
 #      flop takes its reset from one reset input, and a flop inside a link
 #      FIFO only from that FIFO's own synchronizers. Every row matches one or
 #      more flops.
-#   5. The arst_n of every synchronizer, traced the same way, has exactly the
-#      sources and the clock that its row of SYNCHRONIZERS gives. Every
+#   5. Every synchronizer has the wrapper and the clock that its row of
+#      SYNCHRONIZERS gives, its arst_n traced the same way has exactly the
+#      sources of the row, and the srst_n of a gbf_rst_cross, traced through
+#      gates of any polarity, has exactly the sources of the row. Every
 #      synchronizer matches one row, and every row matches one or more
-#      synchronizers. The rows of the link FIFOs set their release order. The
-#      read-side synchronizer (clk) takes lnk_rst_n AND the output of
-#      u_core_rst_sync, and the write-side synchronizer (lnk_clk) takes the
-#      output of the read-side synchronizer of its own FIFO.
+#      synchronizers. The rows of the link FIFOs set their release order: the
+#      write-side synchronizers (lnk_clk) take the read-side reset of their
+#      own FIFO on srst_n.
 #   6. A top-level reset input, followed forward through the same gates,
-#      reaches nothing but the arst_n of synchronizers.
+#      reaches nothing but the arst_n of synchronizers and the srst_n of
+#      gbf_rst_cross instances.
+#   7. A reset input of the other clock domain (RESET_DOMAINS) never reaches
+#      the arst_n of a synchronizer, traced back through the arst_n of the
+#      synchronizers it comes from. It may enter a domain only through the
+#      srst_n of a gbf_rst_cross on that domain's clock, so each side of a
+#      link FIFO and every flop reset from the other domain see that reset on
+#      an edge of their own clock.
 # A flop with both set and reset, a latch, a gate bit that cannot be mapped or
 # an unreadable netlist fails the check.
 
 RESET_INPUTS = ("rst_n", "lnk_rst_n")
 
-# Path of the instance, clock, and the sources of its arst_n
+# Clock of the domain that each reset input belongs to
+RESET_DOMAINS = {"rst_n": "clk", "lnk_rst_n": "lnk_clk"}
+
+# Path of the instance, wrapper, clock, and the sources of its arst_n and of
+# its srst_n
+FIFO = r"(?P<fifo>u_lnk\.g_port\[\d+\]\.u_(data|hdr)_fifo)"
 SYNCHRONIZERS = (
-    (r"u_core_rst_sync", "clk", {"input rst_n"}),
-    (r"u_lnk\.u_lnk_rst_sync", "lnk_clk", {"input lnk_rst_n"}),
-    (r"u_lnk\.u_core_rst_sync", "lnk_clk", {"sync u_core_rst_sync"}),
+    (r"u_core_rst_sync", "sync", "clk", {"input rst_n"}, set()),
+    (r"u_lnk\.u_lnk_rst_sync", "sync", "lnk_clk", {"input lnk_rst_n"}, set()),
+    (r"u_lnk\.u_core_rst_sync", "cross", "lnk_clk", set(), {"sync u_core_rst_sync"}),
     (
-        r"(?P<fifo>u_lnk\.g_port\[\d+\]\.u_(data|hdr)_fifo)\.u_rd_rst_sync",
+        FIFO + r"\.u_rd_rst_sync",
+        "cross",
         "clk",
-        {"input lnk_rst_n", "sync u_core_rst_sync"},
+        {"sync u_core_rst_sync"},
+        {"input lnk_rst_n", "sync {fifo}.u_rd_rst_sync", "sync {fifo}.u_wr_seen_sync"},
     ),
-    (
-        r"(?P<fifo>u_lnk\.g_port\[\d+\]\.u_(data|hdr)_fifo)\.u_wr_rst_sync",
-        "lnk_clk",
-        {"sync {fifo}.u_rd_rst_sync"},
-    ),
+    (FIFO + r"\.u_wr_seen_sync", "cross", "clk", set(), {"sync {fifo}.u_wr_rst_sync"}),
+    (FIFO + r"\.u_wr_rst_sync", "cross", "lnk_clk", set(), {"sync {fifo}.u_rd_rst_sync"}),
+    (FIFO + r"\.u_wr_port_sync", "cross", "lnk_clk", {"input lnk_rst_n"}, {"sync {fifo}.u_rd_rst_sync"}),
 )
+WRAPPERS = {"gbf_rst_sync": "sync", "gbf_rst_cross": "cross"}
 
 # Path of the flop, and the synchronizers its reset may come from
 RESET_OWNERS = (
@@ -227,15 +243,19 @@ class Checker:
         instances = {}
         for name, cell in self.net.cells.items():
             source = cell.get("attributes", {}).get("src", "")
-            if not re.search(r"(^|/)gbf_rst_sync\.v:", source):
+            wrapper = re.search(r"(?:^|/)(gbf_rst_sync|gbf_rst_cross)\.v:", source)
+            if not wrapper:
                 continue
             match = re.fullmatch(r"\$driver\$(.+)\.(meta|stable)", name)
             if not match or cell["type"] not in FLOPS:
-                raise ValueError(f"unexpected {cell['type']} {name} from gbf_rst_sync.v")
-            instances.setdefault(match.group(1), {})[match.group(2)] = (name, cell)
+                raise ValueError(f"unexpected {cell['type']} {name} from {wrapper.group(1)}.v")
+            flops = instances.setdefault(match.group(1), {})
+            flops["kind"] = WRAPPERS[wrapper.group(1)]
+            flops[match.group(2)] = (name, cell)
 
         # Check the two-flop chain of each instance
         for path, flops in sorted(instances.items()):
+            kind = flops.pop("kind")
             if set(flops) != {"meta", "stable"}:
                 self.fail(f"synchronizer {path}: has only {', '.join(sorted(flops))}")
                 continue
@@ -247,10 +267,68 @@ class Checker:
                 self.fail(f"synchronizer {path}: flops differ in clock or reset, or reset is not active low")
             if meta.get("AD") != ["0"] or stable.get("AD") != ["0"]:
                 self.fail(f"synchronizer {path}: flops do not reset to 0")
-            if meta["D"] != ["1"] or stable["D"] != meta["Q"]:
-                self.fail(f"synchronizer {path}: not a chain of two flops from 1")
-            self.syncs[path] = {"clock": clock, "reset": reset}
+            if stable["D"] != meta["Q"] or (kind == "sync" and meta["D"] != ["1"]):
+                self.fail(f"synchronizer {path}: not a chain of two flops from {'1' if kind == 'sync' else 'srst_n'}")
+            if not isinstance(reset, int) and (kind == "sync" or reset != "1"):
+                self.fail(f"synchronizer {path}: arst_n tied to {reset}")
+            self.syncs[path] = {"clock": clock, "reset": reset, "kind": kind, "srst": meta["D"][0]}
             self.sync_of_output[stable["Q"][0]] = path
+
+    def trace_srst(self, bit, owner):
+        """Return the sources of the srst_n of a gbf_rst_cross through gates of any polarity."""
+        net = self.net
+        sources = set()
+        pending = [bit]
+        seen = set()
+        while pending:
+            bit = pending.pop()
+            if bit in seen:
+                continue
+            seen.add(bit)
+            if not isinstance(bit, int):
+                sources.add(f"constant {bit}")
+            elif bit in net.inputs:
+                sources.add(f"input {net.inputs[bit]}")
+            elif bit in self.sync_of_output:
+                sources.add(f"sync {self.sync_of_output[bit]}")
+            elif bit not in net.driver:
+                self.fail(f"{owner}: srst_n net {net.label(bit)} has no driver in the reset network")
+            else:
+                name, _, index = net.driver[bit]
+                cell = net.cells[name]
+                inputs = gate_inputs(cell, index) if cell["type"] in GATES else None
+                if inputs is None:
+                    self.fail(f"{owner}: srst_n net {net.label(bit)} is driven by {cell['type']} {short(name)}")
+                    continue
+                pending.extend(inputs)
+        return sources
+
+    def async_inputs(self, path, stack=()):
+        """Return the reset inputs that reach the arst_n of a synchronizer without a clock edge."""
+        sync = self.syncs[path]
+        if "inputs" in sync:
+            return sync["inputs"]
+        inputs = set()
+        if isinstance(sync["reset"], int) and path not in stack:
+            for kind, source, _ in self.trace(sync["reset"], 0, f"synchronizer {path}"):
+                if kind == "input":
+                    inputs.add(source)
+                else:
+                    inputs |= self.async_inputs(source, stack + (path,))
+        sync["inputs"] = inputs
+        return inputs
+
+    def check_domains(self):
+        clocks = {bit: name for bit, name in self.net.inputs.items()}
+        for path, sync in sorted(self.syncs.items()):
+            clock = clocks.get(sync["clock"], self.net.label(sync["clock"]))
+            for source in sorted(self.async_inputs(path)):
+                if RESET_DOMAINS.get(source) != clock:
+                    self.fail(
+                        f"synchronizer {path} on {clock}: input {source} of the"
+                        f" {RESET_DOMAINS.get(source, 'unknown')} domain reaches arst_n asynchronously,"
+                        f" not through the srst_n of a gbf_rst_cross on {clock}"
+                    )
 
     def check_inputs(self):
         inputs = {name for name, port in self.net.ports.items() if port["direction"] == "input"}
@@ -312,21 +390,32 @@ class Checker:
                 continue
             index, match = rows[0]
             used.add(index)
-            _, clock, expected = SYNCHRONIZERS[index]
+            _, kind, clock, expected, expected_srst = SYNCHRONIZERS[index]
             expected = {source.format(**match.groupdict()) for source in expected}
+            expected_srst = {source.format(**match.groupdict()) for source in expected_srst}
+            if sync["kind"] != kind:
+                self.fail(f"synchronizer {path}: is a gbf_rst_{sync['kind']}, expected gbf_rst_{kind}")
             clocks = [bit for bit, name in self.net.inputs.items() if name == clock]
             if clocks != [sync["clock"]]:
                 self.fail(f"synchronizer {path}: clocked by {self.net.label(sync['clock'])}, expected {clock}")
             found = set()
-            for kind, source, level in self.trace(sync["reset"], 0, f"synchronizer {path}"):
-                if level != 0:
-                    self.fail(f"synchronizer {path}: {kind} {source} reaches arst_n inverted")
-                found.add(f"{kind} {source}")
+            if isinstance(sync["reset"], int):
+                for source_kind, source, level in self.trace(sync["reset"], 0, f"synchronizer {path}"):
+                    if level != 0:
+                        self.fail(f"synchronizer {path}: {source_kind} {source} reaches arst_n inverted")
+                    found.add(f"{source_kind} {source}")
             if found != expected:
                 self.fail(
                     f"synchronizer {path}: arst_n comes from {', '.join(sorted(found)) or 'nothing'},"
-                    f" expected {', '.join(sorted(expected))}"
+                    f" expected {', '.join(sorted(expected)) or 'nothing'}"
                 )
+            if sync["kind"] == "cross":
+                found = self.trace_srst(sync["srst"], f"synchronizer {path}")
+                if found != expected_srst:
+                    self.fail(
+                        f"synchronizer {path}: srst_n comes from {', '.join(sorted(found)) or 'nothing'},"
+                        f" expected {', '.join(sorted(expected_srst)) or 'nothing'}"
+                    )
         for index, row in enumerate(SYNCHRONIZERS):
             if index not in used:
                 self.fail(f"no synchronizer matches {plain(row[0])}")
@@ -334,6 +423,7 @@ class Checker:
     def check_fanout(self):
         net = self.net
         allowed = {sync["reset"] for sync in self.syncs.values()}
+        allowed_srst = {sync["srst"] for sync in self.syncs.values() if sync["kind"] == "cross"}
         sync_cells = {f"$driver${path}.{flop}" for path in self.syncs for flop in ("meta", "stable")}
         for name in RESET_INPUTS:
             port = net.ports.get(name)
@@ -352,6 +442,8 @@ class Checker:
                     cell = net.cells[cell_name]
                     if cell_name in sync_cells and pin == FLOPS.get(cell["type"]) and bit in allowed:
                         continue
+                    if cell_name in sync_cells and pin == "D" and bit in allowed_srst:
+                        continue
                     if cell["type"] in GATES:
                         outputs = cell["connections"]["Y"]
                         pending.extend(out for out in outputs if isinstance(out, int))
@@ -368,6 +460,7 @@ def main():
         checker.check_inputs()
         checker.find_synchronizers()
         checker.check_sync_inputs()
+        checker.check_domains()
         flops = checker.check_flops()
         checker.check_fanout()
     except (OSError, ValueError, KeyError, TypeError) as error:
