@@ -37,6 +37,9 @@ widths are ``$clog2`` of the depth.
    * - ``gbf_rst_sync``
      - reset synchronizer
      - release on the second clock
+   * - ``gbf_rst_cross``
+     - reset synchronizer for a reset of the other clock domain
+     - assertion and release on the second clock
    * - ``gbf_afifo``
      - asynchronous FIFO, show-ahead
      - see below
@@ -301,8 +304,8 @@ still written, because the array has no reset. Hold both off during reset.
 Clock crossings
 ---------------
 
-gbf_sync2 and gbf_rst_sync
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+gbf_sync2, gbf_rst_sync and gbf_rst_cross
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``gbf_sync2`` has parameters ``WIDTH`` (1) and ``RESET_VALUE`` (0) and ports
 ``clk``, ``rst_n``, ``d`` and ``q``. ``q`` shows the value of ``d`` sampled
@@ -312,6 +315,24 @@ levels and for Gray codes, where at most one bit changes at a time.
 ``gbf_rst_sync`` has ports ``clk``, ``arst_n`` and ``rst_n``. ``rst_n`` goes
 low as soon as ``arst_n`` goes low and goes high on the second rising edge of
 ``clk`` after ``arst_n`` goes high.
+
+``gbf_rst_cross`` has ports ``clk``, ``arst_n``, ``srst_n`` and ``rst_n``.
+``rst_n`` goes low as soon as ``arst_n`` goes low, and on the second rising
+edge of ``clk`` after ``srst_n`` goes low. It goes high on the second edge
+after both are high. Connect the reset of your own domain to ``arst_n``, or
+tie it to 1, and a reset of the other domain to ``srst_n``. Every flop that
+the result clears then sees the other domain's reset on an edge of its own
+clock, so its outputs never change between edges. Use it wherever a reset
+of one domain clears flops whose outputs are sampled in the other domain,
+or by flops of the same domain that the reset does not clear. The reset
+structure check of ``make elab`` fails when a reset input of the other
+domain reaches an ``arst_n`` without passing through ``srst_n``.
+
+The assertion through ``srst_n`` needs the clock. A reset pulse on
+``srst_n`` shorter than one period of ``clk`` can be missed, and while
+``clk`` is stopped the other domain's reset does not reach the flops. A flop
+of ``gbf_rst_cross`` with ``arst_n`` tied to 1 holds its start value until
+the first edges of ``clk``.
 
 gbf_afifo
 ~~~~~~~~~
@@ -367,16 +388,59 @@ that the read side has seen minus the words read, so it is never above it.
 for the write side on the third ``wr_clk`` edge. In silicon a synchronizer can
 take one more edge.
 
-A reset of either side empties the whole FIFO. Either reset asserts the local
-reset of both sides at once, and both pointer sets restart together. While
-either port reset is low, ``wr_full`` and ``rd_empty`` read 1 and both levels
-read 0, and no transfer is taken on either side. After the later of the two
-port resets goes high, the read side leaves reset on the second ``rd_clk``
-edge, and the write side on the second ``wr_clk`` edge after that. The read
-side goes first so that no word is written while its synchronizers still
-ignore the write pointer. The first write is then taken at most two
-``rd_clk`` and three ``wr_clk`` periods after the reset ends. A word written
-before a reset is never read after it.
+A reset of either side empties the whole FIFO, and each side sees the
+other side's reset only on an edge of its own clock. ``rd_rst_n`` clears the
+read side at once. ``wr_rst_n`` reaches the read side through a
+``gbf_rst_cross`` on ``rd_clk``, so the read side enters reset on the second
+or third ``rd_clk`` edge after ``wr_rst_n`` goes low. Until then it can still
+read the words written before the reset, which are the oldest words and
+correct. The write-side pointers enter reset from the read-side reset
+through a ``gbf_rst_cross`` on ``wr_clk``, two or three ``wr_clk`` edges
+after the read side. ``wr_rst_n`` closes the write port at once but leaves
+the pointers to that path, so the write pointer never jumps while the read
+side can see it. Words that the write side takes before it sees a read-side
+reset are discarded with the rest.
+
+.. list-table:: Ports during a reset
+   :header-rows: 1
+
+   * - Reset
+     - ``wr_full``, ``wr_level``
+     - ``rd_empty``, ``rd_level``
+   * - ``wr_rst_n`` low
+     - ``wr_full`` 1 at once, ``wr_level`` 0 from the second or third
+       ``wr_clk`` edge after the read side enters reset
+     - 1 and 0 from the second or third ``rd_clk`` edge
+   * - ``rd_rst_n`` low
+     - 1 and 0 from the second or third ``wr_clk`` edge, and undefined
+       levels in the clock before it
+     - 1 and 0 at once
+
+The read side leaves reset only after it has seen the write side in reset,
+on the second ``rd_clk`` edge after the later of the end of both port resets
+and that sighting. The write side leaves reset on the second ``wr_clk`` edge
+after the read side. The read side goes first so that no word is written
+while its synchronizers still ignore the write pointer. When each reset has
+been held for four clocks of both sides, the first write is taken at most
+two ``rd_clk`` and three ``wr_clk`` periods after the reset ends. A word
+written before a reset is never read after it.
+
+Hold ``wr_rst_n`` low for at least two ``rd_clk`` periods. A shorter pulse
+that the read side misses closes the write port briefly and leaves the
+words and pointers as they were. A pulse of ``rd_rst_n`` of any length is
+seen, because the read side stays in reset until the write side has
+followed it.
+
+If ``wr_clk`` is stopped while a reset of either side is asserted, the read
+side enters reset and stays there, with ``rd_empty`` at 1, until ``wr_clk``
+runs again and the write side has entered reset, even when both port resets
+have ended. A reset with ``rd_clk`` stopped behaves the same way with the
+sides exchanged, except that a ``wr_rst_n`` pulse that ends before
+``rd_clk`` runs again reaches neither side's pointers. The write port is
+closed during the pulse, and the words held before it stay in the FIFO, in
+order, and are read once ``rd_clk`` runs. The link FIFOs take ``lnk_rst_n``
+on the write side and the core reset on the read side, so the core sees no
+words while ``lnk_clk`` is stopped after any reset.
 
 FIFOs and counters
 ------------------
@@ -499,8 +563,10 @@ your file list.
    * - ``gbf_afifo_checker.sv``
      - no write while full, no read while empty, each Gray pointer changes by
        at most one bit per clock of its own domain, levels at most the depth,
-       ``wr_full`` and ``rd_empty`` high from the clock after either reset goes
-       low
+       ``wr_full`` and ``rd_empty`` high from the clock after the own reset
+       goes low and within three clocks of their own after the other reset
+       goes low, write side released only while the read side is out of
+       reset
    * - ``gbf_fifo_checker.sv``
      - no write while full, no read while empty, ``level`` at most the depth,
        changed by the writes minus the reads of the clock before, and zero
@@ -561,8 +627,11 @@ takes ``+seed`` and ``+test``, and ends with ``PASS <test>`` or
    * - ``afifo``
      - ``tb_afifo``
      - order and completeness at 340/320, 340/100 and 100/340 MHz with random
-       backpressure, a reset of each side alone in mid-traffic, an access in
-       the first clock after each reset, and the level bounds, for 8 x 16 and
+       backpressure, a reset of each side alone in mid-traffic at a time
+       unrelated to either clock, a reset of each side with ``wr_clk``
+       stopped, an access in the first clock after each reset, the level
+       bounds, and flags, levels and the head word that change only on an
+       edge of their own clock or at once on their own reset, for 8 x 16 and
        16 x 4 words
    * - ``fifo``
      - ``tb_fifo``
