@@ -641,9 +641,8 @@ group. The converter keeps the geometry of each line group from the start of
 its event, so voxels that leave the memory writer after the next event has
 started are placed correctly.
 
-The voxel captured is the final byte of the volume. In SIRI and zone modes it
-is the output byte of the single pass, and in compound mode the output byte of
-the last pass. A voxel presented again by a retry replaces the earlier one.
+The voxel captured is the final byte of the volume, which is the output byte
+of the last pass in every mode. A voxel presented again by a retry replaces the earlier one.
 ``PLANES``, ``GRID``, ``NAPPES`` and ``NAPPE_R0`` are taken from the working set
 of the volume being captured, together with ``LV_CTRL`` and the ``LV_*``
 geometry registers. A later commit does not change the conversion of a volume
@@ -1455,7 +1454,8 @@ every event attempt the engine issues a transmit request with a new event ID
 ``tx_trigger``. In SIRI mode every event uses origin 0, in zone mode the
 event's own origin, and pass ``k`` of a compound volume uses origin ``k``. The
 next transmit request is made only after the last window read of the current
-event, and no earlier than ``8 SAMPLES + SKEW`` clocks after the previous
+event, also when the event fails or is aborted, so the request waits for the
+reads of every focal point issued before the event ended, and no earlier than ``8 SAMPLES + SKEW`` clocks after the previous
 trigger, so that the echoes of an aborted event have ended. A trigger is taken
 when it comes no more than ``TRIG_TIMEOUT`` clocks after the clock in which
 the request was accepted.
@@ -1828,7 +1828,11 @@ and the event completes with erasures, or fails when no port delivered frame 0. 
 frame in progress when the link reset ends is dropped until its next header.
 
 Both resets are asserted asynchronously and released synchronously inside the
-block. The first access after a reset ends is served normally, including a
+block. Each reset reaches the other clock domain through a synchronizer on
+that domain's clock, so hold ``lnk_rst_n`` low for at least two ``clk``
+cycles and ``rst_n`` low for at least four ``lnk_clk`` cycles. While
+``lnk_clk`` is stopped after either reset, the core sees no frames until
+``lnk_clk`` runs again. The first access after a reset ends is served normally, including a
 link word in the first ``lnk_clk`` cycle after ``lnk_rst_n`` rises.
 
 A frame whose trailer was lost (cut by a link reset) is closed with the wrong
