@@ -40,6 +40,7 @@ module gbf_seq (
     input  wire                           txr_ready,
     output wire [      `GBF_EVT_ID_W-1:0] txr_event_id,
     output wire [      `GBF_ORIGIN_W-1:0] txr_origin,
+    input  wire                           txd_fp_valid,
     input  wire                           txd_reads_done,
     input  wire                           lnk_lost,
     input  wire                           win_overrun,
@@ -87,6 +88,8 @@ module gbf_seq (
   localparam integer GRP_W = `GBF_GROUP_ROW_W + 1;
   localparam integer QUIET_W = `GBF_IDX_W + 4;
   localparam integer TIMER_W = `GBF_EVT_TIMEOUT_W;
+  localparam integer READ_CLOCKS = GBF_RXD_LATENCY + GBF_WIN_RD_LATENCY;
+  localparam integer DRAIN_W = $clog2(READ_CLOCKS + 1);
   localparam [1:0] LAST_ATTEMPT = 2'd2;
 
   // Unit steps of the counters
@@ -97,6 +100,8 @@ module gbf_seq (
   localparam [`GBF_VOL_W-1:0] ONE_VOLUME = 1;
   localparam [TIMER_W-1:0] ONE_CLOCK = 1;
   localparam [QUIET_W-1:0] ONE_QUIET = 1;
+  localparam [DRAIN_W-1:0] ONE_DRAIN = 1;
+  localparam [DRAIN_W-1:0] DRAIN_FULL = READ_CLOCKS[DRAIN_W-1:0];
   localparam [1:0] ONE_ATTEMPT = 1;
 
   // Engine states
@@ -311,6 +316,21 @@ module gbf_seq (
     end
   end
 
+  // Hold the next request until every issued focal point has read the
+  // window. An event that ends early leaves points in gbf_rxd, and the next
+  // start would clear the erasure map under their reads.
+  reg [DRAIN_W-1:0] seq_drain;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_drain <= {DRAIN_W{1'b0}};
+    end else if (txd_fp_valid) begin
+      seq_drain <= DRAIN_FULL;
+    end else if (|seq_drain) begin
+      seq_drain <= seq_drain - ONE_DRAIN;
+    end
+  end
+
   // Records and table error reports. The checker reads the queue fill, the
   // trigger record and its waiting flag.
   reg seq_fsm_rec;
@@ -517,7 +537,7 @@ module gbf_seq (
         ST_REQ: begin
           if (!seq_txr_valid_r) begin
             if (seq_abort_req) seq_state <= ST_VEND;
-            else if (~|seq_quiet) seq_txr_valid_r <= 1'b1;
+            else if (~|seq_quiet && ~|seq_drain) seq_txr_valid_r <= 1'b1;
           end else if (txr_ready) begin
             seq_txr_valid_r <= 1'b0;
             seq_next_id <= seq_next_id + ONE_ID;

@@ -498,6 +498,7 @@ module gbf_top (
       .txr_ready       (txr_ready),
       .txr_event_id    (txr_event_id),
       .txr_origin      (txr_origin),
+      .txd_fp_valid    (txd_fp_valid),
       .txd_reads_done  (txd_reads_done),
       .lnk_lost        (lnk_lost),
       .win_overrun     (win_overrun),

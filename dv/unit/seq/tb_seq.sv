@@ -21,6 +21,7 @@ module tb_seq;
   localparam real PERIOD = 3.125;
   localparam real SETTLE = 0.4;
   localparam int RECORD_BOUND = 64;
+  localparam int READ_CLOCKS = GBF_RXD_LATENCY + GBF_WIN_RD_LATENCY;
 
   // Faults planned for an attempt
   localparam int F_NONE = 0;
@@ -85,6 +86,7 @@ module tb_seq;
   logic         txr_ready = 1'b0;
   logic [  7:0] txr_event_id;
   logic [  5:0] txr_origin;
+  logic         txd_fp_valid = 1'b0;
   logic         txd_reads_done = 1'b0;
   logic         lnk_lost = 1'b0;
   logic         win_overrun = 1'b0;
@@ -166,6 +168,7 @@ module tb_seq;
       .txr_ready       (txr_ready),
       .txr_event_id    (txr_event_id),
       .txr_origin      (txr_origin),
+      .txd_fp_valid    (txd_fp_valid),
       .txd_reads_done  (txd_reads_done),
       .lnk_lost        (lnk_lost),
       .win_overrun     (win_overrun),
@@ -540,6 +543,23 @@ module tb_seq;
     foreach (expect_valid[g]) expect_valid[g] = done_group[g];
   endtask
 
+  // Focal points: issue while the event runs, and stop early enough before a
+  // planned end that every read is done when txd_reads_done comes. Issue in
+  // every clock unless a test asks for gaps, so that the other tests draw the
+  // same random numbers as before the model was added.
+  int issue_percent = 100;
+  longint issue_last = 0;
+  longint last_point = -1000;
+  longint point_gap_min = 1000;
+  bit issue_next = 1'b0;
+
+  always @(negedge clk) begin
+    txd_fp_valid = issue_next;
+    if (issue_next) last_point = cycle;
+    issue_next = rst_n && seq_evt_active && cycle <= issue_last &&
+        (issue_percent >= 100 || $urandom_range(99) < issue_percent);
+  end
+
   // Transmitter: take the request, fire the trigger unless it is lost
   int trig_delay_max = 20;
   int ready_delay_max = 3;
@@ -557,6 +577,12 @@ module tb_seq;
       if (cycle <= quiet_until)
         fail($sformatf(
              "transmit requested %0d clocks before the last echoes are in", quiet_until - cycle + 1
+             ));
+      if (cycle - last_point < point_gap_min) point_gap_min = cycle - last_point;
+      if (cycle - last_point <= READ_CLOCKS)
+        fail($sformatf(
+             "transmit requested %0d clocks after a focal point issued, before its window read",
+             cycle - last_point
              ));
       if (request_index < plan.size() && plan[request_index].fault == F_AXI_REQ) begin
         cmp_axi_err = 1'b1;
@@ -623,7 +649,9 @@ module tb_seq;
   endtask
 
   // Window, link and memory writer models: end, fail or hang the event
+  int event_length_min = 8;
   int event_length_max = 60;
+  int fault_min = 2;
   int starts_seen = 0;
 
   initial begin
@@ -656,10 +684,15 @@ module tb_seq;
       fork
         begin
           automatic attempt_t mine = current;
-          automatic int length = $urandom_range(8, event_length_max);
-          automatic int fault_at = $urandom_range(2, length - 1);
+          automatic int length = $urandom_range(event_length_min, event_length_max);
+          automatic int fault_at = $urandom_range(fault_min, length - 1);
           if (mine.fault == F_DONE_EDGE) length = cfg_evt_timeout + 1;
           if (mine.fault == F_DONE_LATE) length = cfg_evt_timeout + 2;
+          // Stop issuing in time for the last read to come before txd_reads_done
+          if (mine.fault == F_NONE || mine.fault == F_TRIG_EDGE || mine.fault == F_DONE_EDGE ||
+              mine.fault == F_DONE_LATE)
+            issue_last = cycle + length - READ_CLOCKS - 2;
+          else issue_last = cycle + 2 * length + cfg_evt_timeout;
           for (int t = 1; t <= length && seq_evt_active; t++) begin
             if (t == fault_at) begin
               case (mine.fault)
@@ -1087,6 +1120,45 @@ module tb_seq;
     check_records("zone");
   endtask
 
+  // Early ends after the quiet time, with focal points still on their way to
+  // the window. A quiet time of 128 clocks and events of 160 clocks or more
+  // leave the read hold as the only gate on the next request.
+  task automatic test_drain();
+    base_config(4, 4, 2);
+    shadow.samples = 16;
+    shadow.skew = 0;
+    shadow.span = window_limit(shadow.step, shadow.skew) - 20;
+    shadow.evt_timeout = 300;
+    load_tables(4, 4);
+    event_length_min = 160;
+    event_length_max = 240;
+    fault_min = 140;
+    issue_percent = 90;
+    if (expected_detail() != 0) fail("drain case fails the expected check");
+
+    $display("drain: watchdog, lost ports, overrun, AXI error and table error late in events");
+    fault_plan[key(0, 0, 0, 0)] = F_HANG;
+    fault_plan[key(0, 0, 0, 1)] = F_LINK;
+    fault_plan[key(0, 0, 0, 2)] = F_OVERRUN;
+    fault_plan[key(0, 0, 1, 0)] = F_LINK;
+    fault_plan[key(0, 0, 3, 0)] = F_OVERRUN;
+    fault_plan[key(0, 0, 3, 1)] = F_HANG;
+    fault_plan[key(1, 0, 1, 0)] = F_AXI;
+    fault_plan[key(2, 0, 0, 0)] = F_DONE_LATE;
+    fault_plan[key(2, 0, 2, 0)] = F_DBE;
+    run_volumes("drain", 3);
+    if (!seq_table_fault) fail("drain: table fault not shown after the stop");
+    check_records("drain");
+
+    $display("drain: start again after the table error, and stop");
+    reset_plan();
+    fault_plan[key(0, 0, 3, 0)] = F_HANG;
+    run_volumes("drain restart", 1);
+    check_records("drain restart");
+    $display("drain: %0d events started, requests at least %0d clocks after a focal point",
+             starts_seen, point_gap_min);
+  endtask
+
   // Start one configuration and compare the check result
   int config_clocks_max = 0;
 
@@ -1457,6 +1529,7 @@ module tb_seq;
     else if (is_test("seq_compound")) test_compound();
     else if (is_test("seq_config")) test_config();
     else if (is_test("seq_unloaded")) test_unloaded();
+    else if (is_test("seq_drain")) test_drain();
     else fail($sformatf("unknown test %s", test_name));
     clocks(10);
     finish();
