@@ -8,6 +8,7 @@ bind gbf_seq gbf_seq_chk u_seq_chk (
     .txr_ready       (txr_ready),
     .txr_event_id    (txr_event_id),
     .txr_origin      (txr_origin),
+    .txd_fp_valid    (txd_fp_valid),
     .seq_evt_start   (seq_evt_start),
     .seq_evt_active  (seq_evt_active),
     .seq_evt_abort   (seq_evt_abort),

@@ -8,6 +8,7 @@ module gbf_seq_chk (
     input logic       txr_ready,
     input logic [7:0] txr_event_id,
     input logic [5:0] txr_origin,
+    input logic       txd_fp_valid,
     input logic       seq_evt_start,
     input logic       seq_evt_active,
     input logic       seq_evt_abort,
@@ -134,6 +135,20 @@ module gbf_seq_chk (
   ) && $stable(
       txr_origin
   ));
+
+  // No request while a focal point has yet to read the window. A point
+  // issued in clock t has its read results out of gbf_win in clock t + 10.
+  localparam int READ_CLOCKS = 10;
+  logic [READ_CLOCKS-1:0] issued_recently;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issued_recently <= '0;
+    else issued_recently <= {issued_recently[READ_CLOCKS-2:0], txd_fp_valid};
+  end
+
+  a_txr_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(txr_valid) |-> ~|issued_recently)
+  else $error("gbf_seq: transmit request while a window read is pending");
 
   // Every attempt takes the next event ID
   logic       id_seen;
