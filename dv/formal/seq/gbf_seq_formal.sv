@@ -19,6 +19,7 @@ module gbf_seq_formal (
     input wire [31:0] cfg_evt_timeout,
     input wire        tx_trigger,
     input wire        txr_ready,
+    input wire        txd_fp_valid,
     input wire        txd_reads_done,
     input wire        lnk_lost,
     input wire        win_overrun,
@@ -40,7 +41,10 @@ module gbf_seq_formal (
   localparam integer SAMPLES_MAX = 1;
   localparam integer SKEW_MAX = 2;
   localparam integer ATTEMPT_LIMIT = TRIG_MAX + EVT_MAX + 1;
-  localparam integer REQ_LIMIT = 8 * SAMPLES_MAX + SKEW_MAX + 2;
+  localparam integer READ_CLOCKS = 10;
+  localparam integer QUIET_MAX = 8 * SAMPLES_MAX + SKEW_MAX;
+  localparam integer WAIT_MAX = QUIET_MAX > READ_CLOCKS ? QUIET_MAX : READ_CLOCKS;
+  localparam integer REQ_LIMIT = WAIT_MAX + 2;
   localparam integer EVENT_LIMIT = 5 + 3 * (REQ_LIMIT + ATTEMPT_LIMIT + 1);
 
   wire       txr_valid;
@@ -91,6 +95,7 @@ module gbf_seq_formal (
       .txr_ready       (txr_ready),
       .txr_event_id    (),
       .txr_origin      (),
+      .txd_fp_valid    (txd_fp_valid),
       .txd_reads_done  (txd_reads_done),
       .lnk_lost        (lnk_lost),
       .win_overrun     (win_overrun),
@@ -168,6 +173,41 @@ module gbf_seq_formal (
     assume (seq_rec_ready);
   end
 
+  // Issue focal points only in the clock after one spent running, as gbf_txd
+  // stops at seq_evt_abort and at the last point
+  reg was_running = 1'b0;
+
+  always @(posedge clk) begin
+    was_running <= rst_n && u_seq.seq_state == ST_RUN;
+  end
+
+  always @(*) begin
+    if (txd_fp_valid) assume (was_running);
+  end
+
+  // Raise no request while an issued point has yet to read the window
+  reg [READ_CLOCKS-1:0] issued_recently = {READ_CLOCKS{1'b0}};
+  reg       request_before = 1'b0;
+
+  always @(posedge clk) begin
+    issued_recently <= {issued_recently[READ_CLOCKS-2:0], txd_fp_valid};
+    request_before  <= txr_valid;
+  end
+
+  always @(*) begin
+    if (rst_n && txr_valid && !request_before) assert (issued_recently == {READ_CLOCKS{1'b0}});
+  end
+
+  // Helper invariant of the read hold, which the request property needs to be
+  // inductive: a point issued k + 1 clocks ago leaves at least 10 - k clocks
+  integer point;
+
+  always @(*) begin
+    for (point = 0; point < READ_CLOCKS; point = point + 1) begin
+      if (rst_n && issued_recently[point]) assert (u_seq.seq_drain >= READ_CLOCKS - point);
+    end
+  end
+
   // Count the attempts of the current event and the clocks of each attempt
   reg [2:0] attempts;
   reg [7:0] armed_clocks;
@@ -225,7 +265,6 @@ module gbf_seq_formal (
 
   // Helper invariants. Each holds of the design, and together they make the
   // properties above inductive, so k-induction proves them at a small depth.
-  localparam integer QUIET_MAX = 8 * SAMPLES_MAX + SKEW_MAX;
   localparam integer ATTEMPT_CLOCKS = REQ_LIMIT + ATTEMPT_LIMIT + 1;
 
   wire        requesting = state == ST_REQ;
@@ -235,6 +274,8 @@ module gbf_seq_formal (
   wire [ 1:0] attempt = u_seq.seq_attempt;
   wire        request_held = u_seq.seq_txr_valid_r;
   wire [39:0] quiet = u_seq.seq_quiet;
+  wire [39:0] drain = u_seq.seq_drain;
+  wire [39:0] wait_left = quiet > drain ? quiet : drain;
   wire [39:0] timer = u_seq.seq_timer;
   wire [39:0] clocks = event_clocks;
   wire [39:0] quiet_limit = 40'd8 * cfg_samples + cfg_skew;
@@ -253,6 +294,7 @@ module gbf_seq_formal (
     if (rst_n) begin
       assert (attempt != 2'd3);
       assert (quiet <= quiet_limit);
+      assert (drain <= READ_CLOCKS);
       if (fetching) assert (fetch_step <= 3'd4);
       if (fetching && fetch_step != 3'd0) begin
         assert (attempts == 3'd0);
@@ -280,10 +322,10 @@ module gbf_seq_formal (
   // Bound the clocks of the event so far by the phase of the current attempt
   always @(*) begin
     if (rst_n && fair) begin
-      if (requesting && !request_held) assert (clocks + quiet <= attempt_base + QUIET_MAX);
-      if (requesting && request_held) assert (clocks <= attempt_base + QUIET_MAX + 1);
-      if (armed) assert (clocks + timer <= attempt_base + QUIET_MAX + 2 + TRIG_MAX);
-      if (running) assert (clocks + timer <= attempt_base + QUIET_MAX + 2 + TRIG_MAX + EVT_MAX);
+      if (requesting && !request_held) assert (clocks + wait_left <= attempt_base + WAIT_MAX);
+      if (requesting && request_held) assert (clocks <= attempt_base + WAIT_MAX + 1);
+      if (armed) assert (clocks + timer <= attempt_base + WAIT_MAX + 2 + TRIG_MAX);
+      if (running) assert (clocks + timer <= attempt_base + WAIT_MAX + 2 + TRIG_MAX + EVT_MAX);
       if (resolving) assert (clocks <= attempt_base + ATTEMPT_CLOCKS - 1);
     end
   end
