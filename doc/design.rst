@@ -163,6 +163,17 @@ issued run to the end of the pipeline and carry their event ID, so gbf_env and
 gbf_cmp drop everything of an aborted ID. gbf_env drops the aborted event's
 line buffer contents and emits no flush for it.
 
+gbf_seq takes ``txd_fp_valid`` and holds the next transmit request until every
+point issued before the end has read the window. It reloads a count of
+``GBF_RXD_LATENCY + GBF_WIN_RD_LATENCY`` (10) clocks at each issued point and
+raises ``txr_valid`` only when the count and the quiet time are both zero.
+Without the hold, a retry that follows a late failure would pulse
+``seq_evt_start`` and clear the erasure map of gbf_win while reads of the
+failed event are still in gbf_rxd. Every path to a request passes the same
+gate, so the hold applies after an abort, a failure, a stop and a new volume
+alike. After a normal end the count reaches zero by the time gbf_seq is back
+in its request state, so the hold adds no clocks.
+
 Link and window
 ---------------
 
