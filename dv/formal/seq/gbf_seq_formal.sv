@@ -187,7 +187,7 @@ module gbf_seq_formal (
 
   // Raise no request while an issued point has yet to read the window
   reg [READ_CLOCKS-1:0] issued_recently = {READ_CLOCKS{1'b0}};
-  reg       request_before = 1'b0;
+  reg                   request_before = 1'b0;
 
   always @(posedge clk) begin
     issued_recently <= {issued_recently[READ_CLOCKS-2:0], txd_fp_valid};
@@ -198,8 +198,8 @@ module gbf_seq_formal (
     if (rst_n && txr_valid && !request_before) assert (issued_recently == {READ_CLOCKS{1'b0}});
   end
 
-  // Helper invariant of the read hold, which the request property needs to be
-  // inductive: a point issued k + 1 clocks ago leaves at least 10 - k clocks
+  // Tie the point history to the hold count, which makes the request property
+  // inductive. A point seen k + 1 clocks ago leaves a count of 10 - k or more.
   integer point;
 
   always @(*) begin
