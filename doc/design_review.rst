@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. Every finding below was fixed in the plan and the specification,
-or is listed with the reason it is not fixed yet. Rows C1 to C17 are faults
+or is listed with the reason it is not fixed yet. Rows C1 to C22 are faults
 found later in the design itself, each with its failing case. The last column
 names the test that covers it. A row whose test is not written yet says so.
 
@@ -371,3 +371,72 @@ names the test that covers it. A row whose test is not written yet says so.
        ``T - 1`` and ``T`` of every rejected ``START``, and the detail bits of
        two, three and four failing rules), ``seq_config`` (stop time within
        its bound)
+   * - C18
+     - An event that the watchdog, lost ports or an overrun ends while its
+       last nappes issue let the retry's request rise three clocks after the
+       abort. The retry's start cleared the erasure map of gbf_win while
+       reads of the failed event were still in gbf_rxd, so never-written
+       slots were read as not erased. On the 1x64 build (D 512, L 8, STEP
+       24, SPAN 42, SKEW 255, frame 0 only, ``EVT_TIMEOUT`` swept past the
+       last deadline) ``WIN_DBE_COUNT`` reached 544 and ``WIN_SBE_COUNT``
+       345, with 29 window double-bit records of the failed events.
+     - serious
+     - gbf_seq holds the transmit request until ``GBF_RXD_LATENCY +
+       GBF_WIN_RD_LATENCY`` clocks after the last issued focal point, on
+       every path to a request.
+     - ``abort_reads_1x64`` (top level), ``seq_drain``, checker rule
+       ``a_txr_after_reads``, ``make formal`` (``seq.prove``, ``seq.order``)
+   * - C19
+     - A control word of a type other than header and trailer outside a
+       frame was taken as a stray word and opened nothing. A header with
+       type 3 and otherwise right fields left its slot to the deadline
+       (record 0x05), and the good frame after it, whose header came before
+       that deadline, was erased by a gap (0x04). A lone control word gave no
+       record.
+     - moderate
+     - Outside a frame such a word opens a frame marked malformed, with the
+       CRC restarted. It closes at its trailer or at the next header, and its
+       verdict erases the expected slot with a malformed record.
+     - ``link_ctrl_type_1x64``, ``link_ctrl_type_8x8`` (top level),
+       ``lnk_ctrl_type_1x64``, ``lnk_ctrl_type_16x16``
+   * - C20
+     - A fall of ``lnk_rst_n`` cleared the read side of the link FIFOs at any
+       point of a ``clk`` cycle, through the asynchronous assertion of its
+       reset synchronizer. The port's entry registers and valid flop, which
+       only ``rst_n`` clears, could take a metastable valid or a mixed
+       entry, such as a trailer that closes a frame as good with samples
+       missing. The core reset cleared the high-water mark on ``lnk_clk``
+       the same way. No simulation without delays shows it.
+     - serious
+     - Each side of the FIFO takes the other domain's reset through
+       ``gbf_rst_cross`` on its own clock. ``lnk_rst_n`` closes the write
+       port at once but leaves the pointers to the read side, and the read
+       side leaves reset only after it has seen the write side in reset.
+       The core reset of the high-water mark enters on ``lnk_clk``.
+     - ``make elab`` (rule 7 of the reset structure check, faults s07 and
+       s08), ``afifo`` (flags and levels move only on their own clock),
+       ``reset_link_1x64``
+   * - C21
+     - The only exception between ``clk`` and ``lnk_clk`` was an
+       asynchronous clock group, which removed the Gray pointers, the
+       high-water mark and the FIFO memory reads from every timing report.
+       Nothing bounded the skew between the bits of a pointer or the time a
+       word takes to settle before its pointer is seen.
+     - moderate
+     - The crossings are bounded by a maximum delay without clock latency
+       (syn/README.rst, Constraints), and the layout check accepts and
+       reports exactly these exceptions.
+     - ``make pnr`` check and its planted faults, ``make synth-units``
+       (syn/README.rst)
+   * - C22
+     - Every port had a maximum delay of 20% of its period, so a net between
+       two units could carry 160% of the period and pass both unit layouts.
+       Outputs held only 62.5 ps after the edge while the unit that took them
+       assumed no change for 156 ps, so its hold repair was optimistic.
+     - moderate
+     - A net between two units is due at 25% of the period at both ends,
+       nets that pass through a unit or leave long logic are due later, and
+       every input is taken to change 62.5 ps after the edge, as every
+       output holds. The layout check reads these shares from the constraint
+       file.
+     - ``make pnr`` (syn/README.rst, Layout results)
