@@ -379,7 +379,9 @@ words, their error flags and the results of the configuration check are cut
 and left free. The trigger, ``lnk_lost``, ``win_overrun``,
 ``txd_reads_done``, the AXI error, the table double-bit error, the volume
 done pulse and the host controls are free in every clock, so the environment
-can fail any attempt in any way. The sequencer's record output is assumed to
+can fail any attempt in any way. ``txd_fp_valid`` is free in the clock after
+one spent running and low otherwise, as gbf_txd stops issuing at the abort
+and at the last point. The sequencer's record output is assumed to
 be taken in every clock (``seq_rec_ready`` high), so a full record queue never
 holds the engine in these proofs. The harness asserts that:
 
@@ -391,13 +393,17 @@ holds the engine in these proofs. The harness asserts that:
 * after the third failure the retry counter is at its last value, so the
   sequencer moves to the next event or ends the volume;
 * when the transmitter takes every request at once, each event is resolved
-  within 72 clocks of its fetch.
+  within 72 clocks of its fetch;
+* a transmit request rises only when no focal point was issued in the ten
+  clocks before, so every issued point has read the window.
 
 The event bound is not inductive by itself, so the prove task also asserts
 helper invariants, each of which holds of the design:
 
 * the retry counter never reaches 3, a transmit request is held only in the
   request state, and the quiet count never exceeds ``8 SAMPLES + SKEW``;
+* the read hold count never exceeds 10, and a point issued ``k + 1`` clocks
+  ago leaves a count of at least ``10 - k``;
 * in the fetch state the step is at most 4, and from step 1 on no request of
   the event has been taken and the event has run for exactly the step less
   one clocks;
@@ -418,7 +424,7 @@ helper invariants, each of which holds of the design:
    * - State
      - Bound
    * - Request, not yet held
-     - ``c + quiet <= 4 + 22 a + 10``
+     - ``c + max(quiet, hold) <= 4 + 22 a + 10``
    * - Request held
      - ``c <= 4 + 22 a + 11``
    * - Armed
