@@ -75,9 +75,10 @@ Unit tests
      - ``lnk_full_rate_*``, ``lnk_stop_1x64``, ``lnk_resets_*``,
        ``lnk_faults_*``, ``lnk_random_*``, ``lnk_link_reset_16x16``,
        ``lnk_bad_index_16x16``, ``lnk_late_16x16``, ``lnk_after_reads_*``,
-       ``lnk_edge_faults_*``, ``lnk_fifo_full_*``
+       ``lnk_edge_faults_*``, ``lnk_fifo_full_*``, ``lnk_ctrl_type_*``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
+       headers of another type and lone control words of types 3 to 15,
        CRC, malformed, short and gap faults in the first and the last frame
        of an event, a port FIFO filled to its 32 words with no write lost,
        the late frame after a lost one, record latency, frames and deadlines
@@ -122,8 +123,10 @@ Unit tests
    * - gbf_seq
      - ``seq_siri``, ``seq_retry``, ``seq_dbe``, ``seq_axi``,
        ``seq_compound``, ``seq_config`` (and ``_8x8`` builds),
-       ``seq_unloaded``
+       ``seq_unloaded``, ``seq_drain``
      - Event loop, retries with new IDs, invalid line groups, watchdogs,
+       no transmit request while an issued focal point has yet to read the
+       window after an event ended by any cause,
        table double-bit stop with no line group read through the corrupted
        event entry, configuration checks at the budget boundaries,
        zone tiling, AXI error ending a volume, no table read when a field is
