@@ -31,10 +31,19 @@ if {[llength [get_ports -quiet lnk_clk]] > 0} {
   lappend clocks lnk_clk
 }
 
-# The two domains meet only in the port FIFOs, whose pointers cross through
-# the synchronizer wrapper.
+# Bound the clock crossings
+# Every path between the clocks gets a maximum delay of one lnk_clk period,
+# the shorter one, and no hold check, as their edges have no fixed relation.
+# The bits of each Gray code then reach their first synchronizer flop within
+# one destination period of each other, and a FIFO word settles before the
+# read side can see its pointer leave the second flop. A clock group would
+# instead leave these paths untimed.
 if {[llength $clocks] == 2} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks lnk_clk]
+  set crossing_max_delay [expr {min($clk_period, $lnk_clk_period)}]
+  foreach {from to} {clk lnk_clk lnk_clk clk} {
+    set_max_delay -ignore_clock_latency -from [get_clocks $from] -to [get_clocks $to] $crossing_max_delay
+    set_false_path -hold -from [get_clocks $from] -to [get_clocks $to]
+  }
 }
 
 # The port delays below refer to the ideal clock edge. After the clock tree,
