@@ -42,6 +42,8 @@ time_netlist() {
   timing_path=$(sed -n 's/^== worst path //p' "$report")
   timing_wns=$(awk '/^== report_worst_slack/ { getline; print $NF }' "$report")
   timing_tns=$(awk '/^== report_tns/ { getline; print $NF }' "$report")
+  timing_crossings=$(sed -n 's/^== crossings //p' "$report")
+  timing_crossing=$(sed -n 's/^== worst crossing path //p' "$report")
   if [ -z "$timing_cells" ] || ! [[ $timing_wns =~ ^-?[0-9.]+$ ]] || ! [[ $timing_tns =~ ^-?[0-9.]+$ ]]; then
     return 1
   fi
@@ -58,4 +60,29 @@ timing_incomplete() {
 # Tell whether a slack in ps is negative
 slack_negative() {
   awk -v slack="$1" 'BEGIN { exit !(slack < 0) }'
+}
+
+# Print why the crossings of a timing report fail, or nothing when they
+# pass or the design has one clock
+crossing_problem() {
+  local endpoints unbounded slack
+  if [ "$timing_crossings" = "none, one clock" ]; then
+    return
+  fi
+  if ! [[ $timing_crossings =~ ^endpoints\ ([0-9]+)\ unbounded\ ([0-9]+)$ ]]; then
+    echo "no single crossing count (== crossings) in the report"
+    return
+  fi
+  endpoints=${BASH_REMATCH[1]}
+  unbounded=${BASH_REMATCH[2]}
+  slack=${timing_crossing##* }
+  if [ "$endpoints" -eq 0 ]; then
+    echo "no path between the clocks is timed"
+  elif [ "$unbounded" -ne 0 ]; then
+    echo "$unbounded of $endpoints crossing endpoints are not timed against the crossing bound"
+  elif [ -z "$timing_crossing" ] || [ "$(wc -l <<<"$timing_crossing")" -ne 1 ] || ! [[ $slack =~ ^-?[0-9.]+$ ]]; then
+    echo "no single worst crossing path (== worst crossing path) in the report"
+  elif slack_negative "$slack"; then
+    echo "crossing slack $slack ps, $timing_crossing"
+  fi
 }

@@ -40,6 +40,7 @@ finish() {
       cells "${timing_cells:--}" macros "${timing_macros:--}" "area (um2)" "${timing_area:--}" \
       "worst setup slack (ps)" "${timing_wns:--}" "tns (ps)" "${timing_tns:--}" \
       "worst path" "${timing_path:--}" "worst path between units" "${unit_path:--}" \
+      "worst crossing path" "${timing_crossing:--}" \
       "registers outside units" "${outside:--}" result "$1"
   } >"$summary"
   echo "synth-top: summary in ${summary#"$root"/}"
@@ -200,7 +201,11 @@ setup=$(grep -m 1 -E '^(Warning: |\[WARNING [A-Z]+-[0-9]+\] ).*(unclocked|uncons
 echo "synth-top: $timing_cells cells, $timing_area um2, $timing_macros macros," \
   "worst setup slack $timing_wns ps, TNS $timing_tns ps"
 echo "synth-top: worst path between units $unit_path"
+echo "synth-top: worst crossing path ${timing_crossing:--}"
 [ "$timing_unconstrained" -eq 0 ] || finish "$timing_unconstrained ports without delay"
 slack_negative "$timing_wns" && finish "worst setup slack $timing_wns ps, $timing_path"
 slack_negative "${unit_path##* }" && finish "setup between units, $unit_path"
+crossing=$(crossing_problem)
+[ "$timing_crossings" != "none, one clock" ] || finish "$top has only one clock"
+[ -z "$crossing" ] || finish "$crossing"
 finish PASS

@@ -81,6 +81,14 @@ run_unit() {
   fi
   verdict=PASS
   slack_negative "$timing_wns" && verdict=FAIL
+  local crossing
+  crossing=$(crossing_problem)
+  if [ -n "$crossing" ]; then
+    verdict=FAIL
+    echo "synth-units: $top, $crossing"
+  elif [ -n "$timing_crossing" ]; then
+    echo "synth-units: $top, worst crossing path $timing_crossing"
+  fi
   echo "synth-units: $top, $timing_cells cells, $timing_macros macros, worst setup slack $timing_wns ps, TNS $timing_tns ps ($verdict)"
   record "$top" "$timing_cells" "$timing_macros" "$timing_wns" "$timing_tns" "$verdict"
   [ "$verdict" = PASS ]

@@ -99,3 +99,39 @@ foreach pin [lrange $pins [expr {$first + 1}] end] {
 set start [get_full_name [lindex $pins [expr {$first == 0 ? 0 : 1}]]]
 set slack [format %.1f [expr {[$worst slack] * 1e12}]]
 puts "== worst path from $start to [get_full_name [$worst pin]] slack $slack levels $levels"
+
+# Describe the worst path between the two clocks. Each endpoint of the other
+# clock must be timed against the crossing bound of constraint.sdc, not
+# against the clock edges or not at all.
+if {[llength [get_clocks -quiet {clk lnk_clk}]] == 2} {
+  set endpoints 0
+  set unbounded 0
+  set crossing ""
+  foreach {from to} {clk lnk_clk lnk_clk clk} {
+    set paths [find_timing_paths -path_delay max -from [get_clocks $from] -to [get_clocks $to] \
+      -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+    foreach path $paths {
+      if {![$path is_path_delay]} {
+        incr unbounded
+      }
+    }
+    incr endpoints [llength $paths]
+    if {[llength $paths] > 0} {
+      set path [lindex $paths 0]
+      set slack [expr {[$path slack] * 1e12}]
+      puts [format "== crossing %s to %s endpoints %d slack %.1f at %s" $from $to [llength $paths] $slack \
+        [get_full_name [$path pin]]]
+      if {$crossing eq "" || $slack < [lindex $crossing 0]} {
+        set crossing [list $slack $from $to [get_full_name [$path pin]]]
+      }
+    }
+  }
+  puts "== crossings endpoints $endpoints unbounded $unbounded"
+  if {$crossing ne ""} {
+    lassign $crossing slack from to end
+    puts [format "== worst crossing path from %s to %s at %s slack %.1f" $from $to $end $slack]
+    report_checks -path_delay max -from [get_clocks $from] -to [get_pins $end] -fields {fanout capacitance slew} -digits 1
+  }
+} else {
+  puts "== crossings none, one clock"
+}
