@@ -344,8 +344,9 @@ dict for {name period} $periods {
 }
 
 # Parse the constraints as written back. Every port needs a minimum and a
-# maximum delay on both edges against a clock, and the only exception
-# allowed is the asynchronous pair of clk and lnk_clk.
+# maximum delay on both edges against a clock. The only exceptions allowed
+# are the crossing bounds between clk and lnk_clk, a maximum delay without
+# clock latency and a false hold path in each direction.
 source [file join [file dirname [info script]] clock_sinks.tcl]
 set sdc_lines [gbf_sdc_lines gbf_pnr]
 set delays [dict create]
@@ -354,7 +355,9 @@ set port_clocks [dict create]
 set unclocked 0
 set ideal 0
 set references [dict create]
-set async_group {-group \[get_clocks \{(clk|lnk_clk)\}\] -group \[get_clocks \{(clk|lnk_clk)\}\]}
+set crossing_bounds [dict create]
+set crossing_holds [dict create]
+set clock_pair {-from \[get_clocks \{(clk|lnk_clk)\}\] -to \[get_clocks \{(clk|lnk_clk)\}\]}
 foreach line $sdc_lines {
   if {$line eq "" || [string match #* $line]} {
     continue
@@ -367,9 +370,13 @@ foreach line $sdc_lines {
     continue
   } elseif {[regexp {^set_propagated_clock \[get_clocks \{\S+\}\]$} $line]} {
     continue
-  } elseif {[regexp "^set_clock_groups -name \\S+ -asynchronous $async_group\$" $line -> first second]
-      && $first ne $second} {
-    continue
+  } elseif {[regexp "^set_max_delay -ignore_clock_latency $clock_pair (\\S+)\$" $line -> from to value]
+      && $from ne $to} {
+    dict lappend crossing_bounds "$from $to" $value
+  } elseif {[regexp "^set_false_path -hold $clock_pair\$" $line -> from to] && $from ne $to} {
+    dict incr crossing_holds "$from $to"
+  } elseif {[regexp {^set_clock_groups } $line]} {
+    fail "clock group in the SDC, which leaves the crossings untimed: $line"
   } elseif {[regexp {^set_(input|output)_delay (-?[0-9.]+)( -clock \[get_clocks \{(\S+)\}\])?((?: -(?:rise|fall|min|max|add_delay))*)( -reference_pin \[get_pins \{(\S+)\}\])? \[get_ports \{([^\}]+)\}\]$} $line -> kind value clock clock_name options reference reference_pin ports]} {
     if {$clock eq ""} {
       incr unclocked
@@ -397,6 +404,33 @@ foreach line $sdc_lines {
 }
 if {$unclocked != 0} {
   fail "$unclocked port delays have no clock"
+}
+
+# Require one crossing bound of one lnk_clk period, the shorter one, and one
+# false hold path in each direction when the design has both clocks, and
+# none when it has one
+set crossing_rule [tcl::mathfunc::min {*}[dict values $periods]]
+set both_clocks [expr {[llength [get_clocks -quiet {clk lnk_clk}]] == 2}]
+foreach {from to} {clk lnk_clk lnk_clk clk} {
+  set bounds [expr {[dict exists $crossing_bounds "$from $to"] ? [dict get $crossing_bounds "$from $to"] : {}}]
+  set holds [expr {[dict exists $crossing_holds "$from $to"] ? [dict get $crossing_holds "$from $to"] : 0}]
+  if {!$both_clocks} {
+    if {[llength $bounds] + $holds > 0} {
+      fail "crossing exception from $from to $to in a design with one clock"
+    }
+    continue
+  }
+  if {[llength $bounds] != 1} {
+    fail "[llength $bounds] crossing bounds from $from to $to, not 1"
+  } elseif {![string is double -strict [lindex $bounds 0]]} {
+    fail "cannot parse the crossing bound from $from to $to: [lindex $bounds 0]"
+  } elseif {abs([lindex $bounds 0] - $crossing_rule) > 0.005} {
+    set looser [expr {[lindex $bounds 0] > $crossing_rule ? "looser" : "tighter"}]
+    fail "crossing bound from $from to $to is [lindex $bounds 0] ps, $looser than the rule of $crossing_rule ps"
+  }
+  if {$holds != 1} {
+    fail "$holds false hold paths from $from to $to, not 1"
+  }
 }
 if {$ideal != 0} {
   fail "$ideal port delays refer to the ideal clock edge, not to a clock pin of the tree"
@@ -677,6 +711,54 @@ foreach corner {WC BC} {
     }
     lappend slacks [format %.1f $slack]
   }
+}
+
+# Count the crossing endpoints and give their worst setup slack at each
+# corner. Every endpoint must be timed against the crossing bound.
+if {$both_clocks} {
+  set crossing_counts {}
+  set crossing_slacks {}
+  set crossing_total 0
+  foreach corner {WC BC} {
+    set endpoints 0
+    set unbounded 0
+    set worst ""
+    foreach {from to} {clk lnk_clk lnk_clk clk} {
+      set paths [find_timing_paths -scenes $corner -path_delay max -from [get_clocks $from] -to [get_clocks $to] \
+        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+      foreach path $paths {
+        if {![$path is_path_delay]} {
+          incr unbounded
+        }
+      }
+      if {$corner eq "WC"} {
+        lappend crossing_counts "$from to $to [llength $paths]"
+        incr crossing_total [llength $paths]
+      }
+      incr endpoints [llength $paths]
+      if {[llength $paths] > 0} {
+        set slack [expr {[[lindex $paths 0] slack] * 1e12}]
+        if {$worst eq "" || $slack < $worst} {
+          set worst $slack
+          set worst_end [get_full_name [[lindex $paths 0] pin]]
+        }
+      }
+    }
+    if {$endpoints == 0} {
+      fail "no crossing path is timed at $corner"
+      lappend crossing_slacks -
+      continue
+    }
+    if {$unbounded != 0} {
+      fail "$unbounded of $endpoints crossing endpoints are not timed against the crossing bound at $corner"
+    }
+    if {$worst < 0} {
+      fail [format "crossing slack %.2f ps at %s, at %s" $worst $corner $worst_end]
+    }
+    lappend crossing_slacks [format %.1f $worst]
+  }
+  puts [format "== crossings endpoints %d (%s) bound %.1f ps wc %s bc %s" $crossing_total \
+    [join $crossing_counts {, }] $crossing_rule {*}$crossing_slacks]
 }
 
 puts [format "== summary %s cells %s macros %s area %s utilization %s wc %s %s bc %s %s drc %s unrouted %s" \
