@@ -235,6 +235,8 @@ run_fault clock "create_clock and set_propagated_clock deleted" $sdc \
   're.sub(r"(?m)^(create_clock|set_propagated_clock) .*\n", "", text)'
 run_fault false_path "false path from the first input added" $sdc \
   'text + "set_false_path -from " + port_of("^set_input_delay") + "\n"'
+run_fault crossing_same_clock "crossing bound from clk to clk added" $sdc \
+  'text + "set_max_delay -ignore_clock_latency -from [get_clocks {clk}] -to [get_clocks {clk}] 2941\n"'
 run_fault unclosed "input delay without its closing bracket added" $sdc \
   'text + "set_input_delay 10 -clock [get_clocks {clk}] [get_ports {clk}\n"'
 run_fault reference_port "reference pin removed from both delays of the first input" $sdc \

@@ -92,8 +92,9 @@ expected_pins = dict(zip(references[0::2], references[1::2]))
 delay = re.compile(r"^set_(input|output)_delay \S+ -clock \[get_clocks \{(\S+)\}\]"
                    r"(?: -(?:rise|fall|min|max|add_delay))*"
                    r"(?: -reference_pin \[get_pins \{(\S+)\}\])? \[get_ports \{([^}]+)\}\]$")
-group = re.compile(r"^set_clock_groups -name \S+ -asynchronous"
-                   r" -group \[get_clocks \{(\S+)\}\] -group \[get_clocks \{(\S+)\}\]$")
+bound = re.compile(r"^set_max_delay -ignore_clock_latency -from \[get_clocks \{(\S+)\}\] -to \[get_clocks \{(\S+)\}\] (\S+)$")
+hold = re.compile(r"^set_false_path -hold -from \[get_clocks \{(\S+)\}\] -to \[get_clocks \{(\S+)\}\]$")
+crossing_bound = "2941.0000"
 link_input = re.compile(r"^lnk_(rst_n|valid|ctrl|data)(\[|$)")
 status = 0
 for stage in ["4_cts", "5_1_grt", "5_route", "6_1_fill", "6_final"]:
@@ -103,7 +104,7 @@ for stage in ["4_cts", "5_1_grt", "5_route", "6_1_fill", "6_final"]:
         print(f"FAIL {stage}.sdc: {error}")
         status = 1
         continue
-    pins, counts, groups, problems = {}, {}, [], []
+    pins, counts, crossings, problems = {}, {}, [], []
     for line in text.replace("\\\n", " ").split("\n"):
         line = " ".join(line.split())
         match = delay.match(line)
@@ -116,21 +117,24 @@ for stage in ["4_cts", "5_1_grt", "5_route", "6_1_fill", "6_final"]:
                 problems.append(f"{port} has no reference pin")
             pins.setdefault(clock, set()).add(pin)
             counts[clock] = counts.get(clock, 0) + 1
-        elif line.startswith("set_clock_groups"):
-            match = group.match(line)
-            groups.append(tuple(sorted(match.groups())) if match else line)
+        elif line.startswith(("set_max_delay", "set_false_path", "set_clock_groups")):
+            match = bound.match(line) or hold.match(line)
+            crossings.append(match.groups() if match else line)
     for clock in clocks:
         if pins.get(clock) != {expected_pins.get(clock)}:
             problems.append(f"delays of {clock} refer to {sorted(map(str, pins.get(clock, [])))}, "
                             f"not to the reference {expected_pins.get(clock)} of the check")
     if set(pins) - set(clocks):
         problems.append(f"delays on unexpected clocks {sorted(set(pins) - set(clocks))}")
-    wanted_groups = [("clk", "lnk_clk")] if len(clocks) == 2 else []
-    if groups != wanted_groups:
-        problems.append(f"clock groups {groups}, not {wanted_groups}")
+    wanted_crossings = []
+    if len(clocks) == 2:
+        for pair in [("clk", "lnk_clk"), ("lnk_clk", "clk")]:
+            wanted_crossings += [pair + (crossing_bound,), pair]
+    if sorted(crossings, key=str) != sorted(wanted_crossings, key=str):
+        problems.append(f"crossing exceptions {crossings}, not {wanted_crossings}")
     summary = ", ".join(f"{clock} {counts.get(clock, 0)} on {','.join(map(str, sorted(pins.get(clock, []), key=str)))}"
                         for clock in clocks)
-    print(f"  {stage}.sdc: {summary}, {len(groups)} asynchronous group")
+    print(f"  {stage}.sdc: {summary}, {len(crossings)} crossing exceptions")
     for problem in problems[:10]:
         print(f"FAIL {stage}.sdc: {problem}")
     status |= bool(problems)
@@ -202,6 +206,17 @@ def on_clock(clock, change, first_port=False):
 def refer(pin):
     return lambda line: reference.sub(lambda match: " -reference_pin [get_pins {" + pin + "}]", line)
 
+command = re.compile(r"(?m)^(set_\w+)(?:[^\n]*\\\n)*[^\n]*\n")
+
+def on_command(names, within, change):
+    return command.sub(lambda match: change(match.group(0)) if match.group(1) in names.split() and within in match.group(0)
+                       else match.group(0), text)
+
+def drop(names, within=""):
+    return on_command(names, within, lambda found: "")
+
+group = "set_clock_groups -name gbf_async -asynchronous -group [get_clocks {clk}] -group [get_clocks {lnk_clk}]\n"
+
 new = eval(expression)
 if new == text:
     sys.exit("the fault changes nothing")
@@ -239,8 +254,15 @@ plant_faults() {
     'on_clock("lnk_clk", refer(lnk_latest), first_port=True)'
   run_fault gbf_standin_lnk lnk_ports_on_clk "lnk_clk delays moved to clk and its reference pin" \
     'on_clock("lnk_clk", lambda line: refer(clk_pin)(line.replace("{lnk_clk}", "{clk}")))'
-  run_fault gbf_standin_lnk no_group "asynchronous clock group deleted" \
-    're.sub(r"(?m)^set_clock_groups .*\\\n(^ .*\\\n)*^ .*\n", "", text)'
+  run_fault gbf_standin_lnk bound_deleted "both crossing bounds deleted" 'drop("set_max_delay")'
+  run_fault gbf_standin_lnk bound_one_way "crossing bound from lnk_clk to clk deleted" \
+    'drop("set_max_delay", "-from [get_clocks {lnk_clk}]")'
+  run_fault gbf_standin_lnk bound_loose "crossing bound from lnk_clk to clk loosened to one clk period" \
+    'on_command("set_max_delay", "-from [get_clocks {lnk_clk}]", lambda found: found.replace(" 2941.0000", " 3125.0000"))'
+  run_fault gbf_standin_lnk hold_deleted "false hold paths between the clocks deleted" 'drop("set_false_path")'
+  run_fault gbf_standin_lnk group_back "crossing bounds and false hold paths replaced by the asynchronous clock group" \
+    'drop("set_max_delay set_false_path") + group'
+  run_fault gbf_standin_lnk group_added "asynchronous clock group added beside the crossing bounds" 'text + group'
 }
 
 for top in $tops; do
