@@ -38,7 +38,10 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
   link side, one asynchronous FIFO of 32 words per port (a frame that loses
   words to an overflow is erased as a wrong length), the expected-slot rule,
   absolute frame deadlines, erasure of failed, missing and late slots, deskew
-  by sample index, per-port counters and fault records. A port keeps
+  by sample index, per-port counters and fault records. A control word of
+  another type outside a frame opens a frame that is judged malformed, and
+  each reset enters the other clock domain of the FIFO on an edge of that
+  domain's clock. A port keeps
   verifying, erasing and counting an event's frames after its last window
   read, without writing the window, until the next trigger, so every slot is
   counted once per event.
@@ -84,7 +87,9 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
   that completes while the previous one is being sent is dropped and counted. The 1x64 build sends
   the azimuth plane only.
 - The sequencer: event lists, line groups, SIRI, zone and compound pass
-  loops, the transmit request, trigger and event watchdogs, two retries with
+  loops, the transmit request (held until every focal point already issued
+  has read the window, however the event ended), trigger and event
+  watchdogs, two retries with
   new event IDs, invalid line groups, configuration checks of every field and
   of the issue and window budgets (the tables are read only when every field
   is valid) that report every failing rule and take a time that depends on
