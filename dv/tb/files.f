@@ -16,6 +16,7 @@ dv/checkers/gbf_ram_win_checker.sv
 dv/checkers/gbf_reg_chk.sv
 dv/checkers/gbf_reg_bind.sv
 dv/checkers/gbf_rst_sync_checker.sv
+dv/checkers/gbf_rst_cross_checker.sv
 dv/checkers/gbf_rxd_chk.sv
 dv/checkers/gbf_scv_chk.sv
 dv/checkers/gbf_scv_bind.sv
