@@ -64,13 +64,15 @@ Unit tests
      - What they cover
    * - Wrappers
      - ``ram_1r1w``, ``ram_1p``, ``ram_win`` (each also with the macro
-       mapping), ``secded``, ``tbl_ram``, ``sync2``, ``rst_sync``, ``afifo``,
-       ``fifo``, ``sat_count``
+       mapping), ``secded``, ``tbl_ram``, ``sync2``, ``rst_sync``,
+       ``rst_cross``, ``afifo``, ``fifo``, ``sat_count``
      - Random traffic with collisions, the window bank's pairing, every
-       single-bit and sampled double-bit error, table write-back, the FIFO
-       across unrelated clocks with a reset of each side alone, the
-       synchronous FIFO at full and empty with a clear, and the saturating
-       counter at its top with a clear in the same clock as a step
+       single-bit and sampled double-bit error, table write-back, the reset
+       crossing wrapper against a model of its two edges (below), the FIFO
+       across unrelated clocks with a reset of each side alone in traffic and
+       with ``wr_clk`` stopped, the synchronous FIFO at full and empty with a
+       clear, and the saturating counter at its top with a clear in the same
+       clock as a step
    * - gbf_lnk
      - ``lnk_full_rate_*``, ``lnk_stop_1x64``, ``lnk_resets_*``,
        ``lnk_faults_*``, ``lnk_random_*``, ``lnk_link_reset_16x16``,
@@ -165,6 +167,80 @@ Unit tests
        partial word, each threshold at its limit and one past it, CRC-failed
        saturated frames, erased and incomplete windows, mask clears, record
        loss, core reset in mid-event with an access in the first clock after
+
+Reset wrappers
+~~~~~~~~~~~~~~
+
+``rst_cross`` drives one ``gbf_rst_cross`` with both resets and a second one
+with ``arst_n`` tied to 1 from the same ``srst_n``. A model in the testbench
+gives the output after every clock edge. It is high when ``arst_n`` has been
+high over that edge and the one before, and ``srst_n`` was high at the edge
+before. The test changes the resets between edges and, as a synchronous
+source would, on edges. It checks the following:
+
+- ``rst_n`` falls with ``arst_n``, in the same time step.
+- ``rst_n`` falls on the second edge after ``srst_n`` falls, and never on
+  the first.
+- ``rst_n`` rises on the second edge after both resets are high, for either
+  release order, also after an ``arst_n`` pulse shorter than a clock.
+- Neither output moves between edges, except ``rst_n`` when ``arst_n`` falls.
+- Every ``srst_n`` pulse of one clock or less (247 on seed 1) covers at most
+  one edge. A pulse that covers an edge gives exactly one low clock on both
+  outputs, and any other pulse gives none. The test fails unless both kinds
+  occur (119 and 128 on seed 1).
+
+The test reports 2852 edges checked on seed 1. The afifo test checks the
+wrapper as the FIFO uses it. Each side must see its flags move only on an edge
+of its own clock, or at once on its own reset, and the head word only on a
+read edge. Each port must be closed within three of its own edges after the
+other side's reset. With ``wr_clk`` stopped through a reset of either side,
+the read side must stay empty until the clock runs again and never return a
+word queued before the reset. The first write and the first read after a reset
+must come within a bound set by the two clock periods. The test fails unless
+some reset met a word in the FIFO and each port was seen to close on its own
+edge.
+
+gbf_rst_cross_checker is bound to every ``gbf_rst_cross`` and listed in the
+file lists of ``rst_cross``, ``afifo`` and the top-level testbench. It keeps a
+flop that records a low ``arst_n`` since the last edge, because a pulse
+between edges is never sampled. It asserts that such a pulse holds ``rst_n``
+low at that edge and the next (``a_async_assert``, ``a_async_release``, from
+the second clock on, because the flops can hold their start values before it),
+that ``srst_n`` low gives ``rst_n`` low two edges later (``a_sync_assert``),
+and that ``srst_n`` high gives ``rst_n`` high two edges later when ``arst_n``
+stayed high (``a_sync_follow``).
+
+Four faults were planted one at a time in a copy of gbf_rst_cross.v, never in
+rtl/, and run against ``rst_cross`` (seed 1, ``COVERAGE=0``). Each was also
+run against the checker alone, in a testbench outside the repository that
+drives both resets at random for 4000 changes and checks nothing itself.
+On rtl/ that testbench ran to its end with no assertion failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault planted in the copy
+     - ``rst_cross``
+     - Checker alone
+   * - ``srst_n`` wired to the asynchronous reset (``negedge srst_n`` in the
+       sensitivity list and ``!arst_n || !srst_n`` as its condition)
+     - ``rst_n 0 after an edge, expected 1``
+     - ``a_sync_follow``
+   * - ``stable`` takes ``meta && srst_n``, which asserts on the first edge
+     - ``rst_n 0 after an edge, expected 1``
+     - ``a_sync_follow``
+   * - ``meta`` resets to 1, which releases on the first edge after
+       ``arst_n``
+     - ``rst_n 1 after an edge, expected 0``
+     - ``a_async_release``
+   * - ``negedge arst_n`` left out of the sensitivity list, a synchronous
+       reset
+     - ``output high during the first reset``
+     - ``a_async_assert``
+
+The first two faults also fail ``afifo``. The first fails on
+``rd_empty 1 or rd_level 16 moved between rd_clk edges``, and the second on
+``a_sync_follow`` of the checker bound in ``u_rd_rst_sync``.
 
 Memory writer controls
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1121,7 +1197,7 @@ Elaboration checks
 
 ``make elab`` runs syn/elab.sh with the shipped defines
 (``GBF_ASAP7_MACROS``). It elaborates the whole 64-channel build in Yosys,
-flattened by read_slang, and each of the 63 modules of the 1024-channel build
+flattened by read_slang, and each of the 64 modules of the 1024-channel build
 on its own, and fails on a latch, a combinational loop, or an undriven or
 multiply driven net.
 
@@ -1139,13 +1215,15 @@ rule (the first 20 are shown). A missing tool, a Yosys failure, a missing or
 unreadable netlist, and a flop or gate type that the reader does not know all
 fail.
 
-The rule has six parts:
+The rule has seven parts:
 
 1. The top-level inputs whose names contain ``rst`` are exactly ``rst_n`` and
    ``lnk_rst_n``.
-2. Every ``gbf_rst_sync`` instance is a chain of two flops on one rising
-   clock, both cleared to 0 while ``arst_n`` is low, with ``meta`` taking 1
-   and ``stable`` taking ``meta``.
+2. Every ``gbf_rst_sync`` and ``gbf_rst_cross`` instance is a chain of two
+   flops (``meta``, ``stable``) on one rising clock, both cleared to 0 while
+   ``arst_n`` is low, with ``stable`` taking ``meta``. In ``gbf_rst_sync``
+   ``meta`` takes 1, and in ``gbf_rst_cross`` it takes ``srst_n``. The
+   ``arst_n`` of a ``gbf_rst_cross`` may be tied to 1.
 3. The asynchronous reset pin of every other flop is traced back through
    buffers, inverters, AND gates of active-low signals and OR gates of
    active-high signals. Each source found must be the ``stable`` flop of a
@@ -1153,40 +1231,72 @@ The rule has six parts:
    when it is low. A top-level input, a constant or any other driver fails.
 4. The sources of each flop must also be the synchronizers of the first row
    of the flop table below that matches the flop's path.
-5. The ``arst_n`` of each synchronizer, traced the same way, must come from
-   exactly the sources of its row in the synchronizer table, and the
-   synchronizer must run on the clock of that row.
+5. Each synchronizer must have the wrapper and the clock of its row in the
+   synchronizer table. Its ``arst_n``, traced the same way, must come from
+   exactly the sources of the row, and so must the ``srst_n`` of a
+   ``gbf_rst_cross``, traced through gates of any polarity.
 6. Followed forward through the same gates, ``rst_n`` and ``lnk_rst_n`` reach
-   nothing but the ``arst_n`` of synchronizers.
+   nothing but the ``arst_n`` of synchronizers and the ``srst_n`` of
+   ``gbf_rst_cross`` instances.
+7. A reset input of the other clock domain never reaches the ``arst_n`` of a
+   synchronizer, traced back through the ``arst_n`` of the synchronizers it
+   comes from. ``rst_n`` belongs to ``clk`` and ``lnk_rst_n`` to ``lnk_clk``
+   (``RESET_DOMAINS``). Such a reset may enter a domain only through the
+   ``srst_n`` of a ``gbf_rst_cross`` on that domain's clock, so each side of
+   a link FIFO and every flop reset from the other domain see it on an edge
+   of their own clock.
 
 Every synchronizer must match one row of its table and every row of both
 tables must match at least one flop or synchronizer, so a renamed, added or
 removed synchronizer fails until the tables (``SYNCHRONIZERS`` and
 ``RESET_OWNERS`` in syn/reset_structure.py) are updated. In the paths,
 ``N`` stands for the port number and ``F`` for a link FIFO
-(``u_lnk.g_port[N].u_data_fifo`` or ``u_lnk.g_port[N].u_hdr_fifo``).
+(``u_lnk.g_port[N].u_data_fifo`` or ``u_lnk.g_port[N].u_hdr_fifo``). A
+source named by an instance is the ``stable`` flop of that synchronizer.
 
 .. list-table:: Synchronizers
    :header-rows: 1
 
    * - Instance
+     - Wrapper
      - Clock
      - Sources of ``arst_n``
+     - Sources of ``srst_n``
    * - ``u_core_rst_sync``
+     - ``gbf_rst_sync``
      - ``clk``
      - ``rst_n``
+     - none
    * - ``u_lnk.u_lnk_rst_sync``
+     - ``gbf_rst_sync``
      - ``lnk_clk``
      - ``lnk_rst_n``
+     - none
    * - ``u_lnk.u_core_rst_sync``
+     - ``gbf_rst_cross``
      - ``lnk_clk``
+     - none (tied to 1)
      - ``u_core_rst_sync``
    * - ``F.u_rd_rst_sync``
+     - ``gbf_rst_cross``
      - ``clk``
-     - ``lnk_rst_n`` AND ``u_core_rst_sync``
+     - ``u_core_rst_sync``
+     - ``lnk_rst_n``, ``F.u_rd_rst_sync``, ``F.u_wr_seen_sync``
+   * - ``F.u_wr_seen_sync``
+     - ``gbf_rst_cross``
+     - ``clk``
+     - none (tied to 1)
+     - ``F.u_wr_rst_sync``
    * - ``F.u_wr_rst_sync``
+     - ``gbf_rst_cross``
      - ``lnk_clk``
-     - ``F.u_rd_rst_sync`` of the same FIFO
+     - none (tied to 1)
+     - ``F.u_rd_rst_sync``
+   * - ``F.u_wr_port_sync``
+     - ``gbf_rst_cross``
+     - ``lnk_clk``
+     - ``lnk_rst_n``
+     - ``F.u_rd_rst_sync``
 
 .. list-table:: Flops
    :header-rows: 1
@@ -1202,12 +1312,15 @@ removed synchronizer fails until the tables (``SYNCHRONIZERS`` and
    * - any other
      - ``u_core_rst_sync``
 
-The last two rows of the synchronizer table set the release order of the
-link FIFOs. The read side leaves reset on ``clk`` once both ``lnk_rst_n`` and
-the core reset are high, and the write side leaves reset on the second
-``lnk_clk`` edge after the read side. Together with part 3, the flop table
-puts the write-side flops of a FIFO on ``F.u_wr_rst_sync`` and its read-side
-flops on ``F.u_rd_rst_sync``.
+The rows of ``F`` set the release order of a link FIFO. The read side
+(``F.u_rd_rst_sync``) takes the core reset on ``arst_n`` and ``lnk_rst_n``
+on ``srst_n``, and once in reset it stays there until ``F.u_wr_seen_sync``
+has seen the write side in reset. The write side (``F.u_wr_rst_sync``) takes
+the read-side reset on ``srst_n``, so it leaves reset on the second
+``lnk_clk`` edge after the read side. ``F.u_wr_port_sync`` closes the write
+port at once on ``lnk_rst_n`` and clears no flop. Together with part 3, the
+flop table puts the write-side flops of a FIFO on ``F.u_wr_rst_sync`` and its
+read-side flops on ``F.u_rd_rst_sync``.
 
 To check another RTL folder, such as a copy with a planted fault, run
 ``bash syn/elab.sh --reset DIR WORK``. It elaborates the 64-channel build of
@@ -1215,15 +1328,15 @@ DIR with the same defines and writes its netlist and log to WORK
 (build/elab/reset when WORK is left out).
 ``bash dv/gate/reset_structure_faults.sh`` runs the check on rtl/, which must
 pass, and on copies with one fault each planted: ``f01`` and ``f02`` of
-dv/gate/reset_faults.tsv, which the RTL reset test misses, and the six
+dv/gate/reset_faults.tsv, which the RTL reset test misses, and the eight
 structure faults of dv/gate/reset_structure_faults.tsv. The faults are
 deliberate test bugs and are never applied to rtl/. The script passes only if
 every fault is caught, and writes build/reset/structure/results.tsv.
 
-The table gives the result of that script, the same on commits ``d5f958a``
-and ``c546db3``. The failure
-count is the number of ``FAIL reset_structure`` messages, of which the first
-20 are printed, and the lines are shown without that prefix.
+The table gives the result of that script on commit ``da61709``, where it
+printed ``10 of 10 faults killed`` and ``PASS reset_structure_faults``. The
+failure count is the number of ``FAIL reset_structure`` messages, of which the
+first 20 are printed, and the lines are shown without that prefix.
 
 .. list-table:: Reset structure check on rtl/ and on the planted faults
    :header-rows: 1
@@ -1235,17 +1348,18 @@ count is the number of ``FAIL reset_structure`` messages, of which the first
    * - rtl/
      - none
      - 0
-     - ``PASS reset_structure: 1314 flops reset through 7 synchronizers,
+     - ``PASS reset_structure: 1314 flops reset through 11 synchronizers,
        inputs rst_n, lnk_rst_n``
    * - ``f01``
      - every reset synchronizer passes ``arst_n`` straight through
-     - 2775
-     - ``no synchronizer matches u_core_rst_sync``
+     - 2641
+     - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync: arst_n
+       comes from input rst_n, expected sync u_core_rst_sync``
    * - ``f02``
      - the write side of the link FIFO leaves reset without waiting for the
        read side
      - 2
-     - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_wr_rst_sync: arst_n
+     - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_wr_rst_sync: srst_n
        comes from input lnk_rst_n, sync u_core_rst_sync, expected sync
        u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync``
    * - ``s01``
@@ -1271,42 +1385,59 @@ count is the number of ``FAIL reset_structure`` messages, of which the first
    * - ``s04``
      - the core reset synchronizer of the link unit takes ``lnk_rst_n``
      - 1
-     - ``synchronizer u_lnk.u_core_rst_sync: arst_n comes from input
+     - ``synchronizer u_lnk.u_core_rst_sync: srst_n comes from input
        lnk_rst_n, expected sync u_core_rst_sync``
    * - ``s05``
      - the read side of the link FIFO ignores the write-side reset
      - 2
-     - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync: arst_n
-       comes from sync u_core_rst_sync, expected input lnk_rst_n, sync
-       u_core_rst_sync``
+     - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync: srst_n
+       comes from sync u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync, sync
+       u_lnk.g_port[0].u_data_fifo.u_wr_seen_sync, expected input
+       lnk_rst_n, sync u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync, sync
+       u_lnk.g_port[0].u_data_fifo.u_wr_seen_sync``
    * - ``s06``
      - every reset synchronizer has one flop
-     - 1339
+     - 1308
      - ``synchronizer u_core_rst_sync: has only stable``
+   * - ``s07``
+     - the read side of the link FIFO is cleared by ``lnk_rst_n`` through
+       ``arst_n``, between ``clk`` edges
+     - 4
+     - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync: arst_n
+       comes from input lnk_rst_n, sync u_core_rst_sync, expected sync
+       u_core_rst_sync``, then by part 7 ``synchronizer
+       u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync on clk: input lnk_rst_n of
+       the lnk_clk domain reaches arst_n asynchronously, not through the
+       srst_n of a gbf_rst_cross on clk``
+   * - ``s08``
+     - the high-water mark is cleared by the core reset through ``arst_n``,
+       between ``lnk_clk`` edges
+     - 2
+     - ``synchronizer u_lnk.u_core_rst_sync: arst_n comes from sync
+       u_core_rst_sync, expected nothing``, then by part 7 ``synchronizer
+       u_lnk.u_core_rst_sync on lnk_clk: input rst_n of the clk domain
+       reaches arst_n asynchronously, not through the srst_n of a
+       gbf_rst_cross on lnk_clk``
 
 In ``s01`` to ``s03`` the unused ``u_lnk.u_lnk_rst_sync`` is removed by
 Yosys, so the missing synchronizer is reported first and the flop rule
-follows. The whole script took 144 and 230 s under ``taskset -c 0,1``
-(92 and 110 s of CPU time) for its nine elaborations.
+follows. The whole script took 66 s under ``taskset -c 0,1`` (74 s of CPU
+time) for its eleven elaborations.
 
-The reset structure step adds little to ``make elab``. In a run of Yosys with
-timestamps, the statistics and the selection and write of the reset network
-took 1.3 s together, and the reader takes 0.3 s of CPU time (0.6 to 0.9 s of
-wall time). ``make elab`` passed five times under ``taskset -c 0,1`` with
-``JOBS=2``, in 71 to 159 s of wall time (65 to 92 s of CPU time), while other
-jobs kept the load average of the eight cores between 6 and 18. The first of
-those runs took 71 s, and the script before this change took 69 s (80 s of
-CPU time) right after it, so these wall times do not resolve the cost of the
-check.
+The reset structure step adds little to ``make elab``. The reader takes
+0.2 s of CPU time on the 64-channel netlist. ``make elab`` passed on commit
+``da61709`` under ``taskset -c 0,1`` with ``JOBS=2`` in 29 s of wall time
+(41 s of CPU time), and printed ``PASS reset_structure: 1314 flops reset
+through 11 synchronizers, inputs rst_n, lnk_rst_n``.
 
 The check has these limits:
 
 * ``make elab`` checks only the 64-channel build, which has one link port.
   Its 1024-channel run elaborates module by module, where the reset network
   is not visible. To check the flattened 1024-channel build (16 ports), run
-  ``bash syn/elab.sh --reset-full rtl``. It passed with 4954 flops and 67
-  synchronizers in 210 s of wall time (96 s of CPU time, 2.6 GB) under
-  ``taskset -c 0,1``, which is too long for CI.
+  ``bash syn/elab.sh --reset-full rtl``. On commit ``da61709`` it passed
+  with 4954 flops and 131 synchronizers in 54 s of wall time (61 s of CPU
+  time, 2.5 GB) under ``taskset -c 0,1``. It is not part of ``make elab``.
 * The check is structural. The timing of a release is left to the reset
   recovery and removal checks of the layout.
 * A synchronized reset that is used as data (``wr_full``, ``rd_empty``) is
