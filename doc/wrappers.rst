@@ -560,6 +560,10 @@ your file list.
    * - ``gbf_rst_sync_checker.sv``
      - output low from the clock after the input goes low, release only after
        two clocks with the input high
+   * - ``gbf_rst_cross_checker.sv``
+     - output low at once when ``arst_n`` falls and on the next edge, low two
+       edges after ``srst_n`` is sampled low, high two edges after it is
+       sampled high while ``arst_n`` stays high
    * - ``gbf_afifo_checker.sv``
      - no write while full, no read while empty, each Gray pointer changes by
        at most one bit per clock of its own domain, levels at most the depth,
