@@ -154,8 +154,17 @@ if {$router_memory eq ""} {
 # Give the hold repair after the clock tree and after global route. A
 # repair that finds no violation prints RSZ-0033 instead of RSZ-0046 and
 # RSZ-0032, and counts as no endpoint and no buffer. A repair that stops
-# short of its margin prints RSZ-0064 instead of RSZ-0032 and no buffer
-# count, so its buffers are given as unreported.
+# short of its margin prints RSZ-0064 before or after its RSZ-0032, or in
+# place of it, and then its buffers are given as unreported.
+proc close_short_repair {} {
+  upvar open open pending pending unreported unreported finished finished
+  if {$open && $pending} {
+    incr unreported
+    incr finished
+    set open 0
+  }
+  set pending 0
+}
 foreach {step log} {cts 4_1_cts.log grt 5_1_grt.log} {
   set repairs 0
   set finished 0
@@ -164,9 +173,11 @@ foreach {step log} {cts 4_1_cts.log grt 5_1_grt.log} {
   set buffers 0
   set unreported 0
   set short 0
+  set pending 0
   set last ""
   foreach line [split [slurp $logs/$log] "\n"] {
     if {[regexp {^repair_timing( |$)} $line]} {
+      close_short_repair
       incr repairs
     } elseif {[regexp {RSZ-00(46|32|33|64)} $line -> id]} {
       if {$id eq "46" && !$open && [regexp {^\[INFO RSZ-0046\] Found ([0-9]+) endpoints with hold violations\.\s*$} $line -> count]} {
@@ -176,14 +187,16 @@ foreach {step log} {cts 4_1_cts.log grt 5_1_grt.log} {
         incr buffers $count
         set open 0
         incr finished
+        if {$pending} {
+          incr short
+          set pending 0
+        }
       } elseif {$id eq "33" && !$open && [regexp {^\[INFO RSZ-0033\] No hold violations found\.\s*$} $line]} {
         incr finished
       } elseif {$id eq "64" && ($open || $last eq "32")
           && [regexp {^\[WARNING RSZ-0064\] Unable to repair all hold checks within margin\.\s*$} $line]} {
         if {$open} {
-          incr unreported
-          set open 0
-          incr finished
+          set pending 1
         } else {
           incr short
         }
@@ -193,6 +206,7 @@ foreach {step log} {cts 4_1_cts.log grt 5_1_grt.log} {
       set last $id
     }
   }
+  close_short_repair
   if {$repairs == 0} {
     fail "no repair_timing in $log"
   } elseif {$open || $finished != $repairs} {
