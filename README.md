@@ -112,33 +112,28 @@ also needs every unit through `make pnr` under one set of constraints, or
 listed with its miss after two attempts, and every figure of the results
 table measured on the RTL of the release.
 
-The layout constraints changed in this revision. From the clock tree step
-on, every port delay refers to the clock pin of the register nearest the
-median latency of the unit's own tree, picked by the repair step after the
-clock tree, as the blocks around a unit see about the same latency
-(syn/README.rst). The layout check accepts the reference anywhere in the
-middle half of the clock's sinks on the final layout, where the latencies
-have moved since the pick, or within 5 ps of their median. syn/constraint.sdc
-gained only a comment, so synthesis and placement are timed as before (the
-timing report of the synthesized `gbf_win` netlist is the same line for
-line under both files), and `make synth-units` and `make synth-top` were
-not run again.
+The RTL changed in this revision in four places: the sequencer holds the
+transmit request until every focal point already issued has read the window
+(gbf_seq, and its wiring in gbf_top), the link receiver opens a malformed
+frame on a control word of another type outside a frame (gbf_lnk_rx), and
+each reset enters the other clock domain of the link FIFOs and of the
+high-water mark through the new synchronizer `gbf_rst_cross` (gbf_afifo,
+gbf_lnk). The earlier RTL named in the results table is the RTL of commit
+`a32b37c`, before these changes. The units other than gbf_seq, gbf_lnk and
+gbf_top are unchanged since it.
 
-Under these constraints `gbf_rxd` (8x8 build), `gbf_txd` and `gbf_env` pass
-`make pnr` on their first attempts, with 583, 294 and 89 hold buffers (a
-`gbf_rxd` trial under the earlier constraints needed 4957 after the clock
-tree alone). The other nine units have not
-been laid out under them yet. Six of those (`gbf_reg`, `gbf_lnk`, `gbf_wgt`,
-`gbf_seq`, `gbf_hlth` and `gbf_cmp`) passed `make pnr` under the earlier
-constraints, `gbf_das` missed both attempts under them and gets two new
-ones, `gbf_win` has a new floorplan from a clock tree trial, and the global
-route of `gbf_scv` keeps overflow that no floorplan setting has cleared
-(known issues). `make synth-top`
-passes on commit `c780931`, whose RTL is that of this revision, and `make
-gate` passes on commit `0f2caaa` with that netlist and the reset test of
-that commit (results table). The reset test has changed since and was run on
-the RTL only. The full-size unit synthesis comes from the commits named in
-syn/README.rst.
+The constraints changed too (syn/README.rst, Constraints). A net between two
+units is now due at 25% of the period at both ends, so the logic at its two
+ends fits one period, and nets that pass through a unit or leave long logic
+are due later. The ports of `gbf_top` keep 20% on each side. Every input is
+taken to change 62.5 ps after the edge, as every output holds. The
+asynchronous clock group between `clk` and `lnk_clk` gave way to a maximum
+delay of one `lnk_clk` period on every crossing path, without clock latency,
+and the layout check and the unit and top timing require it. From the clock
+tree step on, every port delay still refers to the clock pin of the register
+nearest the median latency of the unit's own tree.
+
+@LAYOUTS@
 
 On commit `6c577a3`, whose RTL, tests and CI scripts are those of this
 revision except for the proof script named below, `.ci/run` passed on two
@@ -265,7 +260,7 @@ with the same figures.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Top-level SIRI volume of the shipped 32x32 build (16 ports) bit for bit against the model | every voxel, header and record | match, on commit `1bf1bf3` | `make test` (`siri_32x32`) |
-| Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build, and the size sweep at 16x16 and at window depths 256 and 1024 | every voxel, header and record | all nine tests match on commit `8ed2dc5` (`COVERAGE=0 make test-full`, 10 of 10 passed), whose RTL is that of this revision | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`, `siri_32x32`, `siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`) |
+| Top-level three-origin compound, 2x2 zone and one 64-line group volumes of the 32x32 build, and the size sweep at 16x16 and at window depths 256 and 1024 | every voxel, header and record | all nine tests match on commit `8ed2dc5` (`COVERAGE=0 make test-full`, 10 of 10 passed), whose RTL is the earlier RTL (Status) | `make test-full` (`compound_32x32`, `zone_32x32`, `lines64_32x32`, `siri_32x32`, `siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`) |
 | Live view of three compound volumes of the 1x64 build sent in turn under random TREADY, with a buffer swap and stale samples read as zero | every pixel, status and counter | match on commit `1bf1bf3`, both with coverage (as `make test` builds it) and with `COVERAGE=0` | `make test` (`lv_swap_1x64`) |
 | Steering-based indices within one sample of the exact index beyond 2 cm (32x32, full sector) | at least 95% | 98.28%, on commit `1bf1bf3` | `make test` (`model_index_target`) |
 | Beamformed SNR against the double-precision sum with the same indices, overall | at least 60 dB | 81.0 dB (1x64), 79.0 dB (16x16), 83.7 dB (16x16 near field), on commit `1bf1bf3`, in the run where `model_snr_target` fails on the worst class (next row) | `make test` (`model_snr_target`) |
@@ -280,22 +275,22 @@ with the same figures.
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check, on commit `1bf1bf3` | `make test` (`hlth_*` unit tests) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks, on commit `1bf1bf3` | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB, on commit `1bf1bf3` | `make test` (`das_hann_32x32`) |
-| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns, before placement, after gain-based buffering | 0 ps or more | 872 ps (gbf_env) to 2121 ps (gbf_win), all twelve units pass, on the netlists of commit `db51473`. The RTL of every unit has changed since, so no figure times the RTL of this revision (syn/README.rst) | `make synth-units` |
+| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), under the port budgets and crossing bounds of syn/constraint.sdc, before placement, after gain-based buffering | 0 ps or more | 227.1 ps (gbf_reg, from `cmp_rec_valid` through the record arbiter to `seq_rec_ready`) to 683.3 ps (gbf_wgt), all twelve units pass, on commit `afc3799`, whose RTL and constraints are those of this revision. gbf_lnk has 650.9 ps, and its 206 crossing endpoints are all timed against the bound, the worst with 2230.6 ps. gbf_seq has 371.4 ps (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 1012.2 ps (inside gbf_wgt, gain multiply of a port), worst path between two units 1160.5 ps (gbf_reg to gbf_env), 517,861 cells and 333 macros, on commit `c780931`, whose RTL is that of this revision (synthesis 1883 s and timing 440 s on five cores of a machine that also ran a layout trial on two). The same figures came from commit `893a204`, with the same RTL | `make synth-top` |
-| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | with the port delays on the ideal clock (the constraints before the port reference), routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other units have rows of their own below, and those not yet laid out are in the known issues | `make pnr PNR_UNITS=reg` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 1012.2 ps (inside gbf_wgt, gain multiply of a port), worst path between two units 1160.5 ps (gbf_reg to gbf_env), 517,861 cells and 333 macros, on commit `c780931`, whose RTL is the earlier RTL (Status) (synthesis 1883 s and timing 440 s on five cores of a machine that also ran a layout trial on two). The same figures came from commit `893a204`, with the same RTL | `make synth-top` |
+| Layout of `gbf_reg`, 64-channel build, ASAP7, every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | under the earlier constraints, with the port delays on the ideal clock, which the current layout check fails on its port delays, routed, 0 violations, setup 1153.3 ps (WC) and 1536.1 ps (BC), hold 56.4 ps (WC) and 28.5 ps (BC), 31,738 cells on a 190 um die, on commit `4ef24d6`. The files of rtl/reg are unchanged since, and the include files only gained new names. The other units have rows of their own below, and those not yet laid out are in the known issues | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1766.3 ps (WC) and 2209.5 ps (BC), hold 45.6 ps (WC) and 13.8 ps (BC), 28,606 cells on a 102.5 um die, on commit `b011d64` | `make pnr PNR_UNITS=lnk` |
-| Layout of `gbf_wgt`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1298.7 ps (WC) and 2138.0 ps (BC), hold 48.7 ps (WC) and 20.4 ps (BC), 38,711 cells on a 121.8 um die, on commit `85e9206`, whose rtl/wgt is that of this revision | `make pnr PNR_UNITS=wgt` |
-| Layout of `gbf_seq`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1315.8 ps (WC) and 1961.4 ps (BC), hold 58.7 ps (WC) and 21.5 ps (BC), 37,904 cells on a 121.2 um die, on commit `6cc0aa4`, whose rtl/seq is that of this revision | `make pnr PNR_UNITS=seq` |
-| Layout of `gbf_env`, 64-channel build, ASAP7, with the port delays on the clock tree, as above | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 747.2 ps (WC) and 1656.5 ps (BC), hold 56.7 ps (WC) and 12.6 ps (BC), 41,406 cells and 2 macros on a 123.1 um die, 89 hold buffers (48 after the clock tree, 41 after global route), register clock latency 215.7 to 251.2 ps (WC, median 237.9), port reference 240.9 ps (WC) and 141.9 ps (BC), router peak 12.2 GiB, 56 minutes, first attempt under these constraints, on commit `bbc9ba7`, whose RTL is that of this revision. Under the earlier constraints it passed on its second attempt | `make pnr PNR_UNITS=env` |
-| Layout of `gbf_hlth`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 1232.8 ps (WC) and 1562.9 ps (BC), hold 58.2 ps (WC) and 23.8 ps (BC), 50,205 cells and 43 macros on a 152.1 um die, on commit `4d1e51d` (second attempt, with its own hold repair step of syn/config.mk), whose rtl/hlth is that of this revision. The first attempt stopped in the clock tree step when the hold repair reached its buffer limit | `make pnr PNR_UNITS=hlth` |
-| Layout of `gbf_cmp`, 64-channel build, as above | routed, 0 violations, no negative slack | routed, 0 violations, setup 423.0 ps (WC) and 1597.1 ps (BC), hold 58.3 ps (WC) and 24.2 ps (BC), 55,451 cells and 22 macros on a 171.1 um die, on commit `d2a5e18` (second attempt, same settings), whose rtl/cmp is that of this revision. The first attempt was stopped in routing when its session ended | `make pnr PNR_UNITS=cmp` |
+| Layout of `gbf_wgt`, 64-channel build, as above | routed, 0 violations, no negative slack | under the earlier constraints (as for `gbf_reg`), routed, 0 violations, setup 1298.7 ps (WC) and 2138.0 ps (BC), hold 48.7 ps (WC) and 20.4 ps (BC), 38,711 cells on a 121.8 um die, on commit `85e9206`, whose rtl/wgt is that of this revision | `make pnr PNR_UNITS=wgt` |
+| Layout of `gbf_seq`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 218.5 ps (WC) and 510.6 ps (BC), hold 40.0 ps (WC) and 13.7 ps (BC), 38,333 cells and 2 macros on a 121.5 um die, 783 hold buffers (732 after the clock tree, 51 after global route), register clock latency 250.4 to 269.8 ps (WC, median 258.9), router peak 12.2 GiB, 37 minutes, first attempt under these constraints, on commit `2508343`, whose RTL is that of this revision | `make pnr PNR_UNITS=seq` |
+| Layout of `gbf_env`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 585.3 ps (WC) and 684.3 ps (BC), hold 40.2 ps (WC) and 9.1 ps (BC), 41,400 cells and 2 macros on a 123.1 um die, 69 hold buffers (28 after the clock tree, 41 after global route), register clock latency 216.9 to 252.9 ps (WC, median 234.5), router peak 12.0 GiB, 34 minutes, first attempt under these constraints, on commit `6cadd82`, whose rtl/env and the constraints of whose ports are those of this revision, checked again with `make pnr PNR_STEP=check` on commit `2508343` | `make pnr PNR_UNITS=env` |
+| Layout of `gbf_hlth`, 64-channel build, as above | routed, 0 violations, no negative slack | under the earlier constraints (as for `gbf_reg`), routed, 0 violations, setup 1232.8 ps (WC) and 1562.9 ps (BC), hold 58.2 ps (WC) and 23.8 ps (BC), 50,205 cells and 43 macros on a 152.1 um die, on commit `4d1e51d` (second attempt, with its own hold repair step of syn/config.mk), whose rtl/hlth is that of this revision. The first attempt stopped in the clock tree step when the hold repair reached its buffer limit | `make pnr PNR_UNITS=hlth` |
+| Layout of `gbf_cmp`, 64-channel build, as above | routed, 0 violations, no negative slack | under the earlier constraints (as for `gbf_reg`), routed, 0 violations, setup 423.0 ps (WC) and 1597.1 ps (BC), hold 58.3 ps (WC) and 24.2 ps (BC), 55,451 cells and 22 macros on a 171.1 um die, on commit `d2a5e18` (second attempt, same settings), whose rtl/cmp is that of this revision. The first attempt was stopped in routing when its session ended | `make pnr PNR_UNITS=cmp` |
 | Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9` (known issues) | `make pnr PNR_UNITS=das` |
-| Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), ASAP7, with the port delays on the clock tree, every net routed, router DRC, setup and hold at WC and BC against 3125 ps | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 999.0 ps (WC) and 1697.2 ps (BC), hold 52.3 ps (WC) and 8.8 ps (BC), 46,821 cells and 32 macros on a 210.3 um die, 583 hold buffers, register clock latency 355.4 to 402.4 ps (WC, median 376.9), port reference 379.4 ps (WC) and 221.1 ps (BC), router peak 20.4 GiB (21.4 GB), 94 minutes, first attempt, on commit `25a7fbe`, whose RTL is that of this revision | `make pnr PNR_UNITS=rxd GBF_ARRAY_ROWS=8` |
-| Layout of `gbf_txd`, 64-channel build, ASAP7, with the port delays on the clock tree, as above | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 733.4 ps (WC) and 1638.1 ps (BC), hold 57.6 ps (WC) and 10.1 ps (BC), 58,151 cells and 2 macros on a 154.3 um die, 294 hold buffers (215 after the clock tree, 79 after global route), register clock latency 302.9 to 333.1 ps (WC, median 321.8), port reference 324.2 ps (WC) and 192.5 ps (BC), router peak 19.2 GiB, 90 minutes, first attempt, on commit `1bf1bf3`, whose RTL is that of this revision | `make pnr PNR_UNITS=txd` |
+| Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), ASAP7, with the port delays on the clock tree, every net routed, router DRC, setup and hold at WC and BC against 3125 ps | routed, 0 violations, no negative slack | under the earlier budgets of 20% at every port, which the current layout check fails on its port delays, routed, 0 violations after seven router iterations, setup 999.0 ps (WC) and 1697.2 ps (BC), hold 52.3 ps (WC) and 8.8 ps (BC), 46,821 cells and 32 macros on a 210.3 um die, 583 hold buffers, register clock latency 355.4 to 402.4 ps (WC, median 376.9), port reference 379.4 ps (WC) and 221.1 ps (BC), router peak 20.4 GiB (21.4 GB), 94 minutes, first attempt, on commit `25a7fbe`, whose RTL is the earlier RTL (Status) | `make pnr PNR_UNITS=rxd GBF_ARRAY_ROWS=8` |
+| Layout of `gbf_txd`, 64-channel build, ASAP7, with the port delays on the clock tree, as above | routed, 0 violations, no negative slack | under the earlier budgets of 20% at every port, which the current layout check fails on its port delays, routed, 0 violations after five router iterations, setup 733.4 ps (WC) and 1638.1 ps (BC), hold 57.6 ps (WC) and 10.1 ps (BC), 58,151 cells and 2 macros on a 154.3 um die, 294 hold buffers (215 after the clock tree, 79 after global route), register clock latency 302.9 to 333.1 ps (WC, median 321.8), port reference 324.2 ps (WC) and 192.5 ps (BC), router peak 19.2 GiB, 90 minutes, first attempt, on commit `1bf1bf3`, whose RTL is the earlier RTL (Status) | `make pnr PNR_UNITS=txd` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has changed since (commit `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` passed on it in the two-core CI run on commit `6e0dafb` (17, 8 and 10 s), where every proof and cover of `make formal` passed in 75 s. In the two-core CI run on commit `6c577a3` (Status) `make formal` passed in 100 s | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 55,759 checks pass in 2829 clocks (278 register writes and 253 reads answered, 7 write and 1 read bursts, 195 stream pixels, 9 frame headers), on the netlist of `make synth-top` on commit `c780931`, whose RTL is that of this revision, with the testbench of commit `0f2caaa` (Icarus build 78 s, run 492 s). The test has since gained the live view against the model, link words after a mid-frame link release and before the first event after a core reset, and frames open at the first two triggers after a core reset taken during an event. That version passes on the RTL with 139,034 checks in 6712 clocks (`bash dv/gate/reset_rtl.sh`, seed 1) and was not run on a netlist | `make gate` |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 55,759 checks pass in 2829 clocks (278 register writes and 253 reads answered, 7 write and 1 read bursts, 195 stream pixels, 9 frame headers), on the netlist of `make synth-top` on commit `c780931`, whose RTL is the earlier RTL (Status), with the testbench of commit `0f2caaa` (Icarus build 78 s, run 492 s). The test has since gained the live view against the model, link words after a mid-frame link release and before the first event after a core reset, and frames open at the first two triggers after a core reset taken during an event. That version passes on the RTL with 139,034 checks in 6712 clocks (`bash dv/gate/reset_rtl.sh`, seed 1) and was not run on a netlist | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 0 memory words differ), on the same netlist, in the same `make gate` call (flat netlist 186 s, Verilator build 1149 s with 3270 s of CPU time, run 290 s) | `make gate` |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total on commit `b030542`, lowest unit gbf_cmp with 96.6% and 92.5%, with 57 top-level tests and `tb_selftest` built without coverage (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, on commit `b030542` | `make coverage` |
@@ -327,19 +322,22 @@ of every unit has changed since (syn/README.rst):
 
 | Item | Reason |
 | --- | --- |
-| Eight top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. On commit `8ed2dc5`, whose RTL is that of this revision, `make test-full` held ten tests, `siri_32x32` and `lv_swap_1x64` among them, and all of them passed (about 14 minutes of wall time on eight cores). |
+| Eight top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. On commit `8ed2dc5`, whose RTL is the earlier RTL (Status), `make test-full` held ten tests, `siri_32x32` and `lv_swap_1x64` among them, and all of them passed (about 14 minutes of wall time on eight cores). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. `scv_compound_1x64` is still built without coverage and listed as checked in dv/coverage/selection.txt, although its case gained a plane under random `m_axis_tready` and a second volume after the selection was made, so a point that only this case reaches would not be counted. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
-| Reset faults that the reset test does not catch | Of the 20 deliberate reset faults of dv/gate/reset_faults.tsv, planted in copies of the RTL (`dv/gate/reset_faults.sh`, syn/README.rst), the reset test catches 14, among them the stale live view planes of the scan converter's issue flag (`f15`) and the link receiver's frame flag (`f06`). The other six are handled outside it. `f01` and `f02` (every reset synchronizer bypassed, and the write side of the link FIFO released without waiting for the read side) change only when a release takes effect, which a simulation without delays cannot show, and the reset structure check of `make elab` fails on both. `f07` (the link unit's event flag) and `f11` (the W beat index) are proved by miters to leave the ports unchanged after any reset (`make rstfault.f07` outside CI, and `make rstfault`). The miter of `f07` checks the core domain of gbf_lnk against any output of its link FIFOs, and that the link domain stays equal rests on reading the RTL. The miters of `f14` and `f16` did not close (undecided), so narrower proofs show instead that the planted register is written before it is read after every reset, and these rest on the places that read the register, which were found by reading the RTL. The test compares only the first pixels of the first plane after each core reset with the model (1343 on seed 1), because a whole plane does not fit its clock budget, and it checks only that `LINK_DROPPED` grows over a mid-frame link release, because the specification does not say how a trailer outside a frame counts. This version of the test passes on the RTL and has not been run on a netlist (`make gate`). |
+| Reset faults that the reset test does not catch | Of the 20 deliberate reset faults of dv/gate/reset_faults.tsv, planted in copies of the RTL (`dv/gate/reset_faults.sh`, syn/README.rst), the reset test caught 14 on the earlier RTL, among them the stale live view planes of the scan converter's issue flag (`f15`) and the link receiver's frame flag (`f06`). `f02`, `f03` and `f04` were rewritten to the same faults on the new text of gbf_afifo, and the other rows only moved, and `dv/gate/reset_faults.sh` was not run on the RTL of this revision, which `make elab` and `make rstfault` were (the structure check fails on `f01`, `f02` and the eight faults of dv/gate/reset_structure_faults.tsv). The other six are handled outside the reset test. `f01` and `f02` (every reset synchronizer bypassed, and the write side of the link FIFO released without waiting for the read side) change only when a release takes effect, which a simulation without delays cannot show, and the reset structure check of `make elab` fails on both. `f07` (the link unit's event flag) and `f11` (the W beat index) are proved by miters to leave the ports unchanged after any reset (`make rstfault.f07` outside CI, and `make rstfault`). The miter of `f07` checks the core domain of gbf_lnk against any output of its link FIFOs, and that the link domain stays equal rests on reading the RTL. The miters of `f14` and `f16` did not close (undecided), so narrower proofs show instead that the planted register is written before it is read after every reset, and these rest on the places that read the register, which were found by reading the RTL. The test compares only the first pixels of the first plane after each core reset with the model (1343 on seed 1), because a whole plane does not fit its clock budget, and it checks only that `LINK_DROPPED` grows over a mid-frame link release, because the specification does not say how a trailer outside a frame counts. This version of the test passes on the RTL and has not been run on a netlist (`make gate`). |
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Limits of the proofs | Planted faults (doc/formal.rst) showed that `txd.order` never fills the 32-entry point queue and that `seq.prove` does not state which event is fetched after a resolved event or which ID a retry carries. `txd.order_full` (33 points) and `seq.order` now prove these and fail on those faults, and the unit tests also catch them. The base case of `txd.order_full` runs 50 clocks and reaches a generator held by its credit but not a full queue (clock 62), so the rule against writing a full queue rests on the induction, and `txd.cover_full` shows that the full queue is reachable. `seq.order` takes the abort that may end a volume early from the sequencer's own abort request, and the retry proofs assume that the fault queue takes every sequencer record at once. The lemmas of the proofs are asserted in the proofs only, not in the checkers of the unit tests. |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their reset rules from the first clock of every reset that starts with a falling edge, and skip the first clock only of a reset that is low from time zero. |
+| Whole-top synthesis and netlist checks of this RTL | `make synth-top` and `make gate` were not run on the RTL of this revision, because each needs the machine without a layout and the layouts of this revision took the session. Their rows in the results table are of the earlier RTL, and the new crossing rule of `make synth-top` (a `gbf_top` with both clocks, every crossing endpoint on the bound) has not run on `gbf_top`. `make synth-units` checks that every crossing endpoint is timed against a bound but not its value, which only the layout check compares with the rule. |
+| Link reset edges | Each reset now reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). The words that the link side takes in the two or three `lnk_clk` cycles before it sees a core reset are discarded with the FIFO, a `lnk_rst_n` pulse shorter than two `clk` cycles can be missed by the core side, and the specification asks for the longer pulses. The two-clock layout stand-in of `make pnr-standin` keeps the earlier reset structure of the link FIFO, and the lnk unit testbench does not bind the reset synchronizer checkers, which the top-level and FIFO testbenches do. |
+| Trigger wait with a slow fault queue | In a run of `seq_retry` with other random stimulus (a changed model of the issued points, not the committed test), checker rule `a_trigger_wait_ends` failed in the phase with a one-clock trigger timeout and slowly taken records, with and without the read hold. By reading the RTL, the armed state waits for record room past `TRIG_TIMEOUT`, which the rule does not allow for. The formal harness assumes that every record is taken at once, so it does not cover this case either. Neither the checker nor the RTL was changed. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| Layout of every unit under one set of constraints is not done (`make pnr`) | From the clock tree step on, every port delay refers to the clock pin of the register nearest the median latency of the unit's own tree (syn/README.rst, Constraints). Under these constraints `gbf_rxd` (8x8 build, `GBF_ARRAY_ROWS=8`, 46,821 cells after layout, chosen because the 1x64 build has 74,065 cells after synthesis against 43,648), `gbf_txd` and `gbf_env` pass `make pnr` on their first attempts. The other nine units have no layout under these constraints yet. `gbf_reg`, `gbf_lnk`, `gbf_wgt`, `gbf_seq`, `gbf_hlth` and `gbf_cmp` passed `make pnr` with the port delays on the ideal clock, and the current check fails those layouts on their port delays. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration, when its repair had inserted 16,288 hold buffers, and it gets two new attempts under these constraints, which the hold census puts at about 1,100 hold buffers. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. Without those tie nets the same tree leaves 19 units, and with the masks on the write enable net 16, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix, and it is an RTL change that every unit with these macros would have to be laid out again after. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register), but at a placement density of 0.60 its global route leaves 60,968 units of overflow after the first pass, almost all of it horizontal over the macros, and 20,353 after five extra iterations. At 0.30, now set in syn/config.mk, a trial cleared the overflow in 11 extra iterations, while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. Its detailed router was estimated at 20 to 31 GB, which may not fit this 23.4 GiB machine at any thread count. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.4 GiB and `gbf_txd` at 19.2 GiB), and a layout takes about one to two hours, so the units are laid out one after another. |
+| Layout of every unit under one set of constraints is not done (`make pnr`) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 62.5 ps after the edge and bound the crossings between `clk` and `lnk_clk`. Under them `gbf_env` and `gbf_seq` pass `make pnr` on their first attempts@LNKKI@. Every other layout of the results table ran under earlier constraints, which the current check fails on their port delays: `gbf_rxd` (8x8 build) and `gbf_txd` under the earlier budgets with the port delays on the clock tree, and `gbf_reg`, `gbf_wgt`, `gbf_hlth` and `gbf_cmp` with the port delays on the ideal clock. They have not been laid out again. The layout of a unit does not time the wire between two units, and the budgets leave no share of the period for it. No layout of a unit with `lnk_clk` has been checked under the crossing bounds@LNKX@. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration, when its repair had inserted 16,288 hold buffers, and it gets two new attempts under the current constraints, for which the hold census of the earlier port reference puts at about 1,100 hold buffers. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. Without those tie nets the same tree leaves 19 units, and with the masks on the write enable net 16, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix, and it is an RTL change that every unit with these macros would have to be laid out again after. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register), but at a placement density of 0.60 its global route leaves 60,968 units of overflow after the first pass, almost all of it horizontal over the macros, and 20,353 after five extra iterations. At 0.30, now set in syn/config.mk, a trial cleared the overflow in 11 extra iterations, while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. Its detailed router was estimated at 20 to 31 GB, which may not fit this 23.4 GiB machine at any thread count. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.4 GiB and `gbf_txd` at 19.2 GiB), and a layout takes about half an hour to two hours, so the units are laid out one after another. |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
