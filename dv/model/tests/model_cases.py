@@ -22,6 +22,7 @@ HOST_PATTERNS = [
     re.compile(r"^READ_AT [0-9a-f]{3} [0-9a-f]{8} [0-9a-f]{8} [0-9a-f]+$"),
     re.compile(r"^WAIT_VOLUME [0-9a-f]+$"),
     re.compile(r"^WAIT_STOPPED$"),
+    re.compile(r"^DRAIN_STOPPED$"),
     re.compile(r"^WAIT_STREAM [0-9a-f]+$"),
     re.compile(r"^STREAM_READY [0-9a-f]+$"),
     re.compile(r"^CHECK_RECORDS$"),
@@ -31,7 +32,7 @@ HOST_PATTERNS = [
     re.compile(r"^IRQ [01]$"),
 ]
 VIEW = re.compile(r"^[0-9]+ [01] view_v[0-9]+_t[01]\.hex$")
-RECORD = re.compile(r"^[0-9a-fx]{8} [0-9a-fx]{8}$")
+RECORD = re.compile(r"^[0-9a-fx]{8} [0-9a-fx]{8}( optional)?$")
 MEMORY = re.compile(r"^[0-9a-f]{8} [0-9a-fx]{32}$")
 
 
@@ -52,9 +53,12 @@ def check_case(name, outdir, problems):
     bad = [line for line in host if not any(p.match(line) for p in HOST_PATTERNS)]
     if bad:
         problems.append(f"{name}: host.txt line '{bad[0]}'")
-    checks = 1 + sum(1 for line in host if line.startswith(("INJECT_TBL", "INJECT_FETCH")))
-    if host.count("CHECK_RECORDS") != checks or "WAIT_STOPPED" not in host:
-        problems.append(f"{name}: host.txt lacks WAIT_STOPPED or has not {checks} CHECK_RECORDS")
+    # Check the records at the end, or after each stop that drains them, and
+    # after each injection
+    drains = host.count("DRAIN_STOPPED")
+    checks = max(drains, 1) + sum(1 for line in host if line.startswith(("INJECT_TBL", "INJECT_FETCH")))
+    if host.count("CHECK_RECORDS") != checks or ("WAIT_STOPPED" not in host and drains == 0):
+        problems.append(f"{name}: host.txt has no stop or not {checks} CHECK_RECORDS")
 
     # Echo files: one line per sample index, every element as 4 hex digits
     echoes = sorted(f for f in os.listdir(outdir) if f.startswith("echo_"))
