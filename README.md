@@ -141,35 +141,26 @@ table ran under earlier constraints and have not been laid out again, and
 `make synth-top` and `make gate` were not run on the RTL of this revision
 (known issues).
 
-On commit `6c577a3`, whose RTL, tests and CI scripts are those of this
-revision except for the proof script named below, `.ci/run` passed on two
-cores (`taskset -c 0,1`) with an empty HOME in 5379 s (89.6 minutes, 10,537
-s of CPU time), against the target of 100 minutes, while a layout and flow
-trials ran on the other six cores: `make lint` 100 s, `make test` 4293 s
-(8,516 s of CPU time, 218 passed and only `model_snr_target` failing, as
-listed), `make coverage` 2 s (99.0% of lines and 98.0% of branches, all 57
-cover points), `make elab` 42 s, `make formal` 100 s and `make mutants` 827
-s (49 killed and 2 waived). That run holds `lv_swap_1x64`, the compound
-plane of `scv_compound_1x64` under random `m_axis_tready`, the reset
-structure check and the reset fault proofs of `make rstfault`. Since then
-dv/formal/rstfault/run.sh gained the `f07` miter, which `make formal` does
-not run, and makes its output folder before a read proof writes its log,
-and `make rstfault` passed on that script. On commit `2918a3d`, whose RTL,
-tests and CI scripts are those of this revision, `.ci/run` passed on six
-cores with an empty HOME in 2031 s (218 tests passed and only
-`model_snr_target` failed, 99.0% of lines and 98.0% of branches, 57 of 57
-cover points, every proof, 49 mutants killed and 2 waived). The later
-commits change only documents and layout scripts and settings that `make
-ci` does not read.
+On commit `8ef754f`, whose RTL, tests and CI scripts are those of this
+revision, `.ci/run` passed on all eight cores of the machine with an empty
+HOME in 1122 s (7798 s of CPU time), while the last minutes of a layout
+report ran beside it: `make lint` 60 s, `make test` 781 s (225 passed and
+only `model_snr_target` failing, as listed), `make coverage` 1 s (99.0% of
+lines and 98.0% of branches, all 57 cover points), `make elab` 16 s, `make
+formal` 26 s and `make mutants` 231 s (49 killed and 2 waived). The later
+commits change only documents. The two-core figure (`taskset -c 0,1`,
+target 100 minutes) was not measured on this revision. The last one, 89.6
+minutes with 10,537 s of CPU time, is of commit `6c577a3`, with eight fewer
+tests.
 
-`make test-full` ran on commit `8ed2dc5`, whose RTL is that of this
-revision (results table). Every figure of the results table that `make
-test` prints was measured again on commit `1bf1bf3`, whose RTL is that of
-this revision, and each row names that commit. Every test of those rows
-passed, except `model_snr_target` (known issues). The coverage figures still
-come from commit `b030542`, because a new figure needs the whole `make test`
-with coverage, and the unit synthesis, full-size synthesis and `make gate`
-figures from the commits their rows name.
+`make test-full` ran on commit `8ed2dc5`, whose RTL is the earlier RTL, and
+was not run on this revision. The figures of the results table that `make
+test` prints were measured on commit `1bf1bf3`, whose RTL is the earlier
+RTL, and each row names that commit. In the CI run on commit `8ef754f`
+every one of those tests passed on its default seed, except
+`model_snr_target` (known issues), and no figure was read from that run. The coverage and mutant
+figures come from that CI run, and the full-size synthesis, whole-top
+synthesis and `make gate` figures from the commits their rows name.
 
 ## Build and test
 
@@ -298,9 +289,9 @@ with the same figures.
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 55,759 checks pass in 2829 clocks (278 register writes and 253 reads answered, 7 write and 1 read bursts, 195 stream pixels, 9 frame headers), on the netlist of `make synth-top` on commit `c780931`, whose RTL is the earlier RTL (Status), with the testbench of commit `0f2caaa` (Icarus build 78 s, run 492 s). The test has since gained the live view against the model, link words after a mid-frame link release and before the first event after a core reset, and frames open at the first two triggers after a core reset taken during an event. That version passes on the RTL with 139,034 checks in 6712 clocks (`bash dv/gate/reset_rtl.sh`, seed 1) and was not run on a netlist | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 0 memory words differ), on the same netlist, in the same `make gate` call (flat netlist 186 s, Verilator build 1149 s with 3270 s of CPU time, run 290 s) | `make gate` |
-| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total on commit `b030542`, lowest unit gbf_cmp with 96.6% and 92.5%, with 57 top-level tests and `tb_selftest` built without coverage (doc/test_plan.rst) | `make coverage` |
-| Cover points of the test plan hit | all 57 | all 57, on commit `b030542` | `make coverage` |
-| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `b030542` (230 s of wall time and 1,336 s of CPU time on eight cores, baseline included). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
+| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `8ef754f`, lowest unit gbf_cmp with 96.6% and 92.5%, with 56 top-level tests, `siri_32x32` and `tb_selftest` built without coverage (doc/test_plan.rst) | `make coverage` |
+| Cover points of the test plan hit | all 57 | all 57, in the CI run on commit `8ef754f` | `make coverage` |
+| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `8ef754f` (231 s of wall time and 1,463 s of CPU time on eight cores, baseline included). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
 | Compounding protocol, two models, with one read ID for every compounding read | no error | no error (184,022 and 90,472 states), on commit `4060123`, whose models are those of this revision | `make model` |
 | Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay, compounding engine, sequencer and memory writer units) | equivalent | cpd, seq (all 5214 partitions by PDR, 4107 s), cmp (229 partitions), cmp_issue (73) and cmp_mrg (68) proved with the current method, every partition by PDR and each planted change caught. lnk and the eight other sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and twice passed a planted change, and were not run again (doc/test_plan.rst). Each proof compares the two commits that dv/equiv/proofs.list names for it | `make equiv` |
 
