@@ -1,9 +1,10 @@
 Gabardine-BF design
 ===================
 
-This document describes how the units of Gabardine-BF are split and how they
-talk to each other. The behaviour seen at the ports, and every format and
-rounding rule, is in doc/interface.rst. The wrappers are in doc/wrappers.rst.
+Gabardine-BF is split into twelve units, which all run on ``clk`` except
+the link side of gbf_lnk. The behaviour seen at the ports, and every
+format and rounding rule, is in doc/interface.rst, and the wrappers are in
+doc/wrappers.rst.
 
 Data flow
 ---------
@@ -21,7 +22,7 @@ Data flow
     AXI4-Lite -> gbf_reg (registers, tables, faults, irq)
                   gbf_seq (volumes, events, trigger, retries)
 
-All units run on ``clk`` except the link side of gbf_lnk. Every unit uses the
+Every unit uses the
 build macros of ``gbf_build.vh`` for its port widths and the localparams of
 ``gbf_params.vh`` and ``gbf_formats.vh`` inside. A width that both need is
 defined once as a macro, and its localparam of the same name takes the
@@ -72,10 +73,10 @@ gbf_reg_fault grants one source per clock in this order:
 2. the link unit, when the previous grant was not the link unit or no other
    source requests;
 3. the other sources round robin: window, delay-and-sum, sequencer, memory
-   writer and its own table CRC record (K = 5).
+   writer, its own table CRC record and the health unit (K = 6).
 
 An offer is therefore granted after at most 1 waiting clock for the link unit
-and 2K - 1 = 9 for the others, not counting the clocks that serve table
+and 2K - 1 = 11 for the others, not counting the clocks that serve table
 double-bit records, which add 8 clocks at most to any record. A new source
 adds 2 clocks to the bound of the others. ``gbf_reg_chk`` asserts these two
 bounds, the burst of at most 8 double-bit grants and the queue write in the
@@ -105,42 +106,48 @@ full. P is the number of link ports (16 in the 1024-channel build).
      - 44 (P = 16), 14 (P = 1)
    * - window overrun
      - one per event
-     - 1 to register, 9 waiting, 1 to grant, 1 to queue, 8
-     - 20
+     - 1 to register, 11 waiting, 1 to grant, 1 to queue, 8
+     - 22
    * - delay-and-sum
      - one offered and one merged record
-     - 5 from the first error to the offer or the merged record, 10 for the
-       offered record ahead, 10 for its own, 1 to queue, 8
-     - 34
+     - 5 from the first error to the offer or the merged record, 12 for the
+       offered record ahead, 12 for its own, 1 to queue, 8
+     - 38
    * - sequencer, engine record
      - two, the engine holds while two wait
-     - 2 to enter its queue, 10 for each of the two records ahead (one
-       engine record and one trigger record, which alternate), 10 for its
+     - 2 to enter its queue, 12 for each of the two records ahead (one
+       engine record and one trigger record, which alternate), 12 for its
        own, 1 to queue, 8. If two engine records already wait, the engine
-       holds its decision for up to 10 more clocks
-     - 41, or 51 after a hold
+       holds its decision for up to 12 more clocks
+     - 47, or 59 after a hold
    * - sequencer, unexpected trigger
      - one, a new one counted as lost
-     - 1 to register, 10 for an engine record ahead, 10 for its own, 1, 8
-     - 30
+     - 1 to register, 12 for an engine record ahead, 12 for its own, 1, 8
+     - 34
    * - memory writer
      - the offered record, one waiting AXI error record (one per volume) and
        one waiting voxels-lost record, into which later ones merge
-     - 1 to register, 10 for the offered record ahead, 10 for the error
-       record, which goes first, 10 for its own, 1 to queue, 8
-     - 40
+     - 1 to register, 12 for the offered record ahead, 12 for the error
+       record, which goes first, 12 for its own, 1 to queue, 8
+     - 46
    * - table CRC mismatch
      - one, a new one counted as lost
-     - 1 to register, 10, 1, 8
-     - 20
+     - 1 to register, 12, 1, 8
+     - 22
    * - table double-bit error
      - one per table
      - 1 to register, 8 grants for the eight tables, 1 to queue
      - 10
+   * - channel health, from the check of the channel
+     - four records (one offered and three queued), a new one counted as lost
+     - 2 to offer, 12 for each of the three records ahead, 12 for its own,
+       1 to queue, 8
+     - 59
 
 ``gbf_das_chk`` asserts that a first error is offered or merged five clocks
 after its detection, and that a merged record is offered in the clock after
-the one ahead of it is taken. ``gbf_seq_chk`` asserts that an engine record
+the one ahead of it is taken. ``gbf_hlth_chk`` asserts that a health record
+is taken within 64 clocks of the check of its channel. ``gbf_seq_chk`` asserts that an engine record
 always finds room and that at most three records wait. ``gbf_lnk_chk``
 asserts that a waiting port record is loaded into the unit's offer within P
 loads of other records.

@@ -16,13 +16,12 @@ have their own harnesses and assert reset at will.
 Running the proofs
 ------------------
 
-The targets are in ``dv/formal/formal.mk``. From the top of the repository
-you run every task with::
+The targets are in ``dv/formal/formal.mk``, which the Makefile includes.
+From the top of the repository you run every task with::
 
-    make -f dv/formal/formal.mk formal
+    make formal
 
-or, once the main Makefile includes the fragment, with ``make formal``. A
-single task runs as ``formal.<unit>.<task>`` (for example
+A single task runs as ``formal.<unit>.<task>`` (for example
 ``formal.txd.order``). Each task writes its work directory and log to
 ``build/formal/``. A task fails when SymbiYosys reports anything other than
 PASS, which includes a counterexample, an error, an undecided induction and a
@@ -43,10 +42,7 @@ The second started all tasks at once with
 task stays below a tenth of the 600 s limit. Yosys writes the same model in
 every run, and every task other than win.prove runs a solver that takes the
 same steps on it each time, so its time only follows the share of the
-processor that it gets. PDR proves win.prove in its first frame. An earlier
-set of ten ``-j2`` runs, before txd.order_full, txd.cover_full and seq.order
-were added and with other formal and simulation jobs sharing the two cores,
-had a slowest task of 37 s (txd.order).
+processor that it gets. PDR proves win.prove in its first frame.
 
 .. list-table::
    :header-rows: 1
@@ -445,11 +441,7 @@ induction, which also fails the task.
 Yosys writes the same model in every run and the solver is deterministic, so
 every run does the same work and its time changes only with the processor
 share it gets. Two copies of the task on one core took 44 s each, against
-21 s for one copy alone. The task formerly ran abc pdr, which needed about
-75 frames for the event bound. SymbiYosys runs PDR with a schedule that gives
-each unsolved property a slice of wall-clock time, so the same AIG took
-between 59 s and 199 s of processor time in four runs (frames 72 to 80), and
-up to 359 s of wall time with other jobs on its cores.
+21 s for one copy alone.
 
 The cover task reaches the fetch of the next event and the end of the volume
 after a third failure, and the fetch of entry 0 of the second pass after the
@@ -799,7 +791,7 @@ the generator's back pressure is proved by txd.order_full. seq.prove bounds
 the attempts and their time but does not state which event is fetched next
 or which ID an attempt carries, and seq.order does.
 
-The unit tests also catch the three faults that passed the earlier tasks.
+The unit tests also catch the three faults that pass txd.order or seq.prove.
 With ``COVERAGE=0 make test``, the fault that advances the generator on
 ``txd_gen_active`` fails ``txd_transmit``, ``txd_gate`` and ``txd_reset``
 at point 32, and the fault that drops the rest of the pass and the retry
@@ -937,10 +929,7 @@ Results
 ~~~~~~~
 
 The times below come from one ``make rstfault`` run, which took 38 s on two
-cores (``taskset -c 0,1``) of a shared machine. An earlier run with the
-same results took 153 s on the same cores under a heavier load, and
-``make -j2 --output-sync=target formal``, with these runs included, passed
-in 164 s. The f07 miter and its control were run with
+cores (``taskset -c 0,1``) of a shared machine. The f07 miter and its control were run with
 ``bash dv/formal/rstfault/run.sh`` on one core (``taskset -c 2``), one at a
 time, and the f14 and f16 miters were run with
 ``bash dv/formal/rstfault/run.sh`` on the same two cores, next to one other

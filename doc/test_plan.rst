@@ -23,8 +23,7 @@ The copy holds ``m_axi_awvalid`` high at the memory model from the falling
 edge of the mid-run core reset to the first clock edge in it, as an AW valid
 flop would that the reset reaches only through the clock. ``reset_core_1x64``
 (seed 1) then fails with ``AXI4 request offered during core reset`` in that
-clock. The copy was not run against the earlier form of the check, which
-skipped the first clock of every reset. The self-test (``tb_selftest``) also
+clock. The self-test (``tb_selftest``) also
 offers a read request in the first clock of a later reset and expects the
 memory model to flag it.
 
@@ -45,13 +44,11 @@ gbf_hlth.v (``mask``, ``pending`` and ``direct``). ``reg_reset`` then failed
 at its reset with a write and a read in flight, on ``a_reset_quiet`` of
 gbf_reg_chk (``host port or table load active in reset``), and
 ``hlth_reset_1x64`` failed at its core reset in mid-event, on
-``a_reset_quiet`` of gbf_hlth_chk (``record or mask in reset``). With the
-checkers of the earlier form, which skipped the first clock of every reset,
-the same copy passed both tests, so the testbenches' own checks miss such a
-fault. A second copy made the main state block of gbf_seq.v reset
+``a_reset_quiet`` of gbf_hlth_chk (``record or mask in reset``). The
+testbenches' own checks do not catch such a fault. A second copy made the main state block of gbf_seq.v reset
 synchronously, and ``reset_core_1x64`` then failed in the first clock of its
 core reset, on ``a_reset_quiet`` of gbf_seq_chk (``transmit request or event
-in reset``). With the earlier form of that checker the copy passed.
+in reset``).
 
 Unit tests
 ----------
@@ -713,16 +710,8 @@ group of its own, and the jobs of a stopped ``xargs`` pass to init, so the
 runner finds them by a tag in their environment (``RUN_TESTS_TAG``), which
 every process of the run inherits. It sends SIGTERM to each of them, waits up
 to 15 s, sends SIGKILL to any that are left, and exits with status 130 or 143
-without printing verdicts.
-
-This was checked with ccache off on ``reg_access`` and ``hlth_reset_1x64``,
-stopped while ``cc1plus`` compiled the testbench, once by SIGTERM to the
-runner and once by SIGINT to the process group of ``make``, as a terminal
-sends it, and on ``reset_core_1x64``, stopped by SIGTERM while its simulator
-ran. Three seconds after each stop ``ps`` showed no process of the run. The
-runner before this change, stopped in the same two ways during a build, left
-``timeout``, ``verilator_bin``, ``make``, ``c++`` and ``cc1plus`` running 25 s
-later. A SIGHUP or a SIGKILL of the runner still leaves its jobs running.
+without printing verdicts. A SIGHUP or a SIGKILL of the runner still leaves
+its jobs running.
 
 ``make ci`` runs ``make lint``, ``make test``, ``make coverage``,
 ``make elab``, ``make formal`` and ``make mutants`` in turn, with ``JOBS``
@@ -834,100 +823,8 @@ CI time
 ~~~~~~~
 
 ``.ci/run`` must finish within 100 minutes of wall time on two cores
-(``taskset -c 0,1``). On commit ``6e0dafb`` it passed in 4791 s (79.9
-minutes) under ``taskset -c 6,7`` with an empty HOME, while flow trials ran
-on two to four of the other cores. On commit ``3692c18`` it had passed in
-5982 s (99.7 minutes) under ``taskset -c 0,1``, while the other six cores ran
-``make synth-top`` and ``make gate``. The table gives each target as ``make
-ci`` printed it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - ``6e0dafb`` wall (s)
-     - ``6e0dafb`` CPU (s)
-     - ``3692c18`` wall (s)
-     - ``3692c18`` CPU (s)
-   * - ``make lint``
-     - 72
-     - 84
-     - 88
-     - 101
-   * - ``make test``, 217 runs
-     - 3752
-     - 7488
-     - 3974
-     - 7936
-   * - ``make coverage``
-     - 2
-     - 2
-     - 2
-     - 2
-   * - ``make elab``
-     - 38
-     - 60
-     - 42
-     - 68
-   * - ``make formal``
-     - 75
-     - 148
-     - 152
-     - 213
-   * - ``make mutants``, baseline and 51 rows
-     - 843
-     - 1668
-     - 1718
-     - 3105
-   * - all
-     - 4781
-     - 9449
-     - 5976
-     - 11425
-
-On commit ``6e0dafb`` ``make test`` took 3785 s of CPU time for its builds and
-3686 s for its runs, and on commit ``3692c18`` 4157 s and 3752 s.
-Against the first measurement on commit ``03f319c`` (14,995 s for ``make
-test`` with coverage), four changes account for the difference:
-
-- The 58 top-level tests that add no coverage point are built without
-  coverage (`Top-level tests without coverage`_).
-- The unit testbenches whose tests run for seconds compile at ``-O0``
-  (`Compiler options`_).
-- 36 top-level tests run cases with fewer or shallower volumes, faults and
-  resets placed earlier, or ``m_axis_tready`` high more often, with every check
-  kept (the tables of tests above). The tests of the busy, overrun,
-  compounding rate and live view rate targets were left as they were, and
-  the shortened fault tests still measure the record latency of every fault
-  they inject.
-- The case generator takes half its former CPU time with the same output, so
-  ``model_cases`` takes 97 s instead of 265 s.
-
-The margin on ``3692c18`` was 18 s. The mutant run has since been cut (derived watchdogs,
-the killing test first and ``-O1`` for the clocked code of the live-view and
-compounding rows, see Mutation testing), which on two cores took m52 from
-527 s to 71 s of CPU time, and the full table is estimated at about 2,000 s
-of CPU time instead of 3,105 s. That estimate and the about 30 s of CPU time
-that ``tbl_dbe_fetch_1x64``, the longer ``lv_stall_1x64`` case and the
-coverage of ``tbl_dbe_group_1x64`` add were checked by the two-core
-``.ci/run`` on commit ``6e0dafb`` above, where the mutant table took 1,668 s
-of CPU time and 843 s of wall time. The largest items left are the mutant baseline
-(956 s of CPU time on eight cores), the 32x32 build of ``siri_32x32``
-(424 s) and the runs that measure targets (``compound_overrun_1x64`` 240 s,
-``siri_32x32`` 238 s, ``overrun_1x64`` 191 s, ``compound_busy_1x64``
-151 s).
-
-Since commit ``6e0dafb``, ``lv_swap_1x64`` runs in ``make test`` with
-coverage, and ``scv_compound_1x64`` sends a second volume. Neither needs a
-build of its own. On two cores shared with other jobs (``taskset -c 0,1``),
-``lv_swap_1x64`` took 431 s of CPU time with coverage and 239 s without, and
-``scv_compound_1x64`` took 247 s against 94 s for its one-volume case.
-With them, the reset structure check and the reset fault proofs, ``.ci/run``
-passed on commit ``6c577a3`` in 5379 s (89.6 minutes) under ``taskset -c
-0,1`` with an empty HOME, while a layout and flow trials ran on the other six
-cores: ``make lint`` 100 s, ``make test`` 4293 s (8516 s of CPU time, 219
-runs), ``make coverage`` 2 s, ``make elab`` 42 s, ``make formal`` 100 s and
-``make mutants`` 827 s.
+(``taskset -c 0,1``) with an empty HOME. ``make ci`` prints the wall and CPU
+time of each target, and ``make test`` the CPU time of each build and run.
 
 Reference model tests
 ---------------------
@@ -1003,9 +900,7 @@ built without coverage.
 
 The table gives the figures of ``make coverage`` over the full ``make test``
 of commit ``03f319c`` on eight cores (209 of 209 simulation tests with data,
-``siri_32x32`` built without coverage). Merging only the files of the 151
-tests that keep coverage in the current list gives the same figures and the
-same misses. gbf_top holds no procedural code and has no points. Every cover
+``siri_32x32`` built without coverage). gbf_top holds no procedural code and has no points. Every cover
 point of dv/cover_points.list was hit.
 
 .. list-table::
@@ -1062,9 +957,9 @@ Top-level tests without coverage
 
 Coverage makes a top-level build take 1.5 to 1.6 times as long and a
 top-level run up to 1.9 times as long. Most top-level tests hit no point that the unit
-tests and the other top-level tests miss, so 57 of them are built without
+tests and the other top-level tests miss, so 56 of them are built without
 coverage. They run in ``make test`` with the same plusargs and checks as
-before, from a second build of the same testbench. On commit ``03f319c`` the
+the tests with coverage, from a second build of the same testbench. On commit ``03f319c`` the
 log and the figures of every top-level test were the same with and without
 coverage, apart from Verilator's closing lines with the wall and CPU time.
 
@@ -1094,29 +989,20 @@ coverage, apart from Verilator's closing lines with the wall and CPU time.
        coverage, because a second 8x16 build (225 s) costs more than coverage
        adds to their runs (40 s)
 
-``tbl_dbe_fetch_1x64`` came after this selection and is built with coverage,
-because its share of the points has not been measured. For the same reason
-``lv_swap_1x64``, which moved from ``make test-full`` to ``make test``, is
-built with coverage, in the build it shares with ``lv_stall_1x64``.
+``tbl_dbe_fetch_1x64`` and ``lv_swap_1x64`` are built with coverage,
+because their share of the points has not been measured. ``lv_swap_1x64``
+shares its build with ``lv_stall_1x64``.
 ``scv_compound_1x64`` is still built without coverage, although its case
 gained a plane under random ``m_axis_tready`` and a second volume after the
 selection was checked.
 
-``tbl_dbe_group_1x64`` is built with coverage again, although selection.txt
-lists it as checked. Before the event fetch stopped reading a line group
-through a corrupted event entry, that read also raised group table errors in
-tests with coverage, and in the CI run on commit ``657b8ba`` the error address
-of a group table error in gbf_seq_rec.v (two lines) was hit by no test with
-coverage, which put gbf_seq at 504 of 512 lines. The same coverage files with
-``tbl_dbe_group_1x64`` run with coverage give 506 of 512 lines for gbf_seq
-and 99.0% of lines in total. With coverage the test takes 28 s of CPU time
-instead of 13 s, in the build it shares with ``tbl_dbe_origin_1x64``.
+``tbl_dbe_group_1x64`` is built with coverage, although selection.txt lists
+it as checked, because it is the only test that hits the error address of a
+group table error in gbf_seq_rec.v (two lines). It shares its build with
+``tbl_dbe_origin_1x64``.
 
 Every other top-level test of ``make test`` is built without coverage: the
-other 37 tests of the 1x64 build and the other 20 of the 8x8 build. On
-commit ``03f319c``, with ``tbl_dbe_group_1x64`` among them, this saved about
-1,450 s of CPU time. The runs of those 58 tests took 1,825 s less, and the second builds without coverage take 202 s
-(1x64) and 178 s (8x8).
+other 36 tests of the 1x64 build and the other 20 of the 8x8 build.
 
 A top-level test may be built without coverage only when it adds no line,
 branch or cover point to the merged coverage of the other tests on the RTL of
@@ -1150,18 +1036,11 @@ not record. When a group changed or is not recorded, the tests without
 coverage may add points that no test counts, and the report prints a warning
 that names those groups, once before the figures and again before its
 verdict. This is a warning and not a failure, because a new selection needs a
-full ``make test`` with coverage, which CI cannot afford. The selection.txt of
-this revision was written before the other groups were recorded, so it holds
-the RTL digest alone, and until ``--record`` runs again the warning names the
-cases, testbench, checkers and case generator as not recorded.
-
-The comparison was run on the coverage files of an earlier full run (151
-tests with coverage) with three selection files. The committed one gave the
-RTL as changed and the other four groups as not recorded. A copy with the
-digests of the current sources gave no warning, and a copy with other digests
-for the cases and the testbench named exactly those two as changed. All three
-reports passed, with the warning where expected. The ``--record`` path of
-contribution.py, which writes the digests, was not run.
+full ``make test`` with coverage, which CI cannot afford. selection.txt holds
+the RTL digest alone, so until ``--record`` runs again the warning names the
+cases, testbench, checkers and case generator as not recorded. The
+``--record`` path of contribution.py, which writes the digests, has not been
+run.
 
 ``siri_32x32`` was already built without coverage for its build time. It is
 left out of the check, so its points are never counted.
@@ -1517,11 +1396,6 @@ refuses a line that does not hold the row's old text. After code has moved,
 you run ``--repoint``, review the diff of the table and commit it, naming the
 removed rows in the commit message.
 
-Three rows were rewritten by hand when their code changed form. m31 and m32
-plant the same change in lines whose literals became named widths. The queue
-count of m01 moved into gbf_fifo, so m01 now flips the sign of the issue term
-in the reserved-places count of the same queue, the neighbouring line.
-
 Verdicts
 ~~~~~~~~
 
@@ -1597,8 +1471,8 @@ Cycle watchdogs
 Every unit testbench that the mutant tests use takes ``+watchdog=N``, its
 limit in its own clocks, and prints ``watchdog count C of L`` when the
 simulation ends, with C the clocks run and L the limit in force. Without the
-plusarg a testbench keeps its own limit (400,000 to 20,000,000 clocks), so
-``make test`` runs as before.
+plusarg a testbench keeps its own limit (400,000 to 20,000,000 clocks), which
+is the limit that ``make test`` uses.
 
 After the baseline, the runner gives each test a watchdog of twice the clocks
 of its baseline run plus 10,000, never above the testbench's own limit, and
@@ -1609,93 +1483,7 @@ mutant that stalls the design fails at this watchdog, which is a kill, soon
 after the point where the unchanged RTL had finished. Note that a mutant that
 leaves the results right but takes more than twice the clocks is killed too.
 A test that prints no count keeps its testbench's limit, and the runner names
-it. All 52 tests of the table passed again on the unchanged RTL under their
-derived watchdogs (build/mutants/tests.list run into the baseline folder with
-``REUSE_BUILDS=1``).
-
-Run time
-~~~~~~~~
-
-The figures below are the CPU seconds that ``ROWS=<rows> JOBS=1
-BUILD_JOBS=1 bash dv/mutants/run.sh`` printed on two cores of a shared
-machine, each run in a fresh copy of the tree with an empty ccache. The same
-work varies by up to about 20 % between runs (m52 on ``85e9206`` took 444 s
-in one run and 527 s in another).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rows
-     - Before
-     - After
-     - How the run ends after the change
-   * - Baseline of the 52 tests
-     - 809
-     - 653
-     - Every test passes
-   * - m52
-     - 527
-     - 71
-     - ``scv_stream_8x8`` watchdog at 5,262,044 clocks instead of 20,000,000
-   * - m51
-     - 85
-     - 37
-     - ``scv_stream_8x8`` runs to its end and reports 19,658 errors
-   * - m34
-     - 54
-     - 14
-     - ``rxd_pitch_16x16`` runs first, so the 1x64 and 8x8 builds are not
-       needed
-   * - m43
-     - 26
-     - 10
-     - ``seq_compound`` runs first and meets its watchdog at 41,449 clocks.
-       Its first error was printed earlier, at clock 13,227
-   * - m21, m28 (waived)
-     - 100
-     - 97
-     - All seven tests pass, as before
-   * - m01, m03, m05, m16, m18, m31, m35, m39, m47
-     - 134
-     - 117
-     - The same test and message as before
-   * - m20
-     - 130
-     - 19
-     - ``cmp_volume`` watchdog at 30,665 clocks instead of 3,000,001
-   * - m33
-     - 82
-     - 44
-     - ``rxd_tbl_error_8x8`` runs first, so the 1x64 build is not needed
-   * - m13
-     - 69
-     - 14
-     - ``reg_access`` watchdog at 22,551 clocks instead of 400,001
-
-Before is commit ``85e9206``, whose runner compiled every test at ``-O0`` and
-ran every test to its testbench's own watchdog. The first seven lines ran the
-rows ``m01,m03,m05,m16,m18,m21,m28,m31,m34,m35,m39,m43,m47,m51,m52`` (1,744 s
-of CPU before and 1,008 s after, including the runner), and their baseline
-holds every test of the table. The last three lines ran ``m13,m20,m33,m52``
-before (m52 took 444 s) and ``m13,m20,m33,m39,m51,m52`` with the derived
-watchdogs and the new order but every test at ``-O0`` (m52 took 117 s, m51
-68 s and m39 13 s). The tests of these three rows compile at ``-O0`` either
-way. The scv tests of the baseline took 27 s to build and 191 s to run at
-``-O0``, and 74 s and 60 s with the clocked code at ``-O1``. The build of
-``win_1x64_d512`` rose from 25 s to 41 s, and its run fell from 14 s to 3 s.
-
-The test runner keys its plan in one process. The plan of dv/tests.list takes
-0.23 s of CPU, against 2.0 s with a fork per row (``TESTS=no_such_test bash
-dv/run_tests.sh``), and a full mutant run starts the runner about 65 times.
-The figures above were measured with a fork per row.
-
-The full table was not run. The 18 rows and the baseline above fell from 2,016
-s to 1,076 s. The other 33 rows took 711 s in the full run at ``3692c18`` and
-are taken as unchanged, although m53 and m54 (scv), m40 to m42 (win) and m07,
-m10, m45 and m50 (order) may gain too. Scaled to the two-core CI run of ``make
-mutants`` (3,105 s of CPU and 1,718 s of wall time), this estimates about
-2,000 s of CPU, or about 1,900 s with the plan keying, and about 1,100 s of
-wall time.
+it.
 
 Equivalence of refactors
 ------------------------

@@ -39,7 +39,8 @@ widths are ``$clog2`` of the depth.
      - release on the second clock
    * - ``gbf_rst_cross``
      - reset synchronizer for a reset of the other clock domain
-     - assertion and release on the second clock
+     - assertion at once from ``arst_n`` or on the second clock from
+       ``srst_n``, release on the second clock
    * - ``gbf_afifo``
      - asynchronous FIFO, show-ahead
      - see below
