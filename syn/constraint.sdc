@@ -10,11 +10,12 @@ set lnk_clk_period 2941
 # drives it must have it, so the logic at its two ends never adds up to
 # more than one period. The nets in late_nets are due later, and the unit
 # that takes them gets less of the period, because they pass through a
-# unit from one of its inputs (the record handshake of gbf_reg, for one) or,
-# for cmp_room, leave an adder. Their names may hold wildcards.
+# unit from one of its inputs (the record handshake of gbf_reg, for one),
+# leave an adder (cmp_room) or pass the OR gates of gbf_top that join the
+# table error flags of four units (tbl_*). Their names may hold wildcards.
 set block_max_pct 0.2
 set unit_arrival_pct 0.25
-set late_nets [dict create rxd_row_ready 0.55 env_vox_valid 0.55 hlth_rd_value 0.55 *_rec_ready 0.5 hlth_wr 0.5 cmp_room 0.45]
+set late_nets [dict create rxd_row_ready 0.55 env_vox_valid 0.55 hlth_rd_value 0.55 *_rec_ready 0.5 hlth_wr 0.5 cmp_room 0.45 tbl_sbe 0.3 tbl_dbe 0.3 tbl_err_addr 0.3]
 
 # Every output holds its value for hold_pct of the period after the edge,
 # and every input is taken to change no earlier, so the hold repair of the
