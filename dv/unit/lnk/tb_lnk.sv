@@ -1403,6 +1403,77 @@ module tb_lnk;
       fail("lone control words: model outcome differs from the malformed case");
   endtask
 
+  // A header of type 3 while the frame before it is still open, because that
+  // frame lost its trailer. The word closes the open frame and must open a
+  // malformed frame of its own, as a good header would open a frame, so that
+  // slot 3 is erased with a malformed record and frame 4 is verified.
+  task automatic test_ctrl_in_frame();
+    int lost;
+    int closed_2;
+    int malformed_3;
+    int gaps;
+    int late;
+    bit verified_4;
+    bit erased_4;
+
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = 0;
+    fault_kind[0][3] = K_TYPE;
+    ctrl_type[0][3]  = 3;
+    clear_monitors();
+    start_event();
+    $display("[%0t] control word in a frame: event %0d ID %0d, %0d slots, SKEW %0d", $time, plan_ev,
+             plan_evt, plan_slots, plan_skew);
+    queue_plan(MAX_SLOTS);
+
+    // Take the trailer of frame 2 off the link of port 0
+    lost = -1;
+    foreach (phy_q[0][i])
+    if (phy_q[0][i].role == W_TRAILER && frames[phy_q[0][i].frame].seq == 2) lost = i;
+    if (lost < 0) fail("control word in a frame: no trailer of frame 2 queued");
+    else phy_q[0].delete(lost);
+
+    wait_tau(event_end());
+    stop_event();
+
+    // Records of port 0 for slots 2 to 4
+    closed_2 = 0;
+    malformed_3 = 0;
+    gaps = 0;
+    late = 0;
+    foreach (mon_recs[i]) begin
+      int rtype;
+      int index;
+      int detail;
+      rtype  = int'(mon_recs[i].data[GBF_REC_TYPE_LSB+:GBF_REC_TYPE_W]);
+      index  = int'(mon_recs[i].data[GBF_REC_INDEX_LSB+:GBF_REC_INDEX_W]);
+      detail = int'(mon_recs[i].data[GBF_REC_DETAIL_LSB+:GBF_REC_DETAIL_W]);
+      $display("[%0t] control word in a frame: record %02h port %0d slot %0d at clock %0d", $time,
+               rtype, index, detail, mon_recs[i].t);
+      if (index != 0) continue;
+      if (detail == 2 && (rtype == GBF_FT_MALFORMED || rtype == GBF_FT_LENGTH)) closed_2++;
+      if (detail == 3 && rtype == GBF_FT_MALFORMED) malformed_3++;
+      if (rtype == GBF_FT_SEQ_GAP) gaps++;
+      if (rtype == GBF_FT_DEADLINE) late++;
+    end
+
+    // Slot outcomes of port 0
+    verified_4 = 1'b0;
+    erased_4   = 1'b0;
+    foreach (mon_slots[0][i])
+    if (mon_slots[0][i].index == 4) begin
+      if (mon_slots[0][i].erase) erased_4 = 1'b1;
+      else verified_4 = 1'b1;
+    end
+
+    if (closed_2 != 1) fail($sformatf("control word in a frame: %0d records for slot 2", closed_2));
+    if (malformed_3 != 1)
+      fail($sformatf("control word in a frame: %0d malformed records for slot 3", malformed_3));
+    if (gaps != 0 || late != 0)
+      fail($sformatf("control word in a frame: %0d gap and %0d deadline records", gaps, late));
+    if (!verified_4 || erased_4) fail("control word in a frame: frame 4 not verified");
+  endtask
+
   // Send the first frames of port 0 back to back at the link rate, which
   // outruns the core clock, then hold the next frame so that the FIFO reaches
   // 32 words without a write while full. The start and hold were found by a
@@ -1678,6 +1749,8 @@ module tb_lnk;
       test_edge_faults();
     else if (test_name == "lnk_ctrl_type_1x64" || test_name == "lnk_ctrl_type_16x16")
       test_ctrl_type();
+    else if (test_name == "lnk_ctrl_in_frame_1x64" || test_name == "lnk_ctrl_in_frame_16x16")
+      test_ctrl_in_frame();
     else if (test_name == "lnk_fifo_full_1x64" || test_name == "lnk_fifo_full_16x16") fill_fifo();
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
     else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
