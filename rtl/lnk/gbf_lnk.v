@@ -204,9 +204,11 @@ module gbf_lnk (
       // The header fields would make a payload entry too wide for a 32-deep
       // FIFO of flops, so they cross beside it, one entry per frame, written
       // and read together with the frame's first payload entry. The raw
-      // link reset goes to both FIFOs, whose own synchronizers release it
-      // ahead of the receiver's, so the first frame after a reset finds them
-      // open.
+      // link reset goes to both FIFOs. Their write port opens two to three
+      // lnk_clk edges after their read side leaves reset, which comes two to
+      // three clk edges after lnk_rst_n rises, so a frame that starts in the
+      // first clock after the rise pushes its first entry into an open port
+      // with one lnk_clk edge to spare.
       gbf_afifo #(
           .WIDTH (DATA_W),
           .ADDR_W(DATA_AW)

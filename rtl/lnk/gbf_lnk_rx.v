@@ -187,9 +187,11 @@ module gbf_lnk_rx #(
   wire lnk_room = (lnk_count != FRAME_WORDS);
   wire lnk_take = lnk_payload_s2 && lnk_in_frame && lnk_room;
 
-  // Open a frame marked malformed on a control word of another type outside
-  // a frame, so that the words after it are judged as one frame.
-  wire lnk_start = lnk_header_s2 || (lnk_other_s2 && !lnk_in_frame);
+  // Open a frame marked malformed on a control word of another type, so that
+  // the words after it are judged as one frame. Inside a frame such a word
+  // with bits 107:32 clear is taken for a damaged trailer and opens nothing,
+  // because the next good header must then find no frame open.
+  wire lnk_start = lnk_header_s2 || (lnk_other_s2 && (!lnk_in_frame || lnk_trl_bad_s2));
 
   // Running CRC
   wire [GBF_LNK_CRC_W-1:0] lnk_crc_base = lnk_start ? CRC_INIT : lnk_crc;

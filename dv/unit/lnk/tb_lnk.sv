@@ -1406,7 +1406,8 @@ module tb_lnk;
   // A header of type 3 while the frame before it is still open, because that
   // frame lost its trailer. The word closes the open frame and must open a
   // malformed frame of its own, as a good header would open a frame, so that
-  // slot 3 is erased with a malformed record and frame 4 is verified.
+  // slot 3 is erased with a malformed record and frame 4 is verified. Then a
+  // trailer of type 3, which closes its frame and opens nothing.
   task automatic test_ctrl_in_frame();
     int lost;
     int closed_2;
@@ -1415,6 +1416,9 @@ module tb_lnk;
     int late;
     bit verified_4;
     bit erased_4;
+    int malformed_6;
+    bit verified_7;
+    bit erased_7;
 
     clear_plan(32, 64);
     for (int p = 0; p < n_ports; p++) port_skew[p] = 0;
@@ -1472,6 +1476,53 @@ module tb_lnk;
     if (gaps != 0 || late != 0)
       fail($sformatf("control word in a frame: %0d gap and %0d deadline records", gaps, late));
     if (!verified_4 || erased_4) fail("control word in a frame: frame 4 not verified");
+
+    // Give the trailer of frame 6 type 3, its other bits as sent. It takes
+    // the trailer's place, so slot 6 is malformed and frame 7 is verified.
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = 0;
+    clear_monitors();
+    start_event();
+    $display("[%0t] trailer of type 3: event %0d ID %0d, %0d slots, SKEW %0d", $time, plan_ev,
+             plan_evt, plan_slots, plan_skew);
+    queue_plan(MAX_SLOTS);
+    lost = -1;
+    foreach (phy_q[0][i])
+    if (phy_q[0][i].role == W_TRAILER && frames[phy_q[0][i].frame].seq == 6) lost = i;
+    if (lost < 0) fail("trailer of type 3: no trailer of frame 6 queued");
+    else phy_q[0][lost].data[GBF_HDR_TYPE_LSB+:4] = 4'd3;
+    wait_tau(event_end());
+    stop_event();
+
+    malformed_6 = 0;
+    gaps = 0;
+    late = 0;
+    foreach (mon_recs[i]) begin
+      int rtype;
+      int index;
+      int detail;
+      rtype  = int'(mon_recs[i].data[GBF_REC_TYPE_LSB+:GBF_REC_TYPE_W]);
+      index  = int'(mon_recs[i].data[GBF_REC_INDEX_LSB+:GBF_REC_INDEX_W]);
+      detail = int'(mon_recs[i].data[GBF_REC_DETAIL_LSB+:GBF_REC_DETAIL_W]);
+      $display("[%0t] trailer of type 3: record %02h port %0d slot %0d at clock %0d", $time, rtype,
+               index, detail, mon_recs[i].t);
+      if (index != 0) continue;
+      if (detail == 6 && rtype == GBF_FT_MALFORMED) malformed_6++;
+      if (rtype == GBF_FT_SEQ_GAP) gaps++;
+      if (rtype == GBF_FT_DEADLINE) late++;
+    end
+    verified_7 = 1'b0;
+    erased_7   = 1'b0;
+    foreach (mon_slots[0][i])
+    if (mon_slots[0][i].index == 7) begin
+      if (mon_slots[0][i].erase) erased_7 = 1'b1;
+      else verified_7 = 1'b1;
+    end
+    if (malformed_6 != 1)
+      fail($sformatf("trailer of type 3: %0d malformed records for slot 6", malformed_6));
+    if (gaps != 0 || late != 0)
+      fail($sformatf("trailer of type 3: %0d gap and %0d deadline records", gaps, late));
+    if (!verified_7 || erased_7) fail("trailer of type 3: frame 7 not verified");
   endtask
 
   // Send the first frames of port 0 back to back at the link rate, which
