@@ -261,7 +261,8 @@ run_fault liberty_wc_fast "first WC cell library swapped for its FF file" - - \
   "$(sed -E '0,/_SS_/s/_SS_/_FF_/' <<<"$libs_wc")" "$libs_bc"
 run_fault liberty_macro "first macro library left out of the BC list" - - \
   "$libs_wc" "$(sed -E 's#[^ ]*/lib/NLDM/fake[^ ]*\.lib##' <<<"$libs_bc")"
-run_fault hold_buffers "RSZ-0032 line deleted from 4_1_cts.log" logs/4_1_cts.log 're.sub(r"(?m)^.*RSZ-0032.*\n", "", text)'
+run_fault hold_buffers "RSZ-0032 and RSZ-0064 lines deleted from 4_1_cts.log" logs/4_1_cts.log \
+  're.sub(r"(?m)^.*RSZ-00(32|64).*\n", "", text)'
 run_fault hold_comma "hold buffers of 5_1_grt.log written with a comma" logs/5_1_grt.log \
   're.sub(r"(?m)^(\[INFO RSZ-0032\] Inserted) ([0-9]+)", r"\1 1,\2", text)'
 run_fault router_memory "Elapsed time line deleted from 5_2_route.log" logs/5_2_route.log \
