@@ -111,6 +111,30 @@ def on_port(pattern, change):
     return "\n".join(change(line) if line.endswith(port) else line for line in lines)
 
 reference = re.compile(r" -reference_pin \[get_pins \{[^}]+\}\]")
+crossing = r"\\\n\s*-from \[get_clocks \{%s\}\]\\\n\s*-to \[get_clocks \{%s\}\]"
+
+def spef_nets():
+    return re.finditer(r"(?ms)^\*D_NET .*?^\*END\n", text)
+
+def drop_first_net():
+    net = next(spef_nets())
+    return text[:net.start()] + text[net.end():]
+
+def drop_load_resistor():
+    for net in spef_nets():
+        section = net.group(0)
+        if "\n*RES\n" not in section:
+            continue
+        head, body = section.split("\n*RES\n", 1)
+        loads = set(re.findall(r"(?m)^\*I (\S+) I ", head))
+        resistors = re.findall(r"(?m)^[0-9]+ \S+ \S+ \S+ ?$", body)
+        if len(resistors) < 2:
+            continue
+        for resistor in resistors:
+            if loads & set(resistor.split()[1:3]):
+                body = body.replace(resistor + "\n", "", 1)
+                return text[:net.start()] + head + "\n*RES\n" + body + text[net.end():]
+    sys.exit("no net with a resistor into a load")
 
 new = eval(expression)
 if new == text:
@@ -144,6 +168,9 @@ check_fault() {
   cp "${source_dirs[0]}.minutes" "$dir/results.minutes"
   cp -r "${source_dirs[1]}" "$dir/logs"
   cp -r "${source_dirs[2]}" "$dir/reports"
+  mkdir -p "$dir/syn"
+  cp "$root"/syn/{pnr_check.tcl,clock_sinks.tcl,constraint.sdc} "$dir/syn"
+  ln -s "$root/rtl" "$dir/rtl"
   echo "pnr_check_faults: $id, $description"
   if [ "$file" = - ]; then
     :
@@ -155,11 +182,23 @@ check_fault() {
   fi
   GBF_TOP=$top GBF_VARIANT=$variant GBF_COMMIT=$commit GBF_RESULTS=$dir/results GBF_REPORTS=$dir/reports \
     GBF_LOGS=$dir/logs GBF_WC_LIBS=$fault_wc GBF_BC_LIBS=$fault_bc \
-    openroad -no_init -no_splash -exit "$root/syn/pnr_check.tcl" >"$dir/check.rpt" 2>&1
+    openroad -no_init -no_splash -exit "$dir/syn/pnr_check.tcl" >"$dir/check.rpt" 2>&1
   local status=$?
   if [ $status -eq 0 ] && grep -q "^PASS $top\$" "$dir/check.rpt" && ! grep -q '^FAIL' "$dir/check.rpt"; then
     verdict=passes
     detail="PASS $top"
+  elif [ -n "${later[$id]:-}" ]; then
+    verdict=fails
+    detail=
+    while read -r pattern; do
+      local line
+      line=$(grep -m 1 -E "$pattern" "$dir/check.rpt")
+      if [ -z "$line" ]; then
+        verdict="fails elsewhere"
+        line="no line matches $pattern"
+      fi
+      detail+="${detail:+; }$line"
+    done <<<"${later[$id]}"
   else
     verdict=fails
     detail=$(grep -m 1 -E '^(FAIL|\[ERROR)' "$dir/check.rpt" || echo "exit status $status")
@@ -167,7 +206,7 @@ check_fault() {
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail" >"$dir/result.tsv"
 
   # Drop the copy of the layout to save disk
-  rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/results.minutes"
+  rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/results.minutes" "$dir/rtl"
 }
 
 # Run syn/pnr.sh on a stand-in flow whose clean_all fails, leaves a final
@@ -206,8 +245,14 @@ MAKE
   printf '%s\t%s\t%s\n' "$id" "$verdict" "$detail" >"$dir/result.tsv"
 }
 
+# Plant the deliberate test faults, each alone in its own copy of the layout
+# and of the check. A fault given later lines must fail with a line that
+# matches each of them, because an earlier rule of the check fails first.
 sdc=results/6_final.sdc
 ids=
+declare -A later
+two_clocks=0
+grep -q '^create_clock -name lnk_clk ' "${source_dirs[0]}/6_final.sdc" && two_clocks=1
 run_fault clean "unchanged copy" - -
 run_fault route_log "5_2_route.log deleted" logs/5_2_route.log delete
 run_fault drc_report "5_route_drc.rpt deleted" reports/5_route_drc.rpt delete
@@ -272,6 +317,64 @@ run_fault router_memory_unit "router peak memory written in MB" logs/5_2_route.l
 run_fault flow_minutes "flow minutes file deleted" results.minutes delete
 run_fault hold_none "hold repair of 5_1_grt.log written as finding no violation (must pass)" logs/5_1_grt.log \
   're.sub(r"(?ms)^\[INFO RSZ-0046\].*?^\[INFO RSZ-0032\][^\n]*$", "[INFO RSZ-0033] No hold violations found.", text)'
+run_fault liberty_none "WC Liberty list left empty" - - " " "$libs_bc"
+run_fault liberty_unknown "Liberty file of no corner and no project macro added to the WC list" - - \
+  "$libs_wc $flow_home/platforms/asap7/lib/NLDM/fakeram_512x8.lib" "$libs_bc"
+run_fault liberty_no_cells "cell libraries left out of the WC list" - - \
+  "$(tr ' ' '\n' <<<"$libs_wc" | grep -v _SS_ | tr '\n' ' ')" "$libs_bc"
+run_fault liberty_families "first cell library left out of the BC list" - - \
+  "$libs_wc" "$(sed -E 's#[^ ]*_FF_[^ ]*##' <<<"$libs_bc")"
+run_fault route_error "router error line added to 5_2_route.log" logs/5_2_route.log \
+  'text + "[ERROR DRT-0000] deliberate test fault\n"'
+run_fault route_iterations "DRT-0195 lines deleted from 5_2_route.log" logs/5_2_route.log \
+  're.sub(r"(?m)^.*DRT-0195.*\n", "", text)'
+run_fault hold_repair "repair_timing command deleted from 4_1_cts.log" logs/4_1_cts.log \
+  're.sub(r"(?m)^repair_timing .*\n", "", text)'
+run_fault minutes_format "flow minutes written with a fraction" results.minutes 'text.strip() + ".5\n"'
+run_fault drc_listed "one spacing violation added to 5_route_drc.rpt" reports/5_route_drc.rpt \
+  'text + "violation type: Metal Spacing\n\tsrcs: net:_38729_ net:VDD\n\tbbox = (17.6580, 55.8730) - (17.6730, 55.8740) on Layer M3\n"'
+run_fault spef_net "first net deleted from 6_final.spef" results/6_final.spef 'drop_first_net()'
+run_fault spef_resistor "resistor into a load of the first net with two resistors deleted from 6_final.spef" \
+  results/6_final.spef 'drop_load_resistor()'
+run_fault clock_extra "virtual clock added" $sdc 'text + "create_clock -name spare -period 3125.0000\n"'
+later[clock_later]=$'^FAIL [0-9]+ port delays have no clock\n^FAIL check_setup\n^FAIL no setup path at WC'
+run_fault clock_later "create_clock and set_propagated_clock deleted, later lines" $sdc \
+  're.sub(r"(?m)^(create_clock|set_propagated_clock) .*\n", "", text)'
+run_fault delay_unclocked "clock and reference removed from both delays of the first input" $sdc \
+  'on_port("^set_input_delay", lambda line: reference.sub("", re.sub(r" -clock \[get_clocks \{\S+\}\]", "", line)))'
+run_fault share_range "hold_pct of constraint.sdc set to 1.02" syn/constraint.sdc \
+  're.sub(r"(?m)^set hold_pct \S+", "set hold_pct 1.02", text)'
+run_fault share_missing "hold_pct line deleted from constraint.sdc" syn/constraint.sdc \
+  're.sub(r"(?m)^set hold_pct .*\n", "", text)'
+run_fault arrival_missing "gbf_port_arrival of constraint.sdc renamed" syn/constraint.sdc \
+  'text.replace("proc gbf_port_arrival ", "proc gbf_port_share ")'
+if [ $two_clocks -eq 1 ]; then
+  run_fault clock_virtual "lnk_clk taken off its port" $sdc \
+    'text.replace("-period 2941.0000 [get_ports {lnk_clk}]", "-period 2941.0000")'
+  run_fault group_added "asynchronous clock group added beside the crossing commands" $sdc \
+    'text + "set_clock_groups -asynchronous -group [get_clocks {clk}] -group [get_clocks {lnk_clk}]\n"'
+  later[group_back]='^FAIL no crossing path is timed at WC'
+  run_fault group_back "crossing commands replaced by the asynchronous clock group" $sdc \
+    're.sub(r"(?m)^set_(max_delay -ignore_clock_latency|false_path -hold)\\\n.*\\\n.*\n", "", text) + "set_clock_groups -asynchronous -group [get_clocks {clk}] -group [get_clocks {lnk_clk}]\n"'
+  later[bound_one_way]='^FAIL [0-9]+ of [0-9]+ crossing endpoints are not timed against the crossing bound at WC'
+  run_fault bound_one_way "crossing bound from lnk_clk to clk deleted" $sdc \
+    're.sub(r"(?m)^set_max_delay -ignore_clock_latency" + crossing % ("lnk_clk", "clk") + r" \S+\n", "", text)'
+  run_fault hold_deleted "false hold path from clk to lnk_clk deleted" $sdc \
+    're.sub(r"(?m)^set_false_path -hold" + crossing % ("clk", "lnk_clk") + r"\n", "", text)'
+  run_fault bound_loose "crossing bound from lnk_clk to clk set to 3125 ps" $sdc \
+    're.sub(r"(?m)^(set_max_delay -ignore_clock_latency" + crossing % ("lnk_clk", "clk") + r") \S+$", r"\1 3125.0000", text)'
+  later[bound_tight]='^FAIL crossing slack -'
+  run_fault bound_tight "crossing bound from clk to lnk_clk set to 50 ps" $sdc \
+    're.sub(r"(?m)^(set_max_delay -ignore_clock_latency" + crossing % ("clk", "lnk_clk") + r") \S+$", r"\1 50.0000", text)'
+  later[clock_swapped]='^FAIL [0-9]+ ports have delays on none of the clocks'
+  run_fault clock_swapped "both delays of the first lnk_data input moved to clk and its reference" $sdc \
+    'on_port(r"^set_input_delay .*\[get_ports \{lnk_data", lambda line: reference.sub(lambda match: reference.search(lines[first_index("^set_output_delay")]).group(0), line.replace("[get_clocks {lnk_clk}]", "[get_clocks {clk}]")))'
+  later[hold_slack]='^FAIL hold slack -'
+  run_fault hold_slack "minimum delay of the first lnk_data input set to -1000 ps" $sdc \
+    'on_port(r"^set_input_delay .*\[get_ports \{lnk_data", lambda line: re.sub(r"^set_input_delay \S+(?= .* -min )", "set_input_delay -1000.0000", line))'
+else
+  echo "pnr_check_faults: $top has one clock, so the faults of the crossings and of lnk_clk are left out"
+fi
 run_clean_fault clean_fail "clean_all of the flow fails" fail
 run_clean_fault clean_left "clean_all leaves 6_final.odb in the results" keep
 run_clean_fault clean_done "clean_all removes the databases (must pass the clean step)" clean
