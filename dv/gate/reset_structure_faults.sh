@@ -34,7 +34,7 @@ rows=$out/faults.tsv
   echo "FAIL reset_structure_faults: f01 or f02 not found in $reset_table" | tee -a "$out/missing.txt"
 
 # Plant each fault in its own copy of rtl/ and check it
-while IFS=$'\t' read -r id file line old new fault; do
+while IFS=$'\t' read -r id file line old new fault _; do
   dir=$out/$id
   mkdir -p "$dir"
   cp -r rtl "$dir/rtl"

@@ -10,7 +10,7 @@ table=$root/dv/gate/reset_faults.tsv
 # Find the fault's row
 row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || { echo "FAIL plant: $id not in $table"; exit 1; }
-IFS=$'\t' read -r _ file line old new fault <<<"$row"
+IFS=$'\t' read -r _ file line old new fault _ <<<"$row"
 
 # Plant it in a copy, and give the copy its own module name
 mkdir -p "$out"
