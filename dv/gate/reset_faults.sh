@@ -14,6 +14,14 @@ command -v python3 >/dev/null 2>&1 || { echo "FAIL reset_faults: python3 not fou
 mkdir -p "$out"
 : >"$results"
 
+# Check every fault named on the command line against the table
+for id in "$@"; do
+  if ! awk -F '\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$table"; then
+    echo "FAIL reset_faults: $id not in $table"
+    exit 1
+  fi
+done
+
 # Run the unchanged RTL first, because a test that fails without a fault
 # would count every fault as caught
 echo "reset_faults: unchanged RTL"
@@ -25,8 +33,13 @@ fi
 
 # Plant each fault, or each one named on the command line, in its own copy
 # of rtl/ and run the reset test on it up to its first error
-grep -v -E '^(#|[[:space:]]*$)' "$table" | while IFS=$'\t' read -r id file line old new fault; do
+grep -v -E '^(#|[[:space:]]*$)' "$table" | while IFS=$'\t' read -r id file line old new fault expect; do
   if [ $# -gt 0 ] && [[ " $* " != *" $id "* ]]; then
+    continue
+  fi
+  if [ "$expect" != killed ] && [ "$expect" != survives ]; then
+    printf '%s\t%s\t%s\t%s\t%s\n' "$id" "bad row" "$fault" "expected verdict '$expect' is neither killed nor survives" "$expect" |
+      tee -a "$results"
     continue
   fi
   dir=$out/$id
@@ -56,9 +69,21 @@ grep -v -E '^(#|[[:space:]]*$)' "$table" | while IFS=$'\t' read -r id file line 
       detail=$(grep -m 1 '^FAIL' "$dir/summary.txt" 2>/dev/null || echo "no result")
     fi
   fi
-  printf '%s\t%s\t%s\t%s\n' "$id" "$verdict" "$fault" "$detail" | tee -a "$results"
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$verdict" "$fault" "$detail" "$expect" | tee -a "$results"
 done
 
+# Pass only if every fault was planted and got the verdict that the table
+# expects
 killed=$(awk -F '\t' '$2 == "killed"' "$results" | wc -l)
 total=$(wc -l <"$results")
 echo "reset_faults: $killed of $total faults killed, results in $results"
+awk -F '\t' '$2 != $5 { printf "FAIL reset_faults: %s %s, expected %s (%s)\n", $1, $2, $5, $4 }' "$results" >"$out/mismatch.txt"
+if [ "$total" -eq 0 ]; then
+  echo "FAIL reset_faults: no fault was run"
+  exit 1
+elif [ -s "$out/mismatch.txt" ]; then
+  cat "$out/mismatch.txt"
+  echo "FAIL reset_faults"
+  exit 1
+fi
+echo "PASS reset_faults"
