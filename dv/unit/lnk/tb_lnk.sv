@@ -36,6 +36,10 @@ module tb_lnk;
   localparam integer K_STOP = 11;
   localparam integer K_TYPE = 12;
   localparam integer K_LONE = 13;
+  localparam integer K_PAIR = 14;
+  localparam integer K_TAIL = 15;
+  localparam integer K_SOLE = 16;
+  localparam integer K_INNER = 17;
 
   // Word roles on the link
   localparam integer W_HEADER = 0;
@@ -52,6 +56,7 @@ module tb_lnk;
   localparam integer C_CLOSE = 1;
   localparam integer C_ABANDON = 2;
   localparam integer C_STRAY = 3;
+  localparam integer C_TAINT = 4;
 
   // Clocks and resets
   reg clk = 1'b0;
@@ -260,6 +265,7 @@ module tb_lnk;
     int  evt_field;
     int  npay;
     bit  hdr_bad;
+    bit  body_bad;
     bit  crc_bad;
     int  flip_word;
     int  flip_bit;
@@ -350,6 +356,7 @@ module tb_lnk;
     real step;
     int total;
     int n;
+    int inner_at;
 
     f = '{default: 0};
     f.ev = ev;
@@ -397,7 +404,9 @@ module tb_lnk;
       f.flip_word = $urandom_range(f.npay - 1, 0);
       f.flip_bit  = $urandom_range(111, 0);
     end
+    inner_at = (kind == K_INNER) ? $urandom_range(f.npay - 2, 0) : -1;
     f.index_field = index;
+    f.body_bad = (kind == K_INNER);
 
     // Judge the frame as sent, by the rules of the specification
     f.hdr_bad = (f.type_field != GBF_WT_HEADER) || (f.seq != index / 16) || (index % 16 != 0) ||
@@ -423,6 +432,14 @@ module tb_lnk;
       word = payload_word(ev, p, f.seq, k);
       if (k == f.flip_word) word[f.flip_bit] = ~word[f.flip_bit];
       phy_q[p].push_back('{1'b0, word, t_start + step * (k + 1), fi, W_PAYLOAD, k});
+
+      // Slip a control word of another type in among the payload words
+      if (kind == K_INNER && k == inner_at) begin
+        logic [111:0] stray;
+        stray = {$urandom, $urandom, $urandom, $urandom};
+        stray[GBF_HDR_TYPE_LSB+:4] = 4'(ctrl_type[p][j]);
+        phy_q[p].push_back('{1'b1, stray, t_start + step * (k + 1), fi, W_PAYLOAD, -1});
+      end
     end
     word = '0;
     word[GBF_HDR_TYPE_LSB+:4] = GBF_WT_TRAILER;
@@ -480,16 +497,35 @@ module tb_lnk;
     end
   endtask
 
+  // Type of the second word of a pair, another type again
+  function automatic int pair_type(input int word_type);
+    return (word_type == 15) ? 0 : ((word_type == 0) ? 3 : word_type + 1);
+  endfunction
+
   // Queue the frames of the plan for every port, up to last_frame
   task automatic queue_plan(input int last_frame);
     for (int p = 0; p < n_ports; p++) begin
       for (int j = 0; j < plan_slots && j <= last_frame; j++) begin
         if (fault_kind[p][j] == K_STOP) break;
         if (fault_kind[p][j] == K_DROP) continue;
-        if (fault_kind[p][j] == K_LONE) begin
+        if (fault_kind[p][j] == K_LONE || fault_kind[p][j] == K_PAIR) begin
           send_lone(plan_ev, p, j, ctrl_type[p][j], real'(j * 128 + port_skew[p]));
+          if (fault_kind[p][j] == K_PAIR)
+            send_lone(plan_ev, p, j, pair_type(ctrl_type[p][j]), real'(j * 128 + port_skew[p]));
           send_frame(plan_ev, p, j, plan_evt, K_GOOD, plan_slots, real'(j * 128 + port_skew[p]),
                      port_burst[p]);
+          continue;
+        end
+
+        // A lone word right after the trailer, or in place of the frame
+        if (fault_kind[p][j] == K_TAIL) begin
+          send_frame(plan_ev, p, j, plan_evt, K_GOOD, plan_slots, real'(j * 128 + port_skew[p]),
+                     port_burst[p]);
+          send_lone(plan_ev, p, j, ctrl_type[p][j], 0.0);
+          continue;
+        end
+        if (fault_kind[p][j] == K_SOLE) begin
+          send_lone(plan_ev, p, j, ctrl_type[p][j], real'(j * 128 + port_skew[p]));
           continue;
         end
         send_frame(plan_ev, p, j, plan_evt, fault_kind[p][j], plan_slots,
@@ -642,7 +678,7 @@ module tb_lnk;
   endfunction
 
   function automatic int verdict_type(input frame_t f);
-    if (f.hdr_bad) return GBF_FT_MALFORMED;
+    if (f.hdr_bad || f.body_bad) return GBF_FT_MALFORMED;
     if (f.npay != 128) return GBF_FT_LENGTH;
     if (f.crc_bad) return GBF_FT_CRC;
     return 0;
@@ -653,6 +689,7 @@ module tb_lnk;
                             input int skew);
     cev_t cev[$];
     bit open_left;
+    bit open_carried;
     bit cur_stale;
     int x;
     int dl;
@@ -672,6 +709,7 @@ module tb_lnk;
 
     // What reaches the core side, frame by frame
     open_left = carried_open[p];
+    open_carried = carried_open[p];
     foreach (frames[i]) begin
       frame_t f;
       real t_open;
@@ -686,8 +724,17 @@ module tb_lnk;
         if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
         continue;
       end
+
+      // A lone word inside a frame of this event makes that frame malformed
+      // and closes nothing. A frame carried over from the previous event was
+      // dropped at the trigger, so a lone word after it opens a frame.
+      if (f.kind == K_LONE && open_left && !open_carried) begin
+        cev.push_back('{C_TAINT, t_open, i});
+        continue;
+      end
       if (open_left) cev.push_back('{C_ABANDON, t_open, i});
       cev.push_back('{C_OPEN, t_open, i});
+      open_carried = 1'b0;
       if (f.kind == K_LONE) begin
         open_left = 1'b1;
       end else if (in_window(ev, f.t_trl) || after_window(ev, f.t_hdr, f.t_trl)) begin
@@ -721,7 +768,8 @@ module tb_lnk;
         t_dl = real'((dl + 1) * 128 + skew);
         if (e < cev.size()) begin
           if (t_dl >= t_ev) begin
-            if (t_dl < t_ev + LAT_MAX && x == dl && cev[e].kind != C_STRAY) begin
+            if (t_dl < t_ev + LAT_MAX && x == dl && cev[e].kind != C_STRAY &&
+                cev[e].kind != C_TAINT) begin
               fail($sformatf(
                    "ambiguous stimulus: port %0d deadline of slot %0d at %0.1f near event at %0.1f",
                    p,
@@ -771,8 +819,8 @@ module tb_lnk;
           int rtype;
           f = '{default: 0};
           if (!cur_stale) f = frames[cur_frame];
-          rtype = (cev[e].kind == C_ABANDON) ? (cur_bad ? GBF_FT_MALFORMED : GBF_FT_LENGTH) :
-              verdict_type(f);
+          rtype = cur_bad ? GBF_FT_MALFORMED :
+              ((cev[e].kind == C_ABANDON) ? GBF_FT_LENGTH : verdict_type(f));
           if (cev[e].kind == C_ABANDON && cur_write >= 0) exp_writes[p][cur_write].partial = 1'b1;
           if (x >= slots || cur_stale) begin
             exp_dropped[p]++;
@@ -798,6 +846,7 @@ module tb_lnk;
           cur_open = 1'b0;
         end
         C_STRAY: exp_dropped[p]++;
+        C_TAINT: cur_bad = 1'b1;
         default: ;
       endcase
     end
@@ -1403,6 +1452,215 @@ module tb_lnk;
       fail("lone control words: model outcome differs from the malformed case");
   endtask
 
+  // Fail unless the model gives port 0 these outcomes from a slot on
+  task automatic expect_outcomes(input string label, input int slot, input string pattern);
+    for (int n = 0; n < pattern.len(); n++) begin
+      int want;
+      want = (pattern[n] == "v") ? O_VERIFY : O_ERASE;
+      if (exp_outcome[0][slot+n] != want)
+        fail($sformatf("%s: model gives port 0 slot %0d another outcome", label, slot + n));
+    end
+  endtask
+
+  // Types other than header and trailer, in the order the tests use them
+  function automatic int other_type(input int n);
+    return (n % 14 == 0) ? 0 : 2 + n % 14;
+  endfunction
+
+  // Control words of another type in every place of an event. Every port
+  // is less than SKEW late, so that each header comes before the deadline
+  // of the slot ahead of it.
+  task automatic test_ctrl_edges();
+    int dropped;
+    int last;
+
+    // Headers of every type but 1 and 2, frame 0 and the last frame among
+    // them on every port, so no port misses the deadline of frame 0
+    clear_plan(64, 64);
+    last = plan_slots - 1;
+    for (int p = 0; p < n_ports; p++) begin
+      port_skew[p] = $urandom_range(20, 0);
+      for (int n = 0; n < 13; n++) begin
+        fault_kind[p][5*n] = K_TYPE;
+        ctrl_type[p][5*n]  = other_type(n + p);
+      end
+      fault_kind[p][last] = K_TYPE;
+      ctrl_type[p][last]  = other_type(13 + p);
+    end
+    run_event("headers of every other type", MAX_SLOTS);
+    expect_record("header of another type", GBF_FT_MALFORMED, 0);
+    expect_record("header of another type", GBF_FT_MALFORMED, last);
+    expect_outcomes("headers of every other type", 0, "ev");
+    if (exp_lost_slot != -1 || exp_late[0] != 0)
+      fail("headers of every other type: model loses slots to deadlines");
+
+    // Lone words of type 0 before frame 0, before a header, as a pair,
+    // after a trailer, in place of a frame before a lost one and before
+    // the last frame
+    clear_plan(32, 64);
+    last = plan_slots - 1;
+    for (int p = 0; p < n_ports; p++) begin
+      port_skew[p] = $urandom_range(20, 0);
+      fault_kind[p][0] = K_LONE;
+      ctrl_type[p][0] = 0;
+      fault_kind[p][8] = K_LONE;
+      ctrl_type[p][8] = other_type(p + 3);
+      fault_kind[p][12] = K_PAIR;
+      ctrl_type[p][12] = 0;
+      fault_kind[p][16] = K_TAIL;
+      ctrl_type[p][16] = other_type(p + 5);
+      fault_kind[p][20] = K_SOLE;
+      ctrl_type[p][20] = 0;
+      fault_kind[p][21] = K_DROP;
+      fault_kind[p][last] = K_LONE;
+      ctrl_type[p][last] = other_type(p + 7);
+    end
+    dropped = exp_dropped[0];
+    run_event("lone words in every place", MAX_SLOTS);
+    expect_outcomes("lone word before frame 0", 0, "ev");
+    expect_outcomes("lone word before a header", 8, "ev");
+    expect_outcomes("pair of lone words", 12, "ev");
+    expect_outcomes("lone word after a trailer", 16, "vev");
+    expect_outcomes("lone word in place of a frame", 20, "eev");
+    expect_outcomes("lone word before the last frame", last, "e");
+    expect_record("lone word in place of a frame", GBF_FT_DEADLINE, 20);
+    expect_record("lone word in place of a frame", GBF_FT_MALFORMED, 21);
+    if (exp_dropped[0] - dropped != 5 || exp_late[0] != 1)
+      fail("lone words in every place: model counts differ from the case");
+  endtask
+
+  // Control words of another type inside a payload
+  task automatic test_ctrl_inner();
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) begin
+      port_skew[p] = $urandom_range(20, 0);
+      for (int n = 0; n < 7; n++) begin
+        fault_kind[p][4*n+3] = K_INNER;
+        ctrl_type[p][4*n+3]  = other_type(n + p);
+      end
+    end
+    run_event("control words inside a payload", MAX_SLOTS);
+    expect_outcomes("control word inside a payload", 3, "ev");
+    expect_record("control word inside a payload", GBF_FT_MALFORMED, 27);
+  endtask
+
+  // A lone word left open at the end of an event and between events
+  task automatic test_ctrl_carry();
+    int dropped;
+    int last;
+    clear_plan(32, 64);
+    last = plan_slots - 1;
+    for (int p = 0; p < n_ports; p++) begin
+      port_skew[p] = $urandom_range(20, 0);
+      fault_kind[p][last] = K_TAIL;
+      ctrl_type[p][last] = other_type(p);
+    end
+    run_event("lone word after the last trailer", MAX_SLOTS);
+    check_all_verified("lone word after the last trailer");
+
+    // The lone word after the last trailer is open at the next trigger, so
+    // it is dropped and frame 0 is verified
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
+    dropped = exp_dropped[0];
+    run_event("after a lone word at the end of an event", MAX_SLOTS);
+    check_all_verified("after a lone word at the end of an event");
+    if (exp_dropped[0] - dropped != 1)
+      fail("after a lone word at the end of an event: model counts differ from the case");
+
+    // Lone words between events, then a lone word before frame 0 on port 0
+    lone_between("lone words between events");
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
+    fault_kind[0][0] = K_LONE;
+    ctrl_type[0][0]  = 15;
+    dropped = exp_dropped[0];
+    run_event("after lone words between events", MAX_SLOTS);
+    expect_outcomes("after lone words between events", 0, "ev");
+    if (exp_dropped[0] - dropped != 2)
+      fail("after lone words between events: model counts differ from the case");
+  endtask
+
+  // Send a lone word on every port after the event, which stays open to
+  // the next trigger, and check that it changes nothing until then
+  task automatic lone_between(input string label);
+    int t0;
+    clear_monitors();
+    t0 = tau_now() + 4;
+    for (int p = 0; p < n_ports; p++) begin
+      send_lone(plan_ev, p, 0, other_type(p + 9), real'(t0 + 5 * p));
+      carried_open[p] = 1'b1;
+    end
+    wait_tau(t0 + 200);
+    for (int p = 0; p < n_ports; p++) begin
+      if (mon_writes[p].size() != 0 || mon_slots[p].size() != 0)
+        fail($sformatf("%s: port %0d wrote %0d words and gave %0d slot events", label, p,
+                       mon_writes[p].size(), mon_slots[p].size()));
+    end
+    if (mon_recs.size() != 0 || mon_lost.size() != 0)
+      fail($sformatf("%s: records or a ports-lost pulse without an event", label));
+    check_counters(label);
+  endtask
+
+  // Control words of type 2 where a header belongs
+  task automatic test_ctrl_trailer();
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) begin
+      port_skew[p] = $urandom_range(20, 0);
+      fault_kind[p][0] = K_TYPE;
+      fault_kind[p][5] = K_TYPE;
+      fault_kind[p][10] = K_LONE;
+      fault_kind[p][15] = K_TAIL;
+      fault_kind[p][20] = K_SOLE;
+      fault_kind[p][21] = K_DROP;
+      fault_kind[p][26] = K_PAIR;
+      ctrl_type[p][0] = GBF_WT_TRAILER;
+      ctrl_type[p][5] = GBF_WT_TRAILER;
+      ctrl_type[p][10] = GBF_WT_TRAILER;
+      ctrl_type[p][15] = GBF_WT_TRAILER;
+      ctrl_type[p][20] = GBF_WT_TRAILER;
+      ctrl_type[p][26] = GBF_WT_TRAILER;
+    end
+    run_event("type 2 in place of a header", MAX_SLOTS);
+    expect_outcomes("header of type 2", 0, "ev");
+    expect_outcomes("header of type 2", 5, "ev");
+    expect_outcomes("lone word of type 2", 10, "ev");
+    expect_outcomes("lone word of type 2 after a trailer", 15, "vev");
+    expect_outcomes("lone word of type 2 in place of a frame", 20, "eev");
+    expect_outcomes("pair of lone words from type 2", 26, "ev");
+    clear_plan(32, 64);
+    run_event("after type 2 words", MAX_SLOTS);
+    check_all_verified("after type 2 words");
+  endtask
+
+  // Control words of random other types in random places, against the model
+  task automatic test_ctrl_random();
+    int kinds[5] = '{K_TYPE, K_LONE, K_PAIR, K_TAIL, K_SOLE};
+    ready_pct = 60;
+    for (int n = 0; n < 5; n++) begin
+      int skew;
+      int slots;
+      slots = $urandom_range(96, 24);
+      skew  = $urandom_range(110, 64);
+      clear_plan(slots, skew);
+      for (int p = 0; p < n_ports; p++) begin
+        port_skew[p]  = $urandom_range(skew - 40, 0);
+        port_burst[p] = $urandom_range(1, 0);
+        for (int j = 0; j < slots; j++) begin
+          if ($urandom_range(99, 0) < 10) begin
+            fault_kind[p][j] = kinds[$urandom_range(4, 0)];
+            ctrl_type[p][j]  = other_type($urandom_range(13, 0));
+          end
+        end
+
+        // Leave no word open at the end of the event
+        if (fault_kind[p][slots-1] == K_TAIL) fault_kind[p][slots-1] = K_LONE;
+      end
+      run_event($sformatf("random %0d", n), MAX_SLOTS);
+    end
+    ready_pct = 100;
+  endtask
+
   // Send the first frames of port 0 back to back at the link rate, which
   // outruns the core clock, then hold the next frame so that the FIFO reaches
   // 32 words without a write while full. The start and hold were found by a
@@ -1678,6 +1936,15 @@ module tb_lnk;
       test_edge_faults();
     else if (test_name == "lnk_ctrl_type_1x64" || test_name == "lnk_ctrl_type_16x16")
       test_ctrl_type();
+    else if (test_name == "lnk_ctrl_edges_1x64" || test_name == "lnk_ctrl_edges_16x16")
+      test_ctrl_edges();
+    else if (test_name == "lnk_ctrl_trailer_16x16") test_ctrl_trailer();
+    else if (test_name == "lnk_ctrl_inner_1x64" || test_name == "lnk_ctrl_inner_16x16")
+      test_ctrl_inner();
+    else if (test_name == "lnk_ctrl_carry_1x64" || test_name == "lnk_ctrl_carry_16x16")
+      test_ctrl_carry();
+    else if (test_name == "lnk_ctrl_random_1x64" || test_name == "lnk_ctrl_random_16x16")
+      test_ctrl_random();
     else if (test_name == "lnk_fifo_full_1x64" || test_name == "lnk_fifo_full_16x16") fill_fifo();
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
     else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
