@@ -138,8 +138,10 @@ module tb_link_phy #(
     words.push_back(word);
   endtask
 
-  // Send words with a few idle clocks in between
-  task automatic send_words(bit [111:0] words[$], bit release_reset);
+  // Send words with a few idle clocks in between, and a control word of inner_type after word
+  // inner_at when it is a payload word
+  task automatic send_words(bit [111:0] words[$], bit release_reset, int inner_at = -1,
+                            bit [3:0] inner_type = 4'h0);
     int gaps[$];
     int idle_count;
     idle_count = $urandom_range(0, idle_max);
@@ -156,6 +158,13 @@ module tb_link_phy #(
       end
       put(1'b1, index == 0 || index == words.size() - 1, words[index]);
       if (index == 0 && release_reset) gap_rst_n = 1'b1;
+      if (index == inner_at) begin
+        bit [111:0] stray;
+        stray = 112'({$urandom, $urandom, $urandom, $urandom});
+        stray[111:108] = inner_type;
+        @(posedge lnk_clk);
+        put(1'b1, 1'b1, stray);
+      end
     end
     @(posedge lnk_clk);
     put_idle();
@@ -198,13 +207,22 @@ module tb_link_phy #(
     frames_sent++;
   endtask
 
-  // Send a control word of another type with random other bits, then one idle clock, so that the
-  // next word is the header of the frame that it precedes
-  task automatic send_lone(bit [3:0] ctrl_type);
+  // Send control words of another type with random other bits on consecutive clocks, then one idle
+  // clock, so that the next word is the header of the frame that they precede. A second word takes
+  // the next type that is neither a header nor a trailer.
+  task automatic send_lone(bit [3:0] ctrl_type, int count = 1);
     bit [111:0] word;
-    word = 112'({$urandom, $urandom, $urandom, $urandom});
-    word[111:108] = ctrl_type;
-    put(1'b1, 1'b1, word);
+    bit [3:0] word_type;
+    word_type = ctrl_type;
+    for (int index = 0; index < count; index++) begin
+      if (index > 0) begin
+        @(posedge lnk_clk);
+        word_type = (word_type == 4'd15) ? 4'd0 : ((word_type == 4'd0) ? 4'd3 : word_type + 4'd1);
+      end
+      word = 112'({$urandom, $urandom, $urandom, $urandom});
+      word[111:108] = word_type;
+      put(1'b1, 1'b1, word);
+    end
     @(posedge lnk_clk);
     put_idle();
     @(posedge lnk_clk);
@@ -249,6 +267,7 @@ module tb_link_phy #(
     link_fault_kind_t pending_gap;
     int pending_frame;
     bit gap_next;
+    int open_lone;
 
     ports_sending++;
     run = started[slot];
@@ -259,6 +278,7 @@ module tb_link_phy #(
     pending_gap = LF_NONE;
     pending_frame = 0;
     gap_next = 1'b0;
+    open_lone = -1;
 
     // Ports lost at frame 0, or deadline erasures from the stop frame on
     if (stop_frame < frames) begin
@@ -305,19 +325,39 @@ module tb_link_phy #(
         pending_frame = frame;
         continue;
       end
+
+      // A lone word in place of the frame, which the next header closes
+      if (kind == LF_SOLE) begin
+        send_lone(4'(link_ctrl_type_at(run, PORT, frame)));
+        open_lone = frame;
+        continue;
+      end
       build_frame(slot, frame, kind, words);
 
       // Close the frame of a lone control word with this header
-      if (kind == LF_LONE) begin
-        send_lone(4'(link_ctrl_type_at(run, PORT, frame)));
-        add_detection($sformatf("lone_p%0d_f%0d", PORT, frame), 'h02, 'h02, PORT, frame, core_cycle,
-                      1'b1);
+      if (kind == LF_LONE || kind == LF_PAIR) begin
+        send_lone(4'(link_ctrl_type_at(run, PORT, frame)), (kind == LF_PAIR) ? 2 : 1);
+        open_lone = frame;
+      end
+      if (open_lone >= 0) begin
+        add_detection($sformatf("lone_p%0d_f%0d", PORT, open_lone), 'h02, 'h02, PORT, open_lone,
+                      core_cycle, 1'b1);
+        open_lone = -1;
       end
       if (gap_next)
         $display("[%0d] link reset released with the header of frame %0d", core_cycle, frame);
       if (kind == LF_OVERFLOW && !gap_next) send_burst(words, frame);
+      else if (kind == LF_INNER)
+        send_words(words, gap_next, $urandom_range(1, PAYLOAD_WORDS - 1),
+                   4'(link_ctrl_type_at(run, PORT, frame)));
       else send_words(words, gap_next);
       gap_next = 1'b0;
+
+      // A lone word right after the trailer, which the next header closes
+      if (kind == LF_TAIL) begin
+        send_lone(4'(link_ctrl_type_at(run, PORT, frame)));
+        open_lone = frame + 1;
+      end
 
       // Check the timing the expected results rely on
       limit = start_cycle[slot] + as_cycles((frame + 1) * FRAME_CLOCKS + frame_latency_max);
@@ -333,7 +373,7 @@ module tb_link_phy #(
         LF_INDEX:
         add_detection($sformatf("index_p%0d_f%0d", PORT, frame), 'h01, 'h02, PORT, frame,
                       core_cycle, 1'b1);
-        LF_MALFORMED, LF_TYPE:
+        LF_MALFORMED, LF_TYPE, LF_INNER:
         add_detection($sformatf("malformed_p%0d_f%0d", PORT, frame), 'h02, 'h02, PORT, frame,
                       core_cycle, 1'b1);
         LF_SHORT, LF_LONG, LF_OVERFLOW:

@@ -14,7 +14,11 @@ package tb_pkg;
     LF_STOP,
     LF_OVERFLOW,
     LF_TYPE,
-    LF_LONE
+    LF_LONE,
+    LF_PAIR,
+    LF_TAIL,
+    LF_SOLE,
+    LF_INNER
   } link_fault_kind_t;
 
   typedef struct {
@@ -308,15 +312,19 @@ package tb_pkg;
     return LF_NONE;
   endfunction
 
-  // Control word type of a type or lone fault on one frame of an attempt
+  // Tell whether a link fault kind names a control word type
+  function automatic bit typed_kind(link_fault_kind_t kind);
+    return kind inside {LF_TYPE, LF_LONE, LF_PAIR, LF_TAIL, LF_SOLE, LF_INNER};
+  endfunction
+
+  // Control word type of a typed fault on one frame of an attempt
   function automatic int link_ctrl_type_at(attempt_t run, int port, int frame);
     foreach (link_faults[index]) begin
       link_fault_t fault;
       fault = link_faults[index];
       if (fault.volume == run.volume && fault.pass == run.pass &&
           fault.event_index == run.event_index && fault.attempt == run.attempt &&
-          fault.port == port && fault.frame == frame &&
-          (fault.kind == LF_TYPE || fault.kind == LF_LONE))
+          fault.port == port && fault.frame == frame && typed_kind(fault.kind))
         return fault.ctrl_type;
     end
     return 1;

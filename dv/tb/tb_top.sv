@@ -515,13 +515,17 @@ module tb_top;
           "overflow": link.kind = LF_OVERFLOW;
           "type": link.kind = LF_TYPE;
           "lone": link.kind = LF_LONE;
+          "pair": link.kind = LF_PAIR;
+          "tail": link.kind = LF_TAIL;
+          "sole": link.kind = LF_SOLE;
+          "inner": link.kind = LF_INNER;
           default: fail_now($sformatf("faults.txt: unknown link fault %s", words[7]));
         endcase
 
-        // Take the control word type of a type or lone fault
+        // Take the control word type of a typed fault
         link.ctrl_type = 1;
-        if ((words.size() == 9) != (link.kind == LF_TYPE || link.kind == LF_LONE))
-          fail_now($sformatf("faults.txt: %s needs a control word type for type and lone only",
+        if ((words.size() == 9) != typed_kind(link.kind))
+          fail_now($sformatf("faults.txt: %s needs a control word type for typed faults only",
                              line));
         if (words.size() == 9) begin
           link.ctrl_type = decimal_word(words[8]);

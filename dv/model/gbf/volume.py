@@ -7,12 +7,12 @@ import numpy as np
 from . import fixed
 
 LINK_KINDS = ("crc", "index", "drop", "malformed", "stale", "short", "long", "stop", "overflow",
-              "type", "lone")
+              "type", "lone", "pair", "tail", "sole", "inner")
 ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "long": "03",
-              "overflow": "03", "type": "02"}
+              "overflow": "03", "type": "02", "inner": "02"}
 
 # Kinds that name a control word type, which a ninth field gives
-TYPED_KINDS = ("type", "lone")
+TYPED_KINDS = ("type", "lone", "pair", "tail", "sole", "inner")
 CTRL_TYPES = (0,) + tuple(range(3, 16))
 PORT_FIFO_WORDS = 32
 
@@ -120,13 +120,33 @@ def link_attempt(setup, port_faults, event_id, volume, counters, timing, watchdo
             if kind in ERASE_TYPE:
                 events.append((frame, port, "erase", ERASE_TYPE[kind]))
                 frame += 1
-            elif kind == "lone":
+            elif kind in ("lone", "pair"):
                 # The next header closes the malformed frame, which erases this slot, so the frame
-                # itself comes in earlier than expected and is dropped
-                if frame == 0:
-                    raise ValueError(f"a lone control word on port {port} needs a frame before it")
+                # itself comes in earlier than expected and is dropped. The second word of a pair
+                # falls inside that frame and opens none.
                 events.append((frame, port, "erase", "02"))
                 counters[port].dropped += 1
+                frame += 1
+            elif kind == "tail":
+                # The word after this trailer opens a malformed frame. The next header closes it and
+                # erases the next slot, and that frame is dropped. After the last frame the word is
+                # still open at the next trigger, which drops it.
+                events.append((frame, port, "good", None))
+                counters[port].dropped += 1
+                follower = frame + 1
+                if follower < frames:
+                    if follower in kinds:
+                        raise ValueError(f"fault right after a tail on port {port} frame {frame}")
+                    events.append((follower, port, "erase", "02"))
+                frame += 2
+            elif kind == "sole":
+                # The word takes the place of the frame, and the next header closes it before
+                # the deadline of this slot
+                follower = frame + 1
+                if follower >= stop or follower >= frames or follower in kinds:
+                    raise ValueError(f"a sole control word on port {port} frame {frame} needs a "
+                                     "frame without a fault after it")
+                events.append((frame, port, "erase", "02"))
                 frame += 1
             elif kind in ("drop", "stale"):
                 if kind == "stale":
@@ -251,6 +271,7 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
     if setup.passes > 1 and pending and (setup.lines * setup.nappes) % 256:
         raise ValueError("an AXI fault in a compound volume needs L x N to be a multiple of 256")
 
+    last_key = None
     for volume in range(first, first + volumes):
         run = VolumeRun(number=volume)
         for pass_index in range(setup.passes):
@@ -275,6 +296,7 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "trigger lost"))
                         continue
                     watchdog = faults.watchdog.get(key)
+                    last_key = key
                     erased, link_records, failed = link_attempt(setup, faults.link.get(key, []), current,
                                                                 volume, counters, timing, watchdog=watchdog)
                     records.extend(link_records)
@@ -353,6 +375,11 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
         raise ValueError(f"AXI faults {pending} do not fall on a voxel burst of the run")
     if pending_reads:
         raise ValueError(f"AXI read faults {pending_reads} do not fall on a record burst of the run")
+    # No trigger follows the last attempt to drop a word left open after its last trailer
+    frames = setup.samples // 16
+    for port, frame, kind in faults.link.get(last_key, []):
+        if kind == "tail" and frame == frames - 1:
+            raise ValueError(f"a tail on port {port} after the last frame of the run is never counted")
     return runs, attempts, records, counters
 
 
