@@ -77,10 +77,22 @@ Unit tests
      - ``lnk_full_rate_*``, ``lnk_stop_1x64``, ``lnk_resets_*``,
        ``lnk_faults_*``, ``lnk_random_*``, ``lnk_link_reset_16x16``,
        ``lnk_bad_index_16x16``, ``lnk_late_16x16``, ``lnk_after_reads_*``,
-       ``lnk_edge_faults_*``, ``lnk_fifo_full_*``, ``lnk_ctrl_type_*``
+       ``lnk_edge_faults_*``, ``lnk_fifo_full_*``, ``lnk_ctrl_type_*``,
+       ``lnk_ctrl_edges_*``, ``lnk_ctrl_inner_*``, ``lnk_ctrl_carry_*``,
+       ``lnk_ctrl_trailer_16x16``, ``lnk_ctrl_random_*``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
        headers of another type and lone control words of types 3 to 15,
+       headers of types 0 and 3 to 15 in frame 0 of every port and in the
+       last frame, lone words of another type before frame 0, before a
+       header, two on consecutive clocks, right after a trailer, in place of
+       a frame (before a lost frame, so that the deadline erases the first
+       slot and the next header the second) and before the last frame,
+       control words of another type inside a payload, a lone word left open
+       after the last trailer of an event or sent between events (dropped at
+       the next trigger, frame 0 then verified), the same with type 2 where
+       a header belongs, random types and places on fixed seeds with record
+       backpressure,
        CRC, malformed, short and gap faults in the first and the last frame
        of an event, a port FIFO filled to its 32 words with no write lost,
        the late frame after a lost one, record latency, frames and deadlines
@@ -503,6 +515,24 @@ Top-level tests
        because its slot is already erased, and the frame after it is
        verified. The link counters and every volume bit for bit show that
        only these slots are erased
+   * - ``link_ctrl_edges_1x64``, ``link_ctrl_ports_8x16``
+     - The case of ``link_ctrl_type_*`` with other places and types, and on
+       the 8x16 build (two ports) the same frames of both ports in one event.
+       Headers of type 0 in frame 0 and in the last frame, lone words of
+       types 0 and 3 to 15 before frame 0, two on consecutive clocks (also in
+       two frames in a row), one in the clock after a trailer, and one in
+       place of a frame, which the next header closes before the deadline of
+       its slot. Each must give exactly one malformed record for the slot
+       that the model names within 64 clocks, and the link counters and every
+       volume bit for bit show that only these slots are erased and that
+       frame 0 of every event is verified when its header is right
+   * - ``link_ctrl_carry_1x64``
+     - A lone word in the clock after the last trailer of an event, which is
+       still open at the next trigger, so it must be dropped and counted and
+       frame 0 of the next event verified, with frame 0 of the next event
+       led by a lone word of its own once. Control words of another type
+       inside a payload, which must give a malformed record and no dropped
+       frame
    * - ``queue_full_1x64``
      - 48 CRC failures, six in every event of two volumes of four events,
        with no pop until the end. The first 32 records are queued, the other

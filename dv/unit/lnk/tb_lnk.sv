@@ -1646,15 +1646,27 @@ module tb_lnk;
       for (int p = 0; p < n_ports; p++) begin
         port_skew[p]  = $urandom_range(skew - 40, 0);
         port_burst[p] = $urandom_range(1, 0);
+        // Draw no fault right after a word left open for a whole frame. The
+        // specification does not say whether a control word of another type
+        // closes the frame that it falls in.
         for (int j = 0; j < slots; j++) begin
-          if ($urandom_range(99, 0) < 10) begin
+          bit open_before;
+          open_before = (j > 0) && (fault_kind[p][j-1] == K_TAIL || fault_kind[p][j-1] == K_SOLE);
+          if (!open_before && $urandom_range(99, 0) < 10) begin
             fault_kind[p][j] = kinds[$urandom_range(4, 0)];
             ctrl_type[p][j]  = other_type($urandom_range(13, 0));
           end
         end
 
         // Leave no word open at the end of the event
-        if (fault_kind[p][slots-1] == K_TAIL) fault_kind[p][slots-1] = K_LONE;
+        if (fault_kind[p][slots-1] == K_TAIL || fault_kind[p][slots-1] == K_SOLE)
+          fault_kind[p][slots-1] = K_LONE;
+
+        // Report the draw
+        for (int j = 0; j < slots; j++)
+        if (fault_kind[p][j] != K_GOOD)
+          $display("random %0d: port %0d slot %0d kind %0d type %0d", n, p, j, fault_kind[p][j],
+                   ctrl_type[p][j]);
       end
       run_event($sformatf("random %0d", n), MAX_SLOTS);
     end
