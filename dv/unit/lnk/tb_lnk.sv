@@ -1572,6 +1572,8 @@ module tb_lnk;
     if (gaps != 0 || late != 0)
       fail($sformatf("trailer of type 3: %0d gap and %0d deadline records", gaps, late));
     if (!verified_7 || erased_7) fail("trailer of type 3: frame 7 not verified");
+  endtask
+
   // Fail unless the model gives port 0 these outcomes from a slot on
   task automatic expect_outcomes(input string label, input int slot, input string pattern);
     for (int n = 0; n < pattern.len(); n++) begin
