@@ -200,10 +200,9 @@ A frame is malformed when a header field breaks its rule. It has the wrong
 length when anything other than 128 payload words comes between its header
 and its trailer, including a new header before the trailer. A control word of
 another type is malformed. Outside a frame, it starts a frame that is
-malformed, which closes at its trailer or at the next header and is open from
-that word on, so a trigger that comes before it closes drops it. Inside a
-frame, it takes the place of the trailer and closes the frame as malformed.
-Payload words and trailers outside a frame are dropped and counted.
+malformed, which closes at its trailer or at the next header. Inside a frame,
+it takes the place of the trailer and closes the frame as malformed. Payload
+words and trailers outside a frame are dropped and counted.
 
 The payload words of each port cross to the core clock through a FIFO of 32
 words, and ``LINK_FIFO_HWM`` gives its high-water mark. The FIFO fills when a

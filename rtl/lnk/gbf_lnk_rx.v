@@ -188,11 +188,8 @@ module gbf_lnk_rx #(
   wire lnk_take = lnk_payload_s2 && lnk_in_frame && lnk_room;
 
   // Open a frame marked malformed on a control word of another type outside
-  // a frame, so that the words after it are judged as one frame. Its first
-  // entry crosses at once, so that the core side holds the frame open from
-  // this word and drops it at the next trigger.
+  // a frame, so that the words after it are judged as one frame.
   wire lnk_start = lnk_header_s2 || (lnk_other_s2 && !lnk_in_frame);
-  wire lnk_push_opened = lnk_other_s2 && !lnk_in_frame;
 
   // Running CRC
   wire [GBF_LNK_CRC_W-1:0] lnk_crc_base = lnk_start ? CRC_INIT : lnk_crc;
@@ -229,7 +226,7 @@ module gbf_lnk_rx #(
   // Entries
   wire lnk_push_word = lnk_take && lnk_held_valid;
   wire lnk_push_stray = !lnk_in_frame && !lnk_stray_seen && (lnk_payload_s2 || lnk_trailer_s2);
-  wire lnk_push_next = lnk_push_word || lnk_close || lnk_push_stray || lnk_push_opened;
+  wire lnk_push_next = lnk_push_word || lnk_close || lnk_push_stray;
 
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
     if (!lnk_rst_n) begin
@@ -240,21 +237,19 @@ module gbf_lnk_rx #(
     end else begin
       lnk_push_s3 <= lnk_push_next;
       lnk_out_has_data_s3 <= (lnk_push_word || lnk_close) && lnk_held_valid;
-      lnk_out_first_s3 <= ((lnk_push_word || lnk_close) && lnk_first_pending) || lnk_push_opened;
+      lnk_out_first_s3 <= (lnk_push_word || lnk_close) && lnk_first_pending;
       lnk_out_last_s3 <= lnk_close;
     end
   end
 
-  // The entry of a frame opened in this clock takes the fields of its word
   always @(posedge lnk_clk) begin
-    lnk_out_data_s3 <= lnk_held_data;
-    lnk_out_slot_s3      <= lnk_push_opened ? lnk_data_s2[GBF_HDR_INDEX_LSB+GBF_LNK_SMP_W+:GBF_SLOT_W] :
-        lnk_frame_slot;
-    lnk_out_evt_s3 <= lnk_push_opened ? lnk_data_s2[GBF_HDR_EVT_LSB+:GBF_EVT_ID_W] : lnk_frame_evt;
-    lnk_out_hdr_bad_s3 <= lnk_push_opened || lnk_frame_bad;
+    lnk_out_data_s3      <= lnk_held_data;
+    lnk_out_slot_s3      <= lnk_frame_slot;
+    lnk_out_evt_s3       <= lnk_frame_evt;
+    lnk_out_hdr_bad_s3   <= lnk_frame_bad;
     lnk_out_malformed_s3 <= lnk_close_malformed;
-    lnk_out_length_s3 <= lnk_close_length;
-    lnk_out_crc_s3 <= lnk_close_crc;
+    lnk_out_length_s3    <= lnk_close_length;
+    lnk_out_crc_s3       <= lnk_close_crc;
   end
 
   assign lnk_data_push = lnk_push_s3 && !lnk_push_blocked;
@@ -279,7 +274,7 @@ module gbf_lnk_rx #(
       lnk_count <= {GBF_LNK_WORD_W{1'b0}};
       lnk_long <= 1'b0;
       lnk_damaged <= 1'b0;
-      lnk_first_pending <= !lnk_push_opened;
+      lnk_first_pending <= 1'b1;
       lnk_held_valid <= 1'b0;
       lnk_frame_slot <= lnk_data_s2[GBF_HDR_INDEX_LSB+GBF_LNK_SMP_W+:GBF_SLOT_W];
       lnk_frame_evt <= lnk_data_s2[GBF_HDR_EVT_LSB+:GBF_EVT_ID_W];
