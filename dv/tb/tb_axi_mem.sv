@@ -53,6 +53,7 @@ module tb_axi_mem #(
     int beats;
     int index;
     bit [1:0] resp;
+    int delay;
   } write_t;
 
   typedef struct {
@@ -91,6 +92,16 @@ module tb_axi_mem #(
   bit expect_violations = 1'b0;
   bit [1:0] inject[int];
   bit [1:0] inject_read[int];
+
+  // Error responses by volume and write burst within it, with extra B latency, and the volume
+  // buffers whose header write ends the count of a volume
+  bit [1:0] inject_volume[longint];
+  int inject_delay[longint];
+  bit [31:0] header_base = 0;
+  bit [31:0] header_stride = 0;
+  int header_ring = 0;
+  int volume_index;
+  int volume_burst;
 
   // Sparse memory of 16-byte words
   bit [127:0] memory[bit [27:0]];
@@ -172,8 +183,17 @@ module tb_axi_mem #(
     bursts_written = 0;
     bursts_read = 0;
     read_now = -1;
+    volume_index = 0;
+    volume_burst = 0;
     response_now.id = 0;
     if (clear_on_reset) memory.delete();
+  endfunction
+
+  function automatic bit header_address(bit [31:0] address);
+    bit [31:0] offset;
+    if (header_stride == 0 || address < header_base) return 1'b0;
+    offset = address - header_base;
+    return offset % header_stride == 0 && offset / header_stride < 32'(header_ring);
   endfunction
 
   // Check the fields every burst of the design must have
@@ -273,6 +293,24 @@ module tb_axi_mem #(
         request.beats = int'(awlen) + 1;
         request.index = bursts_written++;
         request.resp = inject.exists(request.index) ? inject[request.index] : OKAY;
+        request.delay = 0;
+
+        // Count the bursts of each volume up to its header
+        if (header_address(awaddr)) begin
+          volume_index++;
+          volume_burst = 0;
+        end else begin
+          longint key;
+          key = longint'(volume_index) * 65536 + longint'(volume_burst);
+          if (inject_volume.exists(key)) begin
+            request.resp = inject_volume[key];
+            request.delay = inject_delay[key];
+            $display("[%0d] memory: write burst %0d of volume %0d at %08h will get %s %0d clocks late",
+                     core_cycle, volume_burst, volume_index, awaddr,
+                     request.resp == 2'b11 ? "DECERR" : "SLVERR", request.delay);
+          end
+          volume_burst++;
+        end
         write_wait.push_back(request);
         if (block_writes.exists(awaddr[31:8])) block_writes[awaddr[31:8]]++;
         else block_writes[awaddr[31:8]] = 1;
@@ -347,7 +385,8 @@ module tb_axi_mem #(
         response.address = request.address;
         response.resp = request.resp;
         response.index = request.index;
-        response.due = core_cycle + as_cycles($urandom_range(b_latency_min, b_latency_max));
+        response.due = core_cycle + as_cycles($urandom_range(b_latency_min, b_latency_max) +
+                                              request.delay);
         responses.push_back(response);
       end
       ready_total++;

@@ -501,6 +501,14 @@ package tb_pkg;
   function automatic void on_axi_error(int response, bit [31:0] address, longint cycle);
     axi_abort_pending = 1'b1;
     axi_abort_volume = (history.size() > 0) ? history[$].volume : 0;
+
+    // The abort ends the frame handling of the running event, so its later deadlines may give
+    // no record. A record that still comes is matched.
+    foreach (detections[index]) begin
+      if (!detections[index].matched && detections[index].rec_type == 'h05 &&
+          detections[index].cycle >= cycle - 1)
+        detections[index].required = 1'b0;
+    end
     add_detection($sformatf("axi_%s_%08h", response == 3 ? "decerr" : "slverr", address),
                   response == 3 ? 'h41 : 'h40, response == 3 ? 'h41 : 'h40, 0, int'(address[23:8]),
                   cycle, 1'b1);

@@ -479,6 +479,9 @@ module tb_top;
     vol_base = config_hex("vol_base", 0);
     vol_stride = config_hex("vol_stride", 0);
     vol_ring = config_int("vol_ring", 1);
+    u_mem.header_base = vol_base;
+    u_mem.header_stride = vol_stride;
+    u_mem.header_ring = vol_ring;
     if (rows != GBF_ROWS || cols != GBF_COLS || depth != GBF_D)
       fail_now($sformatf("case is for a %0dx%0d build with D %0d, simulation is %0dx%0d with D %0d",
                          rows, cols, depth, GBF_ROWS, GBF_COLS, GBF_D));
@@ -572,6 +575,16 @@ module tb_top;
         axi.resp = (words[2] == "slverr") ? 2 : 3;
         axi_faults.push_back(axi);
         u_mem.inject[axi.burst] = 2'(axi.resp);
+      end else if (words.size() == 5 && words[0] == "AXIV" &&
+                   (words[3] == "slverr" || words[3] == "decerr")) begin
+        axi_fault_t axi;
+        longint key;
+        axi.burst = decimal_word(words[2]);
+        axi.resp = (words[3] == "slverr") ? 2 : 3;
+        axi_faults.push_back(axi);
+        key = longint'(decimal_word(words[1])) * 65536 + longint'(axi.burst);
+        u_mem.inject_volume[key] = 2'(axi.resp);
+        u_mem.inject_delay[key] = decimal_word(words[4]);
       end else if (words.size() == 3 && words[0] == "AXIRD" &&
                    (words[2] == "slverr" || words[2] == "decerr")) begin
         axi_fault_t axi;
@@ -657,6 +670,8 @@ module tb_top;
             (action.command == "WAIT_VOLUME" && words.size() == 2) ||
             (action.command == "WAIT_STOPPED" && words.size() == 1) ||
             (action.command == "DRAIN_STOPPED" && words.size() == 1) ||
+            (action.command == "DRAIN_VOLUME" && words.size() == 2) ||
+            (action.command == "RESTART_STOPPED" && words.size() == 1) ||
             (action.command == "INJECT_TBL" && words.size() == 3) ||
             (action.command == "PLANT_TBL" && words.size() == 3) ||
             (action.command == "INJECT_FETCH" && words.size() == 3) ||
@@ -890,17 +905,26 @@ module tb_top;
              core_cycle - started);
   endtask
 
-  // Poll STATUS until a volume count or the stop, watching the fault queue in between
+  // Poll STATUS until a volume count or the stop, watching the fault queue in between. The drain
+  // commands pop the records as they come, and RESTART_STOPPED reads STATUS in every other access,
+  // so that its START follows the stop closely.
   task automatic host_wait(host_action_t action);
     bit [31:0] data;
+    bit volume_count;
+    bit drain;
+    int status_every;
     int poll;
     longint next_report;
     poll = 0;
     next_report = core_cycle + 20000;
     activity_seen = -1;
-    host_state = (action.command == "WAIT_VOLUME") ?
+    volume_count = action.command == "WAIT_VOLUME" || action.command == "DRAIN_VOLUME";
+    drain = action.command == "DRAIN_STOPPED" || action.command == "DRAIN_VOLUME" ||
+        action.command == "RESTART_STOPPED";
+    status_every = (action.command == "RESTART_STOPPED") ? 2 : 4;
+    host_state = volume_count ?
         $sformatf("host waiting for volume count %0d", action.address) : "host waiting for the stop";
-    if (action.command == "DRAIN_STOPPED") host_state = "host popping records until the stop";
+    if (drain) host_state = {host_state, ", popping records"};
     $display("[%0d] host: %s", core_cycle, host_state);
     forever begin
       if (busy_measure && busy_done + 1 < history.size()) read_busy();
@@ -923,10 +947,10 @@ module tb_top;
       if (core_cycle - last_activity > STALL_LIMIT)
         fail_now($sformatf("no transmit request or memory write for %0d clocks, %s", STALL_LIMIT,
                            host_state));
-      if (poll % 4 == 0) begin
+      if (poll % status_every == 0) begin
         host_read(12'(R_STATUS), data, 1'b0, 1'b0);
-        if (action.command == "WAIT_VOLUME" && data[31:16] >= action.address[15:0]) break;
-        if (action.command != "WAIT_VOLUME" && data[1:0] == 2'b00) break;
+        if (volume_count && data[31:16] >= action.address[15:0]) break;
+        if (!volume_count && data[1:0] == 2'b00) break;
         if (core_cycle >= next_report) begin
           $display("[%0d] host: STATUS %08h, %0d attempts so far, %0d volumes compared", core_cycle,
                    data, history.size(), volumes_compared);
@@ -934,7 +958,7 @@ module tb_top;
         end
       end else begin
         host_read(12'(R_FAULT_STATUS), data, 1'b0, 1'b1);
-        if (action.command == "DRAIN_STOPPED" && data[5:0] != 6'd0) check_records();
+        if (drain && data[5:0] != 6'd0) check_records();
       end
       poll++;
     end
@@ -1140,7 +1164,16 @@ module tb_top;
             $display("[%0d] host: %03h read %0d clocks after the B response, %08h as expected",
                      core_cycle, action.address, action.clocks, data);
         end
-        "WAIT_VOLUME", "WAIT_STOPPED", "DRAIN_STOPPED": host_wait(action);
+        "WAIT_VOLUME", "WAIT_STOPPED", "DRAIN_STOPPED", "DRAIN_VOLUME": host_wait(action);
+        "RESTART_STOPPED": begin
+          host_action_t start;
+          host_wait(action);
+          start = action;
+          start.command = "W";
+          start.address = R_CTRL;
+          start.data = 32'h1;
+          host_write(start, 1'b0);
+        end
         "WAIT_STREAM": wait_stream(int'(action.address));
         "STREAM_READY": begin
           u_sink.ready_percent = int'(action.address);
