@@ -278,6 +278,7 @@ def generate(case_path, outdir):
     # Walk the events, faults and records
     fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
     fault_lines += stop_lines(setup, spec.get("stop_every_attempt"))
+    fault_lines += axi_abort_lines(setup, spec.get("axi_abort_sweep"))
     faults = volume.Faults.parse(fault_lines)
     faults.watchdog = watchdog_attempts(setup, faults)
     fault_lines += [f"EVT {v} {p} {e} {a} watchdog {timeout}"
@@ -379,7 +380,8 @@ def generate(case_path, outdir):
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(actions.text())
     with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
-        handle.write("".join(record_line(item) for item in (records if sweep else records[:32])))
+        drained = sweep or spec.get("axi_abort_sweep")
+        handle.write("".join(record_line(item) for item in (records if drained else records[:32])))
     with open(os.path.join(outdir, "faults.txt"), "w") as handle:
         handle.write("".join(line + "\n" for line in fault_lines))
 
@@ -407,7 +409,7 @@ def generate(case_path, outdir):
     ]
     if "trig_delay_max" in timing:
         config.append(("trig_delay_max", timing["trig_delay_max"]))
-    if sweep:
+    if drained:
         config.append(("record_window", 3))
     config += [(f"link_skew_{port}", int(skew)) for port, skew in enumerate(skews)]
     config += [("axi_backpressure", spec.get("testbench", {}).get("axi_backpressure", 0))]
@@ -416,7 +418,7 @@ def generate(case_path, outdir):
             config.append((key, value))
     if monitor:
         config.append(("hlth_check_allowance", health.check_allowance(setup)))
-    if len(records) > 32 and not sweep:
+    if len(records) > 32 and not drained:
         config.append(("records_lost", len(records) - 32))
     config.append(("cycles_estimate", cycles))
     with open(os.path.join(outdir, "config.txt"), "w") as handle:
@@ -438,6 +440,48 @@ def stop_lines(setup, stop):
     return [f"LINK {number} {pass_index} {event} {attempt} {port} {stop['frame']} stop"
             for number in range(stop["volumes"]) for pass_index in range(setup.passes)
             for event in range(len(setup.events)) for attempt in range(3) for port in range(setup.ports)]
+
+
+def axi_abort_lines(setup, sweep):
+    """AXIV lines: one error response in each of the first volumes, later by a delay that grows by
+    volume, on a write burst of the events named in turn."""
+    if not sweep:
+        return []
+    if setup.passes != 1:
+        raise ValueError("axi_abort_sweep runs single-pass volumes")
+    per_event = volume.bursts_per_event(setup, 0)
+    if not 0 <= sweep["burst"] < per_event:
+        raise ValueError(f"an event writes {per_event} bursts, so burst {sweep['burst']} is not one of them")
+    # A later event that starts before the error must end before its first deadline, 256 + SKEW
+    # clocks after its trigger, so the delay stays below SKEW and leaves 256 clocks for the burst
+    latest = sweep.get("delay_first", 0) + sweep.get("delay_step", 0) * (sweep["volumes"] - 1)
+    if latest >= setup.skew:
+        raise ValueError(f"an AXI error delayed by {latest} clocks may end a later event after its first deadline")
+    lines = []
+    for number in range(sweep["volumes"]):
+        event = sweep["events"][number % len(sweep["events"])]
+        response = ("slverr", "decerr")[number % 2]
+        delay = sweep.get("delay_first", 0) + sweep.get("delay_step", 0) * number
+        lines.append(f"AXIV {number} {event * per_event + sweep['burst']} {response} {delay}")
+    return lines
+
+
+def drain_actions(setup, actions, volumes):
+    """One START for every volume, with the records popped as they come, and the window error counts
+    read at the end."""
+    regs = host.REG
+    actions.write(regs["CTRL"], host.CTRL_START)
+    actions.drain_volume(volumes - 1)
+    actions.write(regs["CTRL"], host.CTRL_STOP)
+    actions.drain_stopped()
+    actions.read(regs["STATUS"], volumes << 16, 0xFFFF001F)
+    actions.read(regs["WIN_DBE_COUNT"], 0)
+    actions.read(regs["WIN_SBE_COUNT"], 0)
+
+    # Give the last record its 64 clocks
+    actions.delay(16)
+    actions.check_records()
+    actions.read(regs["FAULT_STATUS"], 0, 0xFFFF003F)
 
 
 def watchdog_attempts(setup, faults):
@@ -479,15 +523,30 @@ def watchdog_attempts(setup, faults):
     return watchdog
 
 
-def sweep_actions(setup, actions, volumes):
+def sweep_actions(setup, actions, volumes, at_once=False):
     """One volume per START, each with its own EVT_TIMEOUT. The records are popped as they come,
-    and the window error counts are read after every volume."""
+    and the window error counts are read after every volume.
+
+    With at_once, the next EVT_TIMEOUT is written while the volume runs, and the next START
+    follows the stop as closely as the host can poll, so the reads of the last attempt may still
+    be pending. The counts are then read while the next volume runs.
+    """
     regs = host.REG
     for number in range(volumes):
-        actions.write(regs["EVT_TIMEOUT"], setup.volume_timeouts.get(number, setup.evt_timeout))
-        actions.write(regs["CTRL"], host.CTRL_START)
+        if not at_once or number == 0:
+            actions.write(regs["EVT_TIMEOUT"], setup.volume_timeouts.get(number, setup.evt_timeout))
+            actions.write(regs["CTRL"], host.CTRL_START)
         actions.delay(len(setup.events) // 2 + 8)
+        if at_once and number + 1 < volumes:
+            actions.write(regs["EVT_TIMEOUT"], setup.volume_timeouts.get(number + 1, setup.evt_timeout))
         actions.write(regs["CTRL"], host.CTRL_STOP)
+        if at_once and number + 1 < volumes:
+            actions.restart_stopped()
+            actions.read(regs["STATUS"], (number + 1) << 16, 0xFFFF0000)
+            actions.read(regs["VOL_STATUS"], number | (1 << 16), 0x1FFFF)
+            actions.read(regs["WIN_DBE_COUNT"], 0)
+            actions.read(regs["WIN_SBE_COUNT"], 0)
+            continue
         actions.drain_stopped()
         actions.read(regs["STATUS"], (number + 1) << 16, 0xFFFF001F)
         actions.read(regs["VOL_STATUS"], number | (1 << 16), 0x1FFFF)
@@ -557,7 +616,15 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
         if scv.enabled(spec) or monitor or restart or spec.get("rejects") or win_dbe:
             raise ValueError("an EVT_TIMEOUT sweep runs without live view, health, table faults, "
                              "rejects or window faults")
-        sweep_actions(setup, actions, volumes)
+        sweep_actions(setup, actions, volumes, at_once=spec.get("restart_at_once", False))
+        return actions
+
+    # Run the AXI abort sweep
+    if spec.get("axi_abort_sweep"):
+        if scv.enabled(spec) or monitor or restart or spec.get("rejects") or win_dbe:
+            raise ValueError("an AXI abort sweep runs without live view, health, table faults, "
+                             "rejects or window faults")
+        drain_actions(setup, actions, volumes)
         return actions
 
     # Run the volumes

@@ -124,6 +124,12 @@ class HostList:
     def drain_stopped(self):
         self.lines.append("DRAIN_STOPPED")
 
+    def drain_volume(self, count):
+        self.lines.append(f"DRAIN_VOLUME {count:x}")
+
+    def restart_stopped(self):
+        self.lines.append("RESTART_STOPPED")
+
     def wait_stream(self, planes):
         self.lines.append(f"WAIT_STREAM {planes:x}")
 

@@ -38,6 +38,7 @@ class Faults:
     trig: set = field(default_factory=set)
     axi: list = field(default_factory=list)
     axi_read: list = field(default_factory=list)
+    axi_volume: list = field(default_factory=list)
     win: dict = field(default_factory=dict)
     win_records: list = field(default_factory=list)
     watchdog: dict = field(default_factory=dict)
@@ -69,6 +70,10 @@ class Faults:
                 if words[2] not in ("slverr", "decerr"):
                     raise ValueError(f"unknown AXI response in '{line}'")
                 faults.axi.append((int(words[1]), words[2]))
+            elif words[0] == "AXIV":
+                if len(words) != 5 or words[3] not in ("slverr", "decerr"):
+                    raise ValueError(f"'{line}' needs a volume, a burst, slverr or decerr and a delay")
+                faults.axi_volume.append((int(words[1]), int(words[2]), words[3], int(words[4])))
             elif words[0] == "AXIRD":
                 if words[2] not in ("slverr", "decerr"):
                     raise ValueError(f"unknown AXI response in '{line}'")
@@ -251,14 +256,20 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
     if setup.passes > 1 and pending and (setup.lines * setup.nappes) % 256:
         raise ValueError("an AXI fault in a compound volume needs L x N to be a multiple of 256")
 
+    pending_volume = sorted(faults.axi_volume)
     for volume in range(first, first + volumes):
         run = VolumeRun(number=volume)
+        volume_bursts = 0
+        volume_bursts_known = True
         for pass_index in range(setup.passes):
             for event in range(len(setup.events)):
                 if run.aborted:
+                    # A port that stops after frame 0 in an event that the abort ends before its
+                    # deadlines writes no record, so only those faults may follow an abort
                     for attempt in range(3):
-                        if (volume, pass_index, event, attempt) in faults.link or \
-                                (volume, pass_index, event, attempt) in faults.trig:
+                        key = (volume, pass_index, event, attempt)
+                        if key in faults.trig or \
+                                any(kind != "stop" or frame == 0 for _, frame, kind in faults.link.get(key, [])):
                             raise ValueError("fault after an AXI abort in the same volume")
                     continue
                 group = setup.events[event][0]
@@ -275,17 +286,20 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "trigger lost"))
                         continue
                     watchdog = faults.watchdog.get(key)
+                    link_first = len(records)
                     erased, link_records, failed = link_attempt(setup, faults.link.get(key, []), current,
                                                                 volume, counters, timing, watchdog=watchdog)
                     records.extend(link_records)
                     if watchdog is not None and not failed:
                         bursts_known = False
+                        volume_bursts_known = False
                         records.append(record(fixed.FT_EVT_WDOG, fixed.UNIT_SEQ, group, current, volume, event))
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "watchdog"))
                         continue
                     if failed:
                         # A failed attempt may have written part of its bursts
                         bursts_known = False
+                        volume_bursts_known = False
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "ports lost"))
                         continue
                     attempts.append(Attempt(volume, pass_index, event, attempt, current, "done"))
@@ -326,6 +340,27 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                 if not run.aborted:
                     bursts += count
 
+                # Find an AXI error on a write burst counted within the volume
+                for number, burst_in_volume, response, _ in list(pending_volume):
+                    if run.aborted or number != volume or burst_in_volume >= volume_bursts + count:
+                        continue
+                    if not volume_bursts_known or burst_in_volume < volume_bursts:
+                        raise ValueError(f"AXI fault on burst {burst_in_volume} of volume {volume}: "
+                                         "its burst is not defined")
+                    pending_volume.remove((number, burst_in_volume, response, _))
+                    burst = burst_in_volume - volume_bursts
+                    address = burst_address(setup, volume, pass_index, group, burst)
+                    kind = fixed.FT_AXI_SLVERR if response == "slverr" else fixed.FT_AXI_DECERR
+                    optional_after_abort(setup, records, link_first, pass_index, event, burst)
+                    records.append(record(kind, fixed.UNIT_CMP, 0, None, volume, (address >> 8) & 0xFFFF))
+                    run.aborted = True
+                    run.abort_event = (pass_index, event)
+                    run.abort_burst = burst
+                    ids_known = False
+                    bursts_known = False
+                    break
+                volume_bursts += count
+
                 # Count the record read bursts and find an AXI error on one. No output burst of
                 # the aborted event is listed, because which of them were issued before the error
                 # response depends on the timing.
@@ -353,7 +388,30 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
         raise ValueError(f"AXI faults {pending} do not fall on a voxel burst of the run")
     if pending_reads:
         raise ValueError(f"AXI read faults {pending_reads} do not fall on a record burst of the run")
+    if pending_volume:
+        raise ValueError(f"AXI faults {pending_volume} do not fall on a voxel burst of their volumes")
     return runs, attempts, records, counters
+
+
+def optional_after_abort(setup, records, first, pass_index, event, burst):
+    """Make optional the deadline records of an aborted event that may come after its abort.
+
+    The failing burst holds output nappe m at most, which the envelope unit emits when input
+    nappe m + 4 arrives, or at the flush after the last nappe. That nappe issues only once the
+    slot that holds its hi(n) is decided, so the error cannot come before the deadline of that
+    slot. A later deadline may come after the abort, which ends the frame handling without a
+    record.
+    """
+    lo0 = int(setup.lo0[setup.origin_of(pass_index, event)])
+    frames = setup.samples // 16
+    last_voxel = min(256 * (burst + 1), setup.lines * setup.nappes) - 1
+    nappe = min(last_voxel // setup.lines + 4, setup.nappes - 1)
+    high = lo0 + ((nappe * setup.step) >> 4) + setup.span - 1
+    decided = (min(high // 16, frames - 1) + 1) * 128 + setup.skew
+    for position in range(first, len(records)):
+        item = records[position]
+        if item[0][:2] == f"{fixed.FT_DEADLINE:02x}" and (int(item[1][4:], 16) + 1) * 128 + setup.skew > decided:
+            records[position] = OptionalRecord(item)
 
 
 def group_valid(setup, run, group):
