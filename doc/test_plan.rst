@@ -469,6 +469,28 @@ Top-level tests
        frame sent is checked bit for bit. A record may come up to two places
        early, and a deadline within one clock of the watchdog may have no
        record
+   * - ``axi_abort_reads_1x64``
+     - The configuration of ``abort_reads_1x64``, run under one ``START``.
+       In each of the first twenty volumes, the third write burst of event
+       0, 1 or 2 in turn (nappes 64 to 95) gets SLVERR or DECERR in turn,
+       with its B response held 0, 8, 16 ... 152 clocks longer in
+       successive volumes, so that the abort lands between the last slot
+       deadline and the last window reads of the event, or just after them.
+       The next volume starts at once, and each trigger comes 1 to 12 clocks
+       after its accepted request. The host pops the records as they come.
+       ``WIN_DBE_COUNT`` and ``WIN_SBE_COUNT`` must read 0 at the end, and
+       the records, the aborted headers and the bursts written before the
+       failing one must match the model. A deadline record that may fall
+       after the abort is optional, and a 21st volume with every frame sent
+       is checked bit for bit
+   * - ``stop_reads_1x64``
+     - The volumes of ``abort_reads_1x64``, where the watchdog ends the last
+       attempt of every volume while its last nappes issue. The host writes
+       ``STOP`` in each volume, and writes ``START`` as soon as a ``STATUS``
+       read shows the engine stopped, with the next ``EVT_TIMEOUT`` already
+       written while the volume ran. ``WIN_DBE_COUNT`` and ``WIN_SBE_COUNT``
+       are read 0 after every restart, and the records and headers must
+       match the model
    * - ``link_edges_1x64``
      - Two volumes of eight events to 20 mm, 75 frames each. A CRC failure,
        a corrupted index, a lost frame (sequence gap) and a frame with the
