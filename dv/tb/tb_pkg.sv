@@ -377,6 +377,12 @@ package tb_pkg;
     entry.cycle = cycle;
     entry.required = required;
     entry.matched = 1'b0;
+
+    // An attempt triggered after an AXI error is aborted with it, so retire its deadlines too
+    if (axi_abort_pending && rec_type == 'h05) begin
+      entry.required = 1'b0;
+      entry.matched = 1'b1;
+    end
     detections.push_back(entry);
   endfunction
 
@@ -503,11 +509,14 @@ package tb_pkg;
     axi_abort_volume = (history.size() > 0) ? history[$].volume : 0;
 
     // The abort ends the frame handling of the running event, so its later deadlines may give
-    // no record. A record that still comes is matched.
+    // no record. Retire them, so that a deadline record of a later event with the same port and
+    // slot is not taken for one of them.
     foreach (detections[index]) begin
       if (!detections[index].matched && detections[index].rec_type == 'h05 &&
-          detections[index].cycle >= cycle - 1)
+          detections[index].cycle >= cycle - 1) begin
         detections[index].required = 1'b0;
+        detections[index].matched = 1'b1;
+      end
     end
     add_detection($sformatf("axi_%s_%08h", response == 3 ? "decerr" : "slverr", address),
                   response == 3 ? 'h41 : 'h40, response == 3 ? 'h41 : 'h40, 0, int'(address[23:8]),
