@@ -473,7 +473,7 @@ Top-level tests
      - The configuration of ``abort_reads_1x64``, run under one ``START``.
        In each of the first twenty volumes, the third write burst of event
        0, 1 or 2 in turn (nappes 64 to 95) gets SLVERR or DECERR in turn,
-       with its B response held 0, 8, 16 ... 152 clocks longer in
+       with its B response held 0, 4, 8 ... 76 clocks longer in
        successive volumes, so that the abort lands between the last slot
        deadline and the last window reads of the event, or just after them.
        The next volume starts at once, and each trigger comes 1 to 12 clocks
