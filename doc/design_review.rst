@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. Every finding below was fixed in the plan and the specification,
-or is listed with the reason it is not fixed yet. Rows C1 to C22 are faults
+or is listed with the reason it is not fixed yet. Rows C1 to C27 are faults
 found later in the design itself, each with its failing case. The last column
 names the test that covers it. A row whose test is not written yet says so.
 
@@ -384,7 +384,8 @@ names the test that covers it. A row whose test is not written yet says so.
      - gbf_seq holds the transmit request until ``GBF_RXD_LATENCY +
        GBF_WIN_RD_LATENCY`` clocks after the last issued focal point, on
        every path to a request.
-     - ``abort_reads_1x64`` (top level), ``seq_drain``, checker rule
+     - ``abort_reads_1x64``, ``stop_reads_1x64`` and
+       ``axi_abort_reads_1x64`` (top level), ``seq_drain``, checker rule
        ``a_txr_after_reads``, ``make formal`` (``seq.prove``, ``seq.order``)
    * - C19
      - A control word of a type other than header and trailer outside a
@@ -397,8 +398,9 @@ names the test that covers it. A row whose test is not written yet says so.
      - Outside a frame such a word opens a frame marked malformed, with the
        CRC restarted. It closes at its trailer or at the next header, and its
        verdict erases the expected slot with a malformed record.
-     - ``link_ctrl_type_1x64``, ``link_ctrl_type_8x8`` (top level),
-       ``lnk_ctrl_type_1x64``, ``lnk_ctrl_type_16x16``
+     - ``link_ctrl_type_1x64``, ``link_ctrl_type_8x8``,
+       ``link_ctrl_edges_1x64``, ``link_ctrl_ports_8x16`` (top level),
+       ``lnk_ctrl_type_*``, ``lnk_ctrl_edges_*``, ``lnk_ctrl_random_*``
    * - C20
      - A fall of ``lnk_rst_n`` cleared the read side of the link FIFOs at any
        point of a ``clk`` cycle, through the asynchronous assertion of its
@@ -440,3 +442,58 @@ names the test that covers it. A row whose test is not written yet says so.
        output holds. The layout check reads these shares from the constraint
        file.
      - ``make pnr`` (syn/README.rst, Layout results)
+   * - C23
+     - A control word of another type in the clock after the last trailer of
+       an event opens a malformed frame whose only entry crosses when the
+       next header closes it, after the next trigger. The core side takes it
+       for a frame of the new event, erases slot 0 with a malformed record
+       and drops the good frame 0, where a frame open at a trigger must be
+       dropped and counted.
+     - moderate
+     - Not fixed yet (known issues). Sending the frame's first entry with
+       the word made the trigger drop it, but adds one FIFO entry per lone
+       word, and ports paced at the core rate then overflowed their FIFO in
+       ``lnk_ctrl_type_1x64``.
+     - ``lnk_ctrl_carry_1x64``, ``lnk_ctrl_carry_16x16``,
+       ``link_ctrl_carry_1x64`` (fail, listed as known issues)
+   * - C24
+     - gbf_top joins the table error flags of gbf_wgt, gbf_txd, gbf_rxd and
+       gbf_seq with OR gates before gbf_reg, and the budgets of 25% at both
+       ends left those gates no share of the period.
+     - minor
+     - ``tbl_sbe``, ``tbl_dbe`` and ``tbl_err_addr`` are due at 30% at
+       gbf_reg, which leaves the gates 5%.
+     - ``make pnr PNR_UNITS=reg``
+   * - C25
+     - After ``lnk_rst_n`` rises, the write port of the link FIFOs opens only
+       after their read side has left reset, two to three ``clk`` edges and
+       then two to three ``lnk_clk`` edges later. A frame that starts in the
+       first ``lnk_clk`` cycle after the rise pushes its first entry with
+       one ``lnk_clk`` edge to spare, so when both synchronizers resolve an
+       edge late in the worst phase that entry meets a closed port and the
+       frame is lost.
+     - minor
+     - Not fixed yet (known issues). No simulation without delays shows it.
+     - none yet
+   * - C26
+     - An AXI error that comes within a few clocks of the end of the last
+       event of a volume is followed by one more transmit request, which
+       the design aborts with no record as part of the aborted volume. The
+       specification does not say to which volume such a request belongs.
+     - minor
+     - Not fixed yet (known issues). The specification must place the
+       request, or gbf_seq must make none after the error.
+     - ``axi_abort_reads_1x64`` (fails, listed as a known issue)
+   * - C27
+     - A header of another type that comes while a frame is open, because
+       that frame lost its trailer, closes the open frame and opens nothing,
+       so its own frame is taken as stray words, its slot goes to the
+       deadline and the good frame after it is erased by a gap.
+     - minor
+     - None. Inside a frame such a word takes the trailer's place, because
+       a damaged trailer or a payload word with its control flag set is a
+       single fault that lands there, and a frame opened there would cost
+       the next good frame. The case needs two faults. The specification
+       states the rule (Link frames).
+     - ``lnk_ctrl_in_frame_1x64``, ``lnk_ctrl_in_frame_16x16`` (fail on
+       this case, listed as known issues)
