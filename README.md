@@ -323,12 +323,14 @@ of every unit has changed since (syn/README.rst):
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. `scv_compound_1x64` is still built without coverage and listed as checked in dv/coverage/selection.txt, although its case gained a plane under random `m_axis_tready` and a second volume after the selection was made, so a point that only this case reaches would not be counted. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
-| Reset faults that the reset test does not catch | Of the 20 deliberate reset faults of dv/gate/reset_faults.tsv, planted in copies of the RTL (`dv/gate/reset_faults.sh`, syn/README.rst), the reset test caught 14 on the earlier RTL, among them the stale live view planes of the scan converter's issue flag (`f15`) and the link receiver's frame flag (`f06`). `f02`, `f03` and `f04` were rewritten to the same faults on the new text of gbf_afifo, and the other rows only moved, and `dv/gate/reset_faults.sh` was not run on the RTL of this revision, which `make elab` and `make rstfault` were (the structure check fails on `f01`, `f02` and the eight faults of dv/gate/reset_structure_faults.tsv). The other six are handled outside the reset test. `f01` and `f02` (every reset synchronizer bypassed, and the write side of the link FIFO released without waiting for the read side) change only when a release takes effect, which a simulation without delays cannot show, and the reset structure check of `make elab` fails on both. `f07` (the link unit's event flag) and `f11` (the W beat index) are proved by miters to leave the ports unchanged after any reset (`make rstfault.f07` outside CI, and `make rstfault`). The miter of `f07` checks the core domain of gbf_lnk against any output of its link FIFOs, and that the link domain stays equal rests on reading the RTL. The miters of `f14` and `f16` did not close (undecided), so narrower proofs show instead that the planted register is written before it is read after every reset, and these rest on the places that read the register, which were found by reading the RTL. The test compares only the first pixels of the first plane after each core reset with the model (1343 on seed 1), because a whole plane does not fit its clock budget, and it checks only that `LINK_DROPPED` grows over a mid-frame link release, because the specification does not say how a trailer outside a frame counts. This version of the test passes on the RTL and has not been run on a netlist (`make gate`). |
+| Reset faults that the reset test does not catch | Of the 20 deliberate reset faults of dv/gate/reset_faults.tsv, planted in copies of the RTL of this revision (`dv/gate/reset_faults.sh`, syn/README.rst), the reset test catches 14, among them the stale live view planes of the scan converter's issue flag (`f15`) and the link receiver's frame flag (`f06`). Every fault gets the verdict that the table expects. `f03` and `f04` (the link FIFO pointers) are caught only because the pointer stays unknown from power-up, so the test does not show a stale pointer of known value after a later reset. The other six are handled outside the reset test. `f01` and `f02` (every reset synchronizer bypassed, and the write side of the link FIFO released without waiting for the read side) change only when a release takes effect, which a simulation without delays cannot show, and the reset structure check of `make elab` fails on both. `f07` (the link unit's event flag) and `f11` (the W beat index) are proved by miters to leave the ports unchanged after any reset (`make rstfault.f07` outside CI, and `make rstfault`). The miter of `f07` checks the core domain of gbf_lnk against any output of its link FIFOs, and that the link domain stays equal rests on reading the RTL. The miters of `f14` and `f16` did not close (undecided), so narrower proofs show instead that the planted register is written before it is read after every reset, and these rest on the places that read the register, which were found by reading the RTL. The test compares only the first pixels of the first plane after each core reset with the model (1343 on seed 1), because a whole plane does not fit its clock budget, and it checks only that `LINK_DROPPED` grows over a mid-frame link release, because the specification does not say how a trailer outside a frame counts. This version of the test passes on the RTL and has not been run on a netlist (`make gate`). |
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Limits of the proofs | Planted faults (doc/formal.rst) showed that `txd.order` never fills the 32-entry point queue and that `seq.prove` does not state which event is fetched after a resolved event or which ID a retry carries. `txd.order_full` (33 points) and `seq.order` now prove these and fail on those faults, and the unit tests also catch them. The base case of `txd.order_full` runs 50 clocks and reaches a generator held by its credit but not a full queue (clock 62), so the rule against writing a full queue rests on the induction, and `txd.cover_full` shows that the full queue is reachable. `seq.order` takes the abort that may end a volume early from the sequencer's own abort request, and the retry proofs assume that the fault queue takes every sequencer record at once. The lemmas of the proofs are asserted in the proofs only, not in the checkers of the unit tests. |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their reset rules from the first clock of every reset that starts with a falling edge, and skip the first clock only of a reset that is low from time zero. |
 | Whole-top synthesis and netlist checks of this RTL | `make synth-top` and `make gate` were not run on the RTL of this revision, because each needs the machine without a layout and the layouts of this revision took the session. Their rows in the results table are of the earlier RTL, and the new crossing rule of `make synth-top` (a `gbf_top` with both clocks, every crossing endpoint on the bound) has not run on `gbf_top`. `make synth-units` checks that every crossing endpoint is timed against a bound but not its value, which only the layout check compares with the rule. |
-| Link reset edges | Each reset now reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). The words that the link side takes in the two or three `lnk_clk` cycles before it sees a core reset are discarded with the FIFO, a `lnk_rst_n` pulse shorter than two `clk` cycles can be missed by the core side, and the specification asks for the longer pulses. The two-clock layout stand-in of `make pnr-standin` keeps the earlier reset structure of the link FIFO, and the lnk unit testbench does not bind the reset synchronizer checkers, which the top-level and FIFO testbenches do. |
+| Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). The words that the link side takes in the two or three `lnk_clk` cycles before it sees a core reset are discarded with the FIFO, a `lnk_rst_n` pulse shorter than two `clk` cycles can be missed by the core side, and the specification asks for the longer pulses. After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. A frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so when both synchronizers resolve an edge late in the worst phase the entry meets a closed port and the frame is lost (design review C25, found by reading, no test). The two-clock layout stand-in of `make pnr-standin` keeps the earlier reset structure of the link FIFO, and the lnk unit testbench does not bind the reset synchronizer checkers, which the top-level and FIFO testbenches do. |
+| Control words of another type (`lnk_ctrl_carry_*`, `link_ctrl_carry_1x64`, `lnk_ctrl_in_frame_*`, `lnk_ctrl_inner_*` and `lnk_ctrl_trailer_16x16` fail) | A control word of another type in the clock after the last trailer of an event opens a malformed frame that the next header closes after the next trigger, so it erases slot 0 of the next event and drops a good frame 0, where the specification drops a frame open at a trigger (design review C23, not fixed). Sending the frame's first entry with the word fixed it but added one FIFO entry per lone word, and `lnk_ctrl_type_1x64` then overflowed its FIFO. Inside a frame such a word takes the trailer's place, as the specification now states, so a damaged header after a lost trailer also costs the good frame after it (C27), and the other failing tests expect a frame to stay open across such a word (`lnk_ctrl_inner_*`) or a trailer outside a frame to open one (`lnk_ctrl_trailer_16x16`), which the specification does not do. |
+| AXI error at the end of a volume (`axi_abort_reads_1x64` fails) | An AXI error that comes within a few clocks of the end of the last event of a volume is followed by one more transmit request, which the design aborts with no record as part of the aborted volume, while the testbench takes it for the first event of the next volume. The specification does not say to which volume such a request belongs (design review C26). Before the test stops on this, no window double-bit record appears in its 19 aborts, but `WIN_DBE_COUNT` and `WIN_SBE_COUNT`, which it reads only at the end, are not checked. |
 | Trigger wait with a slow fault queue | In a run of `seq_retry` with other random stimulus (a changed model of the issued points, not the committed test), checker rule `a_trigger_wait_ends` failed in the phase with a one-clock trigger timeout and slowly taken records, with and without the read hold. By reading the RTL, the armed state waits for record room past `TRIG_TIMEOUT`, which the rule does not allow for. The formal harness assumes that every record is taken at once, so it does not cover this case either. Neither the checker nor the RTL was changed. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
