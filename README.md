@@ -198,11 +198,11 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 | `make synth` | Synthesizes and times each unit of the 1024-channel build with its RAM macros as black boxes, then runs `make synth-top` (outside CI, hours) |
 | `make synth-top` | Synthesizes the whole 64-channel top as one netlist and times it, with the worst path between two units (outside CI, 1237 s of synthesis and 231 s of timing on four cores on commit `893a204`) |
 | `make gate` | Runs the synthesized 64-channel top, flattened by Yosys with the Liberty function of each cell, through `siri_1x64` in Verilator, and the netlist through a reset test from unknown values in Icarus (outside CI) |
-| `bash dv/gate/reset_rtl.sh` | Writes the case of the reset test (dv/tests/cases/reset/reset_1x64.json) with the model and runs the reset test of `make gate` on the 64-channel RTL in Icarus, in two to five minutes on two cores of a loaded machine (outside CI). `bash dv/gate/reset_faults.sh` runs it on each deliberate reset fault of dv/gate/reset_faults.tsv, planted in a copy of the RTL |
+| `bash dv/gate/reset_rtl.sh` | Writes the case of the reset test (dv/tests/cases/reset/reset_1x64.json) with the model and runs the reset test of `make gate` on the 64-channel RTL in Icarus, in two to five minutes on two cores of a loaded machine (outside CI). `bash dv/gate/reset_faults.sh` runs it on each deliberate reset fault of dv/gate/reset_faults.tsv, planted in a copy of the RTL, and passes only if every fault is planted and gets the verdict that the table expects |
 | `bash dv/gate/reset_structure_faults.sh` | Runs the reset structure check of `make elab` on rtl/ and on copies with `f01`, `f02` and the faults of dv/gate/reset_structure_faults.tsv planted, and passes if rtl/ passes and every copy fails (outside CI) |
 | `make pnr PNR_UNITS="reg lnk"` | Lays out each named unit of the 64-channel build with the OpenROAD flow and checks routing, DRC and setup and hold at both corners (outside CI, hours per unit) |
 | `make pnr-standin` | Lays out two small stand-ins, one with `clk` and `lnk_clk` and one with `clk`, and checks that the repair step refers the port delays of each clock to a register of that clock and that the layout check passes them and fails planted SDC faults (outside CI, about 15 minutes on two cores, syn/README.rst) |
-| `UNIT=rxd FLOW_VARIANT=64_8x8 PNR_WORK=<folder> bash syn/pnr_check_faults.sh` | Plants deliberate test faults in copies of a finished layout's reports and requires the layout check to fail on each and pass the unchanged copy (outside CI, about 40 minutes, syn/README.rst) |
+| `UNIT=rxd FLOW_VARIANT=64_8x8 PNR_WORK=<folder> bash syn/pnr_check_faults.sh` | Plants deliberate test faults in copies of a finished layout's reports and constraints and requires the layout check to fail on each and pass the unchanged copy (outside CI, about 45 minutes on `gbf_lnk`, syn/README.rst) |
 | `make rstfault` | Proves with a miter that reset fault f11 of dv/gate/reset_faults.tsv cannot change the ports, and for f14 and f16 that the planted register is written before it is read after a reset. Faults that the reset test catches check the miters (also run by `make formal`, 38 s on two cores, doc/formal.rst). `make rstfault.f07` proves f07 with a miter of gbf_lnk (about half a minute), and `make rstfault.f14` and `make rstfault.f16` run the two miters that have not closed (outside CI) |
 | `make model` | Model-checks the compounding protocol with Rumur (outside CI) |
 | `make equiv` | Proves the refactors listed in dv/equiv/proofs.list equivalent with eqy, each commit before the change against the one after it (outside CI, doc/test_plan.rst) |
