@@ -23,6 +23,8 @@ HOST_PATTERNS = [
     re.compile(r"^WAIT_VOLUME [0-9a-f]+$"),
     re.compile(r"^WAIT_STOPPED$"),
     re.compile(r"^DRAIN_STOPPED$"),
+    re.compile(r"^DRAIN_VOLUME [0-9a-f]+$"),
+    re.compile(r"^RESTART_STOPPED$"),
     re.compile(r"^WAIT_STREAM [0-9a-f]+$"),
     re.compile(r"^STREAM_READY [0-9a-f]+$"),
     re.compile(r"^CHECK_RECORDS$"),
