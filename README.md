@@ -274,7 +274,7 @@ with the same figures.
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB, on commit `1bf1bf3` | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), under the port budgets and crossing bounds of syn/constraint.sdc, before placement, after gain-based buffering | 0 ps or more | 227.1 ps (gbf_reg, from `cmp_rec_valid` through the record arbiter to `seq_rec_ready`) to 683.3 ps (gbf_wgt), all twelve units pass, on commit `afc3799`, whose RTL and constraints are those of this revision. gbf_lnk has 650.9 ps, and its 206 crossing endpoints are all timed against the bound, the worst with 2230.6 ps. gbf_seq has 371.4 ps (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 1012.2 ps (inside gbf_wgt, gain multiply of a port), worst path between two units 1160.5 ps (gbf_reg to gbf_env), 517,861 cells and 333 macros, on commit `c780931`, whose RTL is the earlier RTL (Status) (synthesis 1883 s and timing 440 s on five cores of a machine that also ran a layout trial on two). The same figures came from commit `893a204`, with the same RTL | `make synth-top` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 971.9 ps (inside gbf_env, FIR product to its low sum, 49 levels), worst path between two units 1141.7 ps (gbf_reg to gbf_env), all 206 crossing endpoints on the 2941 ps bound with 2051.2 ps of slack at worst, 518,198 cells and 333 macros, on commit `969f178`, whose RTL differs from that of this revision only in a comment of gbf_lnk (synthesis 1629 s and timing 360 s on six cores of a machine whose other two cores ran simulations) | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree), every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 220.4 ps (WC) and 497.4 ps (BC), hold 59.3 ps (WC) and 10.9 ps (BC), 32,481 cells on a 190 um die, 1755 hold buffers (1628 after the clock tree, 127 after global route), register clock latency 217.4 to 272.5 ps (WC, median 238.0), router peak 16.7 GiB, 51 minutes, first attempt under these constraints, on commit `ff675f0`, whose RTL and constraints are those of this revision. The other units have rows of their own below, and those not yet laid out are in the known issues | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as the row of `gbf_seq`, with the crossing bounds between `clk` and `lnk_clk` | routed, 0 violations, no negative slack | routed, 0 violations after four router iterations, setup 538.7 ps (WC) and 669.9 ps (BC), hold 37.7 ps (WC) and 19.5 ps (BC), 28,714 cells on a 102.8 um die, 105 hold buffers (75 after the clock tree, 30 after global route), 206 crossing endpoints timed against the 2941 ps bound with 1988.9 ps (WC) and 2136.8 ps (BC) of slack, router peak 10.1 GiB, 30 minutes, first attempt under these constraints, on commit `353500d`, whose RTL is that of this revision, checked again on commit `e96458b` (syn/README.rst) | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 556.7 ps (WC) and 673.2 ps (BC), hold 34.8 ps (WC) and 13.3 ps (BC), 37,716 cells and 2 macros on a 121.8 um die, 83 hold buffers (70 after the clock tree, 13 after global route), register clock latency 276.2 to 303.9 ps (WC, median 290.6), router peak 12.1 GiB, 33 minutes, first attempt under these constraints, on commit `353500d`, whose RTL is that of this revision, checked again on commit `e96458b` | `make pnr PNR_UNITS=wgt` |
@@ -287,8 +287,8 @@ with the same figures.
 | Layout of `gbf_txd`, 64-channel build, ASAP7, with the port delays on the clock tree, as above | routed, 0 violations, no negative slack | under the earlier budgets of 20% at every port, which the current layout check fails on its port delays, routed, 0 violations after five router iterations, setup 733.4 ps (WC) and 1638.1 ps (BC), hold 57.6 ps (WC) and 10.1 ps (BC), 58,151 cells and 2 macros on a 154.3 um die, 294 hold buffers (215 after the clock tree, 79 after global route), register clock latency 302.9 to 333.1 ps (WC, median 321.8), port reference 324.2 ps (WC) and 192.5 ps (BC), router peak 19.2 GiB, 90 minutes, first attempt, on commit `1bf1bf3`, whose RTL is the earlier RTL (Status) | `make pnr PNR_UNITS=txd` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has changed since (commit `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` passed on it in the two-core CI run on commit `6e0dafb` (17, 8 and 10 s), where every proof and cover of `make formal` passed in 75 s. In the two-core CI run on commit `6c577a3` (Status) `make formal` passed in 100 s | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 55,759 checks pass in 2829 clocks (278 register writes and 253 reads answered, 7 write and 1 read bursts, 195 stream pixels, 9 frame headers), on the netlist of `make synth-top` on commit `c780931`, whose RTL is the earlier RTL (Status), with the testbench of commit `0f2caaa` (Icarus build 78 s, run 492 s). The test has since gained the live view against the model, link words after a mid-frame link release and before the first event after a core reset, and frames open at the first two triggers after a core reset taken during an event. That version passes on the RTL with 139,034 checks in 6712 clocks (`bash dv/gate/reset_rtl.sh`, seed 1) and was not run on a netlist | `make gate` |
-| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match (both volumes bit for bit, 0 memory words differ), on the same netlist, in the same `make gate` call (flat netlist 186 s, Verilator build 1149 s with 3270 s of CPU time, run 290 s) | `make gate` |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `969f178` (above), with the testbench of that commit (Icarus build 79 s, run 1328 s) | `make gate` |
+| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the same netlist of 464,966 cells, in the same `make gate` call (flat netlist 163 s, Verilator build 834 s, run 69 s, on six cores while the other two ran `.ci/run`) | `make gate` |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `8ef754f`, lowest unit gbf_cmp with 96.6% and 92.5%, with 56 top-level tests, `siri_32x32` and `tb_selftest` built without coverage (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, in the CI run on commit `8ef754f` | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `8ef754f` (231 s of wall time and 1,463 s of CPU time on eight cores, baseline included). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
@@ -327,7 +327,6 @@ of every unit has changed since (syn/README.rst):
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Limits of the proofs | Planted faults (doc/formal.rst) showed that `txd.order` never fills the 32-entry point queue and that `seq.prove` does not state which event is fetched after a resolved event or which ID a retry carries. `txd.order_full` (33 points) and `seq.order` now prove these and fail on those faults, and the unit tests also catch them. The base case of `txd.order_full` runs 50 clocks and reaches a generator held by its credit but not a full queue (clock 62), so the rule against writing a full queue rests on the induction, and `txd.cover_full` shows that the full queue is reachable. `seq.order` takes the abort that may end a volume early from the sequencer's own abort request, and the retry proofs assume that the fault queue takes every sequencer record at once. The lemmas of the proofs are asserted in the proofs only, not in the checkers of the unit tests. |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their reset rules from the first clock of every reset that starts with a falling edge, and skip the first clock only of a reset that is low from time zero. |
-| Whole-top synthesis and netlist checks of this RTL | `make synth-top` and `make gate` were not run on the RTL of this revision, because each needs the machine without a layout and the layouts of this revision took the session. Their rows in the results table are of the earlier RTL, and the new crossing rule of `make synth-top` (a `gbf_top` with both clocks, every crossing endpoint on the bound) has not run on `gbf_top`. `make synth-units` checks that every crossing endpoint is timed against a bound but not its value, which only the layout check compares with the rule. |
 | Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). The words that the link side takes in the two or three `lnk_clk` cycles before it sees a core reset are discarded with the FIFO, a `lnk_rst_n` pulse shorter than two `clk` cycles can be missed by the core side, and the specification asks for the longer pulses. After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. A frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so when both synchronizers resolve an edge late in the worst phase the entry meets a closed port and the frame is lost (design review C25, found by reading, no test). The two-clock layout stand-in of `make pnr-standin` keeps the earlier reset structure of the link FIFO, and the lnk unit testbench does not bind the reset synchronizer checkers, which the top-level and FIFO testbenches do. |
 | Control words of another type (`lnk_ctrl_carry_*`, `link_ctrl_carry_1x64`, `lnk_ctrl_in_frame_*`, `lnk_ctrl_inner_*` and `lnk_ctrl_trailer_16x16` fail) | A control word of another type in the clock after the last trailer of an event opens a malformed frame that the next header closes after the next trigger, so it erases slot 0 of the next event and drops a good frame 0, where the specification drops a frame open at a trigger (design review C23, not fixed). Sending the frame's first entry with the word fixed it but added one FIFO entry per lone word, and `lnk_ctrl_type_1x64` then overflowed its FIFO. Inside a frame such a word takes the trailer's place, as the specification now states, so a damaged header after a lost trailer also costs the good frame after it (C27), and the other failing tests expect a frame to stay open across such a word (`lnk_ctrl_inner_*`) or a trailer outside a frame to open one (`lnk_ctrl_trailer_16x16`), which the specification does not do. |
 | AXI error at the end of a volume (`axi_abort_reads_1x64` fails) | An AXI error that comes within a few clocks of the end of the last event of a volume is followed by one more transmit request, which the design aborts with no record as part of the aborted volume, while the testbench takes it for the first event of the next volume. The specification does not say to which volume such a request belongs (design review C26). Before the test stops on this, no window double-bit record appears in its 19 aborts, but `WIN_DBE_COUNT` and `WIN_SBE_COUNT`, which it reads only at the end, are not checked. |
