@@ -877,6 +877,10 @@ CI time
 ``.ci/run`` must finish within 100 minutes of wall time on two cores
 (``taskset -c 0,1``) with an empty HOME. ``make ci`` prints the wall and CPU
 time of each target, and ``make test`` the CPU time of each build and run.
+On commit ``ea96540`` it passed in 3874 s (64.6 minutes, 7644 s of CPU time)
+under ``taskset -c 0,1`` with an empty HOME, while the other six cores ran
+``make gate`` and a layout. ``make test`` took 3111 s of it, with 232
+passed and the ten failures of dv/known_issues.list.
 
 Reference model tests
 ---------------------

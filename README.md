@@ -112,51 +112,48 @@ also needs every unit through `make pnr` under one set of constraints, or
 listed with its miss after two attempts, and every figure of the results
 table measured on the RTL of the release.
 
-The RTL changed in this revision in four places: the sequencer holds the
-transmit request until every focal point already issued has read the window
-(gbf_seq, and its wiring in gbf_top), the link receiver opens a malformed
-frame on a control word of another type outside a frame (gbf_lnk_rx), and
-each reset enters the other clock domain of the link FIFOs and of the
-high-water mark through the new synchronizer `gbf_rst_cross` (gbf_afifo,
-gbf_lnk). The earlier RTL named in the results table is the RTL of commit
-`a32b37c`, before these changes. The units other than gbf_seq, gbf_lnk and
-gbf_top are unchanged since it.
+The earlier RTL named in the results table is the RTL of commit `a32b37c`.
+Since then the sequencer holds the transmit request until every focal point
+already issued has read the window (gbf_seq, and its wiring in gbf_top), the
+link receiver opens a malformed frame on a control word of another type
+outside a frame (gbf_lnk_rx), and each reset enters the other clock domain of
+the link FIFOs and of the high-water mark through the synchronizer
+`gbf_rst_cross` (gbf_afifo, gbf_lnk). The other units are unchanged since
+it.
 
-The constraints changed too (syn/README.rst, Constraints). A net between two
-units is now due at 25% of the period at both ends, so the logic at its two
-ends fits one period, and nets that pass through a unit or leave long logic
-are due later. The ports of `gbf_top` keep 20% on each side. Every input is
-taken to change 62.5 ps after the edge, as every output holds. The
-asynchronous clock group between `clk` and `lnk_clk` gave way to a maximum
-delay of one `lnk_clk` period on every crossing path, without clock latency,
-and the layout check and the unit and top timing require it. From the clock
-tree step on, every port delay still refers to the clock pin of the register
-nearest the median latency of the unit's own tree.
+The constraints give a net between two units 25% of the period at both ends,
+so the logic at its two ends fits one period, and nets that pass through a
+unit, leave long logic or pass the OR gates of gbf_top are due later
+(syn/README.rst, Constraints). The ports of `gbf_top` keep 20% on each side.
+Every input is taken to change 62.5 ps after the edge, as every output holds.
+Every crossing path between `clk` and `lnk_clk` has a maximum delay of one
+`lnk_clk` period without clock latency, which the layout check and the unit
+and top timing require. From the clock tree step on, every port delay refers
+to the clock pin of the register nearest the median latency of the unit's
+own tree.
 
-Under these constraints `gbf_env`, `gbf_seq`, `gbf_lnk` and `gbf_wgt` pass
-`make pnr` on their first attempts, each in 30 to 37 minutes on six cores, and
-`gbf_lnk` meets the crossing bound with 1988.9 ps of slack at WC. `make
-synth-units` passes on all twelve units. The other layouts of the results
-table ran under earlier constraints and have not been laid out again, and
-`make synth-top` and `make gate` were not run on the RTL of this revision
-(known issues).
+Under these constraints `gbf_env`, `gbf_seq`, `gbf_lnk`, `gbf_wgt` and
+`gbf_reg` pass `make pnr` on their first attempts, in 30 to 51 minutes each
+on six cores, and `gbf_lnk` meets the crossing bound with 1988.9 ps of slack
+at WC. `gbf_hlth`, `gbf_cmp`, `gbf_rxd` and `gbf_txd` have not been laid out
+again under them (known issues). `make synth-units` passes on all twelve
+units, `make synth-top` passes with every one of the 206 crossing endpoints
+of `gbf_top` on its bound, and `make gate` passes on that netlist.
 
-On commit `8ef754f`, whose RTL, tests and CI scripts are those of this
-revision, `.ci/run` passed on all eight cores of the machine with an empty
-HOME in 1122 s (7798 s of CPU time), while the last minutes of a layout
-report ran beside it: `make lint` 60 s, `make test` 781 s (225 passed and
-only `model_snr_target` failing, as listed), `make coverage` 1 s (99.0% of
-lines and 98.0% of branches, all 57 cover points), `make elab` 16 s, `make
-formal` 26 s and `make mutants` 231 s (49 killed and 2 waived). The later
-commits change only documents. The two-core figure (`taskset -c 0,1`,
-target 100 minutes) was not measured on this revision. The last one, 89.6
-minutes with 10,537 s of CPU time, is of commit `6c577a3`, with eight fewer
-tests.
+On commit `ea96540`, whose RTL, tests and CI scripts are those of this
+revision, `.ci/run` passed on two cores (`taskset -c 0,1`) with an empty HOME
+in 3874 s (64.6 minutes, 7644 s of CPU time, target 100 minutes), while
+`make gate` and a layout ran on the other six: `make lint` 71 s, `make test`
+3111 s (232 passed, and the ten failures are those listed in
+dv/known_issues.list), `make coverage` 2 s (99.0% of lines and 98.0% of
+branches, all 57 cover points), `make elab` 27 s (1315 flops reset through
+11 synchronizers), `make formal` 66 s and `make mutants` 592 s (49 killed
+and 2 waived). The later commits change only documents.
 
 `make test-full` ran on commit `8ed2dc5`, whose RTL is the earlier RTL, and
 was not run on this revision. The figures of the results table that `make
 test` prints were measured on commit `1bf1bf3`, whose RTL is the earlier
-RTL, and each row names that commit. In the CI run on commit `8ef754f`
+RTL, and each row names that commit. In the CI run on commit `ea96540`
 every one of those tests passed on its default seed, except
 `model_snr_target` (known issues), and no figure was read from that run. The coverage and mutant
 figures come from that CI run, and the full-size synthesis, whole-top
@@ -289,9 +286,9 @@ with the same figures.
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `969f178` (above), with the testbench of that commit (Icarus build 79 s, run 1328 s) | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the same netlist of 464,966 cells, in the same `make gate` call (flat netlist 163 s, Verilator build 834 s, run 69 s, on six cores while the other two ran `.ci/run`) | `make gate` |
-| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `8ef754f`, lowest unit gbf_cmp with 96.6% and 92.5%, with 56 top-level tests, `siri_32x32` and `tb_selftest` built without coverage (doc/test_plan.rst) | `make coverage` |
-| Cover points of the test plan hit | all 57 | all 57, in the CI run on commit `8ef754f` | `make coverage` |
-| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `8ef754f` (231 s of wall time and 1,463 s of CPU time on eight cores, baseline included). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
+| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `ea96540`, lowest unit gbf_cmp with 96.6% and 92.5%, with 56 top-level tests, `siri_32x32` and `tb_selftest` built without coverage (doc/test_plan.rst) | `make coverage` |
+| Cover points of the test plan hit | all 57 | all 57, in the CI run on commit `ea96540` | `make coverage` |
+| Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `ea96540` (592 s of wall time and 1,171 s of CPU time on two cores, baseline included). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
 | Compounding protocol, two models, with one read ID for every compounding read | no error | no error (184,022 and 90,472 states), on commit `4060123`, whose models are those of this revision | `make model` |
 | Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay, compounding engine, sequencer and memory writer units) | equivalent | cpd, seq (all 5214 partitions by PDR, 4107 s), cmp (229 partitions), cmp_issue (73) and cmp_mrg (68) proved with the current method, every partition by PDR and each planted change caught. lnk and the eight other sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and twice passed a planted change, and were not run again (doc/test_plan.rst). Each proof compares the two commits that dv/equiv/proofs.list names for it | `make equiv` |
 
