@@ -1457,17 +1457,44 @@ module tb_lnk;
   // malformed frame of its own, as a good header would open a frame, so that
   // slot 3 is erased with a malformed record and frame 4 is verified. Then a
   // trailer of type 3, which closes its frame and opens nothing.
+  // Print the monitored records and count those of port 0 of one type, for
+  // one slot or, with a negative slot, for any
+  function automatic int seen_records(input string label, input int rtype, input int slot);
+    seen_records = 0;
+    foreach (mon_recs[i]) begin
+      int kind;
+      int index;
+      int detail;
+      kind   = int'(mon_recs[i].data[GBF_REC_TYPE_LSB+:GBF_REC_TYPE_W]);
+      index  = int'(mon_recs[i].data[GBF_REC_INDEX_LSB+:GBF_REC_INDEX_W]);
+      detail = int'(mon_recs[i].data[GBF_REC_DETAIL_LSB+:GBF_REC_DETAIL_W]);
+      if (label != "")
+        $display("[%0t] %s: record %02h port %0d slot %0d at clock %0d", $time, label, kind, index,
+                 detail, mon_recs[i].t);
+      if (index == 0 && kind == rtype && (slot < 0 || detail == slot)) seen_records++;
+    end
+  endfunction
+
+  // Whether port 0 verified a slot and never erased it
+  function automatic bit slot_verified(input int slot);
+    bit verified;
+    bit erased;
+    verified = 1'b0;
+    erased   = 1'b0;
+    foreach (mon_slots[0][i])
+    if (mon_slots[0][i].index == slot) begin
+      if (mon_slots[0][i].erase) erased = 1'b1;
+      else verified = 1'b1;
+    end
+    return verified && !erased;
+  endfunction
+
   task automatic test_ctrl_in_frame();
     int lost;
     int closed_2;
-    int malformed_3;
+    int malformed;
     int gaps;
     int late;
-    bit verified_4;
-    bit erased_4;
-    int malformed_6;
-    bit verified_7;
-    bit erased_7;
 
     clear_plan(32, 64);
     for (int p = 0; p < n_ports; p++) port_skew[p] = 0;
@@ -1489,42 +1516,18 @@ module tb_lnk;
     wait_tau(event_end());
     stop_event();
 
-    // Records of port 0 for slots 2 to 4
-    closed_2 = 0;
-    malformed_3 = 0;
-    gaps = 0;
-    late = 0;
-    foreach (mon_recs[i]) begin
-      int rtype;
-      int index;
-      int detail;
-      rtype  = int'(mon_recs[i].data[GBF_REC_TYPE_LSB+:GBF_REC_TYPE_W]);
-      index  = int'(mon_recs[i].data[GBF_REC_INDEX_LSB+:GBF_REC_INDEX_W]);
-      detail = int'(mon_recs[i].data[GBF_REC_DETAIL_LSB+:GBF_REC_DETAIL_W]);
-      $display("[%0t] control word in a frame: record %02h port %0d slot %0d at clock %0d", $time,
-               rtype, index, detail, mon_recs[i].t);
-      if (index != 0) continue;
-      if (detail == 2 && (rtype == GBF_FT_MALFORMED || rtype == GBF_FT_LENGTH)) closed_2++;
-      if (detail == 3 && rtype == GBF_FT_MALFORMED) malformed_3++;
-      if (rtype == GBF_FT_SEQ_GAP) gaps++;
-      if (rtype == GBF_FT_DEADLINE) late++;
-    end
-
-    // Slot outcomes of port 0
-    verified_4 = 1'b0;
-    erased_4   = 1'b0;
-    foreach (mon_slots[0][i])
-    if (mon_slots[0][i].index == 4) begin
-      if (mon_slots[0][i].erase) erased_4 = 1'b1;
-      else verified_4 = 1'b1;
-    end
-
+    // Records and slot outcomes of port 0
+    closed_2 = seen_records("control word in a frame", GBF_FT_MALFORMED, 2) +
+        seen_records("", GBF_FT_LENGTH, 2);
+    malformed = seen_records("", GBF_FT_MALFORMED, 3);
+    gaps = seen_records("", GBF_FT_SEQ_GAP, -1);
+    late = seen_records("", GBF_FT_DEADLINE, -1);
     if (closed_2 != 1) fail($sformatf("control word in a frame: %0d records for slot 2", closed_2));
-    if (malformed_3 != 1)
-      fail($sformatf("control word in a frame: %0d malformed records for slot 3", malformed_3));
+    if (malformed != 1)
+      fail($sformatf("control word in a frame: %0d malformed records for slot 3", malformed));
     if (gaps != 0 || late != 0)
       fail($sformatf("control word in a frame: %0d gap and %0d deadline records", gaps, late));
-    if (!verified_4 || erased_4) fail("control word in a frame: frame 4 not verified");
+    if (!slot_verified(4)) fail("control word in a frame: frame 4 not verified");
 
     // Give the trailer of frame 6 type 3, its other bits as sent. It takes
     // the trailer's place, so slot 6 is malformed and frame 7 is verified.
@@ -1543,35 +1546,14 @@ module tb_lnk;
     wait_tau(event_end());
     stop_event();
 
-    malformed_6 = 0;
-    gaps = 0;
-    late = 0;
-    foreach (mon_recs[i]) begin
-      int rtype;
-      int index;
-      int detail;
-      rtype  = int'(mon_recs[i].data[GBF_REC_TYPE_LSB+:GBF_REC_TYPE_W]);
-      index  = int'(mon_recs[i].data[GBF_REC_INDEX_LSB+:GBF_REC_INDEX_W]);
-      detail = int'(mon_recs[i].data[GBF_REC_DETAIL_LSB+:GBF_REC_DETAIL_W]);
-      $display("[%0t] trailer of type 3: record %02h port %0d slot %0d at clock %0d", $time, rtype,
-               index, detail, mon_recs[i].t);
-      if (index != 0) continue;
-      if (detail == 6 && rtype == GBF_FT_MALFORMED) malformed_6++;
-      if (rtype == GBF_FT_SEQ_GAP) gaps++;
-      if (rtype == GBF_FT_DEADLINE) late++;
-    end
-    verified_7 = 1'b0;
-    erased_7   = 1'b0;
-    foreach (mon_slots[0][i])
-    if (mon_slots[0][i].index == 7) begin
-      if (mon_slots[0][i].erase) erased_7 = 1'b1;
-      else verified_7 = 1'b1;
-    end
-    if (malformed_6 != 1)
-      fail($sformatf("trailer of type 3: %0d malformed records for slot 6", malformed_6));
+    malformed = seen_records("trailer of type 3", GBF_FT_MALFORMED, 6);
+    gaps = seen_records("", GBF_FT_SEQ_GAP, -1);
+    late = seen_records("", GBF_FT_DEADLINE, -1);
+    if (malformed != 1)
+      fail($sformatf("trailer of type 3: %0d malformed records for slot 6", malformed));
     if (gaps != 0 || late != 0)
       fail($sformatf("trailer of type 3: %0d gap and %0d deadline records", gaps, late));
-    if (!verified_7 || erased_7) fail("trailer of type 3: frame 7 not verified");
+    if (!slot_verified(7)) fail("trailer of type 3: frame 7 not verified");
   endtask
 
   // Fail unless the model gives port 0 these outcomes from a slot on
