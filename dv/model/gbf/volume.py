@@ -349,13 +349,7 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                     if not bursts_known:
                         raise ValueError("AXI fault after a failed attempt or an abort: its burst is not defined")
                     pending.remove((number, response))
-                    burst = number - bursts
-                    address = burst_address(setup, volume, pass_index, group, burst)
-                    kind = fixed.FT_AXI_SLVERR if response == "slverr" else fixed.FT_AXI_DECERR
-                    records.append(record(kind, fixed.UNIT_CMP, 0, None, volume, (address >> 8) & 0xFFFF))
-                    run.aborted = True
-                    run.abort_event = (pass_index, event)
-                    run.abort_burst = burst
+                    abort_on_write(setup, run, records, pass_index, event, group, number - bursts, response)
                     ids_known = False
                     bursts_known = False
                     break
@@ -371,13 +365,8 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                                          "its burst is not defined")
                     pending_volume.remove((number, burst_in_volume, response, _))
                     burst = burst_in_volume - volume_bursts
-                    address = burst_address(setup, volume, pass_index, group, burst)
-                    kind = fixed.FT_AXI_SLVERR if response == "slverr" else fixed.FT_AXI_DECERR
                     optional_after_abort(setup, records, link_first, pass_index, event, burst)
-                    records.append(record(kind, fixed.UNIT_CMP, 0, None, volume, (address >> 8) & 0xFFFF))
-                    run.aborted = True
-                    run.abort_event = (pass_index, event)
-                    run.abort_burst = burst
+                    abort_on_write(setup, run, records, pass_index, event, group, burst, response)
                     ids_known = False
                     bursts_known = False
                     break
@@ -418,6 +407,16 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
     if pending_volume:
         raise ValueError(f"AXI faults {pending_volume} do not fall on a voxel burst of their volumes")
     return runs, attempts, records, counters
+
+
+def abort_on_write(setup, run, records, pass_index, event, group, burst, response):
+    """Write the record of an AXI error on write burst `burst` of an event and abort the volume."""
+    address = burst_address(setup, run.number, pass_index, group, burst)
+    kind = fixed.FT_AXI_SLVERR if response == "slverr" else fixed.FT_AXI_DECERR
+    records.append(record(kind, fixed.UNIT_CMP, 0, None, run.number, (address >> 8) & 0xFFFF))
+    run.aborted = True
+    run.abort_event = (pass_index, event)
+    run.abort_burst = burst
 
 
 def optional_after_abort(setup, records, first, pass_index, event, burst):
