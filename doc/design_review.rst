@@ -450,12 +450,13 @@ names the test that covers it. A row whose test is not written yet says so.
        and drops the good frame 0, where a frame open at a trigger must be
        dropped and counted.
      - moderate
-     - Not fixed yet (known issues). Sending the frame's first entry with
-       the word made the trigger drop it, but adds one FIFO entry per lone
-       word, and ports paced at the core rate then overflowed their FIFO in
-       ``lnk_ctrl_type_1x64``.
-     - ``lnk_ctrl_carry_1x64``, ``lnk_ctrl_carry_16x16``,
-       ``link_ctrl_carry_1x64`` (fail, listed as known issues)
+     - A frame that such a word opens sends its first entry in the next
+       ``lnk_clk`` cycle, unless the next word closes it, so the core side
+       sees the frame open at the trigger and drops it. A run of such words
+       still gives one entry per two words. The specification now states
+       that a frame open at a trigger stays open on its port until a word
+       closes it (Frame handling).
+     - TESTS_C23
    * - C24
      - gbf_top joins the table error flags of gbf_wgt, gbf_txd, gbf_rxd and
        gbf_seq with OR gates before gbf_reg, and the budgets of 25% at both

@@ -280,7 +280,11 @@ event of a run, read the link counters no earlier than
 arrive after the engine has stopped.
 
 A frame that is open at the next trigger, or that carries the ID of an earlier
-event, is dropped and counted. When an event fails or is aborted, its frame
+event, is dropped and counted. A frame open at a trigger stays open on its
+port until its trailer, the next header or a control word of another type
+closes it, and it is counted when it closes. This holds also for a malformed
+frame that a lone control word opened after the last trailer of an event, so
+such a word costs no frame of the next event. When an event fails or is aborted, its frame
 handling ends at once. Its undecided slots are neither erased nor counted, no
 deadline record follows, and its later frames are dropped and counted.
 

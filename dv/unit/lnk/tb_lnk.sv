@@ -726,10 +726,17 @@ module tb_lnk;
       end
 
       // A lone word inside a frame of this event makes that frame malformed
-      // and closes nothing. A frame carried over from the previous event was
-      // dropped at the trigger, so a lone word after it opens a frame.
+      // and closes nothing. A frame carried over from the previous event
+      // stays open on the link until a word closes it, so a lone word after
+      // it closes it as malformed, and the trigger has dropped it.
       if (f.kind == K_LONE && open_left && !open_carried) begin
         cev.push_back('{C_TAINT, t_open, i});
+        continue;
+      end
+      if (f.kind == K_LONE && open_left && open_carried) begin
+        cev.push_back('{C_CLOSE, t_open, i});
+        open_left = 1'b0;
+        open_carried = 1'b0;
         continue;
       end
       if (open_left) cev.push_back('{C_ABANDON, t_open, i});
@@ -1672,7 +1679,8 @@ module tb_lnk;
     if (exp_dropped[0] - dropped != 1)
       fail("after a lone word at the end of an event: model counts differ from the case");
 
-    // Lone words between events, then a lone word before frame 0 on port 0
+    // Lone words between events, then a lone word before frame 0 on port 0,
+    // which closes the frame that the first word left open
     lone_between("lone words between events");
     clear_plan(32, 64);
     for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
@@ -1680,8 +1688,8 @@ module tb_lnk;
     ctrl_type[0][0]  = 15;
     dropped = exp_dropped[0];
     run_event("after lone words between events", MAX_SLOTS);
-    expect_outcomes("after lone words between events", 0, "ev");
-    if (exp_dropped[0] - dropped != 2)
+    expect_outcomes("after lone words between events", 0, "vv");
+    if (exp_dropped[0] - dropped != 1)
       fail("after lone words between events: model counts differ from the case");
   endtask
 
