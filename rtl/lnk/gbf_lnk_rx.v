@@ -189,7 +189,8 @@ module gbf_lnk_rx #(
 
   // Open a frame marked malformed on a control word of another type outside
   // a frame, so that the words after it are judged as one frame.
-  wire lnk_start = lnk_header_s2 || (lnk_other_s2 && !lnk_in_frame);
+  wire lnk_open_other = lnk_other_s2 && !lnk_in_frame;
+  wire lnk_start = lnk_header_s2 || lnk_open_other;
 
   // Running CRC
   wire [GBF_LNK_CRC_W-1:0] lnk_crc_base = lnk_start ? CRC_INIT : lnk_crc;
@@ -216,6 +217,12 @@ module gbf_lnk_rx #(
       !lnk_out_first_s3 && !lnk_out_last_s3;
   wire lnk_stray_seen = lnk_stray && !lnk_stray_lost;
 
+  // A first entry without data that finds no room goes out again with the
+  // frame's next entry
+  wire lnk_open_lost = lnk_push_s3 && lnk_push_blocked && lnk_out_first_s3 &&
+      !lnk_out_has_data_s3 && !lnk_out_last_s3;
+  wire lnk_first_now = lnk_first_pending || lnk_open_lost;
+
   // Verdict of a frame closed by this word
   wire lnk_close = lnk_in_frame && (lnk_header_s2 || lnk_trailer_s2 || lnk_other_s2);
   wire lnk_close_malformed = lnk_frame_bad || lnk_other_s2 || (lnk_trailer_s2 && lnk_trl_bad_s2);
@@ -223,21 +230,28 @@ module gbf_lnk_rx #(
       (lnk_header_s2 || lnk_room || lnk_long || lnk_damaged_now);
   wire lnk_close_crc = !lnk_close_malformed && !lnk_close_length && !lnk_crc_ok;
 
-  // Entries
+  // Entries. A frame opened by a control word of another type sends its first
+  // entry in the next clock unless that word closes it, so that the core side
+  // sees the frame open before a trigger that comes before its close. Runs of
+  // such words still give one entry per two words.
+  reg lnk_lone_opened;
+  wire lnk_push_first = lnk_lone_opened && !lnk_close;
   wire lnk_push_word = lnk_take && lnk_held_valid;
   wire lnk_push_stray = !lnk_in_frame && !lnk_stray_seen && (lnk_payload_s2 || lnk_trailer_s2);
-  wire lnk_push_next = lnk_push_word || lnk_close || lnk_push_stray;
+  wire lnk_push_next = lnk_push_word || lnk_close || lnk_push_stray || lnk_push_first;
 
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
     if (!lnk_rst_n) begin
+      lnk_lone_opened <= 1'b0;
       lnk_push_s3 <= 1'b0;
       lnk_out_has_data_s3 <= 1'b0;
       lnk_out_first_s3 <= 1'b0;
       lnk_out_last_s3 <= 1'b0;
     end else begin
+      lnk_lone_opened <= lnk_open_other;
       lnk_push_s3 <= lnk_push_next;
       lnk_out_has_data_s3 <= (lnk_push_word || lnk_close) && lnk_held_valid;
-      lnk_out_first_s3 <= (lnk_push_word || lnk_close) && lnk_first_pending;
+      lnk_out_first_s3 <= ((lnk_push_word || lnk_close) && lnk_first_now) || lnk_push_first;
       lnk_out_last_s3 <= lnk_close;
     end
   end
@@ -290,6 +304,10 @@ module gbf_lnk_rx #(
       end else if (lnk_payload_s2 && lnk_in_frame) begin
         lnk_long <= 1'b1;
       end
+
+      // A first entry sent alone, or one that found no room
+      if (lnk_push_first) lnk_first_pending <= 1'b0;
+      else if (lnk_open_lost && !lnk_close && !lnk_push_word) lnk_first_pending <= 1'b1;
 
       if (lnk_close) begin
         lnk_in_frame   <= 1'b0;
