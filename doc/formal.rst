@@ -1,9 +1,10 @@
 Formal proofs
 =============
 
-Five units carry SymbiYosys proofs: the window (gbf_win), the focal point
+Six units carry SymbiYosys proofs: the window (gbf_win), the focal point
 issue (gbf_txd), the sequencer (gbf_seq), the memory writer's in-flight write
-table (gbf_cmp_axi) and the register file's fault queue (gbf_reg_fault). Each
+table (gbf_cmp_axi), the register file's fault queue (gbf_reg_fault) and the
+link receiver's entry stream (gbf_lnk_rx). Each
 proof is a small harness
 under ``dv/formal/<unit>/`` that instantiates the unit, constrains its inputs
 with assumptions and checks immediate assertions, with one ``.sby`` file that
@@ -42,7 +43,9 @@ The second started all tasks at once with
 task stays below a tenth of the 600 s limit. Yosys writes the same model in
 every run, and every task other than win.prove runs a solver that takes the
 same steps on it each time, so its time only follows the share of the
-processor that it gets. PDR proves win.prove in its first frame.
+processor that it gets. PDR proves win.prove in its first frame. The link
+receiver tasks (lnk.stream, lnk.flow and lnk.cover) were added after these
+runs, and their times are given under Link receiver entries.
 
 .. list-table::
    :header-rows: 1
@@ -618,10 +621,204 @@ dv/checkers/gbf_reg_bind.sv) carries the same properties
 ``a_fault_lost_count``, ``a_fault_dropped_flag``, ``a_fault_own_lost``,
 ``a_fault_pointers``, ``a_fault_pop_held`` and ``a_fault_push_free``).
 
+Link receiver entries
+---------------------
+
+The harness instantiates gbf_lnk_rx with ``PORT`` = 0 on ``lnk_clk``. The
+link word (``lnk_valid``, ``lnk_ctrl`` and all 112 bits of ``lnk_data``) and
+both full flags are free in every clock. No part of the word is cut or
+constrained. The CRC and the header checks feed only the verdict and header
+fields, and the proof closes with them in place. The two input stages have no reset, so
+the first word after reset is any word.
+
+Every entry that reaches stage 3 (``lnk_push_s3``) is one of the kinds below,
+and it is pushed when ``lnk_data_push`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - ``has_data``
+     - ``first``
+     - ``last``
+   * - Payload word of a frame (the first one with ``first``)
+     - 1
+     - 0 or 1
+     - 0
+   * - Lone first entry of a frame opened by a control word of another type
+     - 0
+     - 1
+     - 0
+   * - Close of a frame, with the held payload word if there is one
+     - 0 or 1
+     - 0 or 1
+     - 1
+   * - Stray-word marker
+     - 0
+     - 0
+     - 0
+
+Entry stream
+~~~~~~~~~~~~
+
+The stream task follows the pushed entries as the FIFO sees them. A frame is
+open in the stream from a pushed entry with ``first`` set and ``last`` clear
+to the next pushed entry with ``last`` set. The harness also marks two
+losses. The close of the open frame is lost when an entry with ``last`` set
+finds no room, and the first entry of the current frame is lost when an entry
+with ``first`` and ``has_data`` set and ``last`` clear finds no room. The
+task asserts that:
+
+* ``lnk_data_push`` is high exactly when an entry is at stage 3 and finds
+  room, which means ``lnk_data_full`` is low and, for an entry with
+  ``first`` set, ``lnk_hdr_full`` is low too;
+* ``lnk_hdr_push`` is high exactly with a ``lnk_data_push`` whose entry has
+  ``first`` set;
+* at most one of the four entry sources (``lnk_push_word``, ``lnk_close``,
+  ``lnk_push_stray`` and ``lnk_push_first``) is high in a clock, so no
+  entry is merged into another and at most one entry is pushed per
+  ``lnk_clk``;
+* an entry with ``first`` set comes only while no frame is open, or while
+  the open frame's close is lost, and never in a frame whose first entry is
+  lost;
+* an entry with ``last`` set and ``first`` clear, and a payload entry with
+  ``first`` clear, come only while a frame is open and its close is not
+  lost, or in a frame whose first entry is lost;
+* a stray-word marker comes only while no frame is open or its close is
+  lost;
+* the last entry of a frame whose first entry is lost carries the malformed
+  or the length verdict;
+* a frame opened by a control word of another type outside a frame has its
+  lone first entry (``first`` set, no data) at stage 3 two clocks after the
+  word is at stage 2, or its close with ``first`` set when the next word
+  closes it.
+
+The rules are checked on every entry at stage 3, not only on pushed ones.
+The harness also follows the frame rule of the specification on the words at
+stage 2 (a header opens a frame, a trailer closes it, and a control word of
+another type toggles it) and asserts that the result equals
+``lnk_in_frame``. It asserts that the class of the word at stage 2 is the
+class of the word at the port two clocks before.
+
+The two exceptions come from the RTL as follows:
+
+* A last entry that finds no room is not sent again. The frame stays open in
+  the stream, and the next first entry comes without a last entry before it.
+  The core side closes a frame that is open at the next first entry with the
+  wrong length (``lnk_stall`` in gbf_lnk_port).
+* Only a lone first entry, which carries no data, is sent again
+  (``lnk_open_lost``), with the frame's next payload entry or its close, or
+  later through ``lnk_first_pending``. A first entry with data that finds no
+  room is not sent again, because ``lnk_first_pending`` was cleared when the
+  entry was made. The lost push damages the frame (``lnk_push_lost``), so its
+  later entries go out with ``first`` clear and its last entry carries the
+  length verdict, unless the frame is malformed. The core side drops such a
+  last entry as an orphan, or closes with it a frame whose close was lost.
+
+Lone first entries and runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow task runs the same harness with ``FULL_LOW`` set, which holds
+``lnk_data_full`` and ``lnk_hdr_full`` low, so no push is ever blocked. On
+top of the stream task's assertions it asserts that:
+
+* a word that opens a frame as a control word of another type outside a
+  frame, at stage 2 in clock ``c``, has its first entry pushed in clock
+  ``c + 2``, and the FIFO takes it at the end of that clock;
+* in a run of ``n`` control words of another type that follow one another
+  in consecutive clocks with no other word and no idle clock between them,
+  at most ``ceil(n / 2)`` entries are pushed in the ``n`` clocks in which
+  the entries of those words reach stage 3.
+
+The harness counts the run with a balance that adds one for each of these
+clocks with a push and takes one for each without, and it asserts that the
+balance never exceeds 1. A run that starts inside a frame reaches the bound
+(the first word closes the open frame, the second opens one, and so on). The
+first entry of a frame that the last word of the run opens comes in the clock
+after the ``n`` clocks, as the first rule states. Note that an idle clock
+ends the run. A lone word followed by an idle clock sends its first entry
+alone, and a second word then closes the frame with an entry of its own, so
+spaced words can give one entry each.
+
+Lemmas and results
+~~~~~~~~~~~~~~~~~~
+
+The induction needs the following lemmas, which are checked as assertions in
+the same tasks:
+
+* the stream state after the entry at stage 3 matches the frame state. With
+  no frame, or with a frame whose first flag is still owed
+  (``lnk_first_now``), no first entry is lost and the stream has no open
+  frame unless its close is lost. With a frame whose first flag went out,
+  either the stream has that frame open or its first entry is lost;
+* a frame whose first entry is lost is damaged (``lnk_damaged_now``);
+* ``lnk_lone_opened`` is high exactly in the clock after a lone word opens a
+  frame, and then the frame is open, its first flag is owed, no word is held
+  and no entry is at stage 3;
+* a lone first entry or a payload entry at stage 3 belongs to the open frame,
+  whose first flag is no longer owed, a close at stage 3 during an open frame
+  means that a header has started a new frame, and a stray-word marker comes
+  only outside a frame;
+* in a clock whose entry comes from a word of a run, an entry is at stage 3
+  exactly when no frame is open, and the balance is 1 only with a push and
+  -1 only without one.
+
+smtbmc with yices proves both tasks by k-induction with a base case of 20
+clocks, and the induction closes with k = 2. The cover task reaches, within
+16 clocks:
+
+* a lone first entry that finds no room, followed by its first flag on a
+  payload entry in the next clock or a later one, or on the close;
+* a first entry pushed while the open frame's close is lost;
+* a last entry without ``first`` pushed while no frame is open, and one
+  pushed in a frame whose first entry is lost while another frame is open;
+* a lone first entry pushed two clocks after its word;
+* a run of three words that pushes two entries.
+
+The times below are the minimum, median and maximum of five runs of each
+task alone with ``taskset -c 0,1 make formal.lnk.<task>``, on two cores that
+other jobs shared, in seconds as the target prints them. Reading the
+design takes most of each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Engine
+     - Depth
+     - Time (s)
+   * - lnk.stream
+     - Well-formed entry stream with free full flags, one source per clock,
+       header with every first entry, lone first entry at stage 3 on time
+     - smtbmc k-induction
+     - unbounded (k = 2)
+     - 2 / 4 / 4
+   * - lnk.flow
+     - The same with both full flags low, and the lone first entry pushed
+       on time and at most ``ceil(n / 2)`` entries for a run of ``n`` words
+     - smtbmc k-induction
+     - unbounded (k = 2)
+     - 4 / 4 / 4
+   * - lnk.cover
+     - Reachability of the cases above
+     - smtbmc
+     - 16 steps
+     - 2 / 3 / 3
+
+The checker ``gbf_lnk_chk`` carries the stream rules for every port
+(``a_rx_first_closed``, ``a_rx_last_open``, ``a_rx_marker_outside``,
+``a_rx_lost_verdict``, ``a_rx_header_beside``, ``a_rx_one_source`` and
+``a_rx_lone_first``, the last one on the entry at stage 3 whether it is
+pushed or not). The run bound is stated there for each pair of words
+(``a_rx_run_entries``): of two back-to-back control words of another type
+at stage 2, at most one makes an entry, whatever the full flags. The frame
+rule and the lemmas are proved only formally.
+
 Planted faults
 --------------
 
-To check that the focal point and retry proofs find faults, the one-line
+To check that the focal point, retry and link receiver proofs find faults, the one-line
 faults below were applied to a scratch copy of the RTL, one at a time, and
 each was reverted before the next. They are deliberate test faults and none
 of them is part of the design. Each task ran alone on two cores of a shared
@@ -629,7 +826,9 @@ machine with::
 
     taskset -c 0,1 make formal.<unit>.<task>
 
-and the time is the one that the target prints. A FAIL names the first
+and the time is the one that the target prints. The gbf_lnk_rx faults ran
+the same tasks with ``sby`` on a scratch copy of ``dv/formal/lnk``, and their
+time is the run time of ``sby``. A FAIL names the first
 assertion that the base case broke and the clock from reset. The clean RTL
 passed every task of the table after the faults were reverted.
 
@@ -781,6 +980,47 @@ passed every task of the table after the faults were reverted.
 
        6 s
 
+   * - gbf_lnk_rx
+     - ``lnk_first_now`` without ``lnk_open_lost``, so a lone first entry
+       that finds no room is never sent again
+     - lnk.stream
+     - FAIL, stream state lemma, clock 3
+     - 3 s
+   * - gbf_lnk_rx
+     - ``lnk_push_first`` not gated by ``lnk_close``, so a lone first entry
+       and the close are made in one clock
+     - lnk.stream
+     - FAIL, one entry source per clock, clock 2
+     - 2 s
+   * - gbf_lnk_rx
+     - ``lnk_first_pending`` set again after a first flag sent again with a
+       payload entry
+     - lnk.stream
+     - FAIL, stream state lemma, clock 4
+     - 2 s
+   * - gbf_lnk_rx
+     - ``lnk_hdr_push`` without ``lnk_out_first_s3``
+     - lnk.stream
+     - FAIL, header push, clock 2
+     - 2 s
+   * - gbf_lnk_rx
+     - ``lnk_push_blocked`` ignores ``lnk_hdr_full``
+     - lnk.stream
+     - FAIL, data push, clock 3
+     - 2 s
+   * - gbf_lnk_rx
+     - ``lnk_push_first`` tied low, so a lone first entry waits for the
+       frame's next entry, as before the lone first entry was added
+     - lnk.stream
+
+       lnk.flow
+     - FAIL, lone first entry at stage 3, clock 3
+
+       FAIL, lone first entry, clock 3
+     - 3 s
+
+       2 s
+
 Every fault that breaks a rule of the design fails at least one task. The
 quiet time that restarts at an abort breaks none, because every event still
 resolves within 72 clocks and the bound allows a full quiet time in each
@@ -797,6 +1037,14 @@ With ``COVERAGE=0 make test``, the fault that advances the generator on
 at point 32, and the fault that drops the rest of the pass and the retry
 that keeps its ID each fail ``seq_retry``, ``seq_retry_8x8`` and
 ``seq_compound``.
+
+The first and third gbf_lnk_rx faults fail a lemma before any stream rule.
+With the lemmas taken out of the harness, the first fails the rule for a last
+entry without ``first`` at clock 4, and the third the rule for a first entry
+while a frame is open at clock 5. The fault that makes the lone first entry
+and the close in one clock also fails ``a_rx_one_source`` in
+``lnk_ctrl_type_1x64``, ``lnk_ctrl_edges_1x64`` and
+``lnk_ctrl_random_1x64`` with ``COVERAGE=0 make test``.
 
 Reset faults
 ------------

@@ -122,13 +122,15 @@ module gbf_lnk_chk (
 
       // Nothing reaches the window after the last window read
       a_write_reading :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          running && lnk_wr_valid[p] |-> $past(seq_evt_active))
+      assert property (@(posedge clk) disable iff (!rst_n) running && lnk_wr_valid[p] |-> $past(
+          seq_evt_active
+      ))
       else $error("gbf_lnk: port %0d wrote after the last window read", p);
 
       a_slot_reading :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          running && lnk_slot_valid[p] |-> $past(seq_evt_active))
+      assert property (@(posedge clk) disable iff (!rst_n) running && lnk_slot_valid[p] |-> $past(
+          seq_evt_active
+      ))
       else $error("gbf_lnk: port %0d slot event after the last window read", p);
 
       // Words of a frame in order
@@ -187,6 +189,85 @@ module gbf_lnk_chk (
           g_port[p].lnk_hdr_pop && !g_port[p].lnk_hdr_empty)
       else $error("gbf_lnk: port %0d first entry read without its header", p);
 
+      // Receiver entry stream, as the FIFO sees it. open runs from a pushed
+      // first entry to a pushed last entry. close_lost marks that the open
+      // frame's last entry found no room, and first_lost that the current
+      // frame's first entry carried data and found no room.
+      wire rx_rst_n = g_port[p].u_rx.lnk_rst_n;
+      wire rx_attempt = g_port[p].u_rx.lnk_push_s3;
+      wire rx_push = g_port[p].lnk_data_push;
+      wire rx_first = g_port[p].u_rx.lnk_out_first_s3;
+      wire rx_last = g_port[p].u_rx.lnk_out_last_s3;
+      wire rx_data = g_port[p].u_rx.lnk_out_has_data_s3;
+      wire rx_lost = rx_attempt && !rx_push;
+      wire rx_other = g_port[p].u_rx.lnk_other_s2;
+      wire rx_next = g_port[p].u_rx.lnk_push_next;
+      wire [3:0] rx_sources = {
+        g_port[p].u_rx.lnk_push_word,
+        g_port[p].u_rx.lnk_close,
+        g_port[p].u_rx.lnk_push_stray,
+        g_port[p].u_rx.lnk_push_first
+      };
+      reg rx_open;
+      reg rx_close_lost;
+      reg rx_first_lost;
+
+      always @(posedge lnk_clk or negedge rx_rst_n) begin
+        if (!rx_rst_n) begin
+          rx_open <= 1'b0;
+          rx_close_lost <= 1'b0;
+          rx_first_lost <= 1'b0;
+        end else begin
+          rx_open <= (rx_push && rx_first && !rx_last) || (rx_open && !(rx_push && rx_last));
+          rx_close_lost <= (rx_lost && rx_last) ||
+              (rx_close_lost && !(rx_push && (rx_first || rx_last)));
+          rx_first_lost <= (rx_lost && rx_first && rx_data && !rx_last) ||
+              (rx_first_lost && !(rx_attempt && rx_last));
+        end
+      end
+
+      a_rx_first_closed :
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
+          rx_attempt && rx_first |-> (!rx_open || rx_close_lost) && !rx_first_lost)
+      else $error("gbf_lnk: port %0d first entry while a frame is open", p);
+
+      a_rx_last_open :
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
+          rx_attempt && !rx_first && (rx_last || rx_data) |->
+          (rx_open && !rx_close_lost) || rx_first_lost)
+      else $error("gbf_lnk: port %0d frame entry without its first entry", p);
+
+      a_rx_marker_outside :
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
+          rx_attempt && !rx_first && !rx_last && !rx_data |->
+          (!rx_open || rx_close_lost) && !rx_first_lost)
+      else $error("gbf_lnk: port %0d stray-word marker inside a frame", p);
+
+      a_rx_lost_verdict :
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
+          rx_attempt && rx_last && rx_first_lost |->
+          g_port[p].u_rx.lnk_out_malformed_s3 || g_port[p].u_rx.lnk_out_length_s3)
+      else $error("gbf_lnk: port %0d frame without its first entry closed as good", p);
+
+      a_rx_header_beside :
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
+          rx_push && rx_first |-> g_port[p].lnk_hdr_push)
+      else $error("gbf_lnk: port %0d first entry written without its header", p);
+
+      a_rx_one_source :
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n) $onehot0(rx_sources))
+      else $error("gbf_lnk: port %0d two entries in one clock", p);
+
+      a_rx_lone_first :
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
+          rx_other && !g_port[p].u_rx.lnk_in_frame |-> ##2 rx_attempt && rx_first && !rx_data)
+      else $error("gbf_lnk: port %0d lone control word without its first entry", p);
+
+      a_rx_run_entries :
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
+          rx_other && rx_next ##1 rx_other |-> !rx_next)
+      else $error("gbf_lnk: port %0d two entries from two control words of another type", p);
+
       // Check out of link reset only, because the level can be undefined early in a reset
       a_fifo_level :
       assert property (@(posedge lnk_clk) disable iff (!lnk_rst_n)
@@ -229,7 +310,8 @@ module gbf_lnk_chk (
     for (genvar source = 0; source <= P; source++) begin : g_rec_wait
       a_record_loads :
       assert property (@(posedge clk) disable iff (!rst_n) loads_waited[source] <= P)
-      else $error("gbf_lnk: record of source %0d waited for %0d loads", source, loads_waited[source]);
+      else
+        $error("gbf_lnk: record of source %0d waited for %0d loads", source, loads_waited[source]);
     end
   endgenerate
 
@@ -307,7 +389,8 @@ module gbf_lnk_chk (
   cover property (@(posedge clk) disable iff (!rst_n) deadline_last != '0);
 
   // Each reset in traffic, and traffic in the first clock after it
-  cp_core_reset_in_event : cover property (@(posedge clk) rst_n && seq_evt_active ##1 !rst_n);
+  cp_core_reset_in_event :
+  cover property (@(posedge clk) rst_n && seq_evt_active ##1 !rst_n);
 
   cp_link_reset_in_traffic :
   cover property (@(posedge lnk_clk) lnk_rst_n && lnk_valid != '0 ##1 !lnk_rst_n);

@@ -1,7 +1,8 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_TASKS := win.prove win.cover txd.order txd.order_single txd.order_full txd.pending txd.progress txd.cover txd.cover_full \
-  seq.prove seq.order seq.cover cmp.table cmp.chunk cmp.drain cmp.cover reg.prove reg.cover
+  seq.prove seq.order seq.cover cmp.table cmp.chunk cmp.drain cmp.cover reg.prove reg.cover \
+  lnk.stream lnk.flow lnk.cover
 FORMAL_TIMEOUT ?= 600
 FORMAL_OUT := $(CURDIR)/build/formal
 
