@@ -2,7 +2,8 @@
 `timescale 1ps / 1ps
 
 module tb_link_phy #(
-    parameter int PORT = 0
+    parameter int PORT  = 0,
+    parameter bit TRACK = 1'b1
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -34,6 +35,11 @@ module tb_link_phy #(
   int sending_frame;
   int sending_last;
 
+  // Lone word before a trigger, by attempt serial
+  int lead_serial;
+  longint lead_cycle;
+  int lead_clocks;
+
   // Triggered attempts, double-buffered so a new trigger never disturbs a frame in flight
   logic [13:0] port_samples[2][MAX_SAMPLES*CH_PER_PORT];
   attempt_t started[2];
@@ -58,6 +64,19 @@ module tb_link_phy #(
           error($sformatf("port %0d: trigger of ID %0d while frame %0d of %0d of ID %0d is still to send",
                           PORT, armed.event_id, sending_frame, sending_last,
                           started[start_count % 2].event_id));
+
+        // Check how far ahead of the trigger a lone word went out
+        if (lead_serial == armed.serial) begin
+          $display("[%0d] port %0d: lone word %0d clocks before the trigger of ID %0d, %0d asked",
+                   core_cycle, PORT, core_cycle - lead_cycle, armed.event_id, lead_clocks);
+          if (core_cycle - lead_cycle < longint'(lead_clocks) - 1)
+            error($sformatf(
+                  "port %0d: lone word only %0d clocks before the trigger of ID %0d",
+                  PORT,
+                  core_cycle - lead_cycle,
+                  armed.event_id
+                  ));
+        end
         started[slot] = armed;
         start_time[slot] = $realtime;
         start_cycle[slot] = core_cycle;
@@ -226,6 +245,41 @@ module tb_link_phy #(
     @(posedge lnk_clk);
     put_idle();
     @(posedge lnk_clk);
+  endtask
+
+  // Tell whether the lone word of the armed attempt is due in this clock
+  function automatic bit lead_due();
+    int index;
+    if (!TRACK || !armed.valid || armed.serial == lead_serial || trigger_due < 0) return 1'b0;
+    index = lead_fault_at(armed, PORT);
+    return index >= 0 && core_cycle >= trigger_due - longint'(lead_faults[index].clocks);
+  endfunction
+
+  // Send a control word of another type with the other fields of the good header of frame 0 of
+  // the armed attempt
+  task automatic put_lead();
+    bit [111:0] word;
+    lead_fault_t lead;
+    lead = lead_faults[lead_fault_at(armed, PORT)];
+    word = '0;
+    word[111:108] = 4'(lead.ctrl_type);
+    word[91:84] = 8'(armed.event_id);
+    word[83:76] = 8'(PORT);
+    word[59:48] = 12'(PAYLOAD_WORDS);
+    put(1'b1, 1'b1, word);
+    lead_serial = armed.serial;
+    lead_cycle  = core_cycle;
+    lead_clocks = lead.clocks;
+    lead_words_sent++;
+    $display("[%0d] port %0d: lone control word of type %0d for ID %0d, trigger due at %0d",
+             core_cycle, PORT, lead.ctrl_type, armed.event_id, trigger_due);
+    if (core_cycle > trigger_due - longint'(lead.clocks) + 2)
+      error($sformatf(
+            "port %0d: lone word for ID %0d sent %0d clocks late",
+            PORT,
+            armed.event_id,
+            core_cycle - (trigger_due - longint'(lead.clocks))
+            ));
   endtask
 
   // Reset the link side in the idle gap after a frame, up to the clock before the next header
@@ -425,10 +479,14 @@ module tb_link_phy #(
     events_started = 0;
     gap_resets = 0;
     sending_frame = -1;
+    lead_serial = -1;
+    lead_cycle = -1;
+    lead_clocks = 0;
     done_count = 0;
     forever begin
       @(posedge lnk_clk);
-      put_idle();
+      if (lead_due()) put_lead();
+      else put_idle();
       if (start_count != done_count) begin
         done_count = start_count;
         send_event(1'(done_count % 2), done_count);

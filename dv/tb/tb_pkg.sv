@@ -39,6 +39,17 @@ package tb_pkg;
     int attempt;
   } trig_fault_t;
 
+  // A lone control word sent a number of core clocks before the trigger of an attempt
+  typedef struct {
+    int volume;
+    int pass;
+    int event_index;
+    int attempt;
+    int port;
+    int clocks;
+    int ctrl_type;
+  } lead_fault_t;
+
   typedef struct {
     int burst;
     int resp;
@@ -159,6 +170,8 @@ package tb_pkg;
   axi_fault_t axi_faults[$];
   win_fault_t win_faults[$];
   watchdog_fault_t watchdog_faults[$];
+  lead_fault_t lead_faults[$];
+  int lead_words_sent = 0;
 
   // Set when a table double-bit error stops the engine, until the next START
   bit table_abort = 1'b0;
@@ -168,6 +181,7 @@ package tb_pkg;
 
   // Attempt tracking
   attempt_t armed;
+  longint trigger_due = -1;
   attempt_t history[$];
   int position_volume = 0;
   int position_pass = 0;
@@ -350,6 +364,19 @@ package tb_pkg;
       if (stop_frame_of(run, port) != 0) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // Lone word before the trigger of an attempt on one port, -1 if none
+  function automatic int lead_fault_at(attempt_t run, int port);
+    foreach (lead_faults[index]) begin
+      lead_fault_t fault;
+      fault = lead_faults[index];
+      if (fault.volume == run.volume && fault.pass == run.pass &&
+          fault.event_index == run.event_index && fault.attempt == run.attempt &&
+          fault.port == port)
+        return index;
+    end
+    return -1;
   endfunction
 
   function automatic bit trigger_lost(attempt_t run);
@@ -592,6 +619,7 @@ package tb_pkg;
   function automatic void core_reset_state();
     core_epoch++;
     armed.valid = 1'b0;
+    trigger_due = -1;
     history.delete();
     position_volume = 0;
     position_pass = 0;

@@ -34,7 +34,8 @@ module tb_selftest (
   wire gap_rst_n;
 
   tb_link_phy #(
-      .PORT(0)
+      .PORT (0),
+      .TRACK(1'b0)
   ) u_phy (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -540,6 +540,19 @@ module tb_top;
         if (link.kind == LF_OVERFLOW && ports != 1)
           fail_now("faults.txt: an overflow speeds up the shared link clock, so it needs one port");
         link_faults.push_back(link);
+      end else if (words.size() == 8 && words[0] == "LEAD") begin
+        lead_fault_t lead;
+        lead.volume = decimal_word(words[1]);
+        lead.pass = decimal_word(words[2]);
+        lead.event_index = decimal_word(words[3]);
+        lead.attempt = decimal_word(words[4]);
+        lead.port = decimal_word(words[5]);
+        lead.clocks = decimal_word(words[6]);
+        lead.ctrl_type = decimal_word(words[7]);
+        if (lead.ctrl_type < 0 || lead.ctrl_type > 15 || lead.ctrl_type == 1 ||
+            lead.ctrl_type == 2 || lead.port >= ports)
+          fail_now($sformatf("faults.txt: %s gives a header, trailer or missing port", line));
+        lead_faults.push_back(lead);
       end else if (words.size() == 6 && words[0] == "TRIG" && words[5] == "lost") begin
         trig_fault_t trig;
         trig.volume = decimal_word(words[1]);
@@ -601,9 +614,10 @@ module tb_top;
       end
     end
     $fclose(handle);
-    $display("case: %0d link, %0d trigger, %0d AXI and %0d window faults, %0d event watchdog ends",
-             link_faults.size(), trig_faults.size(), axi_faults.size(), win_faults.size(),
-             watchdog_faults.size());
+    $display(
+        "case: %0d link, %0d lead, %0d trigger, %0d AXI and %0d window faults, %0d event watchdog ends",
+        link_faults.size(), lead_faults.size(), trig_faults.size(), axi_faults.size(),
+        win_faults.size(), watchdog_faults.size());
   endfunction
 
   function automatic bit is_header(bit [31:0] address);
@@ -1367,6 +1381,9 @@ module tb_top;
     end
     if (link_reset_serial > 0 && g_phy[0].u_phy.gap_resets == 0)
       error($sformatf("no link reset made in attempt %0d", link_reset_serial));
+    if (lead_words_sent < lead_faults.size())
+      error($sformatf(
+            "%0d of %0d lone words sent before a trigger", lead_words_sent, lead_faults.size()));
     if (link_reset_serial > 0 && link_reset_accesses == 0)
       error("no host access in the first clock after the link reset");
     if (writes_outstanding > 0) begin

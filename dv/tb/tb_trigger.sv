@@ -113,6 +113,7 @@ module tb_trigger #(
         if (TRACK) lose = on_request(last_event_id, last_origin, core_cycle);
         next_ready = 1'b0;
         fire_left = lose ? -1 : ((delay_max > delay) ? $urandom_range(delay, delay_max) : delay) - 1;
+        if (TRACK) trigger_due = lose ? -1 : core_cycle + longint'(fire_left) + 1;
         wait_left = -1;
       end else if (valid_now) begin
         // Ready after a random delay

@@ -658,7 +658,13 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
     actions.read(regs["TBL_SBE_COUNT"], 0)
     actions.read(regs["WIN_SBE_COUNT"], 0)
     actions.read(regs["WIN_DBE_COUNT"], win_dbe)
-    if deterministic:
+
+    # Read the link counters when every frame has a known outcome. A failed attempt ends at the
+    # deadline of frame 0 with nothing sent, and an abort may come only once every slot of its
+    # event is decided.
+    settled = all(item.outcome in ("done", "trigger lost", "ports lost") for item in attempts) and \
+        all(run.frames_settled for run in runs if run.number < volumes)
+    if settled:
         # Wait out the frames that come after the last event's last window read, which the ports
         # still count up to their deadlines. A host read takes two clocks at least.
         shallowest = min(health.hi_last(item) for item in (setups or [setup]))

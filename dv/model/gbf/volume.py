@@ -16,6 +16,9 @@ TYPED_KINDS = ("type", "lone", "pair", "tail", "sole", "inner")
 CTRL_TYPES = (0,) + tuple(range(3, 16))
 PORT_FIFO_WORDS = 32
 
+# A word sent this close to a trigger may still be in the port FIFO when the trigger comes
+LEAD_CLOCKS_MIN = 30
+
 
 class OptionalRecord(tuple):
     """Record that may be missing, because its fault and the end of its event come too close to order."""
@@ -42,6 +45,7 @@ class Faults:
     win: dict = field(default_factory=dict)
     win_records: list = field(default_factory=list)
     watchdog: dict = field(default_factory=dict)
+    lead: dict = field(default_factory=dict)
 
     @classmethod
     def parse(cls, lines):
@@ -61,6 +65,14 @@ class Faults:
                     raise ValueError(f"'{line}' gives type {words[8]}, a header or a trailer")
                 key = (volume, pass_index, event, attempt)
                 faults.link.setdefault(key, []).append((port, frame, words[7]))
+            elif words[0] == "LEAD":
+                if len(words) != 8:
+                    raise ValueError(f"'{line}' needs an attempt, a port, a clock count and a control word type")
+                volume, pass_index, event, attempt, port, clocks, ctrl_type = (int(w) for w in words[1:8])
+                if ctrl_type not in CTRL_TYPES:
+                    raise ValueError(f"'{line}' gives type {ctrl_type}, a header or a trailer")
+                key = (volume, pass_index, event, attempt)
+                faults.lead.setdefault(key, []).append((port, clocks, ctrl_type))
             elif words[0] == "TRIG":
                 faults.trig.add(tuple(int(w) for w in words[1:5]))
             elif words[0] == "WIN":
@@ -228,6 +240,7 @@ class VolumeRun:
     done: dict = field(default_factory=dict)
     failed: set = field(default_factory=set)
     masks: dict = field(default_factory=dict)
+    frames_settled: bool = True
 
 
 def bursts_per_event(setup, pass_index):
@@ -277,6 +290,7 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
         raise ValueError("an AXI fault in a compound volume needs L x N to be a multiple of 256")
 
     last_key = None
+    leads_sent = set()
     pending_volume = sorted(faults.axi_volume)
     for volume in range(first, first + volumes):
         run = VolumeRun(number=volume)
@@ -301,12 +315,14 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                     key = (volume, pass_index, event, attempt)
                     mask = health.attempt_mask(volume) if health else None
                     if key in faults.trig:
-                        if key in faults.link:
+                        if key in faults.link or key in faults.lead:
                             raise ValueError("link faults on an attempt whose trigger is lost")
                         records.append(record(fixed.FT_TRIG_LOST, fixed.UNIT_SEQ, 0, current, volume, event))
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "trigger lost"))
                         continue
                     watchdog = faults.watchdog.get(key)
+                    count_lead_words(setup, faults, key, last_key, counters, timing)
+                    leads_sent.add(key)
                     last_key = key
                     link_first = len(records)
                     erased, link_records, failed = link_attempt(setup, faults.link.get(key, []), current,
@@ -388,6 +404,7 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                     run.aborted = True
                     run.abort_event = (pass_index, event)
                     run.abort_burst = 0
+                    run.frames_settled = False
                     ids_known = False
                     bursts_known = False
                     break
@@ -406,7 +423,31 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
             raise ValueError(f"a tail on port {port} after the last frame of the run is never counted")
     if pending_volume:
         raise ValueError(f"AXI faults {pending_volume} do not fall on a voxel burst of their volumes")
+    if set(faults.lead) - leads_sent:
+        raise ValueError(f"lone words before {sorted(set(faults.lead) - leads_sent)}, attempts that get no trigger")
     return runs, attempts, records, counters
+
+
+def count_lead_words(setup, faults, key, previous, counters, timing):
+    """Count the lone control words sent before the trigger of an attempt.
+
+    Each word opens a malformed frame that is still open at the trigger, which drops and counts it
+    with no record and no slot change. The testbench sends the word once the request is accepted.
+    """
+    frames = setup.samples // 16
+    ports = [port for port, _, _ in faults.lead.get(key, [])]
+    if len(set(ports)) != len(ports):
+        raise ValueError(f"two lone words on one port before the trigger of {key}")
+    for port, clocks, _ in faults.lead.get(key, []):
+        if port >= setup.ports:
+            raise ValueError(f"lone word on port {port}, which the build does not have")
+        if not LEAD_CLOCKS_MIN <= clocks < timing["trig_delay"]:
+            raise ValueError(f"a lone word {clocks} clocks before the trigger of {key} must come between "
+                             f"{LEAD_CLOCKS_MIN} and {timing['trig_delay'] - 1} clocks before it")
+        if (port, frames - 1, "tail") in faults.link.get(previous, []):
+            raise ValueError(f"a lone word before {key} falls inside the frame that a tail on port {port} "
+                             "leaves open")
+        counters[port].dropped += 1
 
 
 def abort_on_write(setup, run, records, pass_index, event, group, burst, response):
@@ -417,6 +458,24 @@ def abort_on_write(setup, run, records, pass_index, event, group, burst, respons
     run.aborted = True
     run.abort_event = (pass_index, event)
     run.abort_burst = burst
+    last = burst == bursts_per_event(setup, pass_index) - 1
+    run.frames_settled = setup.passes == 1 and not last and decided_before_error(setup, pass_index, event, burst)
+
+
+def decided_before_error(setup, pass_index, event, burst):
+    """Tell whether every slot of an event is decided before an error on its output burst `burst`.
+
+    The last voxel of the burst belongs to nappe m, which issues only once the slot that holds
+    hi(m) is decided, and slots are decided in order. When that slot is the last one, no frame of
+    the event comes after the abort. The caller leaves out the last burst of an event, whose error
+    can come after the next transmit request and abort the next event with its frames.
+    """
+    lo0 = int(setup.lo0[setup.origin_of(pass_index, event)])
+    frames = setup.samples // 16
+    last_voxel = min(256 * (burst + 1), setup.lines * setup.nappes) - 1
+    nappe = last_voxel // setup.lines
+    high = lo0 + ((nappe * setup.step) >> 4) + setup.span - 1
+    return high >= 16 * (frames - 1)
 
 
 def optional_after_abort(setup, records, first, pass_index, event, burst):
