@@ -552,6 +552,20 @@ Top-level tests
        led by a lone word of its own once. Control words of another type
        inside a payload, which must give a malformed record and no dropped
        frame
+   * - ``link_lone_retry_1x64``
+     - A lone control word of each type from 3 to 15, with the other fields
+       of the good header of frame 0 of the coming event, sent between the
+       end of an event and the next trigger, 30 to 399 clocks before the
+       trigger (which comes 400 clocks after the request is accepted). The
+       words follow normal events, the last event of a volume, events whose
+       only port sends nothing, which fail at the deadline of frame 0 and are
+       retried (once, and twice in a row), and events aborted by an SLVERR or
+       a DECERR on their second output burst, which comes after every slot
+       of the event is decided. Six volumes of four events of 8 frames. Each
+       word must be dropped at the trigger and counted once in
+       ``LINK_DROPPED`` with no record, frame 0 of the next event must be
+       verified, and every volume must match bit for bit the model's volume
+       without the words
    * - ``queue_full_1x64``
      - 48 CRC failures, six in every event of two volumes of four events,
        with no pop until the end. The first 32 records are queued, the other
