@@ -433,6 +433,9 @@ def count_lead_words(setup, faults, key, previous, counters, timing):
 
     Each word opens a malformed frame that is still open at the trigger, which drops and counts it
     with no record and no slot change. The testbench sends the word once the request is accepted.
+    A frame open at a trigger stays open on its port until a word closes it, so a word that follows
+    the word of the attempt before on a port that sent no frame since closes that frame and opens
+    none, and adds no count.
     """
     frames = setup.samples // 16
     ports = [port for port, _, _ in faults.lead.get(key, [])]
@@ -447,7 +450,10 @@ def count_lead_words(setup, faults, key, previous, counters, timing):
         if (port, frames - 1, "tail") in faults.link.get(previous, []):
             raise ValueError(f"a lone word before {key} falls inside the frame that a tail on port {port} "
                              "leaves open")
-        counters[port].dropped += 1
+        still_open = any(lead_port == port for lead_port, _, _ in faults.lead.get(previous, [])) and \
+            (port, 0, "stop") in faults.link.get(previous, [])
+        if not still_open:
+            counters[port].dropped += 1
 
 
 def abort_on_write(setup, run, records, pass_index, event, group, burst, response):
