@@ -258,9 +258,19 @@ module gbf_lnk_chk (
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n) $onehot0(rx_sources))
       else $error("gbf_lnk: port %0d two entries in one clock", p);
 
+      // First entry of a lone frame at stage 3 within nine clocks of its word
+      reg [3:0] rx_lone_wait;
+
+      always @(posedge lnk_clk or negedge rx_rst_n) begin
+        if (!rx_rst_n) rx_lone_wait <= 4'd0;
+        else if (rx_other && !g_port[p].u_rx.lnk_in_frame) rx_lone_wait <= 4'd1;
+        else if (rx_attempt && rx_first) rx_lone_wait <= 4'd0;
+        else if (rx_lone_wait != 4'd0) rx_lone_wait <= rx_lone_wait + 4'd1;
+      end
+
       a_rx_lone_first :
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
-          rx_other && !g_port[p].u_rx.lnk_in_frame |-> ##2 rx_attempt && rx_first && !rx_data)
+          rx_lone_wait <= 4'd9 && (rx_lone_wait != 4'd9 || (rx_attempt && rx_first)))
       else $error("gbf_lnk: port %0d lone control word without its first entry", p);
 
       a_rx_run_entries :

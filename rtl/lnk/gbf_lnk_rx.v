@@ -34,6 +34,9 @@ module gbf_lnk_rx #(
   localparam [GBF_LNK_PORT_ID_W-1:0] PORT_ID = PORT[GBF_LNK_PORT_ID_W-1:0];
   localparam [GBF_LNK_WORD_W-1:0] WORD_ONE = 1;
   localparam integer HALF_W = GBF_LNK_W / 2;
+  localparam integer LONE_AGE_W = 4;
+  localparam [LONE_AGE_W-1:0] LONE_WAIT = 8;
+  localparam [LONE_AGE_W-1:0] LONE_ONE = 1;
 
   // Shift data bits in, bit 0 first, from a zero state
   function [31:0] crc_data_term;
@@ -230,25 +233,26 @@ module gbf_lnk_rx #(
       (lnk_header_s2 || lnk_room || lnk_long || lnk_damaged_now);
   wire lnk_close_crc = !lnk_close_malformed && !lnk_close_length && !lnk_crc_ok;
 
-  // Entries. A frame opened by a control word of another type sends its first
-  // entry in the next clock unless that word closes it, so that the core side
-  // sees the frame open before a trigger that comes before its close. Runs of
-  // such words still give one entry per two words.
-  reg lnk_lone_opened;
-  wire lnk_push_first = lnk_lone_opened && !lnk_close;
+  // Entries. A frame opened by a control word of another type that stays
+  // open for LONE_WAIT clocks without an entry sends its first entry alone,
+  // so that the core side sees the frame open at a later trigger. A paced
+  // port leaves fewer spare link clocks than that in a frame period, so in
+  // dense traffic the first entry still goes with a payload word or the
+  // close, and the word costs the FIFO no more entries than before.
+  reg [LONE_AGE_W-1:0] lnk_lone_age;
   wire lnk_push_word = lnk_take && lnk_held_valid;
+  wire lnk_push_first = (lnk_lone_age == LONE_WAIT) && lnk_first_pending && !lnk_close &&
+      !lnk_push_word;
   wire lnk_push_stray = !lnk_in_frame && !lnk_stray_seen && (lnk_payload_s2 || lnk_trailer_s2);
   wire lnk_push_next = lnk_push_word || lnk_close || lnk_push_stray || lnk_push_first;
 
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
     if (!lnk_rst_n) begin
-      lnk_lone_opened <= 1'b0;
       lnk_push_s3 <= 1'b0;
       lnk_out_has_data_s3 <= 1'b0;
       lnk_out_first_s3 <= 1'b0;
       lnk_out_last_s3 <= 1'b0;
     end else begin
-      lnk_lone_opened <= lnk_open_other;
       lnk_push_s3 <= lnk_push_next;
       lnk_out_has_data_s3 <= (lnk_push_word || lnk_close) && lnk_held_valid;
       lnk_out_first_s3 <= ((lnk_push_word || lnk_close) && lnk_first_now) || lnk_push_first;
@@ -278,6 +282,7 @@ module gbf_lnk_rx #(
       lnk_long <= 1'b0;
       lnk_damaged <= 1'b0;
       lnk_first_pending <= 1'b0;
+      lnk_lone_age <= {LONE_AGE_W{1'b0}};
       lnk_held_valid <= 1'b0;
       lnk_frame_slot <= {GBF_SLOT_W{1'b0}};
       lnk_frame_evt <= {GBF_EVT_ID_W{1'b0}};
@@ -289,6 +294,7 @@ module gbf_lnk_rx #(
       lnk_long <= 1'b0;
       lnk_damaged <= 1'b0;
       lnk_first_pending <= 1'b1;
+      lnk_lone_age <= lnk_open_other ? LONE_ONE : {LONE_AGE_W{1'b0}};
       lnk_held_valid <= 1'b0;
       lnk_frame_slot <= lnk_data_s2[GBF_HDR_INDEX_LSB+GBF_LNK_SMP_W+:GBF_SLOT_W];
       lnk_frame_evt <= lnk_data_s2[GBF_HDR_EVT_LSB+:GBF_EVT_ID_W];
@@ -305,9 +311,17 @@ module gbf_lnk_rx #(
         lnk_long <= 1'b1;
       end
 
-      // A first entry sent alone, or one that found no room
+      // Count the clocks of a lone frame until its first entry goes. A first
+      // entry that found no room goes with the next entry, or alone again.
       if (lnk_push_first) lnk_first_pending <= 1'b0;
       else if (lnk_open_lost && !lnk_close && !lnk_push_word) lnk_first_pending <= 1'b1;
+
+      if (lnk_open_lost && !lnk_close && !lnk_push_word) begin
+        lnk_lone_age <= LONE_ONE;
+      end else if (lnk_lone_age != {LONE_AGE_W{1'b0}}) begin
+        lnk_lone_age <= (lnk_close || lnk_push_first || lnk_push_word) ? {LONE_AGE_W{1'b0}} :
+            lnk_lone_age + LONE_ONE;
+      end
 
       if (lnk_close) begin
         lnk_in_frame   <= 1'b0;

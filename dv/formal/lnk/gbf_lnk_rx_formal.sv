@@ -16,6 +16,8 @@ module gbf_lnk_rx_formal #(
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
+  localparam [3:0] LONE_WAIT = 4'd8;
+
   wire lnk_data_push;
   wire lnk_hdr_push;
   wire has_data;
@@ -177,8 +179,9 @@ module gbf_lnk_rx_formal #(
                 (first_lost_now && (!open_now || close_lost_now)));
       end
       if (first_lost_now) assert (in_frame && u_rx.lnk_damaged_now);
-      if (u_rx.lnk_lone_opened)
-        assert (in_frame && u_rx.lnk_first_pending && !u_rx.lnk_held_valid && !attempt);
+      if (u_rx.lnk_lone_age != 4'd0)
+        assert (in_frame && u_rx.lnk_first_pending && u_rx.lnk_frame_bad &&
+                u_rx.lnk_lone_age <= LONE_WAIT);
       if (attempt && first && !has_data && !last) assert (in_frame && !u_rx.lnk_first_pending);
       if (attempt && has_data && !last) assert (in_frame && !u_rx.lnk_first_pending);
       if (attempt && last && in_frame) assert (u_rx.lnk_first_pending && !u_rx.lnk_held_valid);
@@ -186,22 +189,23 @@ module gbf_lnk_rx_formal #(
     end
   end
 
-  // First entry of a frame opened by a control word of another type, two
-  // clocks after the word is at stage 2
-  reg [2:1] lone_due;
+  // First entry of a frame opened by a control word of another type, at
+  // stage 3 at most LONE_WAIT + 1 clocks after the word is at stage 2
+  reg [3:0] lone_wait;
 
   always @(posedge lnk_clk) begin
-    if (!lnk_rst_n) lone_due <= 2'b00;
-    else lone_due <= {lone_due[1], other && !in_frame};
+    if (!lnk_rst_n) lone_wait <= 4'd0;
+    else if (other && !in_frame) lone_wait <= 4'd1;
+    else if (attempt && first) lone_wait <= 4'd0;
+    else if (lone_wait != 4'd0) lone_wait <= lone_wait + 4'd1;
   end
 
   always @(*) begin
     if (lnk_rst_n) begin
-      assert (lone_due[1] == u_rx.lnk_lone_opened);
-      if (lone_due[2]) begin
-        assert (attempt && first && !has_data);
-        if (FULL_LOW) assert (lnk_data_push);
-      end
+      assert (lone_wait <= LONE_WAIT + 4'd1);
+      if (lone_wait == LONE_WAIT + 4'd1) assert (attempt && first);
+      if (lone_wait != 4'd0 && lone_wait <= LONE_WAIT && !(attempt && first))
+        assert (in_frame && u_rx.lnk_first_pending && u_rx.lnk_lone_age == lone_wait);
     end
   end
 
@@ -264,7 +268,7 @@ module gbf_lnk_rx_formal #(
       cover (lnk_data_push && first && open && close_lost);
       cover (lnk_data_push && last && !first && !open);
       cover (lnk_data_push && last && !first && first_lost && open);
-      cover (lone_due[2] && lnk_data_push && !last);
+      cover (lone_wait == LONE_WAIT + 4'd1 && lnk_data_push && first && !has_data);
       cover (run_d1 && run_d2 && balance == 3'sd0 && balance_now == 3'sd1);
     end
   end
