@@ -76,7 +76,8 @@ Unit tests
        ``lnk_bad_index_16x16``, ``lnk_late_16x16``, ``lnk_after_reads_*``,
        ``lnk_edge_faults_*``, ``lnk_fifo_full_*``, ``lnk_ctrl_type_*``,
        ``lnk_ctrl_edges_*``, ``lnk_ctrl_inner_*``, ``lnk_ctrl_carry_*``,
-       ``lnk_ctrl_trailer_16x16``, ``lnk_ctrl_random_*``
+       ``lnk_ctrl_trailer_16x16``, ``lnk_ctrl_random_*``,
+       ``lnk_ctrl_rate_*``, ``lnk_ctrl_open_*``, ``lnk_ctrl_full_*``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
        headers of another type and lone control words of types 3 to 15,
@@ -90,6 +91,14 @@ Unit tests
        the next trigger, frame 0 then verified), the same with type 2 where
        a header belongs, random types and places on fixed seeds with record
        backpressure,
+       lone words in the spare link clocks between frames sent in bursts over
+       whole events of 487 slots (runs of up to six, idle clocks between
+       them, payload words after them, ending on the clock before a header or
+       starting on the clock after a trailer), up to 16 FIFO entries per port
+       and event because the core has no spare clock at the frame rate,
+       a lone word with one payload word left open at the next trigger,
+       a lone word in the link clock after the trailer that fills a port FIFO
+       to 32 words,
        CRC, malformed, short and gap faults in the first and the last frame
        of an event, a port FIFO filled to its 32 words with no write lost,
        the late frame after a lost one, record latency, frames and deadlines

@@ -40,11 +40,13 @@ module tb_lnk;
   localparam integer K_TAIL = 15;
   localparam integer K_SOLE = 16;
   localparam integer K_INNER = 17;
+  localparam integer K_LOOSE = 18;
 
   // Word roles on the link
   localparam integer W_HEADER = 0;
   localparam integer W_PAYLOAD = 1;
   localparam integer W_TRAILER = 2;
+  localparam integer W_LOOSE = 3;
 
   // Slot outcomes
   localparam integer O_NONE = 0;
@@ -56,7 +58,7 @@ module tb_lnk;
   localparam integer C_CLOSE = 1;
   localparam integer C_ABANDON = 2;
   localparam integer C_STRAY = 3;
-  localparam integer C_TAINT = 4;
+  localparam integer C_DISPLACE = 4;
 
   // Clocks and resets
   reg clk = 1'b0;
@@ -96,35 +98,35 @@ module tb_lnk;
   end
 
   // DUT
-  wire [    P-1:0] lnk_valid;
-  wire [    P-1:0] lnk_ctrl;
-  wire [P*112-1:0] lnk_data;
-  reg              seq_evt_start = 1'b0;
-  reg              seq_evt_active = 1'b0;
-  reg              seq_evt_abort = 1'b0;
-  reg  [      7:0] seq_evt_id = 8'd0;
-  reg  [     13:0] cfg_samples = 14'd0;
-  reg  [      7:0] cfg_skew = 8'd0;
-  wire [    P-1:0] lnk_wr_valid;
-  wire [    P-1:0] lnk_wr_first;
-  wire [ P*14-1:0] lnk_wr_index;
-  wire [  P*3-1:0] lnk_wr_group;
-  wire [P*112-1:0] lnk_wr_data;
-  wire [    P-1:0] lnk_slot_valid;
-  wire [    P-1:0] lnk_slot_erase;
-  wire [  P*9-1:0] lnk_slot_index;
-  wire             lnk_lost;
-  wire             lnk_rec_valid;
-  reg              lnk_rec_ready;
-  wire [     43:0] lnk_rec_data;
-  wire [     31:0] lnk_rec_lost;
-  logic [    31:0] lost_base = 32'd0;
-  reg  [      3:0] reg_link_sel = 4'd0;
-  wire [     15:0] lnk_stat_good;
-  wire [     15:0] lnk_stat_erased;
-  wire [     15:0] lnk_stat_dropped;
-  wire [     15:0] lnk_stat_late;
-  wire [     15:0] lnk_stat_hwm;
+  wire  [    P-1:0] lnk_valid;
+  wire  [    P-1:0] lnk_ctrl;
+  wire  [P*112-1:0] lnk_data;
+  reg               seq_evt_start = 1'b0;
+  reg               seq_evt_active = 1'b0;
+  reg               seq_evt_abort = 1'b0;
+  reg   [      7:0] seq_evt_id = 8'd0;
+  reg   [     13:0] cfg_samples = 14'd0;
+  reg   [      7:0] cfg_skew = 8'd0;
+  wire  [    P-1:0] lnk_wr_valid;
+  wire  [    P-1:0] lnk_wr_first;
+  wire  [ P*14-1:0] lnk_wr_index;
+  wire  [  P*3-1:0] lnk_wr_group;
+  wire  [P*112-1:0] lnk_wr_data;
+  wire  [    P-1:0] lnk_slot_valid;
+  wire  [    P-1:0] lnk_slot_erase;
+  wire  [  P*9-1:0] lnk_slot_index;
+  wire              lnk_lost;
+  wire              lnk_rec_valid;
+  reg               lnk_rec_ready;
+  wire  [     43:0] lnk_rec_data;
+  wire  [     31:0] lnk_rec_lost;
+  logic [     31:0] lost_base = 32'd0;
+  reg   [      3:0] reg_link_sel = 4'd0;
+  wire  [     15:0] lnk_stat_good;
+  wire  [     15:0] lnk_stat_erased;
+  wire  [     15:0] lnk_stat_dropped;
+  wire  [     15:0] lnk_stat_late;
+  wire  [     15:0] lnk_stat_hwm;
 
   gbf_lnk dut (
       .lnk_clk         (lnk_clk),
@@ -274,6 +276,7 @@ module tb_lnk;
     real t_trl;
     bit  sent_hdr;
     bit  sent_trl;
+    real t_plan;
   } frame_t;
 
   frame_t frames[$];
@@ -301,7 +304,7 @@ module tb_lnk;
 
   // Note when the link side samples the words that the model needs
   function automatic void note_send(input word_t w, input real t_sample);
-    if (w.role == W_HEADER) begin
+    if (w.role == W_HEADER || (w.role == W_LOOSE && w.k == 0)) begin
       frames[w.frame].t_hdr = t_sample;
       frames[w.frame].sent_hdr = 1'b1;
     end
@@ -472,6 +475,39 @@ module tb_lnk;
     word = {$urandom, $urandom, $urandom, $urandom};
     word[GBF_HDR_TYPE_LSB+:4] = 4'(word_type);
     phy_q[p].push_back('{1'b1, word, t_start, frames.size() - 1, W_HEADER, 0});
+  endtask
+
+  // Start a run of payload words that belongs to no frame of its own
+  function automatic int start_loose(input int ev, input int p, input int j);
+    frame_t f;
+    f = '{default: 0};
+    f.ev = ev;
+    f.port = p;
+    f.seq = j;
+    f.kind = K_LOOSE;
+    f.flip_word = -1;
+    f.t_hdr = 1.0e9;
+    f.t_pay1 = 1.0e9;
+    f.t_trl = 1.0e9;
+    frames.push_back(f);
+    return frames.size() - 1;
+  endfunction
+
+  // Queue the next payload word of a run
+  task automatic send_loose(input int fi, input real t_start);
+    int k;
+    k = frames[fi].npay;
+    frames[fi].npay++;
+    phy_q[frames[fi].port].push_back(
+        '{1'b0, payload_word(frames[fi].ev, frames[fi].port, frames[fi].seq, 200 + k), t_start, fi,
+        W_LOOSE, k});
+  endtask
+
+  // Queue a lone word and one payload word after it
+  task automatic send_lone_payload(input int ev, input int p, input int j, input int word_type,
+                                   input real t_start);
+    send_lone(ev, p, j, word_type, t_start);
+    send_loose(start_loose(ev, p, j), t_start);
   endtask
 
   // Event plan
@@ -715,6 +751,12 @@ module tb_lnk;
       real t_open;
       f = frames[i];
       if (f.ev != ev || f.port != p || !f.sent_hdr) continue;
+
+      // Payload words outside a frame count once per run
+      if (f.kind == K_LOOSE) begin
+        if (!open_left && !in_window(ev, f.t_hdr)) cev.push_back('{C_STRAY, f.t_hdr, i});
+        continue;
+      end
       if (in_window(ev, f.t_hdr)) begin
         if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
         continue;
@@ -725,11 +767,13 @@ module tb_lnk;
         continue;
       end
 
-      // A lone word inside a frame of this event makes that frame malformed
-      // and closes nothing. A frame carried over from the previous event was
-      // dropped at the trigger, so a lone word after it opens a frame.
+      // A lone word inside a frame of this event takes the place of its
+      // trailer, closes it as malformed and opens nothing. A frame carried
+      // over from the previous event was dropped at the trigger, so a lone
+      // word after it opens a frame.
       if (f.kind == K_LONE && open_left && !open_carried) begin
-        cev.push_back('{C_TAINT, t_open, i});
+        cev.push_back('{C_DISPLACE, t_open, i});
+        open_left = 1'b0;
         continue;
       end
       if (open_left) cev.push_back('{C_ABANDON, t_open, i});
@@ -768,8 +812,7 @@ module tb_lnk;
         t_dl = real'((dl + 1) * 128 + skew);
         if (e < cev.size()) begin
           if (t_dl >= t_ev) begin
-            if (t_dl < t_ev + LAT_MAX && x == dl && cev[e].kind != C_STRAY &&
-                cev[e].kind != C_TAINT) begin
+            if (t_dl < t_ev + LAT_MAX && x == dl && cev[e].kind != C_STRAY) begin
               fail($sformatf(
                    "ambiguous stimulus: port %0d deadline of slot %0d at %0.1f near event at %0.1f",
                    p,
@@ -814,14 +857,15 @@ module tb_lnk;
             cur_write = exp_writes[p].size() - 1;
           end
         end
-        C_CLOSE, C_ABANDON: begin
+        C_CLOSE, C_ABANDON, C_DISPLACE: begin
           frame_t f;
           int rtype;
           f = '{default: 0};
           if (!cur_stale) f = frames[cur_frame];
+          if (cev[e].kind == C_DISPLACE) cur_bad = 1'b1;
           rtype = cur_bad ? GBF_FT_MALFORMED :
               ((cev[e].kind == C_ABANDON) ? GBF_FT_LENGTH : verdict_type(f));
-          if (cev[e].kind == C_ABANDON && cur_write >= 0) exp_writes[p][cur_write].partial = 1'b1;
+          if (cev[e].kind != C_CLOSE && cur_write >= 0) exp_writes[p][cur_write].partial = 1'b1;
           if (x >= slots || cur_stale) begin
             exp_dropped[p]++;
           end else if (rtype != 0) begin
@@ -846,7 +890,6 @@ module tb_lnk;
           cur_open = 1'b0;
         end
         C_STRAY: exp_dropped[p]++;
-        C_TAINT: cur_bad = 1'b1;
         default: ;
       endcase
     end
@@ -1054,8 +1097,9 @@ module tb_lnk;
         end
       end
       if (missing != int'(lnk_rec_lost - lost_base))
-        fail($sformatf("%s: %0d records missing, %0d counted lost", label, missing,
-                       lnk_rec_lost - lost_base));
+        fail($sformatf(
+             "%s: %0d records missing, %0d counted lost", label, missing, lnk_rec_lost - lost_base
+             ));
       lost_base = lnk_rec_lost;
       if (mon_lost.size() != (exp_lost_slot >= 0 ? 1 : 0))
         fail($sformatf(
@@ -1409,7 +1453,7 @@ module tb_lnk;
     // The last frame opens before the deadline of the dropped slot ahead of
     // it and closes after it, so its own slot is erased as a gap
     clear_plan(32, 64);
-    port_skew[0]  = 0;
+    port_skew[0] = 0;
     port_burst[0] = 1'b0;
     fault_kind[0][last-1] = K_DROP;
     run_event("last frame opened before a deadline", MAX_SLOTS);
@@ -1469,8 +1513,15 @@ module tb_lnk;
       index  = int'(mon_recs[i].data[GBF_REC_INDEX_LSB+:GBF_REC_INDEX_W]);
       detail = int'(mon_recs[i].data[GBF_REC_DETAIL_LSB+:GBF_REC_DETAIL_W]);
       if (label != "")
-        $display("[%0t] %s: record %02h port %0d slot %0d at clock %0d", $time, label, kind, index,
-                 detail, mon_recs[i].t);
+        $display(
+            "[%0t] %s: record %02h port %0d slot %0d at clock %0d",
+            $time,
+            label,
+            kind,
+            index,
+            detail,
+            mon_recs[i].t
+        );
       if (index == 0 && kind == rtype && (slot < 0 || detail == slot)) seen_records++;
     end
   endfunction
@@ -1502,14 +1553,14 @@ module tb_lnk;
     ctrl_type[0][3]  = 3;
     clear_monitors();
     start_event();
-    $display("[%0t] control word in a frame: event %0d ID %0d, %0d slots, SKEW %0d", $time, plan_ev,
-             plan_evt, plan_slots, plan_skew);
+    $display("[%0t] control word in a frame: event %0d ID %0d, %0d slots, SKEW %0d", $time,
+             plan_ev, plan_evt, plan_slots, plan_skew);
     queue_plan(MAX_SLOTS);
 
     // Take the trailer of frame 2 off the link of port 0
     lost = -1;
     foreach (phy_q[0][i])
-    if (phy_q[0][i].role == W_TRAILER && frames[phy_q[0][i].frame].seq == 2) lost = i;
+      if (phy_q[0][i].role == W_TRAILER && frames[phy_q[0][i].frame].seq == 2) lost = i;
     if (lost < 0) fail("control word in a frame: no trailer of frame 2 queued");
     else phy_q[0].delete(lost);
 
@@ -1540,7 +1591,7 @@ module tb_lnk;
     queue_plan(MAX_SLOTS);
     lost = -1;
     foreach (phy_q[0][i])
-    if (phy_q[0][i].role == W_TRAILER && frames[phy_q[0][i].frame].seq == 6) lost = i;
+      if (phy_q[0][i].role == W_TRAILER && frames[phy_q[0][i].frame].seq == 6) lost = i;
     if (lost < 0) fail("trailer of type 3: no trailer of frame 6 queued");
     else phy_q[0][lost].data[GBF_HDR_TYPE_LSB+:4] = 4'd3;
     wait_tau(event_end());
@@ -1677,7 +1728,7 @@ module tb_lnk;
     clear_plan(32, 64);
     for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
     fault_kind[0][0] = K_LONE;
-    ctrl_type[0][0]  = 15;
+    ctrl_type[0][0] = 15;
     dropped = exp_dropped[0];
     run_event("after lone words between events", MAX_SLOTS);
     expect_outcomes("after lone words between events", 0, "ev");
@@ -1698,8 +1749,13 @@ module tb_lnk;
     wait_tau(t0 + 200);
     for (int p = 0; p < n_ports; p++) begin
       if (mon_writes[p].size() != 0 || mon_slots[p].size() != 0)
-        fail($sformatf("%s: port %0d wrote %0d words and gave %0d slot events", label, p,
-                       mon_writes[p].size(), mon_slots[p].size()));
+        fail($sformatf(
+             "%s: port %0d wrote %0d words and gave %0d slot events",
+             label,
+             p,
+             mon_writes[p].size(),
+             mon_slots[p].size()
+             ));
     end
     if (mon_recs.size() != 0 || mon_lost.size() != 0)
       fail($sformatf("%s: records or a ports-lost pulse without an event", label));
@@ -1769,8 +1825,14 @@ module tb_lnk;
         // Report the draw
         for (int j = 0; j < slots; j++)
         if (fault_kind[p][j] != K_GOOD)
-          $display("random %0d: port %0d slot %0d kind %0d type %0d", n, p, j, fault_kind[p][j],
-                   ctrl_type[p][j]);
+          $display(
+              "random %0d: port %0d slot %0d kind %0d type %0d",
+              n,
+              p,
+              j,
+              fault_kind[p][j],
+              ctrl_type[p][j]
+          );
       end
       run_event($sformatf("random %0d", n), MAX_SLOTS);
     end
@@ -1782,7 +1844,7 @@ module tb_lnk;
   // 32 words without a write while full. The start and hold were found by a
   // sweep, and a change of the FIFO's synchronizer moves them, so the test
   // fails unless the high-water mark is exactly 32.
-  int burst_frames = 4;
+  int  burst_frames = 4;
   real burst_start = 13.0;
   real burst_hold = 4.6;
 
@@ -1795,12 +1857,14 @@ module tb_lnk;
     fault_kind[0][0] = K_STOP;
     clear_monitors();
     start_event();
-    $display("[%0t] FIFO fill: event %0d ID %0d, %0d frames back to back, then a hold of %0.1f clocks",
-             $time, plan_ev, plan_evt, burst_frames, burst_hold);
+    $display(
+        "[%0t] FIFO fill: event %0d ID %0d, %0d frames back to back, then a hold of %0.1f clocks",
+        $time, plan_ev, plan_evt, burst_frames, burst_hold);
     queue_plan(MAX_SLOTS);
     for (int j = 0; j < plan_slots; j++) begin
       if (j < burst_frames) t_next = burst_start;
-      else if (j == burst_frames) t_next = burst_start + real'(j) * 130.0 * TLNK / TCORE + burst_hold;
+      else if (j == burst_frames)
+        t_next = burst_start + real'(j) * 130.0 * TLNK / TCORE + burst_hold;
       else t_next = real'(j * 128);
       send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, t_next, 1'b1);
     end
@@ -1856,14 +1920,26 @@ module tb_lnk;
     for (int p = 0; p < n_ports; p++) begin
       foreach (mon_writes[p][i])
       if (mon_writes[p][i].t > t_end + 2) begin
-        fail($sformatf("%s: port %0d wrote index %0d at clock %0d, after the last read at %0d",
-                       label, p, mon_writes[p][i].index, mon_writes[p][i].t, t_end));
+        fail($sformatf(
+             "%s: port %0d wrote index %0d at clock %0d, after the last read at %0d",
+             label,
+             p,
+             mon_writes[p][i].index,
+             mon_writes[p][i].t,
+             t_end
+             ));
         break;
       end
       foreach (mon_slots[p][i])
       if (mon_slots[p][i].t > t_end + 2) begin
-        fail($sformatf("%s: port %0d slot event %0d at clock %0d, after the last read at %0d",
-                       label, p, mon_slots[p][i].index, mon_slots[p][i].t, t_end));
+        fail($sformatf(
+             "%s: port %0d slot event %0d at clock %0d, after the last read at %0d",
+             label,
+             p,
+             mon_slots[p][i].index,
+             mon_slots[p][i].t,
+             t_end
+             ));
         break;
       end
     end
@@ -1872,16 +1948,20 @@ module tb_lnk;
   // Frames of one port whose trailer the link side took before and after a moment
   function automatic int trailers_before(input int ev, input int p, input int t);
     int count = 0;
-    foreach (frames[i]) if (frames[i].ev == ev && frames[i].port == p && frames[i].sent_trl &&
-                            frames[i].t_trl < real'(t)) count++;
+    foreach (frames[i])
+    if (frames[i].ev == ev && frames[i].port == p && frames[i].sent_trl &&
+                            frames[i].t_trl < real'(t))
+      count++;
     return count;
   endfunction
 
   function automatic int trailers_near(input int ev, input int t, input int lead, input int lag);
     int count = 0;
-    foreach (frames[i]) if (frames[i].ev == ev && frames[i].sent_trl &&
+    foreach (frames[i])
+    if (frames[i].ev == ev && frames[i].sent_trl &&
                             frames[i].t_trl >= real'(t - lead) &&
-                            frames[i].t_trl <= real'(t + lag)) count++;
+                            frames[i].t_trl <= real'(t + lag))
+      count++;
     return count;
   endfunction
 
@@ -1914,8 +1994,8 @@ module tb_lnk;
     unused = 0;
     foreach (exp_recs[j]) if (!exp_recs[j].used) unused++;
     if (unused != 0 || lnk_rec_lost != lost_base)
-      fail($sformatf("after the last read: %0d records missing, %0d lost", unused,
-                     lnk_rec_lost - lost_base));
+      fail($sformatf(
+           "after the last read: %0d records missing, %0d lost", unused, lnk_rec_lost - lost_base));
     check_quiet_after("after the last read", t_read);
     for (int p = 0; p < n_ports; p++) begin
       verified = 0;
@@ -1933,7 +2013,7 @@ module tb_lnk;
     check_inactive_frames();
 
     // Frames of the old event open at the next trigger and after it
-    old_ev = plan_ev;
+    old_ev  = plan_ev;
     old_evt = plan_evt;
     clear_plan(64, 250);
     for (int p = 0; p < n_ports; p++) port_skew[p] = 200;
@@ -1967,7 +2047,7 @@ module tb_lnk;
     wait_tau(40 * 128 + 80);
     @(posedge clk);
     seq_evt_active <= 1'b0;
-    seq_evt_abort <= 1'b1;
+    seq_evt_abort  <= 1'b1;
     t_abort = tau_now() + 1;
     @(posedge clk);
     seq_evt_abort <= 1'b0;
@@ -1977,14 +2057,18 @@ module tb_lnk;
     model_and_check("aborted", 1'b1, 1'b0);
     check_quiet_after("aborted", t_abort);
     if (mon_recs.size() != 0 || mon_lost.size() != 0)
-      fail($sformatf("aborted: %0d records and %0d ports-lost pulses", mon_recs.size(),
-                     mon_lost.size()));
+      fail($sformatf(
+           "aborted: %0d records and %0d ports-lost pulses", mon_recs.size(), mon_lost.size()));
     for (int p = 0; p < n_ports; p++) begin
       int kept;
       kept = trailers_before(plan_ev, p, t_abort);
       if (mon_slots[p].size() != kept)
-        fail($sformatf("aborted: port %0d gave %0d slot events, %0d frames came before the abort",
-                       p, mon_slots[p].size(), kept));
+        fail($sformatf(
+             "aborted: port %0d gave %0d slot events, %0d frames came before the abort",
+             p,
+             mon_slots[p].size(),
+             kept
+             ));
       exp_good[p] -= plan_slots - kept;
       exp_dropped[p] += plan_slots - kept;
     end
@@ -2017,6 +2101,488 @@ module tb_lnk;
       run_event($sformatf("random %0d", n), MAX_SLOTS);
     end
     ready_pct = 100;
+  endtask
+
+  // Link clock edges. A word planned for an edge is due half a link clock
+  // before that edge samples it, so it leaves on exactly that edge.
+  realtime lnk_edge_time;
+  realtime edge_base = 0.0;
+
+  always @(posedge lnk_clk) lnk_edge_time <= $realtime;
+
+  function automatic real edge_tau(input int n);
+    return tau_at(edge_base + real'(n + 1) * TLNK);
+  endfunction
+
+  function automatic real edge_due(input int n);
+    return edge_tau(n) - 0.5 * TLNK / TCORE;
+  endfunction
+
+  // First edge from 2 on that samples at or after a moment
+  function automatic int edge_at_or_after(input real t);
+    int n;
+    n = int'($floor((t_e0 + t * TCORE - edge_base) / TLNK)) - 1;
+    if (n < 2) n = 2;
+    while (edge_tau(n) < t) n++;
+    while (n > 2 && edge_tau(n - 1) >= t) n--;
+    return n;
+  endfunction
+
+  // Words in the gap before a frame, one character per link clock: L a lone
+  // control word of another type, P a payload word and I an idle clock. F
+  // fills the gap with lone words. A pattern ends on the edge before the
+  // header, or with gap_right clear starts on the edge after the trailer.
+  string gap_items[P][MAX_SLOTS];
+  bit gap_right[P][MAX_SLOTS];
+
+  // The core takes one entry per clock, and the 128 payload words of each
+  // frame period use every clock, so an extra entry stays in the FIFO until
+  // the port pauses. A burst frame fills about 14 of the 32 words, which
+  // leaves 18. The budget keeps two of them for the phase of the clocks.
+  int entry_budget = 16;
+  int gap_entries[P];
+  int gap_frames[P];
+  int gap_count[P];
+  int gap_skipped[P];
+  int gap_rooms[8];
+  int lone_serial = 0;
+
+  task automatic clear_gaps();
+    for (int p = 0; p < n_ports; p++) begin
+      gap_entries[p] = 0;
+      gap_frames[p]  = 0;
+      gap_count[p]   = 0;
+      gap_skipped[p] = 0;
+      for (int j = 0; j < MAX_SLOTS; j++) begin
+        gap_items[p][j] = "";
+        gap_right[p][j] = 1'b1;
+      end
+    end
+  endtask
+
+  function automatic void set_gap(input int p, input int j, input string items, input bit right);
+    if (j < 0 || j >= plan_slots) return;
+    gap_items[p][j] = items;
+    gap_right[p][j] = right;
+  endfunction
+
+  // FIFO entries of a pattern. A frame of no payload words crosses as one
+  // entry and a frame with payload as its payload words. Loose payload words
+  // are dropped on the link side, and are counted anyway.
+  function automatic int pattern_entries(input string items);
+    bit open;
+    int held;
+    int entries;
+    open = 1'b0;
+    held = 0;
+    entries = 0;
+    for (int i = 0; i < items.len(); i++) begin
+      if (items[i] == "L") begin
+        if (open) entries += (held == 0) ? 1 : held;
+        open = !open;
+        held = 0;
+      end else if (items[i] == "P") begin
+        if (open) held++;
+        else entries++;
+      end
+    end
+    if (open) entries += (held == 0) ? 1 : held;
+    return entries;
+  endfunction
+
+  // Malformed frames that a pattern opens
+  function automatic int pattern_frames(input string items);
+    bit open;
+    int opened;
+    open   = 1'b0;
+    opened = 0;
+    for (int i = 0; i < items.len(); i++) begin
+      if (items[i] == "L") begin
+        if (!open) opened++;
+        open = !open;
+      end
+    end
+    return opened;
+  endfunction
+
+  // Queue the words of the gap before frame j, on the edges from first up
+  // to the header's edge
+  task automatic queue_gap(input int p, input int j, input int first, input int head);
+    string items;
+    int room;
+    int start;
+    int run;
+    int entries;
+    room  = head - first;
+    items = gap_items[p][j];
+    if (items == "" || room <= 0) return;
+    if (items == "F") begin
+      items = "";
+      for (int i = 0; i < room; i++) items = {items, "L"};
+    end
+    if (items.len() > room) begin
+      if (gap_right[p][j]) items = items.substr(items.len() - room, items.len() - 1);
+      else items = items.substr(0, room - 1);
+    end
+
+    // Keep the entries of the event within the budget
+    entries = pattern_entries(items);
+    if (gap_entries[p] + entries > entry_budget) begin
+      gap_skipped[p]++;
+      return;
+    end
+    gap_entries[p] += entries;
+    gap_frames[p] += pattern_frames(items);
+    gap_count[p]++;
+
+    start = gap_right[p][j] ? head - items.len() : first;
+    run   = -1;
+    for (int i = 0; i < items.len(); i++) begin
+      if (items[i] == "L") begin
+        send_lone(plan_ev, p, j, other_type(lone_serial), edge_due(start + i));
+        frames[frames.size()-1].t_plan = edge_tau(start + i);
+        lone_serial++;
+        run = -1;
+      end else if (items[i] == "P") begin
+        if (run < 0) begin
+          run = start_loose(plan_ev, p, j);
+          frames[run].t_plan = edge_tau(start + i);
+        end
+        send_loose(run, edge_due(start + i));
+      end else begin
+        run = -1;
+      end
+    end
+  endtask
+
+  // Queue every frame of the plan as a burst on its own edge, with the gap
+  // patterns between the frames
+  task automatic queue_rate_plan();
+    edge_base = lnk_edge_time;
+    for (int p = 0; p < n_ports; p++) begin
+      int first;
+      int head;
+      first = 2;
+      for (int j = 0; j < plan_slots; j++) begin
+        head = edge_at_or_after(real'(j * 128 + port_skew[p]));
+        if (head < first) head = first;
+        if (j > 0 && head - first < 8) gap_rooms[head-first]++;
+        queue_gap(p, j, first, head);
+        send_frame(plan_ev, p, j, plan_evt, K_GOOD, plan_slots, edge_due(head), 1'b1);
+        frames[frames.size()-1].t_plan = edge_tau(head);
+        first = head + 130;
+      end
+    end
+  endtask
+
+  // Fail unless every planned word left on its edge and the model loses no
+  // frame to a length, gap or deadline verdict
+  task automatic check_rate_event(input string label);
+    foreach (frames[i]) begin
+      if (frames[i].ev != plan_ev || frames[i].t_plan == 0.0) continue;
+      if (!frames[i].sent_hdr || frames[i].t_hdr > frames[i].t_plan + 0.01 ||
+          frames[i].t_hdr < frames[i].t_plan - 0.01) begin
+        fail($sformatf(
+             "%s: stimulus, port %0d word before slot %0d left at %0.2f, planned at %0.2f",
+             label,
+             frames[i].port,
+             frames[i].seq,
+             frames[i].t_hdr,
+             frames[i].t_plan
+             ));
+        break;
+      end
+    end
+    foreach (exp_recs[i]) begin
+      if (exp_recs[i].rtype != GBF_FT_MALFORMED) begin
+        fail($sformatf(
+             "%s: model gives record %02h for port %0d slot %0d",
+             label,
+             exp_recs[i].rtype,
+             exp_recs[i].index,
+             exp_recs[i].detail
+             ));
+        break;
+      end
+    end
+    for (int p = 0; p < n_ports; p++) begin
+      int verified;
+      int erased;
+      verified = 0;
+      erased   = 0;
+      for (int s = 0; s < plan_slots; s++) begin
+        if (exp_outcome[p][s] == O_VERIFY) verified++;
+        if (exp_outcome[p][s] == O_ERASE) erased++;
+      end
+      $display(
+          "[%0t] %s: port %0d %0d patterns (%0d left out), %0d lone frames, %0d entries, %0d slots verified and %0d erased",
+          $time, label, p, gap_count[p], gap_skipped[p], gap_frames[p], gap_entries[p], verified,
+          erased);
+      if (verified + erased != plan_slots)
+        fail($sformatf("%s: model leaves port %0d slots undecided", label, p));
+      if (erased > gap_frames[p])
+        fail($sformatf(
+             "%s: model erases %0d slots of port %0d for %0d lone frames",
+             label,
+             erased,
+             p,
+             gap_frames[p]
+             ));
+    end
+  endtask
+
+  // Lone control words of other types in the spare link clocks of an event
+  // whose frames are sent in bursts. A frame period of 128 clocks is 136
+  // link clocks, so a burst of 130 words leaves gaps of 5 or 6.
+  task automatic test_ctrl_rate();
+    string catalog[$];
+    catalog = '{
+        "L",
+        "LL",
+        "LLL",
+        "LLLL",
+        "LLLLL",
+        "F",
+        "LI",
+        "LII",
+        "LIL",
+        "LIIL",
+        "LILIL",
+        "LIILIL",
+        "LP",
+        "LPP",
+        "LPPP",
+        "LPI",
+        "LIP",
+        "LPL",
+        "LLP",
+        "LPLP"
+    };
+    void'($value$plusargs("entry_budget=%d", entry_budget));
+    hwm_max = 0;
+    for (int i = 0; i < 8; i++) gap_rooms[i] = 0;
+    for (int plan = 0; plan < 5; plan++) begin
+      string label;
+      clear_plan(487, 64);
+      clear_gaps();
+      for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 8);
+
+      // Place the patterns of this event
+      case (plan)
+        0: label = "whole gaps of lone words";
+        1: label = "runs of lone words";
+        2: label = "lone words between idle clocks";
+        3: label = "lone words and payload words";
+        default: label = "random patterns";
+      endcase
+      for (int p = 0; p < n_ports; p++) begin
+        case (plan)
+          0: begin
+            for (int n = 0; n < 5; n++) set_gap(p, 1 + 97 * p + n, "F", 1'b1);
+            set_gap(p, 6 + 97 * p, "L", 1'b1);
+          end
+          1: begin
+            set_gap(p, 0, "L", 1'b1);
+            set_gap(p, 48 + 7 * p, "LL", 1'b1);
+            set_gap(p, 96 + 7 * p, "LLL", 1'b1);
+            set_gap(p, 144 + 7 * p, "LLLL", 1'b1);
+            set_gap(p, 192 + 7 * p, "LLLLL", 1'b1);
+            set_gap(p, 240 + 7 * p, "F", 1'b1);
+            set_gap(p, 288 + 7 * p, "L", 1'b0);
+            set_gap(p, 336 + 7 * p, "LL", 1'b0);
+            set_gap(p, plan_slots - 1, "LLL", 1'b1);
+          end
+          2: begin
+            string items[13];
+            bit right[13];
+            items = '{
+                "LIL",
+                "LIIL",
+                "LILIL",
+                "LIILIL",
+                "L",
+                "LI",
+                "LII",
+                "LIL",
+                "LIIL",
+                "LIILI",
+                "LILIL",
+                "LLI",
+                "LIIIL"
+            };
+            right = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1};
+            for (int n = 0; n < 13; n++) set_gap(p, 5 + 36 * n + 3 * p, items[n], right[n]);
+          end
+          3: begin
+            string items[9];
+            bit right[9];
+            items = '{"LP", "LPP", "LPPPP", "LP", "LPI", "LLP", "LPL", "LPLP", "LLP"};
+            right = '{1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b0};
+            for (int n = 0; n < 9; n++) set_gap(p, 10 + 50 * n + 5 * p, items[n], right[n]);
+          end
+          default: begin
+            for (int j = 0; j < plan_slots; j++)
+            if ($urandom_range(99, 0) < 2)
+              set_gap(p, j, catalog[$urandom_range(catalog.size()-1, 0)], 1'($urandom));
+          end
+        endcase
+      end
+
+      // Run the event and compare it with the model
+      clear_monitors();
+      start_event();
+      $display("[%0t] %s: event %0d ID %0d, %0d slots, SKEW %0d", $time, label, plan_ev, plan_evt,
+               plan_slots, plan_skew);
+      queue_rate_plan();
+      wait_tau(event_end());
+      stop_event();
+      model_and_check(label, 1'b0, 1'b1);
+      check_counters(label);
+      check_rate_event(label);
+    end
+    $display("lone words at rate: %0d gaps of 5 link clocks and %0d of 6 between bursts",
+             gap_rooms[5], gap_rooms[6]);
+    $display("FIGURE lnk_fifo_hwm_lone %0d words", hwm_max);
+  endtask
+
+  // A lone word and one payload word, then silence until after the next
+  // trigger. The frame is open at the trigger, so it is dropped and counted,
+  // and frame 0 of the next event is verified.
+  int dropped_before[P];
+
+  task automatic test_ctrl_open();
+    int t0;
+
+    // Right after the last trailer of an event
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
+    clear_monitors();
+    start_event();
+    $display("[%0t] lone and payload word after the last trailer: event %0d ID %0d", $time,
+             plan_ev, plan_evt);
+    queue_plan(MAX_SLOTS);
+    for (int p = 0; p < n_ports; p++)
+      send_lone_payload(plan_ev, p, plan_slots - 1, other_type(p + 4), 0.0);
+    wait_tau(event_end());
+    stop_event();
+    model_and_check("lone and payload word after the last trailer", 1'b0, 1'b1);
+    check_counters("lone and payload word after the last trailer");
+    check_all_verified("lone and payload word after the last trailer");
+    for (int p = 0; p < n_ports; p++)
+      if (!carried_open[p])
+        fail($sformatf("lone and payload word after the last trailer: model closes port %0d", p));
+    open_at_trigger("after a lone and payload word at the end of an event");
+
+    // Between events
+    clear_monitors();
+    t0 = tau_now() + 4;
+    for (int p = 0; p < n_ports; p++) begin
+      send_lone_payload(plan_ev, p, 0, other_type(p + 9), real'(t0 + 5 * p));
+      carried_open[p] = 1'b1;
+    end
+    wait_tau(t0 + 200);
+    for (int p = 0; p < n_ports; p++) begin
+      if (mon_writes[p].size() != 0 || mon_slots[p].size() != 0)
+        fail($sformatf(
+             "lone and payload word between events: port %0d wrote %0d words and gave %0d slot events",
+             p,
+             mon_writes[p].size(),
+             mon_slots[p].size()
+             ));
+    end
+    if (mon_recs.size() != 0 || mon_lost.size() != 0)
+      fail("lone and payload word between events: records or a ports-lost pulse without an event");
+    check_counters("lone and payload word between events");
+    open_at_trigger("after a lone and payload word between events");
+  endtask
+
+  // Run a clean event after every port left a frame open
+  task automatic open_at_trigger(input string label);
+    for (int p = 0; p < n_ports; p++) dropped_before[p] = exp_dropped[p];
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
+    run_event(label, MAX_SLOTS);
+    check_all_verified(label);
+    for (int p = 0; p < n_ports; p++)
+      if (exp_dropped[p] - dropped_before[p] != 1)
+        fail($sformatf(
+             "%s: model drops %0d frames of port %0d", label, exp_dropped[p] - dropped_before[p], p
+             ));
+  endtask
+
+  // A lone word in the link clock after the trailer that fills the FIFO of
+  // port 0 to its 32 words, alone and with one payload word after it. The
+  // frames after it come 32 clocks late, so that the FIFO drains first.
+  int full_at = -1;
+  realtime full_start;
+
+  task automatic test_ctrl_full();
+    for (int variant = 0; variant < 2; variant++) begin
+      string label;
+      int lone;
+      int dropped;
+      label = (variant == 0) ? "lone word at a full FIFO" : "lone and payload word at a full FIFO";
+      if (variant > 0) begin
+        reset_both();
+        clear_counts();
+      end
+      clear_plan(32, 200);
+      fault_kind[0][0] = K_STOP;
+      clear_monitors();
+      reg_link_sel <= 4'd0;
+
+      // Start the second fill on the phase of the two clocks of the first,
+      // which repeats every 2942 core clocks, because the fill to exactly
+      // 32 words holds for that phase only
+      if (variant == 0) begin
+        start_event();
+        full_start = t_e0;
+      end else begin
+        do @(posedge clk); while (int'(($realtime - full_start) / TCORE) % 2942 != 0);
+        start_event_now();
+      end
+      $display("[%0t] %s: event %0d ID %0d, %0d frames back to back, then a hold of %0.1f clocks",
+               $time, label, plan_ev, plan_evt, burst_frames, burst_hold);
+      queue_plan(MAX_SLOTS);
+      lone = -1;
+      for (int j = 0; j < plan_slots; j++) begin
+        real t_next;
+        if (j < burst_frames) t_next = burst_start;
+        else if (j == burst_frames)
+          t_next = burst_start + real'(j) * 130.0 * TLNK / TCORE + burst_hold;
+        else t_next = real'(j * 128 + 32);
+        send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, t_next, 1'b1);
+        if (j == burst_frames) begin
+          lone = frames.size();
+          if (variant == 0) send_lone(plan_ev, 0, j, other_type(6), t_next);
+          else send_lone_payload(plan_ev, 0, j, other_type(7), t_next);
+        end
+      end
+
+      // Note when the high-water mark first reads 32
+      full_at = -1;
+      fork
+        while (full_at < 0 && tau_now() < event_end()) begin
+          @(posedge clk);
+          if (reg_link_sel == 4'd0 && lnk_stat_hwm == 16'(FIFO_DEPTH)) full_at = tau_now();
+        end
+      join_none
+
+      wait_tau(event_end());
+      stop_event();
+      dropped = exp_dropped[0];
+      model_and_check(label, 1'b0, 1'b1);
+      hwm_max = 0;
+      check_counters(label);
+      $display("[%0t] %s: lone word sampled at clock %0.1f, high-water mark %0d from clock %0d",
+               $time, label, frames[lone].t_hdr, hwm_max, full_at);
+      if (hwm_max != FIFO_DEPTH)
+        fail($sformatf("%s: high-water mark %0d, not %0d", label, hwm_max, FIFO_DEPTH));
+      expect_outcomes(label, burst_frames + 1, "ev");
+      expect_record(label, GBF_FT_MALFORMED, burst_frames + 1);
+      if (exp_dropped[0] - dropped != 1)
+        fail($sformatf("%s: model counts differ from the case", label));
+    end
   endtask
 
   // Main
@@ -2064,6 +2630,12 @@ module tb_lnk;
     else if (test_name == "lnk_ctrl_random_1x64" || test_name == "lnk_ctrl_random_16x16")
       test_ctrl_random();
     else if (test_name == "lnk_fifo_full_1x64" || test_name == "lnk_fifo_full_16x16") fill_fifo();
+    else if (test_name == "lnk_ctrl_rate_1x64" || test_name == "lnk_ctrl_rate_16x16")
+      test_ctrl_rate();
+    else if (test_name == "lnk_ctrl_open_1x64" || test_name == "lnk_ctrl_open_16x16")
+      test_ctrl_open();
+    else if (test_name == "lnk_ctrl_full_1x64" || test_name == "lnk_ctrl_full_16x16")
+      test_ctrl_full();
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
     else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
       test_after_reads();
