@@ -557,10 +557,10 @@ Top-level tests
    * - ``link_ctrl_carry_1x64``
      - A lone word in the clock after the last trailer of an event, which is
        still open at the next trigger, so it must be dropped and counted and
-       frame 0 of the next event verified, with frame 0 of the next event
-       led by a lone word of its own once. Control words of another type
-       inside a payload, which must give a malformed record and no dropped
-       frame
+       frame 0 of the next event verified, once with frame 0 led by a lone
+       word of its own, which closes the frame still open. Control words of
+       another type inside a payload, which must give a malformed record and
+       one dropped count for the words after them
    * - ``link_lone_retry_1x64``
      - A lone control word of each type from 3 to 15, with the other fields
        of the good header of frame 0 of the coming event, sent between the

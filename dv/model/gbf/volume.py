@@ -103,12 +103,13 @@ class LinkCounters:
     late: int = 0
 
 
-def link_attempt(setup, port_faults, event_id, volume, counters, timing, watchdog=None):
+def link_attempt(setup, port_faults, event_id, volume, counters, timing, watchdog=None, carried=()):
     """Slot outcomes of one event attempt; returns (erased map, records, failed).
 
     watchdog is the EVT_TIMEOUT of an attempt that the event watchdog ends. A deadline
     two clocks or more before it is recorded, one two clocks or more after it is not, and
-    one in between gives an optional record.
+    one in between gives an optional record. carried names the ports on which a malformed
+    frame from before the trigger is still open, which the trigger has dropped and counted.
     """
     frames = setup.samples // 16
     erased = np.zeros((setup.ports, frames), dtype=bool)
@@ -136,6 +137,14 @@ def link_attempt(setup, port_faults, event_id, volume, counters, timing, watchdo
                 continue
             if kind in ERASE_TYPE:
                 events.append((frame, port, "erase", ERASE_TYPE[kind]))
+                if kind == "inner":
+                    # The word closes the frame, so the rest of its words are one run outside a frame
+                    counters[port].dropped += 1
+                frame += 1
+            elif kind == "lone" and frame == 0 and port in carried:
+                # The word falls inside the frame still open from before the trigger and closes
+                # it, so frame 0 opens a frame of its own
+                events.append((frame, port, "good", None))
                 frame += 1
             elif kind in ("lone", "pair"):
                 # The next header closes the malformed frame, which erases this slot, so the frame
@@ -321,12 +330,14 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
                         attempts.append(Attempt(volume, pass_index, event, attempt, current, "trigger lost"))
                         continue
                     watchdog = faults.watchdog.get(key)
+                    carried = carried_ports(setup, faults, key, last_key)
                     count_lead_words(setup, faults, key, last_key, counters, timing)
                     leads_sent.add(key)
                     last_key = key
                     link_first = len(records)
                     erased, link_records, failed = link_attempt(setup, faults.link.get(key, []), current,
-                                                                volume, counters, timing, watchdog=watchdog)
+                                                                volume, counters, timing, watchdog=watchdog,
+                                                                carried=carried)
                     records.extend(link_records)
                     if watchdog is not None and not failed:
                         bursts_known = False
@@ -426,6 +437,21 @@ def run_sequence(setup, faults, volumes, timing, first=0, ids_known=True, health
     if set(faults.lead) - leads_sent:
         raise ValueError(f"lone words before {sorted(set(faults.lead) - leads_sent)}, attempts that get no trigger")
     return runs, attempts, records, counters
+
+
+def carried_ports(setup, faults, key, previous):
+    """Ports on which a malformed frame opened before the trigger of `key` is still open at it.
+
+    A lone word before the trigger opens one, and so does a word after the trailer of the last
+    frame of the attempt before. A word before the trigger of the attempt before stays open
+    when that attempt sent no frame on its port.
+    """
+    frames = setup.samples // 16
+    before = faults.link.get(previous, [])
+    ports = {port for port, _, _ in faults.lead.get(key, [])}
+    ports |= {port for port, frame, kind in before if kind == "tail" and frame == frames - 1}
+    ports |= {port for port, _, _ in faults.lead.get(previous, []) if (port, 0, "stop") in before}
+    return ports
 
 
 def count_lead_words(setup, faults, key, previous, counters, timing):
