@@ -40,6 +40,10 @@ module tb_link_phy #(
   longint lead_cycle;
   int lead_clocks;
 
+  // A frame that a control word of another type opened and no later word has
+  // closed, as the link receiver sees it by the specification
+  bit lone_open = 1'b0;
+
   // Triggered attempts, double-buffered so a new trigger never disturbs a frame in flight
   logic [13:0] port_samples[2][MAX_SAMPLES*CH_PER_PORT];
   attempt_t started[2];
@@ -267,6 +271,7 @@ module tb_link_phy #(
     word[83:76] = 8'(PORT);
     word[59:48] = 12'(PAYLOAD_WORDS);
     put(1'b1, 1'b1, word);
+    lone_open   = !lone_open;
     lead_serial = armed.serial;
     lead_cycle  = core_cycle;
     lead_clocks = lead.clocks;
@@ -374,6 +379,7 @@ module tb_link_phy #(
 
       // A link reset ends with this header
       if (kind == LF_DROP) begin
+        lone_open = 1'b0;
         put_idle();
         pending_gap = kind;
         pending_frame = frame;
@@ -383,16 +389,19 @@ module tb_link_phy #(
       // A lone word in place of the frame, which the next header closes
       if (kind == LF_SOLE) begin
         send_lone(4'(link_ctrl_type_at(run, PORT, frame)));
-        open_lone = frame;
+        lone_open = !lone_open;
+        if (lone_open) open_lone = frame;
         continue;
       end
       build_frame(slot, frame, kind, words);
 
-      // Close the frame of a lone control word with this header
+      // Close the frame of a lone control word with this header. A word that
+      // meets a frame still open from before the trigger closes that one.
       if (kind == LF_LONE || kind == LF_PAIR) begin
         send_lone(4'(link_ctrl_type_at(run, PORT, frame)), (kind == LF_PAIR) ? 2 : 1);
-        open_lone = frame;
+        if (kind == LF_PAIR || !lone_open) open_lone = frame;
       end
+      lone_open = 1'b0;
       if (open_lone >= 0) begin
         add_detection($sformatf("lone_p%0d_f%0d", PORT, open_lone), 'h02, 'h02, PORT, open_lone,
                       core_cycle, 1'b1);
@@ -410,6 +419,7 @@ module tb_link_phy #(
       // A lone word right after the trailer, which the next header closes
       if (kind == LF_TAIL) begin
         send_lone(4'(link_ctrl_type_at(run, PORT, frame)));
+        lone_open = 1'b1;
         open_lone = frame + 1;
       end
 
