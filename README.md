@@ -278,7 +278,7 @@ with the same figures.
 | Layout of `gbf_seq`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 218.5 ps (WC) and 510.6 ps (BC), hold 40.0 ps (WC) and 13.7 ps (BC), 38,333 cells and 2 macros on a 121.5 um die, 783 hold buffers (732 after the clock tree, 51 after global route), register clock latency 250.4 to 269.8 ps (WC, median 258.9), router peak 12.2 GiB, 37 minutes, first attempt under these constraints, on commit `2508343`, whose RTL is that of this revision | `make pnr PNR_UNITS=seq` |
 | Layout of `gbf_env`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 585.3 ps (WC) and 684.3 ps (BC), hold 40.2 ps (WC) and 9.1 ps (BC), 41,400 cells and 2 macros on a 123.1 um die, 69 hold buffers (28 after the clock tree, 41 after global route), register clock latency 216.9 to 252.9 ps (WC, median 234.5), router peak 12.0 GiB, 34 minutes, first attempt under these constraints, on commit `6cadd82`, whose rtl/env and the constraints of whose ports are those of this revision, checked again with `make pnr PNR_STEP=check` on commit `2508343` | `make pnr PNR_UNITS=env` |
 | Layout of `gbf_hlth`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after eight router iterations, setup 287.8 ps (WC) and 626.6 ps (BC), hold 33.4 ps (WC) and 15.7 ps (BC), 46,261 cells and 43 macros on a 152.1 um die, 8158 hold buffers (8148 after the clock tree, 10 after global route), register clock latency 288.7 to 319.1 ps (WC, median 304.2), router peak 15.6 GiB, 48 minutes, first attempt under these constraints, with its own hold repair step of syn/config.mk, on commit `ed96c34`, whose RTL and constraints are those of this revision | `make pnr PNR_UNITS=hlth` |
-| Layout of `gbf_cmp`, 64-channel build, as above | routed, 0 violations, no negative slack | under the earlier constraints (as for `gbf_reg`), routed, 0 violations, setup 423.0 ps (WC) and 1597.1 ps (BC), hold 58.3 ps (WC) and 24.2 ps (BC), 55,451 cells and 22 macros on a 171.1 um die, on commit `d2a5e18` (second attempt, same settings), whose rtl/cmp is that of this revision. The first attempt was stopped in routing when its session ended | `make pnr PNR_UNITS=cmp` |
+| Layout of `gbf_cmp`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 389.5 ps (WC) and 586.6 ps (BC), hold 39.5 ps (WC) and 12.5 ps (BC), 48,255 cells and 22 macros on a 171.1 um die, 697 hold buffers (694 after the clock tree, 3 after global route), register clock latency 312.1 to 335.5 ps (WC, median 322.5), router peak 17.2 GiB, 54 minutes, first attempt under these constraints, on commit `14f1910`, whose RTL of gbf_cmp and constraints are those of this revision | `make pnr PNR_UNITS=cmp` |
 | Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9` (known issues) | `make pnr PNR_UNITS=das` |
 | Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), ASAP7, with the port delays on the clock tree, every net routed, router DRC, setup and hold at WC and BC against 3125 ps | routed, 0 violations, no negative slack | under the earlier budgets of 20% at every port, which the current layout check fails on its port delays, routed, 0 violations after seven router iterations, setup 999.0 ps (WC) and 1697.2 ps (BC), hold 52.3 ps (WC) and 8.8 ps (BC), 46,821 cells and 32 macros on a 210.3 um die, 583 hold buffers, register clock latency 355.4 to 402.4 ps (WC, median 376.9), port reference 379.4 ps (WC) and 221.1 ps (BC), router peak 20.4 GiB (21.4 GB), 94 minutes, first attempt, on commit `25a7fbe`, whose RTL is the earlier RTL (Status) | `make pnr PNR_UNITS=rxd GBF_ARRAY_ROWS=8` |
 | Layout of `gbf_txd`, 64-channel build, ASAP7, with the port delays on the clock tree, as above | routed, 0 violations, no negative slack | under the earlier budgets of 20% at every port, which the current layout check fails on its port delays, routed, 0 violations after five router iterations, setup 733.4 ps (WC) and 1638.1 ps (BC), hold 57.6 ps (WC) and 10.1 ps (BC), 58,151 cells and 2 macros on a 154.3 um die, 294 hold buffers (215 after the clock tree, 79 after global route), register clock latency 302.9 to 333.1 ps (WC, median 321.8), port reference 324.2 ps (WC) and 192.5 ps (BC), router peak 19.2 GiB, 90 minutes, first attempt, on commit `1bf1bf3`, whose RTL is the earlier RTL (Status) | `make pnr PNR_UNITS=txd` |
