@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. Every finding below was fixed in the plan and the specification,
-or is listed with the reason it is not fixed yet. Rows C1 to C27 are faults
+or is listed with the reason it is not fixed yet. Rows C1 to C28 are faults
 found later in the design itself, each with its failing case. The last column
 names the test that covers it. A row whose test is not written yet says so.
 
@@ -456,7 +456,9 @@ names the test that covers it. A row whose test is not written yet says so.
        still gives one entry per two words. The specification now states
        that a frame open at a trigger stays open on its port until a word
        closes it (Frame handling).
-     - TESTS_C23
+     - ``lnk_ctrl_carry_*``, ``lnk_ctrl_open_*``, ``lnk_ctrl_rate_*`` and
+       ``lnk_ctrl_full_*`` (unit), ``link_lone_retry_1x64`` and
+       ``link_ctrl_carry_1x64`` (top level), ``make formal`` (``lnk.*``)
    * - C24
      - gbf_top joins the table error flags of gbf_wgt, gbf_txd, gbf_rxd and
        gbf_seq with OR gates before gbf_reg, and the budgets of 25% at both
@@ -498,3 +500,15 @@ names the test that covers it. A row whose test is not written yet says so.
        states the rule (Link frames).
      - ``lnk_ctrl_in_frame_1x64``, ``lnk_ctrl_in_frame_16x16`` (fail on
        this case, listed as known issues)
+   * - C28
+     - A frame whose first entry finds the port FIFO full, and whose first
+       flag cannot go again with its next entry, reaches the core side
+       without an opening. Its close is dropped and counted as an orphan and
+       its slot is erased at the deadline, where the specification erases it
+       at once with a wrong-length record. This happens to a first entry that
+       carries a payload word, and to the lone first entry of a malformed
+       frame when two entries in a row find the FIFO full.
+     - minor
+     - Not fixed yet (known issues). Found by a directed simulation outside
+       the repository.
+     - none yet

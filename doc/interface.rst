@@ -284,7 +284,10 @@ event, is dropped and counted. A frame open at a trigger stays open on its
 port until its trailer, the next header or a control word of another type
 closes it, and it is counted when it closes. This holds also for a malformed
 frame that a lone control word opened after the last trailer of an event, so
-such a word costs no frame of the next event. When an event fails or is aborted, its frame
+such a word costs no frame of the next event. The link side and the core side
+meet in the port FIFO, so a frame counts as open at a trigger when its first
+word reaches the port at least 30 clocks before ``tx_trigger``. A frame that
+starts later can be taken for a frame of the new event. When an event fails or is aborted, its frame
 handling ends at once. Its undecided slots are neither erased nor counted, no
 deadline record follows, and its later frames are dropped and counted.
 
