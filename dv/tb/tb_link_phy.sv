@@ -228,6 +228,26 @@ module tb_link_phy #(
     @(posedge lnk_clk);
   endtask
 
+  // Send the header of frame 0 with another type, in the link clock after the request is accepted
+  task automatic send_request_word(attempt_t run);
+    bit [111:0] word;
+    if (core_cycle > request_cycle + 1)
+      error($sformatf(
+            "port %0d: request word of ID %0d sent %0d clocks after its request",
+            PORT,
+            run.event_id,
+            core_cycle - request_cycle
+            ));
+    word = '0;
+    word[111:108] = 4'(link_ctrl_type_at(run, PORT, 0));
+    word[91:84] = 8'(run.event_id);
+    word[83:76] = 8'(PORT);
+    word[59:48] = 12'(PAYLOAD_WORDS);
+    put(1'b1, 1'b1, word);
+    $display("[%0d] port %0d: control word of type %0d with the request of ID %0d", core_cycle,
+             PORT, word[111:108], run.event_id);
+  endtask
+
   // Reset the link side in the idle gap after a frame, up to the clock before the next header
   task automatic gap_reset(real header_time, int count, int epoch);
     real drained;
@@ -416,6 +436,7 @@ module tb_link_phy #(
   // Send every triggered attempt, the newest first
   initial begin
     int done_count;
+    int request_serial;
     void'($urandom(plusarg_seed() * 131 + PORT + 7));
     lnk_valid = 1'b0;
     lnk_ctrl = 1'b0;
@@ -426,9 +447,18 @@ module tb_link_phy #(
     gap_resets = 0;
     sending_frame = -1;
     done_count = 0;
+    request_serial = 0;
     forever begin
       @(posedge lnk_clk);
-      put_idle();
+
+      // Mark a new request, with a stray word when the case asks for one
+      if (rst_n === 1'b1 && armed.valid && armed.serial != request_serial) begin
+        request_serial = armed.serial;
+        if (link_fault_at(armed, PORT, 0) == LF_REQUEST) send_request_word(armed);
+        else put_idle();
+      end else begin
+        put_idle();
+      end
       if (start_count != done_count) begin
         done_count = start_count;
         send_event(1'(done_count % 2), done_count);

@@ -18,7 +18,8 @@ package tb_pkg;
     LF_PAIR,
     LF_TAIL,
     LF_SOLE,
-    LF_INNER
+    LF_INNER,
+    LF_REQUEST
   } link_fault_kind_t;
 
   typedef struct {
@@ -174,6 +175,7 @@ package tb_pkg;
   int position_event = 0;
   int position_attempt = 0;
   int attempt_serial = 0;
+  longint request_cycle = -1;
   int expected_event_id = 0;
   bit axi_abort_pending = 1'b0;
   int axi_abort_volume = 0;
@@ -314,7 +316,7 @@ package tb_pkg;
 
   // Tell whether a link fault kind names a control word type
   function automatic bit typed_kind(link_fault_kind_t kind);
-    return kind inside {LF_TYPE, LF_LONE, LF_PAIR, LF_TAIL, LF_SOLE, LF_INNER};
+    return kind inside {LF_TYPE, LF_LONE, LF_PAIR, LF_TAIL, LF_SOLE, LF_INNER, LF_REQUEST};
   endfunction
 
   // Control word type of a typed fault on one frame of an attempt
@@ -470,6 +472,7 @@ package tb_pkg;
                       run.volume, run.pass, run.event_index, origin, expected_origin));
 
     load_echo(run.volume, run.pass, run.event_index);
+    request_cycle = cycle;
     armed = run;
     history.push_back(run);
     if (history.size() > 1) event_boundaries++;

@@ -522,6 +522,7 @@ module tb_top;
           "tail": link.kind = LF_TAIL;
           "sole": link.kind = LF_SOLE;
           "inner": link.kind = LF_INNER;
+          "request": link.kind = LF_REQUEST;
           default: fail_now($sformatf("faults.txt: unknown link fault %s", words[7]));
         endcase
 

@@ -7,12 +7,12 @@ import numpy as np
 from . import fixed
 
 LINK_KINDS = ("crc", "index", "drop", "malformed", "stale", "short", "long", "stop", "overflow",
-              "type", "lone", "pair", "tail", "sole", "inner")
+              "type", "lone", "pair", "tail", "sole", "inner", "request")
 ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "long": "03",
               "overflow": "03", "type": "02", "inner": "02"}
 
 # Kinds that name a control word type, which a ninth field gives
-TYPED_KINDS = ("type", "lone", "pair", "tail", "sole", "inner")
+TYPED_KINDS = ("type", "lone", "pair", "tail", "sole", "inner", "request")
 CTRL_TYPES = (0,) + tuple(range(3, 16))
 PORT_FIFO_WORDS = 32
 
@@ -144,6 +144,14 @@ def link_attempt(setup, port_faults, event_id, volume, counters, timing, watchdo
                         raise ValueError(f"fault right after a tail on port {port} frame {frame}")
                     events.append((follower, port, "erase", "02"))
                 frame += 2
+            elif kind == "request":
+                # The word sent with the transmit request opens a malformed frame that is still
+                # open at the trigger, which drops and counts it. Frame 0 itself is good.
+                if frame != 0:
+                    raise ValueError(f"a request word on port {port} must name frame 0, not {frame}")
+                counters[port].dropped += 1
+                events.append((frame, port, "good", None))
+                frame += 1
             elif kind == "sole":
                 # The word takes the place of the frame, and the next header closes it before
                 # the deadline of this slot
