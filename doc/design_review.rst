@@ -455,7 +455,8 @@ names the test that covers it. A row whose test is not written yet says so.
        word, and ports paced at the core rate then overflowed their FIFO in
        ``lnk_ctrl_type_1x64``.
      - ``lnk_ctrl_carry_1x64``, ``lnk_ctrl_carry_16x16``,
-       ``link_ctrl_carry_1x64`` (fail, listed as known issues)
+       ``link_ctrl_carry_1x64``, ``link_lone_request_1x64``,
+       ``link_lone_request_32x32`` (fail, listed as known issues)
    * - C24
      - gbf_top joins the table error flags of gbf_wgt, gbf_txd, gbf_rxd and
        gbf_seq with OR gates before gbf_reg, and the budgets of 25% at both

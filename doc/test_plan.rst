@@ -552,6 +552,18 @@ Top-level tests
        led by a lone word of its own once. Control words of another type
        inside a payload, which must give a malformed record and no dropped
        frame
+   * - ``link_lone_request_1x64``, ``link_lone_request_32x32``
+     - A control word of a type from 3 to 15, whose other bits are those of
+       a good header of frame 0, in the link clock after a transmit request
+       is accepted, with the trigger 40 to 60 clocks after the request and
+       every frame of the event good. On the 1x64 build the only port sends
+       one before each of the eight events of two volumes, and on the 32x32
+       build three ports send one before each of the four events, with
+       L = 2 and 12 nappes. The frame that the word opens is still open at
+       the trigger, so it must be dropped and counted once in
+       ``LINK_DROPPED`` with no record, and frame 0 must be verified. The
+       link counters, the empty record queue and every volume bit for bit
+       show it
    * - ``queue_full_1x64``
      - 48 CRC failures, six in every event of two volumes of four events,
        with no pop until the end. The first 32 records are queued, the other
