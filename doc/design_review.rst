@@ -457,7 +457,8 @@ names the test that covers it. A row whose test is not written yet says so.
        that a frame open at a trigger stays open on its port until a word
        closes it (Frame handling).
      - ``lnk_ctrl_carry_*``, ``lnk_ctrl_open_*``, ``lnk_ctrl_rate_*`` and
-       ``lnk_ctrl_full_*`` (unit), ``link_lone_retry_1x64`` and
+       ``lnk_ctrl_full_*`` (unit), ``link_lone_retry_1x64``,
+       ``link_lone_request_1x64``, ``link_lone_request_32x32`` and
        ``link_ctrl_carry_1x64`` (top level), ``make formal`` (``lnk.*``)
    * - C24
      - gbf_top joins the table error flags of gbf_wgt, gbf_txd, gbf_rxd and
