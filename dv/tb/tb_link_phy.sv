@@ -285,6 +285,7 @@ module tb_link_phy #(
             armed.event_id,
             core_cycle - (trigger_due - longint'(lead.clocks))
             ));
+  endtask
 
   // Send the header of frame 0 with another type, in the link clock after the request is accepted
   task automatic send_request_word(attempt_t run);
