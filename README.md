@@ -116,7 +116,8 @@ The earlier RTL named in the results table is the RTL of commit `a32b37c`.
 Since then the sequencer holds the transmit request until every focal point
 already issued has read the window (gbf_seq, and its wiring in gbf_top), the
 link receiver opens a malformed frame on a control word of another type
-outside a frame (gbf_lnk_rx), and each reset enters the other clock domain of
+outside a frame and sends its first entry after eight quiet link clocks
+(gbf_lnk_rx), and each reset enters the other clock domain of
 the link FIFOs and of the high-water mark through the synchronizer
 `gbf_rst_cross` (gbf_afifo, gbf_lnk). The other units are unchanged since
 it.
@@ -133,9 +134,9 @@ to the clock pin of the register nearest the median latency of the unit's
 own tree.
 
 Under these constraints `gbf_env`, `gbf_seq`, `gbf_lnk`, `gbf_wgt`,
-`gbf_reg` and `gbf_hlth` pass `make pnr` on their first attempts, in 30 to
-51 minutes each on six cores, and `gbf_lnk` meets the crossing bound with
-1988.9 ps of slack at WC. `gbf_cmp`, `gbf_rxd` and `gbf_txd` have not been
+`gbf_reg`, `gbf_hlth` and `gbf_cmp` pass `make pnr` on their first attempts,
+in 29 to 54 minutes each on six cores, and `gbf_lnk` meets the crossing
+bound with 1991.4 ps of slack at WC. `gbf_rxd` and `gbf_txd` have not been
 laid out again under them (known issues). `make synth-units` passes on all twelve
 units, `make synth-top` passes with every one of the 206 crossing endpoints
 of `gbf_top` on its bound, and `make gate` passes on that netlist.
@@ -273,7 +274,7 @@ with the same figures.
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 971.9 ps (inside gbf_env, FIR product to its low sum, 49 levels), worst path between two units 1141.7 ps (gbf_reg to gbf_env), all 206 crossing endpoints on the 2941 ps bound with 2051.2 ps of slack at worst, 518,198 cells and 333 macros, on commit `969f178`, whose RTL differs from that of this revision in gbf_lnk_rx (the first entry of a frame that a lone control word opens) and a comment of gbf_lnk (synthesis 1629 s and timing 360 s on six cores of a machine whose other two cores ran simulations) | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree), every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 220.4 ps (WC) and 497.4 ps (BC), hold 59.3 ps (WC) and 10.9 ps (BC), 32,481 cells on a 190 um die, 1755 hold buffers (1628 after the clock tree, 127 after global route), register clock latency 217.4 to 272.5 ps (WC, median 238.0), router peak 16.7 GiB, 51 minutes, first attempt under these constraints, on commit `ff675f0`, whose RTL and constraints are those of this revision. The other units have rows of their own below, and those not yet laid out are in the known issues | `make pnr PNR_UNITS=reg` |
-| Layout of `gbf_lnk`, 64-channel build, as the row of `gbf_seq`, with the crossing bounds between `clk` and `lnk_clk` | routed, 0 violations, no negative slack | routed, 0 violations after four router iterations, setup 538.7 ps (WC) and 669.9 ps (BC), hold 37.7 ps (WC) and 19.5 ps (BC), 28,714 cells on a 102.8 um die, 105 hold buffers (75 after the clock tree, 30 after global route), 206 crossing endpoints timed against the 2941 ps bound with 1988.9 ps (WC) and 2136.8 ps (BC) of slack, router peak 10.1 GiB, 30 minutes, first attempt under these constraints, on commit `353500d`, whose RTL differs from that of this revision in gbf_lnk_rx (the first entry of a frame that a lone control word opens), checked again on commit `e96458b` (syn/README.rst) | `make pnr PNR_UNITS=lnk` |
+| Layout of `gbf_lnk`, 64-channel build, as the row of `gbf_seq`, with the crossing bounds between `clk` and `lnk_clk` | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 509.0 ps (WC) and 663.0 ps (BC), hold 40.7 ps (WC) and 19.2 ps (BC), 28,692 cells on a 102.6 um die, 289 hold buffers (107 after the clock tree, 182 after global route), 206 crossing endpoints timed against the 2941 ps bound with 1991.4 ps (WC) and 2105.4 ps (BC) of slack, router peak 10.2 GiB, 29 minutes, first attempt on this RTL, on commit `a7e9734`, whose RTL and constraints are those of this revision (syn/README.rst) | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 556.7 ps (WC) and 673.2 ps (BC), hold 34.8 ps (WC) and 13.3 ps (BC), 37,716 cells and 2 macros on a 121.8 um die, 83 hold buffers (70 after the clock tree, 13 after global route), register clock latency 276.2 to 303.9 ps (WC, median 290.6), router peak 12.1 GiB, 33 minutes, first attempt under these constraints, on commit `353500d`, whose RTL is that of this revision, checked again on commit `e96458b` | `make pnr PNR_UNITS=wgt` |
 | Layout of `gbf_seq`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 218.5 ps (WC) and 510.6 ps (BC), hold 40.0 ps (WC) and 13.7 ps (BC), 38,333 cells and 2 macros on a 121.5 um die, 783 hold buffers (732 after the clock tree, 51 after global route), register clock latency 250.4 to 269.8 ps (WC, median 258.9), router peak 12.2 GiB, 37 minutes, first attempt under these constraints, on commit `2508343`, whose RTL is that of this revision | `make pnr PNR_UNITS=seq` |
 | Layout of `gbf_env`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 585.3 ps (WC) and 684.3 ps (BC), hold 40.2 ps (WC) and 9.1 ps (BC), 41,400 cells and 2 macros on a 123.1 um die, 69 hold buffers (28 after the clock tree, 41 after global route), register clock latency 216.9 to 252.9 ps (WC, median 234.5), router peak 12.0 GiB, 34 minutes, first attempt under these constraints, on commit `6cadd82`, whose rtl/env and the constraints of whose ports are those of this revision, checked again with `make pnr PNR_STEP=check` on commit `2508343` | `make pnr PNR_UNITS=env` |
@@ -334,6 +335,6 @@ of every unit has changed since (syn/README.rst):
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| Layout of every unit under one set of constraints is not done (`make pnr`) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 62.5 ps after the edge and bound the crossings between `clk` and `lnk_clk`. Under them `gbf_env`, `gbf_seq`, `gbf_wgt`, `gbf_reg` and `gbf_hlth` pass `make pnr` on their first attempts, and so does `gbf_lnk`, whose 206 crossing endpoints all meet the bound. Every other layout of the results table ran under earlier constraints, which the current check fails on their port delays: `gbf_rxd` (8x8 build) and `gbf_txd` under the earlier budgets with the port delays on the clock tree, and `gbf_cmp` with the port delays on the ideal clock. They have not been laid out again, because one layout at a time fits the machine and the session ended first. The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration, when its repair had inserted 16,288 hold buffers, and it gets two new attempts under the current constraints, for which the hold census of the earlier port reference puts at about 1,100 hold buffers. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. Without those tie nets the same tree leaves 19 units, and with the masks on the write enable net 16, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix, and it is an RTL change that every unit with these macros would have to be laid out again after. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register), but at a placement density of 0.60 its global route leaves 60,968 units of overflow after the first pass, almost all of it horizontal over the macros, and 20,353 after five extra iterations. At 0.30, now set in syn/config.mk, a trial cleared the overflow in 11 extra iterations, while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. Its detailed router was estimated at 20 to 31 GB, which may not fit this 23.4 GiB machine at any thread count. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.4 GiB and `gbf_txd` at 19.2 GiB), and a layout takes about half an hour to two hours, so the units are laid out one after another. |
+| Layout of every unit under one set of constraints is not done (`make pnr`) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 62.5 ps after the edge and bound the crossings between `clk` and `lnk_clk`. Under them `gbf_env`, `gbf_seq`, `gbf_wgt`, `gbf_reg`, `gbf_hlth` and `gbf_cmp` pass `make pnr` on their first attempts, and so does `gbf_lnk`, whose 206 crossing endpoints all meet the bound. The layouts of `gbf_rxd` (8x8 build) and `gbf_txd` in the results table ran under the earlier budgets with the port delays on the clock tree, which the current check fails on their port delays. They have not been laid out again, because one layout at a time fits the machine and the time went to `gbf_cmp`, `gbf_lnk`, `make synth-top` and `make gate`. The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration, when its repair had inserted 16,288 hold buffers, and it gets two new attempts under the current constraints, for which the hold census of the earlier port reference puts at about 1,100 hold buffers. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. Without those tie nets the same tree leaves 19 units, and with the masks on the write enable net 16, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix, and it is an RTL change that every unit with these macros would have to be laid out again after. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register), but at a placement density of 0.60 its global route leaves 60,968 units of overflow after the first pass, almost all of it horizontal over the macros, and 20,353 after five extra iterations. At 0.30, now set in syn/config.mk, a trial cleared the overflow in 11 extra iterations, while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. Its detailed router was estimated at 20 to 31 GB, which may not fit this 23.4 GiB machine at any thread count. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.4 GiB and `gbf_txd` at 19.2 GiB), and a layout takes about half an hour to two hours, so the units are laid out one after another. |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
