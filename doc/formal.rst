@@ -688,10 +688,11 @@ task asserts that:
   lost;
 * the last entry of a frame whose first entry is lost carries the malformed
   or the length verdict;
-* a frame opened by a control word of another type outside a frame has its
-  lone first entry (``first`` set, no data) at stage 3 two clocks after the
-  word is at stage 2, or its close with ``first`` set when the next word
-  closes it.
+* a frame opened by a control word of another type outside a frame has an
+  entry with ``first`` set at stage 3 at most nine clocks after the word is
+  at stage 2. It is the lone first entry (no data) after eight clocks
+  without a payload entry or a close (``LONE_WAIT``), and otherwise the
+  payload entry or the close that comes first.
 
 The rules are checked on every entry at stage 3, not only on pushed ones.
 The harness also follows the frame rule of the specification on the words at
@@ -723,8 +724,8 @@ The flow task runs the same harness with ``FULL_LOW`` set, which holds
 top of the stream task's assertions it asserts that:
 
 * a word that opens a frame as a control word of another type outside a
-  frame, at stage 2 in clock ``c``, has its first entry pushed in clock
-  ``c + 2``, and the FIFO takes it at the end of that clock;
+  frame, at stage 2 in clock ``c``, has its first entry pushed by clock
+  ``c + 9``, and the FIFO takes it at the end of that clock;
 * in a run of ``n`` control words of another type that follow one another
   in consecutive clocks with no other word and no idle clock between them,
   at most ``ceil(n / 2)`` entries are pushed in the ``n`` clocks in which
@@ -734,11 +735,11 @@ The harness counts the run with a balance that adds one for each of these
 clocks with a push and takes one for each without, and it asserts that the
 balance never exceeds 1. A run that starts inside a frame reaches the bound
 (the first word closes the open frame, the second opens one, and so on). The
-first entry of a frame that the last word of the run opens comes in the clock
-after the ``n`` clocks, as the first rule states. Note that an idle clock
-ends the run. A lone word followed by an idle clock sends its first entry
-alone, and a second word then closes the frame with an entry of its own, so
-spaced words can give one entry each.
+first entry of a frame that the last word of the run opens comes later, as
+the first rule states. Note that an idle clock ends the run. A lone word
+followed by eight clocks without a payload word or a close sends its first
+entry alone, and a later word then closes the frame with an entry of its
+own, so words spaced that far apart can give one entry each.
 
 Lemmas and results
 ~~~~~~~~~~~~~~~~~~
@@ -752,9 +753,10 @@ the same tasks:
   frame unless its close is lost. With a frame whose first flag went out,
   either the stream has that frame open or its first entry is lost;
 * a frame whose first entry is lost is damaged (``lnk_damaged_now``);
-* ``lnk_lone_opened`` is high exactly in the clock after a lone word opens a
-  frame, and then the frame is open, its first flag is owed, no word is held
-  and no entry is at stage 3;
+* ``lnk_lone_age`` is not zero only while a frame that a lone word opened is
+  open, malformed and owes its first flag, it never exceeds ``LONE_WAIT``,
+  and until the first entry it equals the harness's own count of clocks
+  since the word;
 * a lone first entry or a payload entry at stage 3 belongs to the open frame,
   whose first flag is no longer owed, a close at stage 3 during an open frame
   means that a header has started a new frame, and a stray-word marker comes
@@ -764,20 +766,19 @@ the same tasks:
   -1 only without one.
 
 smtbmc with yices proves both tasks by k-induction with a base case of 20
-clocks, and the induction closes with k = 2. The cover task reaches, within
-16 clocks:
+clocks. The cover task reaches, within 16 clocks:
 
 * a lone first entry that finds no room, followed by its first flag on a
   payload entry in the next clock or a later one, or on the close;
 * a first entry pushed while the open frame's close is lost;
 * a last entry without ``first`` pushed while no frame is open, and one
   pushed in a frame whose first entry is lost while another frame is open;
-* a lone first entry pushed two clocks after its word;
+* a lone first entry pushed alone nine clocks after its word;
 * a run of three words that pushes two entries.
 
-The times below are the minimum, median and maximum of five runs of each
-task alone with ``taskset -c 0,1 make formal.lnk.<task>``, on two cores that
-other jobs shared, in seconds as the target prints them. Reading the
+The times below are those of one run of each task alone with ``taskset -c
+0,1 make formal.lnk.<task>``, on two cores that other jobs shared, in seconds
+as the target prints them. Reading the
 design takes most of each run.
 
 .. list-table::
@@ -792,25 +793,25 @@ design takes most of each run.
      - Well-formed entry stream with free full flags, one source per clock,
        header with every first entry, lone first entry at stage 3 on time
      - smtbmc k-induction
-     - unbounded (k = 2)
-     - 2 / 4 / 4
+     - unbounded
+     - 2
    * - lnk.flow
      - The same with both full flags low, and the lone first entry pushed
        on time and at most ``ceil(n / 2)`` entries for a run of ``n`` words
      - smtbmc k-induction
-     - unbounded (k = 2)
-     - 4 / 4 / 4
+     - unbounded
+     - 2
    * - lnk.cover
      - Reachability of the cases above
      - smtbmc
      - 16 steps
-     - 2 / 3 / 3
+     - 2
 
 The checker ``gbf_lnk_chk`` carries the stream rules for every port
 (``a_rx_first_closed``, ``a_rx_last_open``, ``a_rx_marker_outside``,
 ``a_rx_lost_verdict``, ``a_rx_header_beside``, ``a_rx_one_source`` and
 ``a_rx_lone_first``, the last one on the entry at stage 3 whether it is
-pushed or not). The run bound is stated there for each pair of words
+pushed or not, within nine clocks of the word). The run bound is stated there for each pair of words
 (``a_rx_run_entries``): of two back-to-back control words of another type
 at stage 2, at most one makes an entry, whatever the full flags. The frame
 rule and the lemmas are proved only formally.
@@ -828,7 +829,9 @@ machine with::
 
 and the time is the one that the target prints. The gbf_lnk_rx faults ran
 the same tasks with ``sby`` on a scratch copy of ``dv/formal/lnk``, and their
-time is the run time of ``sby``. A FAIL names the first
+time is the run time of ``sby``. The gbf_lnk_rx faults ran on the earlier
+revision of the receiver that sent the lone first entry in the clock after
+its word, except the last row, which ran on this revision. A FAIL names the first
 assertion that the base case broke and the clock from reset. The clean RTL
 passed every task of the table after the faults were reverted.
 
@@ -1020,6 +1023,13 @@ passed every task of the table after the faults were reverted.
      - 3 s
 
        2 s
+
+   * - gbf_lnk_rx
+     - ``LONE_WAIT`` of 9 in the RTL against 8 in the harness, so the lone
+       first entry comes one clock late
+     - lnk.flow
+     - FAIL, lone age lemma and lone first entry on time
+     - 2 s
 
 Every fault that breaks a rule of the design fails at least one task. The
 quiet time that restarts at an abort breaks none, because every event still
