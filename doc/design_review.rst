@@ -450,12 +450,15 @@ names the test that covers it. A row whose test is not written yet says so.
        and drops the good frame 0, where a frame open at a trigger must be
        dropped and counted.
      - moderate
-     - A frame that such a word opens sends its first entry in the next
-       ``lnk_clk`` cycle, unless the next word closes it, so the core side
-       sees the frame open at the trigger and drops it. A run of such words
-       still gives one entry per two words. The specification now states
+     - A frame that such a word opens sends its first entry alone after
+       eight link clocks without a payload word or a close, so the core side
+       sees the frame open at the trigger and drops it. A paced port has at
+       most six spare link clocks in a frame period, so in dense traffic the
+       first entry still goes with a payload word or the close and the word
+       costs the FIFO no more than before. The specification now states
        that a frame open at a trigger stays open on its port until a word
-       closes it (Frame handling).
+       closes it, and that a frame counts as open at a trigger when its
+       first word comes at least 30 clocks before it (Frame handling).
      - ``lnk_ctrl_carry_*``, ``lnk_ctrl_open_*``, ``lnk_ctrl_rate_*`` and
        ``lnk_ctrl_full_*`` (unit), ``link_lone_retry_1x64``,
        ``link_lone_request_1x64``, ``link_lone_request_32x32`` and
