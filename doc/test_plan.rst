@@ -586,7 +586,9 @@ Top-level tests
        the trigger, so it must be dropped and counted once in
        ``LINK_DROPPED`` with no record, and frame 0 must be verified. The
        link counters, the empty record queue and every volume bit for bit
-       show it
+       show it. The 32x32 case runs in ``make test-full``, outside CI,
+       because a test built without coverage in CI must first be shown to add
+       no coverage point, which needs a full run with coverage
    * - ``queue_full_1x64``
      - 48 CRC failures, six in every event of two volumes of four events,
        with no pop until the end. The first 32 records are queued, the other
