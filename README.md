@@ -285,8 +285,8 @@ with the same figures.
 | Layout of `gbf_txd`, 64-channel build, ASAP7, with the port delays on the clock tree, as above | routed, 0 violations, no negative slack | under the earlier budgets of 20% at every port, which the current layout check fails on its port delays, routed, 0 violations after five router iterations, setup 733.4 ps (WC) and 1638.1 ps (BC), hold 57.6 ps (WC) and 10.1 ps (BC), 58,151 cells and 2 macros on a 154.3 um die, 294 hold buffers (215 after the clock tree, 79 after global route), register clock latency 302.9 to 333.1 ps (WC, median 321.8), port reference 324.2 ps (WC) and 192.5 ps (BC), router peak 19.2 GiB, 90 minutes, first attempt, on commit `1bf1bf3`, whose RTL is the earlier RTL (Status) | `make pnr PNR_UNITS=txd` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has changed since (commit `d2a5e18`), and `seq.prove`, `seq.order` and `seq.cover` passed on it in the two-core CI run on commit `6e0dafb` (17, 8 and 10 s), where every proof and cover of `make formal` passed in 75 s. In the two-core CI run on commit `6c577a3` (Status) `make formal` passed in 100 s | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `969f178` (above), with the testbench of that commit (Icarus build 79 s, run 1328 s) | `make gate` |
-| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the same netlist of 464,966 cells, in the same `make gate` call (flat netlist 163 s, Verilator build 834 s, run 69 s, on six cores while the other two ran `.ci/run`) | `make gate` |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `9ff8269` (above), whose RTL is that of this revision, with the testbench of that commit (Icarus build 75 s, run 1411 s) | `make gate` |
+| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the same netlist of 464,982 cells, in the same `make gate` call (flat netlist 148 s, Verilator build 1023 s, run 77 s, on six cores while the other two ran `.ci/run`) | `make gate` |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `ea96540`, lowest unit gbf_cmp with 96.6% and 92.5%, with 56 top-level tests, `siri_32x32` and `tb_selftest` built without coverage (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, in the CI run on commit `ea96540` | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `ea96540` (592 s of wall time and 1,171 s of CPU time on two cores, baseline included). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
