@@ -914,10 +914,15 @@ CI time
 ``.ci/run`` must finish within 100 minutes of wall time on two cores
 (``taskset -c 0,1``) with an empty HOME. ``make ci`` prints the wall and CPU
 time of each target, and ``make test`` the CPU time of each build and run.
-On commit ``ea96540`` it passed in 3874 s (64.6 minutes, 7644 s of CPU time)
-under ``taskset -c 0,1`` with an empty HOME, while the other six cores ran
-``make gate`` and a layout. ``make test`` took 3111 s of it, with 232
-passed and the ten failures of dv/known_issues.list.
+On commit ``be0124f`` it ran under ``taskset -c 0,1`` with an empty HOME
+while the other six cores ran ``make synth-top`` and ``make gate``, and
+stopped at ``make coverage`` after 3429 s (57.2 minutes, 6796 s of CPU time),
+on a test built without coverage that the coverage selection does not list.
+``make lint`` took 64 s and ``make test`` 3363 s of it, with 244 passed and
+the seven failures of dv/known_issues.list. After that test moved to
+``make test-full``, ``make coverage``, ``make elab``, ``make formal`` and
+``make mutants`` ran on commit ``0425093`` on the same results in
+846 s. The whole run therefore adds up to about 71 minutes.
 
 Reference model tests
 ---------------------
