@@ -455,11 +455,16 @@ def carried_ports(setup, faults, key, previous):
     when that attempt sent no frame on its port.
     """
     frames = setup.samples // 16
-    before = faults.link.get(previous, [])
     ports = {port for port, _, _ in faults.lead.get(key, [])}
-    ports |= {port for port, frame, kind in before if kind == "tail" and frame == frames - 1}
-    ports |= {port for port, _, _ in faults.lead.get(previous, []) if (port, 0, "stop") in before}
-    return ports
+    ports |= {port for port, frame, kind in faults.link.get(previous, [])
+              if kind == "tail" and frame == frames - 1}
+    return ports | lead_left_open(faults, previous)
+
+
+def lead_left_open(faults, previous):
+    """Ports whose word before the trigger of `previous` is still open, because they sent no frame in it"""
+    before = faults.link.get(previous, [])
+    return {port for port, _, _ in faults.lead.get(previous, []) if (port, 0, "stop") in before}
 
 
 def count_lead_words(setup, faults, key, previous, counters, timing):
@@ -472,6 +477,7 @@ def count_lead_words(setup, faults, key, previous, counters, timing):
     none, and adds no count.
     """
     frames = setup.samples // 16
+    left_open = lead_left_open(faults, previous)
     ports = [port for port, _, _ in faults.lead.get(key, [])]
     if len(set(ports)) != len(ports):
         raise ValueError(f"two lone words on one port before the trigger of {key}")
@@ -484,9 +490,7 @@ def count_lead_words(setup, faults, key, previous, counters, timing):
         if (port, frames - 1, "tail") in faults.link.get(previous, []):
             raise ValueError(f"a lone word before {key} falls inside the frame that a tail on port {port} "
                              "leaves open")
-        still_open = any(lead_port == port for lead_port, _, _ in faults.lead.get(previous, [])) and \
-            (port, 0, "stop") in faults.link.get(previous, [])
-        if not still_open:
+        if port not in left_open:
             counters[port].dropped += 1
 
 
