@@ -155,7 +155,8 @@ branches, all 57 cover points), elab passed (1316 flops reset through 11
 synchronizers), every proof passed and `make mutants` passed (49 killed and 2 waived), in 846 s
 for the four. The whole
 `.ci/run` has not run on this revision in one piece. The later commits change
-only documents.
+documents and join two copies of one rule of the reference model, after which
+`model_cases` generated every case byte for byte as before.
 
 `make test-full` ran on commit `8ed2dc5`, whose RTL is the earlier RTL. Of
 its tests only `link_lone_request_32x32` ran on this revision, and passed on
