@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. Every finding below was fixed in the plan and the specification,
-or is listed with the reason it is not fixed yet. Rows C1 to C28 are faults
+or is listed with the reason it is not fixed yet. Rows C1 to C29 are faults
 found later in the design itself, each with its failing case. The last column
 names the test that covers it. A row whose test is not written yet says so.
 
@@ -81,7 +81,9 @@ names the test that covers it. A row whose test is not written yet says so.
      - D is a build parameter. A bank maps to fakeregfile 128x64 macros with
        two samples per row, each written into its half of the row through the
        write mask.
-     - ``win_1x64_d256`` to ``win_16x16_d1024`` (depth sweep), ``ram_win_macro`` (the macro mapping with half-row writes). The full-size ``make synth`` with its macro count has not been run.
+     - ``win_1x64_d256`` to ``win_16x16_d1024`` (depth sweep),
+       ``ram_win_macro`` (the macro mapping with half-row writes), ``make
+       synth`` (2,048 window macros in the 1024-channel gbf_win)
    * - R9
      - The deepest nappes issue when the last sample commits, and elements
        whose index lies past the last sample add stale bank contents.
@@ -173,7 +175,9 @@ names the test that covers it. A row whose test is not written yet says so.
      - The merge holds the beat of four records in a register, reads it once
        and writes it once per four voxels, and goes ahead of W and R beats
        on the buffer ports.
-     - ``cmp_rate`` (1.0000 voxel per clock in the first pass and 0.9964 in the last pass after its first voxel. A middle pass reaches 1.0000 unless the read of its second chunk ends late, which is a known issue)
+     - ``cmp_rate`` (1.0000 voxel per clock in the first and middle passes
+       and 0.9964 in the last pass after its first voxel, with one read ID
+       as in C16)
    * - C3
      - On focal points with part of the aperture included, the included
        weight was cut to 10 bits before the reciprocal ROM. The gain error
@@ -385,8 +389,10 @@ names the test that covers it. A row whose test is not written yet says so.
        GBF_WIN_RD_LATENCY`` clocks after the last issued focal point, on
        every path to a request.
      - ``abort_reads_1x64``, ``stop_reads_1x64`` and
-       ``axi_abort_reads_1x64`` (top level), ``seq_drain``, checker rule
-       ``a_txr_after_reads``, ``make formal`` (``seq.prove``, ``seq.order``)
+       ``axi_abort_reads_1x64`` (top level, the last of which stops at the
+       case of C26 before it reads the window error counts), ``seq_drain``,
+       checker rule ``a_txr_after_reads``, ``make formal`` (``seq.prove``,
+       ``seq.order``)
    * - C19
      - A control word of a type other than header and trailer outside a
        frame was taken as a stray word and opened nothing. A header with
@@ -415,7 +421,7 @@ names the test that covers it. A row whose test is not written yet says so.
        port at once but leaves the pointers to the read side, and the read
        side leaves reset only after it has seen the write side in reset.
        The core reset of the high-water mark enters on ``lnk_clk``.
-     - ``make elab`` (rule 7 of the reset structure check, faults s07 and
+     - ``make elab`` (part 7 of the reset structure check, faults s07 and
        s08), ``afifo`` (flags and levels move only on their own clock),
        ``reset_link_1x64``
    * - C21
@@ -438,9 +444,9 @@ names the test that covers it. A row whose test is not written yet says so.
      - moderate
      - A net between two units is due at 25% of the period at both ends,
        nets that pass through a unit or leave long logic are due later, and
-       every input is taken to change 62.5 ps after the edge, as every
-       output holds. The layout check reads these shares from the constraint
-       file.
+       every input is taken to change 2% of its period after the edge, as
+       every output holds. The layout check reads these shares from the
+       constraint file.
      - ``make pnr`` (syn/README.rst, Layout results)
    * - C23
      - A control word of another type in the clock after the last trailer of
@@ -455,10 +461,8 @@ names the test that covers it. A row whose test is not written yet says so.
        sees the frame open at the trigger and drops it. A paced port has at
        most six spare link clocks in a frame period, so in dense traffic the
        first entry still goes with a payload word or the close and the word
-       costs the FIFO no more than before. The specification now states
-       that a frame open at a trigger stays open on its port until a word
-       closes it, and that a frame counts as open at a trigger when its
-       first word comes at least 30 clocks before it (Frame handling).
+       costs the FIFO no more than before. The specification gives when a
+       frame counts as open at a trigger (Frame handling).
      - ``lnk_ctrl_carry_*``, ``lnk_ctrl_open_*``, ``lnk_ctrl_rate_*`` and
        ``lnk_ctrl_full_*`` (unit), ``link_lone_retry_1x64``,
        ``link_lone_request_1x64``, ``link_lone_request_32x32`` and
@@ -515,4 +519,18 @@ names the test that covers it. A row whose test is not written yet says so.
      - minor
      - Not fixed yet (known issues). Found by a directed simulation outside
        the repository.
+     - none yet
+   * - C29
+     - When ``TRIG_TIMEOUT`` runs out while the sequencer's record queue is
+       full, the armed state waits for room to write the lost-trigger
+       record, with its timer held at one. The wait passes
+       ``TRIG_TIMEOUT``, which checker rule ``a_trigger_wait_ends`` does not
+       allow, and a trigger that comes during the wait starts the event,
+       where the specification takes a trigger only within ``TRIG_TIMEOUT``
+       of the accepted request. A run of ``seq_retry`` with other random
+       stimulus (a one-clock ``TRIG_TIMEOUT`` and slowly taken records)
+       failed the rule.
+     - minor
+     - Not fixed yet (known issues). The retry proofs take every record at
+       once, so they do not reach the case.
      - none yet

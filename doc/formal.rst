@@ -33,11 +33,12 @@ leave the interesting behaviour reachable.
 Results
 -------
 
-Every task passed in each of the runs below. The run times are the minimum,
-median and maximum of ten runs of ``make formal``, in seconds, as the target
-prints them. Both sets ran on two cores (``taskset -c 0,1``) of an
-eight-core machine whose other cores were idle. The first set ran as CI runs
-the proofs on a two-core machine (``make -j2 --output-sync=target formal``).
+Every task passed in each of the runs below, on commit ``e162ffe``. The run
+times are the minimum, median and maximum of ten runs of ``make formal``, in
+seconds, as the target prints them. Both sets ran on two cores (``taskset -c
+0,1``) of an eight-core machine whose other cores were idle. The first set
+ran as CI runs the proofs on a two-core machine (``make -j2
+--output-sync=target formal``).
 The second started all tasks at once with
 ``make -j8 --output-sync=target formal``, four jobs to a core. The slowest
 task stays below a tenth of the 600 s limit. Yosys writes the same model in
@@ -45,7 +46,10 @@ every run, and every task other than win.prove runs a solver that takes the
 same steps on it each time, so its time only follows the share of the
 processor that it gets. PDR proves win.prove in its first frame. The link
 receiver tasks (lnk.stream, lnk.flow and lnk.cover) were added after these
-runs, and their times are given under Link receiver entries.
+runs, and their times are given under Link receiver entries. The sequencer
+harness gained the read hold assertions after these runs too, so the seq
+times predate them. Every task of the current harnesses passed in one
+``make formal`` on commit ``0425093``, whose RTL is that of this revision.
 
 .. list-table::
    :header-rows: 1

@@ -280,16 +280,18 @@ event of a run, read the link counters no earlier than
 arrive after the engine has stopped.
 
 A frame that is open at the next trigger, or that carries the ID of an earlier
-event, is dropped and counted. A frame open at a trigger stays open on its
-port until its trailer, the next header or a control word of another type
-closes it, and it is counted when it closes. This holds also for a malformed
-frame that a lone control word opened after the last trailer of an event, so
-such a word costs no frame of the next event. The link side and the core side
-meet in the port FIFO, so a frame counts as open at a trigger when its first
-word reaches the port at least 30 clocks before ``tx_trigger``. A frame that
-starts later can be taken for a frame of the new event. When an event fails or is aborted, its frame
-handling ends at once. Its undecided slots are neither erased nor counted, no
-deadline record follows, and its later frames are dropped and counted.
+event, is dropped and counted. A frame open at a trigger stays open on its port
+until its trailer, the next header or a control word of another type closes it,
+and it is counted when it closes. This holds also for a malformed frame that a
+lone control word opened after the last trailer of an event, so such a word
+costs no frame of the next event. The link side and the core side meet in the
+port FIFO, so a frame counts as open at a trigger when its first word reaches
+the port at least 30 clocks before ``tx_trigger``. A frame that starts later
+can be taken for a frame of the new event.
+
+When an event fails or is aborted, its frame handling ends at once. Its
+undecided slots are neither erased nor counted, no deadline record follows,
+and its later frames are dropped and counted.
 
 Weighting
 ---------
@@ -1460,20 +1462,22 @@ Volumes are numbered from 0 after ``rst_n``, and the number goes on across
 every event attempt the engine issues a transmit request with a new event ID
 (incremented by one per attempt, from 0 after reset) and waits for
 ``tx_trigger``. In SIRI mode every event uses origin 0, in zone mode the
-event's own origin, and pass ``k`` of a compound volume uses origin ``k``. The
-next transmit request is made only after the last window read of the current
-event, also when the event fails or is aborted, so the request waits for the
-reads of every focal point issued before the event ended, and no earlier than ``8 SAMPLES + SKEW`` clocks after the previous
-trigger, so that the echoes of an aborted event have ended. A trigger is taken
-when it comes no more than ``TRIG_TIMEOUT`` clocks after the clock in which
-the request was accepted.
+event's own origin, and pass ``k`` of a compound volume uses origin ``k``.
+
+The next transmit request is made only after the window reads of every focal
+point issued before the current event ended, also when the event fails or is
+aborted, so no event starts while a window read of an earlier event is
+pending. The request also comes no earlier than ``8 SAMPLES + SKEW`` clocks
+after the previous trigger, so that the echoes of an aborted event have
+ended. A trigger is taken when it comes no more than ``TRIG_TIMEOUT`` clocks
+after the clock in which the request was accepted.
 
 An event attempt fails on a lost trigger (none within ``TRIG_TIMEOUT`` of the
 accepted request), a window overrun, the event watchdog (``EVT_TIMEOUT``), or
-the loss of every port at frame 0. A failed event is retried at most twice, each time
-with a new event ID. After the third failure the line group is marked invalid
-and the volume goes on. A trigger while no event is armed is recorded and
-ignored.
+the loss of every port at frame 0. A failed event is retried at most twice,
+each time with a new event ID. After the third failure the line group is marked
+invalid and the volume goes on. A trigger while no event is armed is recorded
+and ignored.
 
 An event that is running when an AXI error or a table double-bit error
 comes is aborted and not retried. When the event entry fetched for the next
@@ -1832,16 +1836,16 @@ because outstanding AXI4 transactions are abandoned.
 ``lnk_rst_n`` resets the link side of every port and empties the link FIFOs.
 Registers and the engine are not affected. While the link side is in reset the
 core sees no frames, so the ports miss their deadlines, their slots are erased
-and the event completes with erasures, or fails when no port delivered frame 0. A
-frame in progress when the link reset ends is dropped until its next header.
+and the event completes with erasures, or fails when no port delivered frame 0.
+A frame in progress when the link reset ends is dropped until its next header.
 
 Both resets are asserted asynchronously and released synchronously inside the
-block. Each reset reaches the other clock domain through a synchronizer on
-that domain's clock, so hold ``lnk_rst_n`` low for at least two ``clk``
-cycles and ``rst_n`` low for at least four ``lnk_clk`` cycles. While
-``lnk_clk`` is stopped after either reset, the core sees no frames until
-``lnk_clk`` runs again. The first access after a reset ends is served normally, including a
-link word in the first ``lnk_clk`` cycle after ``lnk_rst_n`` rises.
+block. Each reset reaches the other clock domain through a synchronizer on that
+domain's clock, so hold ``lnk_rst_n`` low for at least two ``clk`` cycles and
+``rst_n`` low for at least four ``lnk_clk`` cycles. While ``lnk_clk`` is
+stopped after either reset, the core sees no frames until ``lnk_clk`` runs
+again. The first access after a reset ends is served normally, including a link
+word in the first ``lnk_clk`` cycle after ``lnk_rst_n`` rises.
 
 A frame whose trailer was lost (cut by a link reset) is closed with the wrong
 length when the next frame starts. Payload words outside a frame count once

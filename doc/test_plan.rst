@@ -1,7 +1,10 @@
 Test plan
 =========
 
-Every test is listed in dv/tests.list and run by ``make test``. A unit test
+Every test is listed in dv/tests.list and run by ``make test``, except the
+larger top-level tests of dv/tests_full.list, which ``make test-full`` runs.
+The tests named in dv/known_issues.list fail for the reasons given there, so
+the cases that the tables below give for them are not yet met. A unit test
 checks one unit against a model written in its testbench from the
 specification. A top-level test runs gbf_top against the Python reference
 model (dv/model/), which generates the host commands, the echoes, the faults
@@ -75,9 +78,10 @@ Unit tests
        ``lnk_faults_*``, ``lnk_random_*``, ``lnk_link_reset_16x16``,
        ``lnk_bad_index_16x16``, ``lnk_late_16x16``, ``lnk_after_reads_*``,
        ``lnk_edge_faults_*``, ``lnk_fifo_full_*``, ``lnk_ctrl_type_*``,
-       ``lnk_ctrl_edges_*``, ``lnk_ctrl_inner_*``, ``lnk_ctrl_carry_*``,
-       ``lnk_ctrl_trailer_16x16``, ``lnk_ctrl_random_*``,
-       ``lnk_ctrl_rate_*``, ``lnk_ctrl_open_*``, ``lnk_ctrl_full_*``
+       ``lnk_ctrl_edges_*``, ``lnk_ctrl_in_frame_*``, ``lnk_ctrl_inner_*``,
+       ``lnk_ctrl_carry_*``, ``lnk_ctrl_trailer_16x16``,
+       ``lnk_ctrl_random_*``, ``lnk_ctrl_rate_*``, ``lnk_ctrl_open_*``,
+       ``lnk_ctrl_full_*``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
        headers of another type and lone control words of types 3 to 15,
@@ -86,7 +90,8 @@ Unit tests
        header, two on consecutive clocks, right after a trailer, in place of
        a frame (before a lost frame, so that the deadline erases the first
        slot and the next header the second) and before the last frame,
-       control words of another type inside a payload, a lone word left open
+       control words of another type inside a payload, a header of another
+       type after a lost trailer, a lone word left open
        after the last trailer of an event or sent between events (dropped at
        the next trigger, frame 0 then verified), the same with type 2 where
        a header belongs, random types and places on fixed seeds with record
@@ -105,8 +110,8 @@ Unit tests
        after the last window read, frames of the previous event across the
        next trigger, an aborted event
    * - gbf_wgt
-     - 135 of 135 (100%)
-     - 28 of 28 (100%)
+     - ``wgt_16x16``, ``wgt_1x64``
+     - Weighting arithmetic and saturation, table errors, reset in traffic
    * - gbf_win
      - ``win_budget``, ``win_erasure_map``, ``win_dbe_overwrite``,
        ``win_commit_lag``, ``win_random``, ``win_reset`` and the depth and
@@ -115,8 +120,8 @@ Unit tests
        map modulo 2D/16, a double-bit error on a word being overwritten, the
        commit pointer with a lagging port, reset in traffic
    * - gbf_txd
-     - 372 of 373 (99.7%)
-     - 67 of 68 (98.5%)
+     - ``txd_transmit``, ``txd_gate``, ``txd_reset``
+     - Transmit delays for diverging, zone and compound origins, the issue
        gate, ``lo_pending``, reads done, busy and budget counts
    * - gbf_rxd
      - ``rxd_random_*``, ``rxd_nearfield_*``, ``rxd_l16_*``, ``rxd_deep_*``,
@@ -127,8 +132,8 @@ Unit tests
        at every offset of the aperture element walk, with an event that reads
        the aperture as soon as its rows are ready
    * - gbf_das
-     - 803 of 804 (99.9%)
-     - 585 of 588 (99.5%)
+     - ``das_random_*``, ``das_dbe_1x64``, ``das_hann_32x32``
+     - Sum, weight renormalization (the Hann near-field case), empty points,
        saturation, window double-bit records, erased and masked channels
    * - gbf_env
      - ``env_arith``, ``env_l1``, ``env_l16``, ``env_l128``, ``env_abort``,
@@ -175,11 +180,12 @@ Unit tests
        SLVERR in a middle pass and lost voxels with their records and the
        merge of records that wait, the voxel rate of every pass
    * - gbf_scv
-     - ``scv_stream``, ``scv_drop``, ``scv_reset``, ``scv_rate`` (each in
-       ``_8x8`` and ``_1x64`` builds)
+     - ``scv_stream``, ``scv_drop``, ``scv_reset``, ``scv_rate``,
+       ``scv_cleared`` (each in ``_8x8`` and ``_1x64`` builds)
      - Both planes against the testbench's model under random TREADY,
-       retried and failed groups, a volume dropped while one streams, a core
-       reset in mid-stream, the TVALID share with TREADY held high
+       retried and failed groups, a group listed twice whose later event
+       fails, a volume dropped while one streams, a core reset in
+       mid-stream, the TVALID share with TREADY held high
    * - gbf_hlth
      - ``hlth_random``, ``hlth_collide``, ``hlth_thresholds``, ``hlth_crc``,
        ``hlth_erased``, ``hlth_clear``, ``hlth_lost``, ``hlth_reset`` (each
@@ -586,9 +592,7 @@ Top-level tests
        the trigger, so it must be dropped and counted once in
        ``LINK_DROPPED`` with no record, and frame 0 must be verified. The
        link counters, the empty record queue and every volume bit for bit
-       show it. The 32x32 case runs in ``make test-full``, outside CI,
-       because a test built without coverage in CI must first be shown to add
-       no coverage point, which needs a full run with coverage
+       show it. The 32x32 case runs in ``make test-full``
    * - ``queue_full_1x64``
      - 48 CRC failures, six in every event of two volumes of four events,
        with no pop until the end. The first 32 records are queued, the other
@@ -818,6 +822,13 @@ for coverage.
 
    * - Test
      - Reason it runs outside CI
+   * - ``compound_32x32``, ``zone_32x32``, ``lines64_32x32``
+     - Each run of the shipped build takes 4 to 8 minutes. ``siri_32x32``,
+       which is also in dv/tests_full.list, keeps that build in CI
+   * - ``link_lone_request_32x32``
+     - In CI it would be built without coverage for its build time, and
+       such a test must first be shown to add no coverage point, which needs
+       a full run with coverage
    * - ``siri_16x16``, ``zone_16x16``, ``compound_16x16``
      - The 16x16 build runs the SIRI, zone and compound volumes that
        ``siri_8x8``, ``zone_8x8`` and ``cpd_avg_8x8`` run on one port, on
@@ -1098,6 +1109,12 @@ selection was checked.
 it as checked, because it is the only test that hits the error address of a
 group table error in gbf_seq_rec.v (two lines). It shares its build with
 ``tbl_dbe_origin_1x64``.
+
+The top-level tests added after the selection was checked are built with
+coverage as well: ``link_ctrl_type_1x64``, ``link_ctrl_type_8x8``,
+``link_ctrl_edges_1x64``, ``link_ctrl_ports_8x16``, ``link_ctrl_carry_1x64``,
+``link_lone_retry_1x64``, ``link_lone_request_1x64``, ``abort_reads_1x64``,
+``axi_abort_reads_1x64`` and ``stop_reads_1x64``.
 
 Every other top-level test of ``make test`` is built without coverage: the
 other 36 tests of the 1x64 build and the other 20 of the 8x8 build.
@@ -2054,11 +2071,11 @@ of the behavioural build. The top-level tests are ``faults_1x64``,
 ``reset_link_1x64``, ``compound_1x64``, ``nearfield_wide_1x64``,
 ``compound_busy_1x64``, ``cpd_single_avg_1x64``, ``zone_8x8``,
 ``zone_4x4_8x8``, ``zone_8x8z_8x8``, ``cpd_avg_8x8``, ``cpd_max_8x8``,
-``cpd_min_8x8``, ``hlth_clear_8x8`` and ``lv_dropped_8x8``. The other
-top-level tests, among them the ``GBF_TB_INJECT`` tests and the other live view
-tests, have not been run with coverage yet. The top-level data of ``cp_lnk_fifo_full``,
-``cp_win_dbe_overwrite`` and ``cp_cmp_rmw_hit`` is not counted, because it
-was recorded with an earlier form of those points.
+``cpd_min_8x8``, ``hlth_clear_8x8`` and ``lv_dropped_8x8``. The data of the
+other top-level tests, among them the ``GBF_TB_INJECT`` tests and the other
+live view tests, was not used for this column. The top-level data of
+``cp_lnk_fifo_full``, ``cp_win_dbe_overwrite`` and ``cp_cmp_rmw_hit`` is not
+counted, because it was recorded with an earlier form of those points.
 
 The formal cover task ``reg.cover`` reaches every record source requesting in
 one clock and a link record waiting while every other source waits, which no

@@ -423,7 +423,8 @@ and that sighting. The write side leaves reset on the second ``wr_clk`` edge
 after the read side. The read side goes first so that no word is written
 while its synchronizers still ignore the write pointer. When each reset has
 been held for four clocks of both sides, the first write is taken at most
-two ``rd_clk`` and three ``wr_clk`` periods after the reset ends. A word
+two ``rd_clk`` and three ``wr_clk`` periods after the reset ends. In silicon
+each of the two synchronizers on that path can take one more edge. A word
 written before a reset is never read after it.
 
 Hold ``wr_rst_n`` low for at least two ``rd_clk`` periods. A shorter pulse
@@ -439,9 +440,7 @@ have ended. A reset with ``rd_clk`` stopped behaves the same way with the
 sides exchanged, except that a ``wr_rst_n`` pulse that ends before
 ``rd_clk`` runs again reaches neither side's pointers. The write port is
 closed during the pulse, and the words held before it stay in the FIFO, in
-order, and are read once ``rd_clk`` runs. The link FIFOs take ``lnk_rst_n``
-on the write side and the core reset on the read side, so the core sees no
-words while ``lnk_clk`` is stopped after any reset.
+order, and are read once ``rd_clk`` runs.
 
 FIFOs and counters
 ------------------
@@ -629,6 +628,11 @@ takes ``+seed`` and ``+test``, and ends with ``PASS <test>`` or
      - ``tb_rst_sync``
      - immediate assertion, release on the second edge, short pulses and
        assertion during a release
+   * - ``rst_cross``
+     - ``tb_rst_cross``
+     - both resets changed between edges and on edges against a model of
+       the two flops, with ``arst_n`` used and tied to 1, and ``srst_n``
+       pulses of one clock or less
    * - ``afifo``
      - ``tb_afifo``
      - order and completeness at 340/320, 340/100 and 100/340 MHz with random
