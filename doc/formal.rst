@@ -266,12 +266,12 @@ the lemmas are stricter than the properties. A change that keeps
 ``txd_running`` high after an abort, for example, fails a lemma although
 nothing more is issued.
 
-The order and order_single tasks used to run on abc pdr. SymbiYosys calls it
-as ``pdr -v -l``, and ``-l`` makes PDR take the outputs in turns that each get
-a slice of wall-clock time. The clauses that it learns then depend on the
-load of the machine, and three runs on one identical model took 18 s, 84 s
-and 109 s. The k-induction does the same work in every run, so its run time only
-follows the speed of the machine.
+The order and order_single tasks run k-induction rather than abc pdr.
+SymbiYosys calls PDR as ``pdr -v -l``, and ``-l`` makes it take the outputs
+in turns that each get a slice of wall-clock time, so the clauses that it
+learns depend on the load of the machine (three PDR runs on one model took
+18 s, 84 s and 109 s). The k-induction does the same work in every run, so
+its run time only follows the speed of the machine.
 
 Point queue
 ~~~~~~~~~~~
@@ -1036,7 +1036,8 @@ passed every task of the table after the faults were reverted.
      - 2 s
 
 Every fault that breaks a rule of the design fails at least one task. The
-quiet time that restarts at an abort breaks none, because every event still
+read hold of the sequencer has no row, and on the RTL without the hold
+seq.prove and seq.order fail its assertion at step 16. The quiet time that restarts at an abort breaks none, because every event still
 resolves within 72 clocks and the bound allows a full quiet time in each
 attempt. The faults that pass txd.order or seq.prove show what those tasks
 leave to the others. An event of six points never fills the 32-entry point

@@ -1037,7 +1037,7 @@ registers, get SLVERR with no effect.
    * - 0x050
      - ``LINK_SEL``
      - RW
-     - port whose counters the next four registers show
+     - port whose counters the next five registers show
    * - 0x054 to 0x064
      - ``LINK_GOOD``, ``LINK_ERASED``, ``LINK_DROPPED``, ``LINK_LATE``,
        ``LINK_FIFO_HWM``
@@ -1844,8 +1844,11 @@ block. Each reset reaches the other clock domain through a synchronizer on that
 domain's clock, so hold ``lnk_rst_n`` low for at least two ``clk`` cycles and
 ``rst_n`` low for at least four ``lnk_clk`` cycles. While ``lnk_clk`` is
 stopped after either reset, the core sees no frames until ``lnk_clk`` runs
-again. The first access after a reset ends is served normally, including a link
-word in the first ``lnk_clk`` cycle after ``lnk_rst_n`` rises.
+again. The high-water mark is cleared on ``lnk_clk`` edges, so while
+``lnk_clk`` is stopped through a core reset, ``LINK_FIFO_HWM`` still shows the
+mark from before it. The first access after a reset ends is served
+normally, including a link word in the first ``lnk_clk`` cycle after
+``lnk_rst_n`` rises.
 
 A frame whose trailer was lost (cut by a link reset) is closed with the wrong
 length when the next frame starts. Payload words outside a frame count once

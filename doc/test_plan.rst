@@ -736,10 +736,10 @@ the clocks, which keeps random backpressure on every plane at a small cost.
 Every 1x64 top-level test is built with ``GBF_TB_INJECT``, which adds the
 forces on the window bank and table RAM write ports of the 1x64 build
 (dv/tb/tb_ram_inject.sv). The forces stay idle unless the test passes
-``+ram_inject``, as the RAM error tests do, so all of these tests share one
-build. A record's latency is measured from the first read
-that returns the corrupted word (``rd_data`` of the bank, ``rd_dbe`` of the
-table RAM) to the first ``FAULT_STATUS`` poll that shows it.
+``+ram_inject``, as the RAM error tests do, so the forces split no build.
+A record's latency is measured from the first read that returns the
+corrupted word (``rd_data`` of the bank, ``rd_dbe`` of the table RAM) to the
+first ``FAULT_STATUS`` poll that shows it.
 
 A table cannot be loaded while the engine runs, so ``tbl_dbe_fetch_1x64``
 corrupts its event entry in another way. The testbench keeps the RAM write
