@@ -480,8 +480,9 @@ names the test that covers it. A row whose test is not written yet says so.
        edge late in the worst phase that entry meets a closed port and the
        frame is lost.
      - minor
-     - Not fixed yet (known issues). No simulation without delays shows it.
-     - none yet
+     - Not fixed yet (known issues). No simulation without delays shows it,
+       only the synchronizer models that resolve one edge late.
+     - ``lnk_rst_release_cdc_1x64`` (fails, listed as a known issue)
    * - C26
      - An AXI error that comes within a few clocks of the end of the last
        event of a volume is followed by one more transmit request, which

@@ -263,6 +263,79 @@ The first two faults also fail ``afifo``. The first fails on
 ``rd_empty 1 or rd_level 16 moved between rd_clk edges``, and the second on
 ``a_sync_follow`` of the checker bound in ``u_rd_rst_sync``.
 
+Late synchronizer edges
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A simulation without delays resolves every synchronizer on the first
+destination edge, while in silicon a synchronizer can take one more edge.
+dv/tb/cdc holds simulation models of ``gbf_sync2``, ``gbf_rst_sync`` and
+``gbf_rst_cross`` with the module names, parameters and ports of the
+wrappers. For every bit, a change of its input since the previous edge
+resolves on the first or the second edge, drawn from a generator of its own.
+When several changes come in one period of the destination clock, only the
+latest one can resolve late, so a Gray code from a faster clock still shows a
+value that it held. A release of ``arst_n`` can resolve late in the same way.
+The file lists ``files_cdc.f`` of the afifo, lnk, sync2, rst_sync and
+rst_cross unit testbenches name the models in place of the wrappers, and the
+product RTL has no switch for them.
+
+.. list-table:: Plusargs of the models
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+cdc_seed=N``
+     - seed of the draws, hashed with the instance path (``+seed`` if not
+       given, else 1)
+   * - ``+cdc_late=0``
+     - every change resolves on the first edge, as in the wrappers
+
+With ``+cdc_late=0`` the models give the results of the wrappers in every
+test below. The late-edge file lists bind a copy of gbf_rst_cross_checker
+that allows the third edge. It asserts ``rst_n`` low three edges after
+``srst_n`` was low over two edges, high three edges after ``srst_n`` was high
+over two edges with no ``arst_n``, and a release only when ``srst_n`` was high
+two or three edges before. The lnk late-edge list also binds both reset
+checkers, which its wrapper list does not.
+
+The tests whose names end in ``_cdc`` run the unit testbenches on the models.
+``lnk_rst_release_cdc_1x64`` releases ``lnk_rst_n`` 168 times over eight
+events, each time for a header in the first ``lnk_clk`` cycle after the rise,
+and the specification requires that frame to be received good. The headers
+move by whole core clocks between events, so the rise meets every eighth of
+the ``clk`` period, and the test fails unless every eighth was met. It prints
+the releases and lost frames per eighth. ``lnk_rst_release_1x64`` runs the
+same stimulus on the wrappers.
+
+.. list-table:: Results on the late-edge models
+   :header-rows: 1
+
+   * - Test
+     - Seeds run
+     - Result
+   * - ``lnk_rst_release_cdc_1x64``
+     - ``+cdc_seed`` 1 to 4
+     - fails, 11, 11, 11 and 10 of 168 frames lost, all with ``lnk_rst_n``
+       rising 2.6 to 2.9 ns before a ``clk`` edge (design review C25)
+   * - ``lnk_rst_release_1x64`` (wrappers)
+     - ``+seed`` 1 to 3
+     - passes, no frame lost
+   * - lnk 1x64 unit tests on the models
+     - ``+cdc_seed`` 1 to 3
+     - as on the wrappers, except ``lnk_resets_1x64`` (seeds 2 and 3, the
+       frame after the release lost as in C25), ``lnk_fifo_full_1x64``,
+       ``lnk_ctrl_full_1x64`` and ``lnk_ctrl_rate_1x64`` (port FIFO
+       overflow, every seed)
+   * - ``afifo_cdc``, ``afifo_seed2_cdc``
+     - ``+cdc_seed`` 1 to 3
+     - fail on the bound of the first write after a reset
+   * - sync2, rst_sync, rst_cross on the models
+     - ``+cdc_seed`` 1 to 3
+     - fail, because their reference models resolve on the first edge
+
+The lnk tests that fail on the wrappers (``lnk_ctrl_in_frame_1x64`` and
+``lnk_ctrl_inner_1x64``) fail the same way on the models.
+
 Memory writer controls
 ~~~~~~~~~~~~~~~~~~~~~~
 

@@ -167,6 +167,7 @@ module tb_lnk;
   // simulator keeps them as loops and the large tasks stay one copy each.
   int n_ports = P;
   string test_name = "lnk";
+  string base_name = "lnk";
   int unsigned seed = 1;
   int errors = 0;
   string first_error = "";
@@ -2111,6 +2112,97 @@ module tb_lnk;
     ready_pct = 100;
   endtask
 
+  // Link reset releases, each followed by a header in the first lnk_clk cycle
+  localparam integer PHASE_BINS = 8;
+  localparam integer RELEASE_STEP = 3;
+
+  task automatic test_rst_release();
+    int events;
+    int releases;
+    int lost;
+    int bin_count[PHASE_BINS];
+    int bin_lost[PHASE_BINS];
+    int release_slot[$];
+    real release_phase[$];
+
+    events = 8;
+    void'($value$plusargs("release_events=%d", events));
+    releases = 0;
+    lost = 0;
+    for (int b = 0; b < PHASE_BINS; b++) begin
+      bin_count[b] = 0;
+      bin_lost[b]  = 0;
+    end
+
+    for (int n = 0; n < events; n++) begin
+      int skew_first;
+      string label;
+
+      // Shift the headers by whole core clocks to move the phase
+      label = $sformatf("release event %0d", n);
+      skew_first = $urandom_range(15, 0);
+      clear_plan(64, 64);
+      for (int p = 0; p < n_ports; p++) port_skew[p] = (p == 0) ? skew_first : 20 + 6 * p;
+      release_slot.delete();
+      release_phase.delete();
+      clear_monitors();
+      start_event();
+      $display("[%0t] %s: event %0d, port 0 headers %0d clocks into their slots", $time, label,
+               plan_ev, skew_first);
+      queue_plan(MAX_SLOTS);
+
+      // Cut a frame and release the link for the header of the next slot but one
+      for (int j = RELEASE_STEP; j < plan_slots; j += RELEASE_STEP) begin
+        realtime t_rise;
+        wait_tau((j - 1) * 128 + 60 + skew_first);
+        link_reset_window(j, skew_first);
+        t_rise = $realtime;
+        @(posedge clk);
+        release_slot.push_back(j);
+        release_phase.push_back($realtime - t_rise);
+      end
+      wait_tau(event_end());
+      stop_event();
+      model_and_check(label, 1'b0, 1'b1);
+      check_counters(label);
+
+      // Judge each frame that followed a release
+      foreach (release_slot[i]) begin
+        int j;
+        int bin;
+        bit verified;
+        j   = release_slot[i];
+        bin = int'($floor(release_phase[i] / TCORE * PHASE_BINS));
+        if (bin >= PHASE_BINS) bin = PHASE_BINS - 1;
+        if (exp_outcome[0][j] != O_VERIFY)
+          fail($sformatf("%s: model does not verify slot %0d after the release", label, j));
+        verified = (mon_slots[0].size() > j) && (mon_slots[0][j].index == j) &&
+            !mon_slots[0][j].erase;
+        releases++;
+        bin_count[bin]++;
+        if (!verified) begin
+          lost++;
+          bin_lost[bin]++;
+          fail($sformatf(
+               "%s: frame of slot %0d after a release %0.3f ns before a clk edge not received good",
+               label,
+               j,
+               release_phase[i]
+               ));
+        end
+      end
+      $display("[%0t] %s: %0d releases so far, %0d frames lost", $time, label, releases, lost);
+    end
+
+    // Every eighth of the clk period must have been met
+    for (int b = 0; b < PHASE_BINS; b++) begin
+      $display("release phase %0.3f to %0.3f ns: %0d releases, %0d frames lost",
+               TCORE * b / PHASE_BINS, TCORE * (b + 1) / PHASE_BINS, bin_count[b], bin_lost[b]);
+      if (bin_count[b] == 0) fail($sformatf("no release in phase bin %0d", b));
+    end
+    $display("FIGURE lnk_release_frames_lost %0d of %0d", lost, releases);
+  endtask
+
   // Link clock edges. A word planned for an edge is due half a link clock
   // before that edge samples it, so it leaves on exactly that edge.
   realtime lnk_edge_time;
@@ -2615,38 +2707,48 @@ module tb_lnk;
 
     reset_both();
 
-    if (test_name == "lnk_full_rate_1x64" || test_name == "lnk_full_rate_16x16") test_full_rate();
-    else if (test_name == "lnk_stop_1x64") test_stop();
-    else if (test_name == "lnk_link_reset_16x16") test_link_reset_stop();
-    else if (test_name == "lnk_resets_16x16" || test_name == "lnk_resets_1x64") test_resets();
-    else if (test_name == "lnk_bad_index_16x16") test_bad_index();
-    else if (test_name == "lnk_faults_16x16" || test_name == "lnk_faults_1x64") test_faults();
-    else if (test_name == "lnk_late_16x16") test_late();
-    else if (test_name == "lnk_edge_faults_1x64" || test_name == "lnk_edge_faults_16x16")
+    // Run a late-edge test as the test of the same name without _cdc
+    base_name = test_name;
+    for (int i = 0; i + 4 <= test_name.len(); i++) begin
+      if (test_name.substr(i, i + 3) == "_cdc") begin
+        base_name = {test_name.substr(0, i - 1), test_name.substr(i + 4, test_name.len() - 1)};
+        break;
+      end
+    end
+
+    if (base_name == "lnk_full_rate_1x64" || base_name == "lnk_full_rate_16x16") test_full_rate();
+    else if (base_name == "lnk_stop_1x64") test_stop();
+    else if (base_name == "lnk_link_reset_16x16") test_link_reset_stop();
+    else if (base_name == "lnk_resets_16x16" || base_name == "lnk_resets_1x64") test_resets();
+    else if (base_name == "lnk_bad_index_16x16") test_bad_index();
+    else if (base_name == "lnk_faults_16x16" || base_name == "lnk_faults_1x64") test_faults();
+    else if (base_name == "lnk_late_16x16") test_late();
+    else if (base_name == "lnk_edge_faults_1x64" || base_name == "lnk_edge_faults_16x16")
       test_edge_faults();
-    else if (test_name == "lnk_ctrl_type_1x64" || test_name == "lnk_ctrl_type_16x16")
+    else if (base_name == "lnk_ctrl_type_1x64" || base_name == "lnk_ctrl_type_16x16")
       test_ctrl_type();
-    else if (test_name == "lnk_ctrl_in_frame_1x64" || test_name == "lnk_ctrl_in_frame_16x16")
+    else if (base_name == "lnk_ctrl_in_frame_1x64" || base_name == "lnk_ctrl_in_frame_16x16")
       test_ctrl_in_frame();
-    else if (test_name == "lnk_ctrl_edges_1x64" || test_name == "lnk_ctrl_edges_16x16")
+    else if (base_name == "lnk_ctrl_edges_1x64" || base_name == "lnk_ctrl_edges_16x16")
       test_ctrl_edges();
-    else if (test_name == "lnk_ctrl_trailer_16x16") test_ctrl_trailer();
-    else if (test_name == "lnk_ctrl_inner_1x64" || test_name == "lnk_ctrl_inner_16x16")
+    else if (base_name == "lnk_ctrl_trailer_16x16") test_ctrl_trailer();
+    else if (base_name == "lnk_ctrl_inner_1x64" || base_name == "lnk_ctrl_inner_16x16")
       test_ctrl_inner();
-    else if (test_name == "lnk_ctrl_carry_1x64" || test_name == "lnk_ctrl_carry_16x16")
+    else if (base_name == "lnk_ctrl_carry_1x64" || base_name == "lnk_ctrl_carry_16x16")
       test_ctrl_carry();
-    else if (test_name == "lnk_ctrl_random_1x64" || test_name == "lnk_ctrl_random_16x16")
+    else if (base_name == "lnk_ctrl_random_1x64" || base_name == "lnk_ctrl_random_16x16")
       test_ctrl_random();
-    else if (test_name == "lnk_fifo_full_1x64" || test_name == "lnk_fifo_full_16x16") fill_fifo();
-    else if (test_name == "lnk_ctrl_rate_1x64" || test_name == "lnk_ctrl_rate_16x16")
+    else if (base_name == "lnk_fifo_full_1x64" || base_name == "lnk_fifo_full_16x16") fill_fifo();
+    else if (base_name == "lnk_ctrl_rate_1x64" || base_name == "lnk_ctrl_rate_16x16")
       test_ctrl_rate();
-    else if (test_name == "lnk_ctrl_open_1x64" || test_name == "lnk_ctrl_open_16x16")
+    else if (base_name == "lnk_ctrl_open_1x64" || base_name == "lnk_ctrl_open_16x16")
       test_ctrl_open();
-    else if (test_name == "lnk_ctrl_full_1x64" || test_name == "lnk_ctrl_full_16x16")
+    else if (base_name == "lnk_ctrl_full_1x64" || base_name == "lnk_ctrl_full_16x16")
       test_ctrl_full();
-    else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
-    else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
+    else if (base_name == "lnk_random_16x16" || base_name == "lnk_random_1x64") test_random();
+    else if (base_name == "lnk_after_reads_1x64" || base_name == "lnk_after_reads_16x16")
       test_after_reads();
+    else if (base_name == "lnk_rst_release_1x64") test_rst_release();
     else fail($sformatf("unknown test %s", test_name));
 
     if (lat_count[GBF_FT_CRC] != 0)

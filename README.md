@@ -333,7 +333,8 @@ of every unit has changed since (syn/README.rst):
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Limits of the proofs | Planted faults (doc/formal.rst) showed that `txd.order` never fills the 32-entry point queue and that `seq.prove` does not state which event is fetched after a resolved event or which ID a retry carries. `txd.order_full` (33 points) and `seq.order` now prove these and fail on those faults, and the unit tests also catch them. The base case of `txd.order_full` runs 50 clocks and reaches a generator held by its credit but not a full queue (clock 62), so the rule against writing a full queue rests on the induction, and `txd.cover_full` shows that the full queue is reachable. `seq.order` takes the abort that may end a volume early from the sequencer's own abort request, and the retry proofs assume that the fault queue takes every sequencer record at once. The lemmas of the proofs are asserted in the proofs only, not in the checkers of the unit tests. |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their reset rules from the first clock of every reset that starts with a falling edge, and skip the first clock only of a reset that is low from time zero. |
-| Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). The words that the link side takes in the two or three `lnk_clk` cycles before it sees a core reset are discarded with the FIFO, a `lnk_rst_n` pulse shorter than two `clk` cycles can be missed by the core side, and the specification asks for the longer pulses. After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. A frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so when both synchronizers resolve an edge late in the worst phase the entry meets a closed port and the frame is lost (design review C25, found by reading, no test). The two-clock layout stand-in of `make pnr-standin` keeps the earlier reset structure of the link FIFO, and the lnk unit testbench does not bind the reset synchronizer checkers, which the top-level and FIFO testbenches do. |
+| Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). The words that the link side takes in the two or three `lnk_clk` cycles before it sees a core reset are discarded with the FIFO, a `lnk_rst_n` pulse shorter than two `clk` cycles can be missed by the core side, and the specification asks for the longer pulses. After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. A frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so when both synchronizers resolve an edge late in the worst phase the entry meets a closed port and the frame is lost (design review C25). `lnk_rst_release_cdc_1x64` (fails) shows it on the synchronizer models of dv/tb/cdc, which resolve each change on the first or second edge at random. On seed 1 it loses 11 of 168 such frames, all with the rise 2.6 to 2.9 ns before a `clk` edge, and none without the late edge. The two-clock layout stand-in of `make pnr-standin` keeps the earlier reset structure of the link FIFO, and the lnk unit testbench binds the reset synchronizer checkers only in its late-edge file list (dv/unit/lnk/files_cdc.f). |
+| Testbench timing that holds only for synchronizers without late edges (`afifo_cdc`, `afifo_seed2_cdc` and `lnk_fifo_full_cdc_1x64` fail) | On the synchronizer models of dv/tb/cdc, the afifo testbench finds the first write after a reset up to one `rd_clk` and one `wr_clk` period later than the bound it takes from the FIFO description (doc/wrappers.rst), whose figure holds for synchronizers that resolve on the first edge. The first read bound is exceeded the same way. The sync2, rst_sync and rst_cross testbenches compare with models that resolve on the first edge, so they fail on the late-edge models and have no `_cdc` tests. `lnk_fifo_full_*` and `lnk_ctrl_full_*` time a burst to fill the port FIFO to exactly 32 words, and `lnk_ctrl_rate_*` reaches 30 of 32 words without late edges. With late edges all three overflow the FIFO and lose a frame as the specification states for an overflow, so the FIFO keeps no margin for the extra synchronizer edge in that traffic. The afifo model of the occupancy also takes a `wr_full` caused by a full FIFO for the closed port of a reset. With `wr_clk` stopped through a read-side reset of a full FIFO, a write on the second `wr_clk` edge after the restart, which the design discards, is kept, and the test fails on `wr_level 0 below the occupancy 1` (seeds 3 and 4 on the RTL, not run in `make test`). |
 | Control words of another type (`lnk_ctrl_in_frame_*`, `lnk_ctrl_inner_*` and `lnk_ctrl_trailer_16x16` fail) | Inside a frame a control word of another type takes the trailer's place, as the specification states, so a damaged header after a lost trailer also costs the good frame after it (design review C27). The other failing tests expect a frame to stay open across such a word (`lnk_ctrl_inner_*`) or a trailer outside a frame to open one (`lnk_ctrl_trailer_16x16`), which the specification does not do. |
 | First entry lost to a full port FIFO | A frame whose first entry finds the port FIFO full reaches the core side without an opening when its first flag cannot go again with its next entry: a first entry that carries a payload word, or the lone first entry of a malformed frame when two entries in a row find the FIFO full. Its close is then dropped and counted as an orphan and its slot is erased at its deadline with a deadline record, where the specification erases it at once with a wrong-length record. When the close of frame 0 is lost as well, a payload word of frame 1 can be written into slot 0 before slot 0 is erased, which no window read sees (design review C28, found by a directed simulation outside the repository, no test). The sending again of a lone first entry that finds the FIFO full is reached by the formal cover task `lnk.cover`, and in a count on the first version of that change no unit test reached it. |
 | AXI error at the end of a volume (`axi_abort_reads_1x64` fails) | An AXI error that comes within a few clocks of the end of the last event of a volume is followed by one more transmit request, which the design aborts with no record as part of the aborted volume, while the testbench takes it for the first event of the next volume. The specification does not say to which volume such a request belongs (design review C26). Before the test stops on this, no window double-bit record appears in its 19 aborts, but `WIN_DBE_COUNT` and `WIN_SBE_COUNT`, which it reads only at the end, are not checked. |
