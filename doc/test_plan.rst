@@ -317,6 +317,10 @@ same stimulus on the wrappers.
      - ``+cdc_seed`` 1 to 4
      - fails, 11, 11, 11 and 10 of 168 frames lost, all with ``lnk_rst_n``
        rising 2.6 to 2.9 ns before a ``clk`` edge (design review C25)
+   * - ``lnk_rst_release_cdc_1x64``
+     - ``+seed`` 2 and 3
+     - fails, 16 and 13 of 168 frames lost, with the rise 2.58 to 2.93 ns
+       before a ``clk`` edge
    * - ``lnk_rst_release_1x64`` (wrappers)
      - ``+seed`` 1 to 3
      - passes, no frame lost
