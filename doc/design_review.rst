@@ -484,8 +484,14 @@ names the test that covers it. A row whose test is not written yet says so.
        edge late in the worst phase that entry meets a closed port and the
        frame is lost.
      - minor
-     - Not fixed yet (known issues). No simulation without delays shows it.
-     - none yet
+     - Not shown. On synchronizer models that let a change within 10% or
+       30% of a period before an edge resolve one edge late, no such frame
+       is lost. Frames are lost only when every change in the period may
+       resolve late, which gives latencies that no synchronizer has. The
+       count of edges above was found by reading.
+     - ``lnk_rst_release_cdc_1x64`` (passes),
+       ``lnk_rst_release_cdc_period_1x64`` (the whole period, fails, listed
+       as a known issue)
    * - C26
      - An AXI error that comes within a few clocks of the end of the last
        event of a volume is followed by one more transmit request, which

@@ -269,6 +269,95 @@ The first two faults also fail ``afifo``. The first fails on
 ``rd_empty 1 or rd_level 16 moved between rd_clk edges``, and the second on
 ``a_sync_follow`` of the checker bound in ``u_rd_rst_sync``.
 
+Late synchronizer edges
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A simulation without delays resolves every synchronizer on the first
+destination edge after its input changes. In silicon, a change that comes
+within the setup and hold window of that edge can resolve one edge later.
+dv/tb/cdc holds simulation models of ``gbf_sync2``, ``gbf_rst_sync`` and
+``gbf_rst_cross`` with the module names, parameters and ports of the
+wrappers. A change of an input bit, or a release of ``arst_n``, that comes
+within a window before a destination edge resolves on that edge or on the
+next one, drawn from a generator of each instance. When several changes come
+in one destination period, only the latest can resolve late, so a Gray code
+from a faster clock still shows a value that it held. The file lists
+``files_cdc.f`` of the afifo, lnk, sync2, rst_sync and rst_cross unit
+testbenches name the models in place of the wrappers, and the product RTL
+has no switch for them.
+
+.. list-table:: Plusargs of the models
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+cdc_seed=N``
+     - seed of the draws, hashed with the instance path (``+seed`` if not
+       given, else 1)
+   * - ``+cdc_late=0``
+     - every change resolves on the first edge, as in the wrappers
+   * - ``+cdc_window=P``
+     - window before the edge, in percent of the destination period
+       (default 10)
+
+The default window is far wider than the setup and hold window of a flop. A
+window of the whole period (``+cdc_window=100``) lets a change long before an
+edge resolve one edge late, which gives latencies of up to three periods that
+no two-flop synchronizer has. It is kept as a stress case and its results are
+not taken as faults of the design.
+
+With ``+cdc_late=0`` the models give the results of the wrappers. The
+late-edge file lists bind a copy of gbf_rst_cross_checker that allows the
+third edge. It asserts ``rst_n`` low three edges after ``srst_n`` was low
+over two edges, high three edges after ``srst_n`` was high over two edges
+with no ``arst_n``, and a release only when ``srst_n`` was high two or three
+edges before. The lnk late-edge list also binds both reset checkers, which
+its wrapper list does not. The afifo testbench allows the first write after
+a reset one more period of each clock, and the first read two more
+``rd_clk`` periods and one more ``wr_clk`` period, when it runs on the
+models.
+
+The tests whose names contain ``_cdc`` run the unit testbenches on the
+models. ``lnk_rst_release_cdc_1x64`` releases ``lnk_rst_n`` 168 times over
+eight events, each time for a header in the first ``lnk_clk`` cycle after
+the rise, and the specification requires that frame to be received good.
+The headers move by whole core clocks between events, so the rise meets
+every eighth of the ``clk`` period, and the test fails unless every eighth
+was met. It prints the releases and lost frames per eighth.
+``lnk_rst_release_1x64`` runs the same stimulus on the wrappers.
+
+.. list-table:: Results on the late-edge models, 1x64 build
+   :header-rows: 1
+
+   * - Test
+     - Window
+     - Result
+   * - ``lnk_rst_release_cdc_1x64``
+     - 10%, ``+cdc_seed`` 1 to 4, and 30% on seed 1
+     - passes, no frame lost
+   * - ``lnk_rst_release_cdc_period_1x64``
+     - 100%
+     - fails (known issue), 11 of 168 frames lost, all with ``lnk_rst_n``
+       rising 2.6 to 2.9 ns before a ``clk`` edge, so only where a rise
+       resolves more than a period after the edge that first sees it
+   * - ``lnk_rst_release_1x64`` (wrappers)
+     - none
+     - passes, no frame lost
+   * - ``lnk_resets_cdc_1x64``, ``lnk_full_rate_cdc_1x64``,
+       ``lnk_random_cdc_1x64``, ``lnk_fifo_full_cdc_1x64``,
+       ``lnk_ctrl_rate_cdc_1x64``, ``afifo_seed2_cdc``
+     - 10%
+     - pass. ``lnk_ctrl_rate_cdc_1x64`` reaches a high-water mark of 30 words,
+       as on the wrappers. With a window of 100% it reaches 32 and loses a
+       frame to the full FIFO
+   * - ``afifo_cdc``
+     - 10%
+     - fails (known issue) on ``wr_level 0 below the occupancy 1``
+   * - sync2, rst_sync, rst_cross
+     - 100%
+     - fail, because their reference models resolve on the first edge, so
+       they have no ``_cdc`` tests
+
 Memory writer controls
 ~~~~~~~~~~~~~~~~~~~~~~
 

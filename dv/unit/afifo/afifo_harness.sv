@@ -46,6 +46,14 @@ module afifo_harness #(
   longint release_time;
   longint write_latency_max;
   longint read_latency_max;
+
+  // Allow one more edge in each synchronizer of the release and the pointer
+  // path when the synchronizer models may resolve late.
+`ifdef GBF_CDC_LATE_EDGE
+  localparam longint LATE_EDGES = 1;
+`else
+  localparam longint LATE_EDGES = 0;
+`endif
   int full_cycles;
   int empty_cycles;
   int discarded;
@@ -110,7 +118,7 @@ module afifo_harness #(
   initial
     forever begin
       @(posedge wr_clk);
-      wr_edge_time = $time;
+      wr_edge_time   = $time;
       rd_reset_edges = rd_rst_n ? 0 : rd_reset_edges + 1;
       if (start) begin
         if (!wr_rst_n && !wr_full) fail("wr_full low during a write-side reset");
@@ -137,7 +145,7 @@ module afifo_harness #(
         if (write_release_seen != release_count) begin
           write_release_seen = release_count;
           if ($time - release_time > write_latency_max) write_latency_max = $time - release_time;
-          if ($time - release_time > 4 * rd_half + 6 * wr_half)
+          if ($time - release_time > 4 * rd_half + 6 * wr_half + LATE_EDGES * (2 * rd_half + 2 * wr_half))
             fail($sformatf("first write %0t after the reset ended", $time - release_time));
         end
       end
@@ -149,11 +157,12 @@ module afifo_harness #(
   initial
     forever begin
       @(posedge rd_clk);
-      rd_edge_time = $time;
+      rd_edge_time   = $time;
       wr_reset_edges = wr_rst_n ? 0 : wr_reset_edges + 1;
       if (start) begin
         if (!rd_rst_n && !rd_empty) fail("rd_empty low during a read-side reset");
-        if (wr_reset_edges > 3 && !rd_empty) fail("rd_empty low three clocks into a write-side reset");
+        if (wr_reset_edges > 3 && !rd_empty)
+          fail("rd_empty low three clocks into a write-side reset");
         if (rd_empty != (rd_level == 0))
           fail($sformatf("rd_empty %0d with rd_level %0d", rd_empty, rd_level));
         if (int'(rd_level) > model.size())
@@ -169,7 +178,7 @@ module afifo_harness #(
         if (read_release_seen != release_count) begin
           read_release_seen = release_count;
           if ($time - release_time > read_latency_max) read_latency_max = $time - release_time;
-          if ($time - release_time > 12 * rd_half + 6 * wr_half)
+          if ($time - release_time > 12 * rd_half + 6 * wr_half + LATE_EDGES * (4 * rd_half + 2 * wr_half))
             fail($sformatf("first read %0t after the reset ended", $time - release_time));
         end
       end
@@ -194,40 +203,47 @@ module afifo_harness #(
     end
   end
 
-  initial forever begin
-    @(negedge wr_rst_n);
-    wr_reset_time = $time;
-  end
+  initial
+    forever begin
+      @(negedge wr_rst_n);
+      wr_reset_time = $time;
+    end
 
-  initial forever begin
-    @(negedge rd_rst_n);
-    rd_reset_time = $time;
-  end
+  initial
+    forever begin
+      @(negedge rd_rst_n);
+      rd_reset_time = $time;
+    end
 
   // Each side sees its flags move only on an edge of its own clock, or at
   // once on its own reset
-  initial forever begin
-    @(rd_empty or rd_level);
-    if (start && $time != rd_edge_time && $time != rd_reset_time)
-      fail($sformatf("rd_empty %0d or rd_level %0d moved between rd_clk edges", rd_empty, rd_level));
-    if (start && rd_empty && $time == rd_edge_time && (!wr_rst_n || !rd_rst_n)) rd_closes++;
-  end
+  initial
+    forever begin
+      @(rd_empty or rd_level);
+      if (start && $time != rd_edge_time && $time != rd_reset_time)
+        fail($sformatf("rd_empty %0d or rd_level %0d moved between rd_clk edges", rd_empty, rd_level
+             ));
+      if (start && rd_empty && $time == rd_edge_time && (!wr_rst_n || !rd_rst_n)) rd_closes++;
+    end
 
-  initial forever begin
-    @(wr_full or wr_level);
-    if (start && $time != wr_edge_time && $time != wr_reset_time)
-      fail($sformatf("wr_full %0d or wr_level %0d moved between wr_clk edges", wr_full, wr_level));
-    if (start && wr_full && $time == wr_edge_time && (!wr_rst_n || !rd_rst_n)) wr_closes++;
-  end
+  initial
+    forever begin
+      @(wr_full or wr_level);
+      if (start && $time != wr_edge_time && $time != wr_reset_time)
+        fail($sformatf("wr_full %0d or wr_level %0d moved between wr_clk edges", wr_full, wr_level
+             ));
+      if (start && wr_full && $time == wr_edge_time && (!wr_rst_n || !rd_rst_n)) wr_closes++;
+    end
 
   // The head word moves only on a read edge while the FIFO is not empty
-  initial forever begin
-    @(rd_data);
-    if (start && $time != rd_edge_time) begin
-      #1ps;
-      if (!rd_empty) fail($sformatf("rd_data moved to %h between rd_clk edges", rd_data));
+  initial
+    forever begin
+      @(rd_data);
+      if (start && $time != rd_edge_time) begin
+        #1ps;
+        if (!rd_empty) fail($sformatf("rd_data moved to %h between rd_clk edges", rd_data));
+      end
     end
-  end
 
   function automatic string side_name(input bit write_side);
     return write_side ? "write" : "read";
@@ -262,8 +278,8 @@ module afifo_harness #(
     /* verilator lint_off ZERODLY */
     #(offset * 1ps);
     /* verilator lint_on ZERODLY */
-    $display("[%s] W%0d A%0d: %s side reset with %0d words queued", TEST, WIDTH, ADDR_W,
-             side_name(write_side), model.size());
+    $display("[%s] W%0d A%0d: %s side reset with %0d words queued", TEST, WIDTH, ADDR_W, side_name(
+             write_side), model.size());
     if (write_side) wr_rst_n = 1'b0;
     else rd_rst_n = 1'b0;
     expect_closed(write_side);

@@ -335,7 +335,8 @@ of every unit has changed since (syn/README.rst):
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
 | Limits of the proofs | Planted faults (doc/formal.rst) showed that `txd.order` never fills the 32-entry point queue and that `seq.prove` does not state which event is fetched after a resolved event or which ID a retry carries. `txd.order_full` (33 points) and `seq.order` now prove these and fail on those faults, and the unit tests also catch them. The base case of `txd.order_full` runs 50 clocks and reaches a generator held by its credit but not a full queue (clock 62), so the rule against writing a full queue rests on the induction, and `txd.cover_full` shows that the full queue is reachable. `seq.order` takes the abort that may end a volume early from the sequencer's own abort request, and the retry proofs assume that the fault queue takes every sequencer record at once. The lemmas of the proofs are asserted in the proofs only, not in the checkers of the unit tests. |
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their reset rules from the first clock of every reset that starts with a falling edge, and skip the first clock only of a reset that is low from time zero. |
-| Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. A frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so when both synchronizers resolve an edge late in the worst phase the entry meets a closed port and the frame is lost (design review C25, found by reading, no test). The two-clock layout stand-in of `make pnr-standin` uses the current `gbf_afifo`, but takes the core reset into its `lnk_clk` logic through a `gbf_rst_sync`, the earlier reset structure of the high-water mark, and the lnk unit testbench does not bind the reset synchronizer checkers, which the top-level and FIFO testbenches do. |
+| Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. By a count of edges, a frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so it could be lost when both synchronizers resolve an edge late in the worst phase (design review C25). A simulation has not shown it: on the synchronizer models of dv/tb/cdc, which let a change within 10% of a period before an edge resolve one edge late, `lnk_rst_release_cdc_1x64` loses none of 168 such frames on four seeds, and none with a window of 30%. With a window of the whole period, which gives latencies that no synchronizer has, `lnk_rst_release_cdc_period_1x64` loses 11 (fails, listed). The two-clock layout stand-in of `make pnr-standin` uses the current `gbf_afifo`, but takes the core reset into its `lnk_clk` logic through a `gbf_rst_sync`, the earlier reset structure of the high-water mark, and the lnk unit testbench binds the reset synchronizer checkers only in its late-edge file list (dv/unit/lnk/files_cdc.f). |
+| Synchronizer models and the afifo testbench (`afifo_cdc` fails) | The late-edge models of dv/tb/cdc are checked against the wrappers only with the late edge off, and the sync2, rst_sync and rst_cross testbenches have no late-edge tests, because their reference models resolve on the first edge. `afifo_cdc` fails on `wr_level 0 below the occupancy 1`. The afifo testbench fails with the same message on the plain RTL with seeds 3 and 4 (not run in `make test`), where it was traced to its model of the occupancy: with `wr_clk` stopped through a read-side reset of a full FIFO, the model takes the `wr_full` of the full FIFO for the closed port and keeps a word written on the second `wr_clk` edge after the restart, which the design discards as documented. The failure on the models was not traced. |
 | Control words of another type (`lnk_ctrl_in_frame_*`, `lnk_ctrl_inner_*` and `lnk_ctrl_trailer_16x16` fail) | Inside a frame a control word of another type takes the trailer's place, as the specification states, so a damaged header after a lost trailer also costs the good frame after it (design review C27). The other failing tests expect a frame to stay open across such a word (`lnk_ctrl_inner_*`) or a trailer outside a frame to open one (`lnk_ctrl_trailer_16x16`), which the specification does not do. |
 | First entry lost to a full port FIFO | A frame whose first entry finds the port FIFO full reaches the core side without an opening when its first flag cannot go again with its next entry: a first entry that carries a payload word, or the lone first entry of a malformed frame when two entries in a row find the FIFO full. Its close is then dropped and counted as an orphan and its slot is erased at its deadline with a deadline record, where the specification erases it at once with a wrong-length record. When the close of frame 0 is lost as well, a payload word of frame 1 can be written into slot 0 before slot 0 is erased, which no window read sees (design review C28, found by a directed simulation outside the repository, no test). The sending again of a lone first entry that finds the FIFO full is reached by the formal cover task `lnk.cover`, and in a count on the first version of that change no unit test reached it. |
 | AXI error at the end of a volume (`axi_abort_reads_1x64` fails) | An AXI error that comes within a few clocks of the end of the last event of a volume is followed by one more transmit request, which the design aborts with no record as part of the aborted volume, while the testbench takes it for the first event of the next volume. The specification does not say to which volume such a request belongs (design review C26). Before the test stops on this, no window double-bit record appears in its 19 aborts, but `WIN_DBE_COUNT` and `WIN_SBE_COUNT`, which it reads only at the end, are not checked. |
