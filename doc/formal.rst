@@ -689,10 +689,11 @@ task asserts that:
 * the last entry of a frame whose first entry is lost carries the malformed
   or the length verdict;
 * a frame opened by a control word of another type outside a frame has an
-  entry with ``first`` set at stage 3 at most nine clocks after the word is
-  at stage 2. It is the lone first entry (no data) after eight clocks
-  without a payload entry or a close (``LONE_WAIT``), and otherwise the
-  payload entry or the close that comes first.
+  entry with ``first`` set at stage 3 at most ``LONE_WAIT + 1`` clocks after
+  the word is at stage 2. It is the lone first entry (no data) after
+  ``LONE_WAIT`` clocks without a payload entry or a close, and otherwise the
+  payload entry or the close that comes first. ``LONE_WAIT`` is 8 in
+  gbf_lnk_rx, so the bound is nine clocks.
 
 The rules are checked on every entry at stage 3, not only on pushed ones.
 The harness also follows the frame rule of the specification on the words at
@@ -725,7 +726,7 @@ top of the stream task's assertions it asserts that:
 
 * a word that opens a frame as a control word of another type outside a
   frame, at stage 2 in clock ``c``, has its first entry pushed by clock
-  ``c + 9``, and the FIFO takes it at the end of that clock;
+  ``c + LONE_WAIT + 1``, and the FIFO takes it at the end of that clock;
 * in a run of ``n`` control words of another type that follow one another
   in consecutive clocks with no other word and no idle clock between them,
   at most ``ceil(n / 2)`` entries are pushed in the ``n`` clocks in which
@@ -773,7 +774,7 @@ clocks. The cover task reaches, within 16 clocks:
 * a first entry pushed while the open frame's close is lost;
 * a last entry without ``first`` pushed while no frame is open, and one
   pushed in a frame whose first entry is lost while another frame is open;
-* a lone first entry pushed alone nine clocks after its word;
+* a lone first entry pushed alone ``LONE_WAIT + 1`` clocks after its word;
 * a run of three words that pushes two entries.
 
 The times below are those of one run of each task alone with ``taskset -c
@@ -811,10 +812,21 @@ The checker ``gbf_lnk_chk`` carries the stream rules for every port
 (``a_rx_first_closed``, ``a_rx_last_open``, ``a_rx_marker_outside``,
 ``a_rx_lost_verdict``, ``a_rx_header_beside``, ``a_rx_one_source`` and
 ``a_rx_lone_first``, the last one on the entry at stage 3 whether it is
-pushed or not, within nine clocks of the word). The run bound is stated there for each pair of words
+pushed or not, within ``LONE_WAIT + 1`` clocks of the word). The run bound is stated there for each pair of words
 (``a_rx_run_entries``): of two back-to-back control words of another type
 at stage 2, at most one makes an entry, whatever the full flags. The frame
 rule and the lemmas are proved only formally.
+
+The harness and the checker keep the stream state and the count of clocks
+since a lone word in one module, gbf_lnk_rx_stream, and both read
+``LONE_WAIT`` from the gbf_lnk_rx instance by a hierarchical reference. A
+change of the wait in the RTL therefore reaches the proof and the checker
+without an edit. With ``LONE_WAIT`` set to 9 in a scratch copy of the RTL,
+lnk.stream, lnk.flow and lnk.cover passed, and the 1x64 ``lnk_*`` unit
+tests gave the same results as on the clean RTL. The earlier harness and
+checker, which held the wait as constants, failed lnk.stream and lnk.flow
+on that copy, and ``a_rx_lone_first`` failed five ``lnk_ctrl_*`` unit
+tests.
 
 Planted faults
 --------------
@@ -831,7 +843,7 @@ and the time is the one that the target prints. The gbf_lnk_rx faults ran
 the same tasks with ``sby`` on a scratch copy of ``dv/formal/lnk``, and their
 time is the run time of ``sby``. The gbf_lnk_rx faults ran on the earlier
 revision of the receiver that sent the lone first entry in the clock after
-its word, except the last row, which ran on this revision. A FAIL names the first
+its word. A FAIL names the first
 assertion that the base case broke and the clock from reset. The clean RTL
 passed every task of the table after the faults were reverted.
 
@@ -1023,13 +1035,6 @@ passed every task of the table after the faults were reverted.
      - 3 s
 
        2 s
-
-   * - gbf_lnk_rx
-     - ``LONE_WAIT`` of 9 in the RTL against 8 in the harness, so the lone
-       first entry comes one clock late
-     - lnk.flow
-     - FAIL, lone age lemma and lone first entry on time
-     - 2 s
 
 Every fault that breaks a rule of the design fails at least one task. The
 quiet time that restarts at an abort breaks none, because every event still

@@ -189,17 +189,13 @@ module gbf_lnk_chk (
           g_port[p].lnk_hdr_pop && !g_port[p].lnk_hdr_empty)
       else $error("gbf_lnk: port %0d first entry read without its header", p);
 
-      // Receiver entry stream, as the FIFO sees it. open runs from a pushed
-      // first entry to a pushed last entry. close_lost marks that the open
-      // frame's last entry found no room, and first_lost that the current
-      // frame's first entry carried data and found no room.
+      // Receiver entry stream, as the FIFO sees it
       wire rx_rst_n = g_port[p].u_rx.lnk_rst_n;
       wire rx_attempt = g_port[p].u_rx.lnk_push_s3;
       wire rx_push = g_port[p].lnk_data_push;
       wire rx_first = g_port[p].u_rx.lnk_out_first_s3;
       wire rx_last = g_port[p].u_rx.lnk_out_last_s3;
       wire rx_data = g_port[p].u_rx.lnk_out_has_data_s3;
-      wire rx_lost = rx_attempt && !rx_push;
       wire rx_other = g_port[p].u_rx.lnk_other_s2;
       wire rx_next = g_port[p].u_rx.lnk_push_next;
       wire [3:0] rx_sources = {
@@ -208,23 +204,27 @@ module gbf_lnk_chk (
         g_port[p].u_rx.lnk_push_stray,
         g_port[p].u_rx.lnk_push_first
       };
-      reg rx_open;
-      reg rx_close_lost;
-      reg rx_first_lost;
+      wire rx_open;
+      wire rx_close_lost;
+      wire rx_first_lost;
+      wire [4:0] rx_lone_wait;
+      wire [4:0] rx_lone_due = g_port[p].u_rx.LONE_WAIT + 5'd1;
 
-      always @(posedge lnk_clk or negedge rx_rst_n) begin
-        if (!rx_rst_n) begin
-          rx_open <= 1'b0;
-          rx_close_lost <= 1'b0;
-          rx_first_lost <= 1'b0;
-        end else begin
-          rx_open <= (rx_push && rx_first && !rx_last) || (rx_open && !(rx_push && rx_last));
-          rx_close_lost <= (rx_lost && rx_last) ||
-              (rx_close_lost && !(rx_push && (rx_first || rx_last)));
-          rx_first_lost <= (rx_lost && rx_first && rx_data && !rx_last) ||
-              (rx_first_lost && !(rx_attempt && rx_last));
-        end
-      end
+      gbf_lnk_rx_stream u_stream (
+          .lnk_clk   (lnk_clk),
+          .lnk_rst_n (rx_rst_n),
+          .attempt   (rx_attempt),
+          .push      (rx_push),
+          .first     (rx_first),
+          .last      (rx_last),
+          .has_data  (rx_data),
+          .other     (rx_other),
+          .in_frame  (g_port[p].u_rx.lnk_in_frame),
+          .open      (rx_open),
+          .close_lost(rx_close_lost),
+          .first_lost(rx_first_lost),
+          .lone_wait (rx_lone_wait)
+      );
 
       a_rx_first_closed :
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
@@ -258,19 +258,10 @@ module gbf_lnk_chk (
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n) $onehot0(rx_sources))
       else $error("gbf_lnk: port %0d two entries in one clock", p);
 
-      // First entry of a lone frame at stage 3 within nine clocks of its word
-      reg [3:0] rx_lone_wait;
-
-      always @(posedge lnk_clk or negedge rx_rst_n) begin
-        if (!rx_rst_n) rx_lone_wait <= 4'd0;
-        else if (rx_other && !g_port[p].u_rx.lnk_in_frame) rx_lone_wait <= 4'd1;
-        else if (rx_attempt && rx_first) rx_lone_wait <= 4'd0;
-        else if (rx_lone_wait != 4'd0) rx_lone_wait <= rx_lone_wait + 4'd1;
-      end
-
+      // First entry of a lone frame at stage 3 within LONE_WAIT + 1 clocks of its word
       a_rx_lone_first :
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
-          rx_lone_wait <= 4'd9 && (rx_lone_wait != 4'd9 || (rx_attempt && rx_first)))
+          rx_lone_wait <= rx_lone_due && (rx_lone_wait != rx_lone_due || (rx_attempt && rx_first)))
       else $error("gbf_lnk: port %0d lone control word without its first entry", p);
 
       a_rx_run_entries :

@@ -7,6 +7,7 @@ dv/checkers/gbf_das_chk.sv
 dv/checkers/gbf_das_bind.sv
 dv/checkers/gbf_env_chk.sv
 dv/checkers/gbf_env_bind.sv
+dv/checkers/gbf_lnk_rx_stream.sv
 dv/checkers/gbf_lnk_chk.sv
 dv/checkers/gbf_hlth_chk.sv
 dv/checkers/gbf_hlth_port_chk.sv

@@ -16,8 +16,6 @@ module gbf_lnk_rx_formal #(
   `include "gbf_params.vh"
   `include "gbf_formats.vh"
 
-  localparam [3:0] LONE_WAIT = 4'd8;
-
   wire lnk_data_push;
   wire lnk_hdr_push;
   wire has_data;
@@ -128,29 +126,34 @@ module gbf_lnk_rx_formal #(
     if (lnk_rst_n) assert ((sources & (sources - 4'd1)) == 4'd0);
   end
 
-  // Stream state as the FIFO sees it. A frame is open from its pushed first
-  // entry to its pushed last entry, close_lost marks that its last entry found
-  // no room, and first_lost marks a frame whose first entry carried data and
-  // found no room.
-  reg  open;
-  reg  close_lost;
-  reg  first_lost;
+  // Stream state as the FIFO sees it, and the next state for the lemmas
+  wire       open;
+  wire       close_lost;
+  wire       first_lost;
+  wire [4:0] lone_wait;
 
-  wire open_now = (lnk_data_push && first && !last) || (open && !(lnk_data_push && last));
-  wire close_lost_now = (lost && last) || (close_lost && !(lnk_data_push && (first || last)));
-  wire first_lost_now = (lost && first && has_data && !last) || (first_lost && !(attempt && last));
+  gbf_lnk_rx_stream u_stream (
+      .lnk_clk   (lnk_clk),
+      .lnk_rst_n (lnk_rst_n),
+      .attempt   (attempt),
+      .push      (lnk_data_push),
+      .first     (first),
+      .last      (last),
+      .has_data  (has_data),
+      .other     (other),
+      .in_frame  (in_frame),
+      .open      (open),
+      .close_lost(close_lost),
+      .first_lost(first_lost),
+      .lone_wait (lone_wait)
+  );
 
-  always @(posedge lnk_clk) begin
-    if (!lnk_rst_n) begin
-      open <= 1'b0;
-      close_lost <= 1'b0;
-      first_lost <= 1'b0;
-    end else begin
-      open <= open_now;
-      close_lost <= close_lost_now;
-      first_lost <= first_lost_now;
-    end
-  end
+  wire open_now = u_stream.open_next;
+  wire close_lost_now = u_stream.close_lost_next;
+  wire first_lost_now = u_stream.first_lost_next;
+
+  // Take the lone-entry wait from the receiver, so that the proof follows its value
+  wire [4:0] lone_due = u_rx.LONE_WAIT + 5'd1;
 
   // Well-formed stream, apart from the two losses above
   wire settled = !open || close_lost;
@@ -181,7 +184,7 @@ module gbf_lnk_rx_formal #(
       if (first_lost_now) assert (in_frame && u_rx.lnk_damaged_now);
       if (u_rx.lnk_lone_age != 4'd0)
         assert (in_frame && u_rx.lnk_first_pending && u_rx.lnk_frame_bad &&
-                u_rx.lnk_lone_age <= LONE_WAIT);
+                u_rx.lnk_lone_age < lone_due);
       if (attempt && first && !has_data && !last) assert (in_frame && !u_rx.lnk_first_pending);
       if (attempt && has_data && !last) assert (in_frame && !u_rx.lnk_first_pending);
       if (attempt && last && in_frame) assert (u_rx.lnk_first_pending && !u_rx.lnk_held_valid);
@@ -191,20 +194,11 @@ module gbf_lnk_rx_formal #(
 
   // First entry of a frame opened by a control word of another type, at
   // stage 3 at most LONE_WAIT + 1 clocks after the word is at stage 2
-  reg [3:0] lone_wait;
-
-  always @(posedge lnk_clk) begin
-    if (!lnk_rst_n) lone_wait <= 4'd0;
-    else if (other && !in_frame) lone_wait <= 4'd1;
-    else if (attempt && first) lone_wait <= 4'd0;
-    else if (lone_wait != 4'd0) lone_wait <= lone_wait + 4'd1;
-  end
-
   always @(*) begin
     if (lnk_rst_n) begin
-      assert (lone_wait <= LONE_WAIT + 4'd1);
-      if (lone_wait == LONE_WAIT + 4'd1) assert (attempt && first);
-      if (lone_wait != 4'd0 && lone_wait <= LONE_WAIT && !(attempt && first))
+      assert (lone_wait <= lone_due);
+      if (lone_wait == lone_due) assert (attempt && first);
+      if (lone_wait != 5'd0 && lone_wait < lone_due && !(attempt && first))
         assert (in_frame && u_rx.lnk_first_pending && u_rx.lnk_lone_age == lone_wait);
     end
   end
@@ -268,7 +262,7 @@ module gbf_lnk_rx_formal #(
       cover (lnk_data_push && first && open && close_lost);
       cover (lnk_data_push && last && !first && !open);
       cover (lnk_data_push && last && !first && first_lost && open);
-      cover (lone_wait == LONE_WAIT + 4'd1 && lnk_data_push && first && !has_data);
+      cover (lone_wait == lone_due && lnk_data_push && first && !has_data);
       cover (run_d1 && run_d2 && balance == 3'sd0 && balance_now == 3'sd1);
     end
   end

@@ -15,9 +15,9 @@ cover: depth 16
 smtbmc yices
 
 [script]
-stream: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_formal.sv --top gbf_lnk_rx_formal
-flow: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_formal.sv -G FULL_LOW=1 --top gbf_lnk_rx_formal
-cover: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_formal.sv --top gbf_lnk_rx_formal
+stream: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_stream.sv gbf_lnk_rx_formal.sv --top gbf_lnk_rx_formal
+flow: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_stream.sv gbf_lnk_rx_formal.sv -G FULL_LOW=1 --top gbf_lnk_rx_formal
+cover: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_stream.sv gbf_lnk_rx_formal.sv --top gbf_lnk_rx_formal
 prep -top gbf_lnk_rx_formal
 
 [files]
@@ -25,4 +25,5 @@ prep -top gbf_lnk_rx_formal
 ../../../rtl/include/gbf_params.vh
 ../../../rtl/include/gbf_formats.vh
 ../../../rtl/lnk/gbf_lnk_rx.v
+../../checkers/gbf_lnk_rx_stream.sv
 gbf_lnk_rx_formal.sv

@@ -11,5 +11,6 @@ rtl/lnk/gbf_lnk_rec.v
 rtl/lnk/gbf_lnk.v
 dv/checkers/gbf_afifo_checker.sv
 dv/checkers/gbf_fifo_checker.sv
+dv/checkers/gbf_lnk_rx_stream.sv
 dv/checkers/gbf_lnk_chk.sv
 dv/unit/lnk/tb_lnk.sv

@@ -346,6 +346,21 @@ module tb_lnk;
     end
   endgenerate
 
+  // Start the record of a frame that has sent no word yet
+  function automatic frame_t new_frame(input int ev, input int p, input int j, input int kind);
+    frame_t f;
+    f = '{default: 0};
+    f.ev = ev;
+    f.port = p;
+    f.seq = j;
+    f.kind = kind;
+    f.flip_word = -1;
+    f.t_hdr = 1.0e9;
+    f.t_pay1 = 1.0e9;
+    f.t_trl = 1.0e9;
+    return f;
+  endfunction
+
   // Build one frame and queue its words
   task automatic send_frame(input int ev, input int p, input int j, input int evt, input int kind,
                             input int slots, input real t_start, input bit burst);
@@ -361,15 +376,7 @@ module tb_lnk;
     int n;
     int inner_at;
 
-    f = '{default: 0};
-    f.ev = ev;
-    f.port = p;
-    f.seq = j;
-    f.kind = kind;
-    f.flip_word = -1;
-    f.t_hdr = 1.0e9;
-    f.t_pay1 = 1.0e9;
-    f.t_trl = 1.0e9;
+    f = new_frame(ev, p, j, kind);
     index = j * 16;
     length = 128;
     f.type_field = (kind == K_TYPE) ? ctrl_type[p][j] : GBF_WT_HEADER;
@@ -458,17 +465,9 @@ module tb_lnk;
     frame_t f;
     logic [111:0] word;
 
-    f = '{default: 0};
-    f.ev = ev;
-    f.port = p;
-    f.seq = j;
-    f.kind = K_LONE;
+    f = new_frame(ev, p, j, K_LONE);
     f.type_field = word_type;
-    f.flip_word = -1;
     f.hdr_bad = 1'b1;
-    f.t_hdr = 1.0e9;
-    f.t_pay1 = 1.0e9;
-    f.t_trl = 1.0e9;
     frames.push_back(f);
 
     // Fill the other fields at random, since no field of the word counts
@@ -479,17 +478,7 @@ module tb_lnk;
 
   // Start a run of payload words that belongs to no frame of its own
   function automatic int start_loose(input int ev, input int p, input int j);
-    frame_t f;
-    f = '{default: 0};
-    f.ev = ev;
-    f.port = p;
-    f.seq = j;
-    f.kind = K_LOOSE;
-    f.flip_word = -1;
-    f.t_hdr = 1.0e9;
-    f.t_pay1 = 1.0e9;
-    f.t_trl = 1.0e9;
-    frames.push_back(f);
+    frames.push_back(new_frame(ev, p, j, K_LOOSE));
     return frames.size() - 1;
   endfunction
 
@@ -1732,7 +1721,7 @@ module tb_lnk;
 
     // Lone words between events, then a lone word before frame 0 on port 0,
     // which closes the frame that the first word left open
-    lone_between("lone words between events");
+    lone_between("lone words between events", 1'b0);
     clear_plan(32, 64);
     for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
     fault_kind[0][0] = K_LONE;
@@ -1744,17 +1733,25 @@ module tb_lnk;
       fail("after lone words between events: model counts differ from the case");
   endtask
 
-  // Send a lone word on every port after the event, which stays open to
-  // the next trigger, and check that it changes nothing until then
-  task automatic lone_between(input string label);
+  // Send a lone word on every port after the event, alone or with one
+  // payload word, which stays open to the next trigger, and check that it
+  // changes nothing until then
+  task automatic lone_between(input string label, input bit with_payload);
     int t0;
     clear_monitors();
     t0 = tau_now() + 4;
     for (int p = 0; p < n_ports; p++) begin
-      send_lone(plan_ev, p, 0, other_type(p + 9), real'(t0 + 5 * p));
+      if (with_payload) send_lone_payload(plan_ev, p, 0, other_type(p + 9), real'(t0 + 5 * p));
+      else send_lone(plan_ev, p, 0, other_type(p + 9), real'(t0 + 5 * p));
       carried_open[p] = 1'b1;
     end
     wait_tau(t0 + 200);
+    check_silent(label);
+  endtask
+
+  // Check that nothing reached the window, the slot events or the records
+  // since the monitors were cleared, and read the counters
+  task automatic check_silent(input string label);
     for (int p = 0; p < n_ports; p++) begin
       if (mon_writes[p].size() != 0 || mon_slots[p].size() != 0)
         fail($sformatf(
@@ -1896,18 +1893,7 @@ module tb_lnk;
       exp_dropped[p]++;
     end
     wait_tau(t0 + 300);
-    for (int p = 0; p < n_ports; p++) begin
-      if (mon_writes[p].size() != 0 || mon_slots[p].size() != 0)
-        fail($sformatf(
-             "between events: port %0d wrote %0d words and gave %0d slot events",
-             p,
-             mon_writes[p].size(),
-             mon_slots[p].size()
-             ));
-    end
-    if (mon_recs.size() != 0 || mon_lost.size() != 0)
-      fail("between events: records or a ports-lost pulse without an event");
-    check_counters("between events");
+    check_silent("between events");
   endtask
 
   task automatic test_late();
@@ -2459,8 +2445,6 @@ module tb_lnk;
   int dropped_before[P];
 
   task automatic test_ctrl_open();
-    int t0;
-
     // Right after the last trailer of an event
     clear_plan(32, 64);
     for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
@@ -2482,25 +2466,7 @@ module tb_lnk;
     open_at_trigger("after a lone and payload word at the end of an event");
 
     // Between events
-    clear_monitors();
-    t0 = tau_now() + 4;
-    for (int p = 0; p < n_ports; p++) begin
-      send_lone_payload(plan_ev, p, 0, other_type(p + 9), real'(t0 + 5 * p));
-      carried_open[p] = 1'b1;
-    end
-    wait_tau(t0 + 200);
-    for (int p = 0; p < n_ports; p++) begin
-      if (mon_writes[p].size() != 0 || mon_slots[p].size() != 0)
-        fail($sformatf(
-             "lone and payload word between events: port %0d wrote %0d words and gave %0d slot events",
-             p,
-             mon_writes[p].size(),
-             mon_slots[p].size()
-             ));
-    end
-    if (mon_recs.size() != 0 || mon_lost.size() != 0)
-      fail("lone and payload word between events: records or a ports-lost pulse without an event");
-    check_counters("lone and payload word between events");
+    lone_between("lone and payload word between events", 1'b1);
     open_at_trigger("after a lone and payload word between events");
   endtask
 
