@@ -315,14 +315,18 @@ package tb_pkg;
     return working.exists(address) ? int'(working[address]) : 0;
   endfunction
 
+  // Tell whether a link fault belongs to one port in an attempt
+  function automatic bit link_fault_on(link_fault_t fault, attempt_t run, int port);
+    return fault.volume == run.volume && fault.pass == run.pass &&
+        fault.event_index == run.event_index && fault.attempt == run.attempt && fault.port == port;
+  endfunction
+
   // Link fault of one frame of an attempt
   function automatic link_fault_kind_t link_fault_at(attempt_t run, int port, int frame);
     foreach (link_faults[index]) begin
       link_fault_t fault;
       fault = link_faults[index];
-      if (fault.volume == run.volume && fault.pass == run.pass &&
-          fault.event_index == run.event_index && fault.attempt == run.attempt &&
-          fault.port == port && fault.frame == frame && fault.kind != LF_STOP)
+      if (link_fault_on(fault, run, port) && fault.frame == frame && fault.kind != LF_STOP)
         return fault.kind;
     end
     return LF_NONE;
@@ -338,9 +342,7 @@ package tb_pkg;
     foreach (link_faults[index]) begin
       link_fault_t fault;
       fault = link_faults[index];
-      if (fault.volume == run.volume && fault.pass == run.pass &&
-          fault.event_index == run.event_index && fault.attempt == run.attempt &&
-          fault.port == port && fault.frame == frame && typed_kind(fault.kind))
+      if (link_fault_on(fault, run, port) && fault.frame == frame && typed_kind(fault.kind))
         return fault.ctrl_type;
     end
     return 1;
@@ -353,9 +355,7 @@ package tb_pkg;
     foreach (link_faults[index]) begin
       link_fault_t fault;
       fault = link_faults[index];
-      if (fault.volume == run.volume && fault.pass == run.pass &&
-          fault.event_index == run.event_index && fault.attempt == run.attempt &&
-          fault.port == port && fault.kind == LF_STOP && fault.frame < first)
+      if (link_fault_on(fault, run, port) && fault.kind == LF_STOP && fault.frame < first)
         first = fault.frame;
     end
     return first;
@@ -418,7 +418,7 @@ package tb_pkg;
     // An attempt triggered after an AXI error is aborted with it, so retire its deadlines too
     if (axi_abort_pending && rec_type == 'h05) begin
       entry.required = 1'b0;
-      entry.matched = 1'b1;
+      entry.matched  = 1'b1;
     end
     detections.push_back(entry);
   endfunction
@@ -431,10 +431,10 @@ package tb_pkg;
     echo_data = new[samples * channels];
     if (case_dir == "") begin
       foreach (echo_data[index])
-        echo_data[index] = 14'(((index / channels) * 131 + (index % channels) * 7 + 5));
+      echo_data[index] = 14'(((index / channels) * 131 + (index % channels) * 7 + 5));
       return;
     end
-    path = $sformatf("%s/echo_v%0d_p%0d_e%0d.hex", case_dir, volume, pass, event_index);
+    path   = $sformatf("%s/echo_v%0d_p%0d_e%0d.hex", case_dir, volume, pass, event_index);
     handle = $fopen(path, "r");
     if (handle == 0) begin
       error($sformatf("cannot open %s", path));
@@ -461,8 +461,8 @@ package tb_pkg;
 
     // Check the event ID
     if (event_id != expected_event_id)
-      error($sformatf("transmit request with event ID %0d, expected %0d", event_id,
-                      expected_event_id));
+      error($sformatf(
+            "transmit request with event ID %0d, expected %0d", event_id, expected_event_id));
     expected_event_id = (event_id + 1) % 256;
 
     // Move on after an AXI abort
@@ -495,8 +495,14 @@ package tb_pkg;
     mode = working_value(R_MODE) & 3;
     expected_origin = (mode == 1) ? event_origin[run.event_index] : (mode == 2) ? run.pass : 0;
     if (origin != expected_origin)
-      error($sformatf("transmit request of volume %0d pass %0d event %0d has origin %0d, expected %0d",
-                      run.volume, run.pass, run.event_index, origin, expected_origin));
+      error($sformatf(
+            "transmit request of volume %0d pass %0d event %0d has origin %0d, expected %0d",
+            run.volume,
+            run.pass,
+            run.event_index,
+            origin,
+            expected_origin
+            ));
 
     load_echo(run.volume, run.pass, run.event_index);
     request_cycle = cycle;
@@ -505,17 +511,17 @@ package tb_pkg;
     if (history.size() > 1) event_boundaries++;
 
     // Decide the outcome
-    lost = trigger_lost(run);
+    lost  = trigger_lost(run);
     fails = lost || every_port_lost(run) || watchdog_clocks(run) >= 0;
     if (lost)
-      add_detection($sformatf("lost_trigger_e%0d", run.event_index), 'h30, 'h30, 0,
-                    run.event_index, cycle + longint'(working_value(R_TRIG_TIMEOUT)), 1'b1);
+      add_detection($sformatf("lost_trigger_e%0d", run.event_index), 'h30, 'h30, 0, run.event_index,
+                    cycle + longint'(working_value(R_TRIG_TIMEOUT)), 1'b1);
 
     // A third lost trigger also marks the line group invalid
     if (lost && run.attempt == MAX_RETRIES)
       add_detection($sformatf("group_invalid_e%0d", run.event_index), 'h33, 'h33,
-                    event_group[run.event_index], run.event_index,
-                    cycle + longint'(working_value(R_TRIG_TIMEOUT)), 1'b1);
+                    event_group[run.event_index], run.event_index, cycle + longint'(working_value(
+                    R_TRIG_TIMEOUT)), 1'b1);
     note = "";
     if (lost) note = ", trigger withheld";
     else if (every_port_lost(run)) note = ", every port silent";
@@ -544,7 +550,7 @@ package tb_pkg;
   // Note an AXI error response to a write burst
   function automatic void on_axi_error(int response, bit [31:0] address, longint cycle);
     axi_abort_pending = 1'b1;
-    axi_abort_volume = (history.size() > 0) ? history[$].volume : 0;
+    axi_abort_volume  = (history.size() > 0) ? history[$].volume : 0;
 
     // The abort ends the frame handling of the running event, so its later deadlines may give
     // no record. Retire them, so that a deadline record of a later event with the same port and
@@ -553,7 +559,7 @@ package tb_pkg;
       if (!detections[index].matched && detections[index].rec_type == 'h05 &&
           detections[index].cycle >= cycle - 1) begin
         detections[index].required = 1'b0;
-        detections[index].matched = 1'b1;
+        detections[index].matched  = 1'b1;
       end
     end
     add_detection($sformatf("axi_%s_%08h", response == 3 ? "decerr" : "slverr", address),
@@ -600,19 +606,28 @@ package tb_pkg;
       if (detections[entry].index != index || detections[entry].detail != detail) continue;
       detections[entry].matched = 1'b1;
       if (detections[entry].cycle < 0) begin
-        error($sformatf("record %08h %08h for %s, but the testbench saw no detection", word0, word1,
-                        detections[entry].name));
+        error($sformatf(
+              "record %08h %08h for %s, but the testbench saw no detection",
+              word0,
+              word1,
+              detections[entry].name
+              ));
       end else if (appeared < 0) begin
-        $display("record %08h %08h: latency not measured (queued while the host was busy)",
-                 word0, word1);
+        $display("record %08h %08h: latency not measured (queued while the host was busy)", word0,
+                 word1);
       end else begin
         longint latency;
         latency = appeared - detections[entry].cycle;
         $display("FIGURE fault_latency_%s %0d limit %0d", detections[entry].name, latency,
                  REC_LATENCY_LIMIT);
         if (latency > longint'(REC_LATENCY_LIMIT))
-          error($sformatf("record %08h %08h for %s seen %0d clocks after the fault", word0, word1,
-                          detections[entry].name, latency));
+          error($sformatf(
+                "record %08h %08h for %s seen %0d clocks after the fault",
+                word0,
+                word1,
+                detections[entry].name,
+                latency
+                ));
       end
       return;
     end
