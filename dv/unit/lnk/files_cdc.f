@@ -14,5 +14,6 @@ dv/checkers/gbf_rst_sync_checker.sv
 dv/tb/cdc/gbf_rst_cross_checker.sv
 dv/checkers/gbf_afifo_checker.sv
 dv/checkers/gbf_fifo_checker.sv
+dv/checkers/gbf_lnk_rx_stream.sv
 dv/checkers/gbf_lnk_chk.sv
 dv/unit/lnk/tb_lnk.sv
