@@ -515,4 +515,4 @@ names the test that covers it. A row whose test is not written yet says so.
      - minor
      - Not fixed yet (known issues). Found by a directed simulation outside
        the repository.
-     - none yet
+     - ``lnk_first_full_1x64``, ``lnk_first_full_16x16`` (fail, known issues)

@@ -47,6 +47,7 @@ module tb_lnk;
   localparam integer W_PAYLOAD = 1;
   localparam integer W_TRAILER = 2;
   localparam integer W_LOOSE = 3;
+  localparam integer W_IDLE = 4;
 
   // Slot outcomes
   localparam integer O_NONE = 0;
@@ -89,13 +90,40 @@ module tb_lnk;
     end
   end
 
+  // Link clock. A run of fast cycles starts in the clock after port 0 drives
+  // word fast_word, counted from the start, and ends on the nominal grid, so
+  // the phase of the two clocks after it is the phase without it.
+  int phy_sent[P];
+  bit fast_armed;
+  int fast_word;
+  int fast_run;
+  real fast_half = 0.046;
+  real lnk_period;
+
+  // The fast half period is a plusarg, so its delays are not constant.
+  /* verilator lint_off ZERODLY */
   initial begin
+    lnk_period = TLNK;
     #1.3;
     forever begin
-      #1.471 lnk_clk = 1'b1;
-      #1.471 lnk_clk = 1'b0;
+      if (fast_armed && phy_sent[0] >= fast_word) begin
+        realtime t_grid;
+        fast_armed = 1'b0;
+        t_grid = $realtime;
+        lnk_period = 2.0 * fast_half;
+        repeat (fast_run) begin
+          #(fast_half) lnk_clk = 1'b1;
+          #(fast_half) lnk_clk = 1'b0;
+        end
+        lnk_period = TLNK;
+        #(t_grid + TLNK * $ceil(($realtime - t_grid) / TLNK) - $realtime);
+      end else begin
+        #1.471 lnk_clk = 1'b1;
+        #1.471 lnk_clk = 1'b0;
+      end
     end
   end
+  /* verilator lint_on ZERODLY */
 
   // DUT
   wire  [    P-1:0] lnk_valid;
@@ -269,6 +297,7 @@ module tb_lnk;
     bit  hdr_bad;
     bit  body_bad;
     bit  crc_bad;
+    bit  fifo_lost;
     int  flip_word;
     int  flip_bit;
     real t_hdr;
@@ -330,13 +359,22 @@ module tb_lnk;
       always @(posedge lnk_clk) begin
         real   t_sample;
         word_t w;
-        t_sample = tau_at($realtime + TLNK);
-        if (phy_enable[gp] && phy_q[gp].size() != 0 && t_sample >= phy_q[gp][0].not_before) begin
+        t_sample = tau_at($realtime + lnk_period);
+        if (phy_enable[gp] && phy_q[gp].size() != 0 && t_sample >= phy_q[gp][0].not_before &&
+            phy_q[gp][0].role == W_IDLE) begin
+          void'(phy_q[gp].pop_front());
+          phy_valid[gp] <= 1'b0;
+          phy_ctrl[gp]  <= 1'($urandom);
+          phy_data[gp]  <= {$urandom, $urandom, $urandom, $urandom};
+          phy_sent[gp]  <= phy_sent[gp] + 1;
+        end else if (phy_enable[gp] && phy_q[gp].size() != 0 &&
+                     t_sample >= phy_q[gp][0].not_before) begin
           w = phy_q[gp].pop_front();
           phy_valid[gp] <= 1'b1;
           phy_ctrl[gp]  <= w.ctrl;
           phy_data[gp]  <= w.data;
           note_send(w, t_sample);
+          phy_sent[gp] <= phy_sent[gp] + 1;
         end else begin
           phy_valid[gp] <= 1'b0;
           phy_ctrl[gp]  <= 1'($urandom);
@@ -668,6 +706,7 @@ module tb_lnk;
     int slot;
     int nwords;
     bit partial;
+    bit lossy;
   } wframe_t;
 
   typedef struct {
@@ -680,6 +719,7 @@ module tb_lnk;
   wframe_t exp_writes[P][$];
   int exp_outcome[P][MAX_SLOTS];
   bit exp_dl_erased[P][MAX_SLOTS];
+  int exp_lossy_close[P][MAX_SLOTS];
   int exp_good[P];
   int exp_erased[P];
   int exp_late[P];
@@ -715,7 +755,7 @@ module tb_lnk;
 
   function automatic int verdict_type(input frame_t f);
     if (f.hdr_bad || f.body_bad) return GBF_FT_MALFORMED;
-    if (f.npay != 128) return GBF_FT_LENGTH;
+    if (f.npay != 128 || f.fifo_lost) return GBF_FT_LENGTH;
     if (f.crc_bad) return GBF_FT_CRC;
     return 0;
   endfunction
@@ -738,8 +778,9 @@ module tb_lnk;
     int cur_write;
 
     for (int s = 0; s < MAX_SLOTS; s++) begin
-      exp_outcome[p][s]   = O_NONE;
+      exp_outcome[p][s] = O_NONE;
       exp_dl_erased[p][s] = 1'b0;
+      exp_lossy_close[p][s] = -1;
     end
     exp_writes[p].delete();
 
@@ -860,7 +901,8 @@ module tb_lnk;
           cur_written = cur_evt_ok && !cur_bad && x < slots && cur_slot == x;
           cur_write = -1;
           if (cur_written && f.npay > 0) begin
-            exp_writes[p].push_back('{cur_frame, cur_slot, (f.npay > 128) ? 128 : f.npay, 1'b0});
+            exp_writes[p].push_back('{cur_frame, cur_slot, (f.npay > 128) ? 128 : f.npay, 1'b0,
+                                    f.fifo_lost});
             cur_write = exp_writes[p].size() - 1;
           end
         end
@@ -879,6 +921,7 @@ module tb_lnk;
             exp_outcome[p][x] = O_ERASE;
             exp_erased[p]++;
             exp_recs.push_back('{rtype, p, evt, x, cev[e].t, 1'b0});
+            if (f.fifo_lost) exp_lossy_close[p][x] = int'(cev[e].t);
             x++;
           end else if (cur_written && cur_slot == x) begin
             exp_outcome[p][x] = O_VERIFY;
@@ -937,6 +980,40 @@ module tb_lnk;
 
       for (int i = 0; i < MAX_SLOTS; i++) last_write_t[p][i] = -1;
 
+      // A frame that lost words to a full FIFO is erased by its own close
+      for (int i = 0; i < slots; i++) begin
+        int found;
+        if (exp_lossy_close[p][i] < 0) continue;
+        found = -1;
+        foreach (mon_slots[p][n]) if (found < 0 && mon_slots[p][n].index == i) found = n;
+        if (found < 0)
+          fail($sformatf(
+               "%s: port %0d slot %0d undecided, its frame lost words and closed at clock %0d",
+               label,
+               p,
+               i,
+               exp_lossy_close[p][i]
+               ));
+        else if (!mon_slots[p][found].erase)
+          fail($sformatf(
+               "%s: port %0d slot %0d verified at clock %0d, its frame lost words and closed at clock %0d",
+               label,
+               p,
+               i,
+               mon_slots[p][found].t,
+               exp_lossy_close[p][i]
+               ));
+        else if (mon_slots[p][found].t > exp_lossy_close[p][i] + REC_BOUND)
+          fail($sformatf(
+               "%s: port %0d slot %0d erased at clock %0d, its frame lost words and closed at clock %0d",
+               label,
+               p,
+               i,
+               mon_slots[p][found].t,
+               exp_lossy_close[p][i]
+               ));
+      end
+
       // Written words against the frames that the model writes
       wi = 0;
       errors_before = errors;
@@ -948,6 +1025,34 @@ module tb_lnk;
         f = frames[e.frame];
         k = 0;
         last_write_t[p][e.slot] = -1;
+
+        // A frame that lost words to a full FIFO is erased, so any of its
+        // own words, in order, may reach its slot before the erasure
+        if (e.lossy) begin
+          while (wi < mon_writes[p].size() && mon_writes[p][wi].index / 16 == e.slot) begin
+            int found;
+            found = -1;
+            for (int j = k; j < f.npay && found < 0; j++)
+            if (mon_writes[p][wi].data == payload_word(f.ev, f.port, f.seq, j)) found = j;
+            if (found < 0) begin
+              fail($sformatf(
+                   "%s: port %0d write %0d at index %0d, clock %0d, carries no word of frame %0d",
+                   label,
+                   p,
+                   wi,
+                   mon_writes[p][wi].index,
+                   mon_writes[p][wi].t,
+                   f.seq
+                   ));
+              break;
+            end
+            k = found + 1;
+            wi++;
+          end
+          if (errors != errors_before) break;
+          continue;
+        end
+
         while (k < e.nwords && wi < mon_writes[p].size()) begin
           wr_ev_t w;
           logic [111:0] data;
@@ -2593,6 +2698,185 @@ module tb_lnk;
     end
   endtask
 
+  // Queue idle link clocks on a port
+  task automatic send_idle(input int p, input int count, input real t_start);
+    for (int n = 0; n < count; n++) phy_q[p].push_back('{1'b0, 112'd0, t_start, -1, W_IDLE, n});
+  endtask
+
+  // Hold back the words of a frame from payload word split on, with its
+  // trailer, until a later time
+  task automatic hold_rest(input int p, input int fi, input int split, input real t_rest);
+    foreach (phy_q[p][i])
+      if (phy_q[p][i].frame == fi &&
+        ((phy_q[p][i].role == W_PAYLOAD && phy_q[p][i].k >= split) ||
+                              phy_q[p][i].role == W_TRAILER))
+        phy_q[p][i].not_before = t_rest;
+  endtask
+
+  // Start fast link cycles when the word this far behind the last one queued
+  // on port 0 is driven
+  task automatic fast_after(input int words, input int cycles);
+    fast_word  = phy_sent[0] + phy_q[0].size() + words;
+    fast_run   = cycles;
+    fast_armed = 1'b1;
+  endtask
+
+  // First entries that meet a full FIFO on port 0. In cases a and b the
+  // trailer of frame burst_frames fills the FIFO as in the FIFO fill test,
+  // and in case c frame 0 fills it. From word fast_at after that trailer, or
+  // from the header of frame 0, the link clock runs at 32 times its nominal
+  // rate, so the core takes no entry before the next first entry is tried.
+  // The rate and fast_at were set with a probe on the FIFO's full flag, and a
+  // change of the receiver pipeline or of the FIFO synchronizers moves them.
+  // With +room=N, N core clocks of idle link cycles come before the first
+  // entry as a control, and the model expects the same outcomes. Each frame
+  // marked fifo_lost sends 16 payload words within a core clock into a FIFO
+  // that is a few words from full, so it loses words at any phase.
+  localparam integer FAST_WORDS = 16;
+
+  task automatic test_first_full();
+    string cases;
+    int room;
+    int room_cycles;
+    int fast_at;
+    cases = "abc";
+    room = 0;
+    fast_at = 1;
+    void'($value$plusargs("cases=%s", cases));
+    void'($value$plusargs("room=%d", room));
+    void'($value$plusargs("fast_at=%d", fast_at));
+    void'($value$plusargs("fast_half=%f", fast_half));
+    room_cycles = int'($ceil(real'(room) * TCORE / (2.0 * fast_half)));
+    for (int n = 0; n < cases.len(); n++) begin
+      string label;
+      int subject;
+      int opener;
+      int dropped;
+      case (cases[n])
+        "a": label = "first entry with payload at a full FIFO";
+        "b": label = "lone first entry at a full FIFO twice";
+        default: label = "close and first entry at a full FIFO";
+      endcase
+      if (n > 0) begin
+        reset_both();
+        clear_counts();
+      end
+      clear_plan(32, 200);
+      fault_kind[0][0] = K_STOP;
+      clear_monitors();
+      reg_link_sel <= 4'd0;
+
+      // Pace the other ports, so that the fast cycles find at most a word or
+      // two due on each of them
+      for (int p = 1; p < n_ports; p++) port_burst[p] = 1'b0;
+
+      // Start every case on the phase of the clocks of the FIFO fill test
+      if (n == 0) begin
+        start_event();
+        full_start = t_e0;
+      end else begin
+        do @(posedge clk); while (int'(($realtime - full_start) / TCORE) % 2942 != 0);
+        start_event_now();
+      end
+      $display("[%0t] %s: event %0d ID %0d, room %0d, fast from word %0d", $time, label, plan_ev,
+               plan_evt, room, fast_at);
+      queue_plan(MAX_SLOTS);
+
+      subject = -1;
+      opener  = -1;
+      if (cases[n] == "c") begin
+        // Frame 0 on fast link cycles fills the FIFO, and its close and the
+        // first entry of frame 1 come while it is full
+        fast_after(1, 130 + room_cycles + FAST_WORDS + 8);
+        send_frame(plan_ev, 0, 0, plan_evt, K_GOOD, plan_slots, burst_start, 1'b1);
+        frames[frames.size()-1].fifo_lost = 1'b1;
+        send_idle(0, room_cycles, burst_start);
+        send_frame(plan_ev, 0, 1, plan_evt, K_GOOD, plan_slots, burst_start, 1'b1);
+        subject = frames.size() - 1;
+        frames[subject].fifo_lost = 1'b1;
+        hold_rest(0, subject, FAST_WORDS, 80.0);
+        for (int j = 2; j < plan_slots; j++)
+        send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, real'(j * 128 + 32), 1'b1);
+      end else begin
+        for (int j = 0; j <= burst_frames; j++) begin
+          real t_next;
+          t_next = (j < burst_frames) ? burst_start :
+              burst_start + real'(j) * 130.0 * TLNK / TCORE + burst_hold;
+          send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, t_next, 1'b1);
+        end
+        fast_after(fast_at, room_cycles + 10 + FAST_WORDS + 8);
+        send_idle(0, room_cycles, 0.0);
+        if (cases[n] == "a") begin
+          // Header and payload words of the next frame right after the
+          // trailer, the rest once the FIFO has drained
+          send_frame(plan_ev, 0, burst_frames + 1, plan_evt, K_GOOD, plan_slots, 0.0, 1'b1);
+          subject = frames.size() - 1;
+          frames[subject].fifo_lost = 1'b1;
+          hold_rest(0, subject, FAST_WORDS, real'((burst_frames + 1) * 128 + 40));
+        end else begin
+          // A lone word after the trailer, nine idle link clocks, so that its
+          // first entry goes alone, and payload words of the frame it opened
+          send_lone(plan_ev, 0, burst_frames + 1, other_type(8), 0.0);
+          opener = frames.size() - 1;
+          frames[opener].fifo_lost = 1'b1;
+          send_idle(0, 9, 0.0);
+          begin
+            int run;
+            run = start_loose(plan_ev, 0, burst_frames + 1);
+            for (int k = 0; k < FAST_WORDS; k++) send_loose(run, 0.0);
+          end
+          send_frame(plan_ev, 0, burst_frames + 1, plan_evt, K_GOOD, plan_slots,
+                     real'((burst_frames + 1) * 128 + 32), 1'b1);
+          subject = frames.size() - 1;
+        end
+        for (int j = burst_frames + 2; j < plan_slots; j++)
+        send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, real'(j * 128 + 32), 1'b1);
+      end
+
+      // Note when the high-water mark first reads 32
+      full_at = -1;
+      fork
+        while (full_at < 0 && tau_now() < event_end()) begin
+          @(posedge clk);
+          if (reg_link_sel == 4'd0 && lnk_stat_hwm == 16'(FIFO_DEPTH)) full_at = tau_now();
+        end
+      join_none
+
+      wait_tau(event_end());
+      stop_event();
+      dropped = exp_dropped[0];
+      model_and_check(label, 1'b0, 1'b1);
+      hwm_max = 0;
+      check_counters(label);
+      $display("[%0t] %s: high-water mark %0d from clock %0d, frame %0d header at clock %0.2f",
+               $time, label, hwm_max, full_at, frames[subject].seq, frames[subject].t_hdr);
+      if (opener >= 0)
+        $display("[%0t] %s: lone word at clock %0.2f", $time, label, frames[opener].t_hdr);
+      if (hwm_max != FIFO_DEPTH)
+        fail($sformatf("%s: high-water mark %0d, not %0d", label, hwm_max, FIFO_DEPTH));
+
+      // Outcomes of the specification, as the model gives them
+      case (cases[n])
+        "a": begin
+          expect_outcomes(label, burst_frames, "vev");
+          expect_record(label, GBF_FT_LENGTH, burst_frames + 1);
+        end
+        "b": begin
+          expect_outcomes(label, burst_frames, "vev");
+          expect_record(label, GBF_FT_MALFORMED, burst_frames + 1);
+          if (exp_dropped[0] - dropped != 1)
+            fail($sformatf("%s: model counts differ from the case", label));
+        end
+        default: begin
+          expect_outcomes(label, 0, "eev");
+          expect_record(label, GBF_FT_LENGTH, 0);
+          expect_record(label, GBF_FT_LENGTH, 1);
+        end
+      endcase
+      if (exp_late[0] != 0) fail($sformatf("%s: model erases slots at their deadlines", label));
+    end
+  endtask
+
   // Main
   initial begin
     if ($value$plusargs("test=%s", test_name)) begin
@@ -2644,6 +2928,8 @@ module tb_lnk;
       test_ctrl_open();
     else if (test_name == "lnk_ctrl_full_1x64" || test_name == "lnk_ctrl_full_16x16")
       test_ctrl_full();
+    else if (test_name == "lnk_first_full_1x64" || test_name == "lnk_first_full_16x16")
+      test_first_full();
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
     else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
       test_after_reads();
