@@ -525,7 +525,7 @@ names the test that covers it. A row whose test is not written yet says so.
      - minor
      - Not fixed yet (known issues). Found by a directed simulation outside
        the repository.
-     - none yet
+     - ``lnk_first_full_1x64``, ``lnk_first_full_16x16`` (fail, known issues)
    * - C29
      - When ``TRIG_TIMEOUT`` runs out while the sequencer's record queue is
        full, the armed state waits for room to write the lost-trigger
