@@ -1052,9 +1052,11 @@ The first and third gbf_lnk_rx faults fail a lemma before any stream rule.
 With the lemmas taken out of the harness, the first fails the rule for a last
 entry without ``first`` at clock 4, and the third the rule for a first entry
 while a frame is open at clock 5. The fault that makes the lone first entry
-and the close in one clock also fails ``a_rx_one_source`` in
-``lnk_ctrl_type_1x64``, ``lnk_ctrl_edges_1x64`` and
-``lnk_ctrl_random_1x64`` with ``COVERAGE=0 make test``.
+and the close in one clock gives the same entry as the close alone. On the
+current receiver none of the ``lnk_ctrl_*_1x64`` tests reaches that clock,
+so of those tests and tasks only lnk.stream and lnk.flow catch it. The faults planted in copies of the receiver and the
+sequencer, with the tests and tasks that catch each, are listed in
+``dv/probes/lnk_seq_faults.tsv``.
 
 Reset faults
 ------------

@@ -77,7 +77,8 @@ Unit tests
        ``lnk_edge_faults_*``, ``lnk_fifo_full_*``, ``lnk_ctrl_type_*``,
        ``lnk_ctrl_edges_*``, ``lnk_ctrl_inner_*``, ``lnk_ctrl_carry_*``,
        ``lnk_ctrl_trailer_16x16``, ``lnk_ctrl_random_*``,
-       ``lnk_ctrl_rate_*``, ``lnk_ctrl_open_*``, ``lnk_ctrl_full_*``
+       ``lnk_ctrl_rate_*``, ``lnk_ctrl_open_*``, ``lnk_ctrl_full_*``,
+       ``lnk_reset_lone_1x64``, ``lnk_reset_lone_count_1x64``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
        headers of another type and lone control words of types 3 to 15,
@@ -99,6 +100,10 @@ Unit tests
        a lone word with one payload word left open at the next trigger,
        a lone word in the link clock after the trailer that fills a port FIFO
        to 32 words,
+       a lone word on every port while the core is in reset, held long
+       enough for its first entry to meet the closed FIFO several times, after
+       which the next event verifies every slot with no record (the count
+       variant also expects no ``LINK_DROPPED`` count for the word),
        CRC, malformed, short and gap faults in the first and the last frame
        of an event, a port FIFO filled to its 32 words with no write lost,
        the late frame after a lost one, record latency, frames and deadlines

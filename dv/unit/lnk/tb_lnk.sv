@@ -2593,6 +2593,82 @@ module tb_lnk;
     end
   endtask
 
+  // A lone word of another type on every port while the core is in reset.
+  // The reset is held for about ten times LONE_WAIT link clocks, so that the
+  // lone first entry meets the closed FIFO more than once. The link side
+  // drops every word while rst_n is low, so the next event must verify every
+  // slot with no record. Only the count variant compares LINK_DROPPED, and
+  // it expects no count for the word.
+  task automatic test_reset_lone(input bit check_dropped);
+    int t_lone;
+
+    // Clean event before the reset
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
+    run_event("before the core reset", MAX_SLOTS);
+    check_all_verified("before the core reset");
+
+    // Core reset with a lone word on every port
+    @(posedge clk);
+    rst_n = 1'b0;
+    clear_counts();
+    clear_monitors();
+    t_lone = tau_now() + 4;
+    $display("[%0t] core reset, lone words from clock %0d", $time, t_lone);
+    for (int p = 0; p < n_ports; p++)
+      send_lone(plan_ev, p, 0, other_type(p + 5), real'(t_lone + 3 * p));
+    wait_tau(t_lone + 3 * n_ports + 80);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    $display("[%0t] core reset released", $time);
+    repeat (200) @(posedge clk);
+    for (int p = 0; p < n_ports; p++)
+      if (mon_writes[p].size() != 0 || mon_slots[p].size() != 0)
+        fail($sformatf("lone word in core reset: port %0d output before the next event", p));
+    if (mon_recs.size() != 0 || mon_lost.size() != 0)
+      fail("lone word in core reset: records or a ports-lost pulse before the next event");
+
+    // Next event, every frame good
+    clear_plan(32, 64);
+    for (int p = 0; p < n_ports; p++) port_skew[p] = $urandom_range(20, 0);
+    clear_monitors();
+    start_event();
+    $display("[%0t] after a lone word in core reset: event %0d ID %0d", $time, plan_ev, plan_evt);
+    queue_plan(MAX_SLOTS);
+    wait_tau(event_end());
+    stop_event();
+    model_and_check("after a lone word in core reset", 1'b0, 1'b1);
+    check_all_verified("after a lone word in core reset");
+    if (check_dropped) begin
+      check_counters("after a lone word in core reset");
+      return;
+    end
+
+    // Compare every counter but LINK_DROPPED
+    for (int p = 0; p < n_ports; p++) begin
+      @(posedge clk);
+      reg_link_sel <= 4'(p);
+      repeat (3) @(posedge clk);
+      $display(
+          "[%0t] after a lone word in core reset: port %0d good %0d erased %0d dropped %0d late %0d",
+          $time, p, lnk_stat_good, lnk_stat_erased, lnk_stat_dropped, lnk_stat_late);
+      if (lnk_stat_good != 16'(exp_good[p]) || lnk_stat_erased != 16'(exp_erased[p]) ||
+          lnk_stat_late != 16'(exp_late[p]))
+        fail($sformatf(
+             "after a lone word in core reset: port %0d counters good %0d erased %0d late %0d, model %0d %0d %0d",
+             p,
+             lnk_stat_good,
+             lnk_stat_erased,
+             lnk_stat_late,
+             exp_good[p],
+             exp_erased[p],
+             exp_late[p]
+             ));
+    end
+    @(posedge clk);
+    reg_link_sel <= 4'd15;
+  endtask
+
   // Main
   initial begin
     if ($value$plusargs("test=%s", test_name)) begin
@@ -2644,6 +2720,8 @@ module tb_lnk;
       test_ctrl_open();
     else if (test_name == "lnk_ctrl_full_1x64" || test_name == "lnk_ctrl_full_16x16")
       test_ctrl_full();
+    else if (test_name == "lnk_reset_lone_1x64") test_reset_lone(1'b0);
+    else if (test_name == "lnk_reset_lone_count_1x64") test_reset_lone(1'b1);
     else if (test_name == "lnk_random_16x16" || test_name == "lnk_random_1x64") test_random();
     else if (test_name == "lnk_after_reads_1x64" || test_name == "lnk_after_reads_16x16")
       test_after_reads();

@@ -335,7 +335,8 @@ of every unit has changed since (syn/README.rst):
 | Gaps found by reading | gbf_cmp_cpd ignores an error that gbf_cmp_axi flags, which cannot happen today because the header, the only write gbf_cmp_axi issues during a compound volume, starts after the compounding engine is idle. An R beat that arrives with no compounding read outstanding is taken and dropped, and only a checker assertion flags it. The `cmp.*` proofs cover gbf_cmp_axi, which has no read channel, so the one-ARID rule and the read queue of the compounding engine are checked by assertions in simulation only. Five compounding unit tests never hold two same-ID reads due out of order, so they alone would not catch a memory that breaks same-ID order (`cmp_rate` and ten others do). The bound checkers gbf_hlth_chk, gbf_reg_chk and gbf_seq_chk check their reset rules from the first clock of every reset that starts with a falling edge, and skip the first clock only of a reset that is low from time zero. |
 | Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). The words that the link side takes in the two or three `lnk_clk` cycles before it sees a core reset are discarded with the FIFO, a `lnk_rst_n` pulse shorter than two `clk` cycles can be missed by the core side, and the specification asks for the longer pulses. After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. A frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so when both synchronizers resolve an edge late in the worst phase the entry meets a closed port and the frame is lost (design review C25, found by reading, no test). The two-clock layout stand-in of `make pnr-standin` keeps the earlier reset structure of the link FIFO, and the lnk unit testbench does not bind the reset synchronizer checkers, which the top-level and FIFO testbenches do. |
 | Control words of another type (`lnk_ctrl_in_frame_*`, `lnk_ctrl_inner_*` and `lnk_ctrl_trailer_16x16` fail) | Inside a frame a control word of another type takes the trailer's place, as the specification states, so a damaged header after a lost trailer also costs the good frame after it (design review C27). The other failing tests expect a frame to stay open across such a word (`lnk_ctrl_inner_*`) or a trailer outside a frame to open one (`lnk_ctrl_trailer_16x16`), which the specification does not do. |
-| First entry lost to a full port FIFO | A frame whose first entry finds the port FIFO full reaches the core side without an opening when its first flag cannot go again with its next entry: a first entry that carries a payload word, or the lone first entry of a malformed frame when two entries in a row find the FIFO full. Its close is then dropped and counted as an orphan and its slot is erased at its deadline with a deadline record, where the specification erases it at once with a wrong-length record. When the close of frame 0 is lost as well, a payload word of frame 1 can be written into slot 0 before slot 0 is erased, which no window read sees (design review C28, found by a directed simulation outside the repository, no test). The sending again of a lone first entry that finds the FIFO full is reached by the formal cover task `lnk.cover`, and in a count on the first version of that change no unit test reached it. |
+| First entry lost to a full port FIFO | A frame whose first entry finds the port FIFO full reaches the core side without an opening when its first flag cannot go again with its next entry: a first entry that carries a payload word, or the lone first entry of a malformed frame when two entries in a row find the FIFO full. Its close is then dropped and counted as an orphan and its slot is erased at its deadline with a deadline record, where the specification erases it at once with a wrong-length record. When the close of frame 0 is lost as well, a payload word of frame 1 can be written into slot 0 before slot 0 is erased, which no window read sees (design review C28, found by a directed simulation outside the repository, no test). The sending again of a lone first entry that finds the FIFO full is reached by the formal cover task `lnk.cover`. In simulation only `lnk_reset_lone_1x64` and `lnk_reset_lone_count_1x64` reach it, through a core reset, which holds the write port of the FIFO closed. |
+| A word taken in a core reset (`lnk_reset_lone_count_1x64` fails) | The link-side receiver of a port is reset by `lnk_rst_n` only. A lone control word taken while `rst_n` is low opens a frame there, and its first entry is sent again until the port FIFO opens after the reset, so the next trigger drops the frame and counts it in `LINK_DROPPED`. The specification drops every word while `rst_n` is low and does not say that such a word is counted. Every slot of the next event is verified with no record (`lnk_reset_lone_1x64`). |
 | AXI error at the end of a volume (`axi_abort_reads_1x64` fails) | An AXI error that comes within a few clocks of the end of the last event of a volume is followed by one more transmit request, which the design aborts with no record as part of the aborted volume, while the testbench takes it for the first event of the next volume. The specification does not say to which volume such a request belongs (design review C26). Before the test stops on this, no window double-bit record appears in its 19 aborts, but `WIN_DBE_COUNT` and `WIN_SBE_COUNT`, which it reads only at the end, are not checked. |
 | Trigger wait with a slow fault queue | In a run of `seq_retry` with other random stimulus (a changed model of the issued points, not the committed test), checker rule `a_trigger_wait_ends` failed in the phase with a one-clock trigger timeout and slowly taken records, with and without the read hold. By reading the RTL, the armed state waits for record room past `TRIG_TIMEOUT`, which the rule does not allow for. The formal harness assumes that every record is taken at once, so it does not cover this case either. Neither the checker nor the RTL was changed. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
