@@ -81,7 +81,8 @@ Unit tests
        ``lnk_ctrl_edges_*``, ``lnk_ctrl_in_frame_*``, ``lnk_ctrl_inner_*``,
        ``lnk_ctrl_carry_*``, ``lnk_ctrl_trailer_16x16``,
        ``lnk_ctrl_random_*``, ``lnk_ctrl_rate_*``, ``lnk_ctrl_open_*``,
-       ``lnk_ctrl_full_*``, ``lnk_first_full_*``
+       ``lnk_ctrl_full_*``, ``lnk_first_full_*``,
+       ``lnk_reset_lone_1x64``, ``lnk_reset_lone_count_1x64``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
        headers of another type and lone control words of types 3 to 15,
@@ -109,6 +110,10 @@ Unit tests
        entry twice in a row, and the first entry of frame 1 after the lost
        close of frame 0), where ``+room=1`` gives the first entry one core
        clock more room as a control,
+       a lone word on every port while the core is in reset, held long
+       enough for its first entry to meet the closed FIFO several times, after
+       which the next event verifies every slot with no record (the count
+       variant also expects no ``LINK_DROPPED`` count for the word),
        CRC, malformed, short and gap faults in the first and the last frame
        of an event, a port FIFO filled to its 32 words with no write lost,
        the late frame after a lost one, record latency, frames and deadlines
