@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before design work, by reviewers who had no part
 in it. They worked concrete cases through it and reported only faults they
 could show. Every finding below was fixed in the plan and the specification,
-or is listed with the reason it is not fixed yet. Rows C1 to C29 are faults
+or is listed with the reason it is not fixed yet. Rows C1 to C30 are faults
 found later in the design itself, each with its failing case. The last column
 names the test that covers it. A row whose test is not written yet says so.
 
@@ -540,3 +540,16 @@ names the test that covers it. A row whose test is not written yet says so.
      - Not fixed yet (known issues). The retry proofs take every record at
        once, so they do not reach the case.
      - none yet
+   * - C30
+     - The link-side receiver of a port is reset by ``lnk_rst_n`` only, so a
+       lone control word that comes while ``rst_n`` is low opens a malformed
+       frame there. Its first entry meets the closed FIFO, is sent again
+       after the reset and reaches the core side, which drops the frame at
+       the next trigger and counts it in ``LINK_DROPPED``, where the
+       specification drops every word during a core reset. No slot is
+       erased.
+     - minor
+     - Not fixed yet (known issues). Found by a probe of the tests with
+       planted faults.
+     - ``lnk_reset_lone_count_1x64`` (fails, listed as a known issue),
+       ``lnk_reset_lone_1x64`` (passes, slots only)

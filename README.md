@@ -339,7 +339,7 @@ of every unit has changed since (syn/README.rst):
 | Synchronizer models and the afifo testbench (`afifo_cdc` fails) | The late-edge models of dv/tb/cdc are checked against the wrappers only with the late edge off, and the sync2, rst_sync and rst_cross testbenches have no late-edge tests, because their reference models resolve on the first edge. `afifo_cdc` fails on `wr_level 0 below the occupancy 1`. The afifo testbench fails with the same message on the plain RTL with seeds 3 and 4 (not run in `make test`), where it was traced to its model of the occupancy: with `wr_clk` stopped through a read-side reset of a full FIFO, the model takes the `wr_full` of the full FIFO for the closed port and keeps a word written on the second `wr_clk` edge after the restart, which the design discards as documented. The failure on the models was not traced. |
 | Control words of another type (`lnk_ctrl_in_frame_*`, `lnk_ctrl_inner_*` and `lnk_ctrl_trailer_16x16` fail) | Inside a frame a control word of another type takes the trailer's place, as the specification states, so a damaged header after a lost trailer also costs the good frame after it (design review C27). The other failing tests expect a frame to stay open across such a word (`lnk_ctrl_inner_*`) or a trailer outside a frame to open one (`lnk_ctrl_trailer_16x16`), which the specification does not do. |
 | First entry lost to a full port FIFO (`lnk_first_full_*` fail) | A frame whose first entry finds the port FIFO full reaches the core side without an opening when its first flag cannot go again with its next entry: a first entry that carries a payload word, or the lone first entry of a malformed frame when two entries in a row find the FIFO full. Its close is then dropped and counted as an orphan and its slot is erased at its deadline with a deadline record, where the specification erases it at once with a wrong-length record. When the close of frame 0 is lost as well, a payload word of frame 1 can be written into slot 0 before slot 0 is erased, which no window read sees (design review C28, found by a directed simulation outside the repository). `lnk_first_full_1x64` and `lnk_first_full_16x16` make each case happen by sending the words after a full FIFO on link clocks at 32 times the nominal rate. In the first case the slot is erased by a gap from the next frame, in the second the next frame takes the slot, and in the third a payload word of frame 1 is written at index 4 and slot 0 is erased at the close of frame 1, 185 clocks after the close of frame 0. With one core clock of idle link cycles before the first entry (`+room=1`, run by hand), every case gives the outcome of the specification. The sending again of a lone first entry that finds the FIFO full is also reached by the formal cover task `lnk.cover`, and by `lnk_reset_lone_1x64` and `lnk_reset_lone_count_1x64` through a core reset, which holds the write port of the FIFO closed. |
-| A word taken in a core reset (`lnk_reset_lone_count_1x64` fails) | The link-side receiver of a port is reset by `lnk_rst_n` only. A lone control word taken while `rst_n` is low opens a frame there, and its first entry is sent again until the port FIFO opens after the reset, so the next trigger drops the frame and counts it in `LINK_DROPPED`. The specification drops every word while `rst_n` is low and does not say that such a word is counted. Every slot of the next event is verified with no record (`lnk_reset_lone_1x64`). |
+| A word taken in a core reset (`lnk_reset_lone_count_1x64` fails) | The link-side receiver of a port is reset by `lnk_rst_n` only. A lone control word taken while `rst_n` is low opens a frame there, and its first entry is sent again until the port FIFO opens after the reset, so the next trigger drops the frame and counts it in `LINK_DROPPED`. The specification drops every word while `rst_n` is low and does not say that such a word is counted. Every slot of the next event is verified with no record (`lnk_reset_lone_1x64`). Found by a probe with planted faults (design review C30). |
 | AXI error at the end of a volume (`axi_abort_reads_1x64` fails) | An AXI error that comes within a few clocks of the end of the last event of a volume is followed by one more transmit request, which the design aborts with no record as part of the aborted volume, while the testbench takes it for the first event of the next volume. The specification does not say to which volume such a request belongs (design review C26). Before the test stops on this, no window double-bit record appears in its 19 aborts, but `WIN_DBE_COUNT` and `WIN_SBE_COUNT`, which it reads only at the end, are not checked. |
 | Trigger wait with a slow fault queue | In a run of `seq_retry` with other random stimulus (a changed model of the issued points, not the committed test), checker rule `a_trigger_wait_ends` failed in the phase with a one-clock trigger timeout and slowly taken records, with and without the read hold. By reading the RTL, the armed state waits for record room past `TRIG_TIMEOUT` with its timer held at one, which the rule does not allow for, and a trigger during that wait starts the event, which the specification does not allow (design review C29). The formal harness assumes that every record is taken at once, so it does not cover this case either. Neither the checker nor the RTL was changed. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
