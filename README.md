@@ -291,7 +291,7 @@ with the same figures.
 | Layout of `gbf_hlth`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after eight router iterations, setup 287.8 ps (WC) and 626.6 ps (BC), hold 33.4 ps (WC) and 15.7 ps (BC), 46,261 cells and 43 macros on a 152.1 um die, 8158 hold buffers (8148 after the clock tree, 10 after global route), register clock latency 288.7 to 319.1 ps (WC, median 304.2), router peak 15.6 GiB, 48 minutes, first attempt under these constraints, with its own hold repair step of syn/config.mk, on commit `ed96c34`, whose RTL and constraints are those of this revision | `make pnr PNR_UNITS=hlth` |
 | Layout of `gbf_cmp`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 389.5 ps (WC) and 586.6 ps (BC), hold 39.5 ps (WC) and 12.5 ps (BC), 48,255 cells and 22 macros on a 171.1 um die, 697 hold buffers (694 after the clock tree, 3 after global route), register clock latency 312.1 to 335.5 ps (WC, median 322.5), router peak 17.2 GiB, 54 minutes, first attempt under these constraints, on commit `14f1910`, whose RTL of gbf_cmp and constraints are those of this revision | `make pnr PNR_UNITS=cmp` |
 | Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9` (known issues) | `make pnr PNR_UNITS=das` |
-| Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), ASAP7, with the port delays on the clock tree, every net routed, router DRC, setup and hold at WC and BC against 3125 ps | routed, 0 violations, no negative slack | under the earlier budgets of 20% at every port, which the current layout check fails on its port delays, routed, 0 violations after seven router iterations, setup 999.0 ps (WC) and 1697.2 ps (BC), hold 52.3 ps (WC) and 8.8 ps (BC), 46,821 cells and 32 macros on a 210.3 um die, 583 hold buffers, register clock latency 355.4 to 402.4 ps (WC, median 376.9), port reference 379.4 ps (WC) and 221.1 ps (BC), router peak 20.4 GiB (21.4 GB), 94 minutes, first attempt, on commit `25a7fbe`, whose RTL is the earlier RTL (Status) | `make pnr PNR_UNITS=rxd GBF_ARRAY_ROWS=8` |
+| Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 554.6 ps (WC) and 673.9 ps (BC), hold 32.5 ps (WC) and 9.2 ps (BC), 46,369 cells and 32 macros on a 210.3 um die, 1302 hold buffers (948 after the clock tree, 354 after global route), register clock latency 359.1 to 401.2 ps (WC, median 381.5), port reference 379.4 ps (WC) and 221.3 ps (BC), router peak 20.3 GiB, 51 minutes, first attempt under these constraints, on commit `ed3aaf4`, whose RTL of gbf_rxd and constraints are those of this revision | `make pnr PNR_UNITS=rxd GBF_ARRAY_ROWS=8` |
 | Layout of `gbf_txd`, 64-channel build, ASAP7, with the port delays on the clock tree, as above | routed, 0 violations, no negative slack | under the earlier budgets of 20% at every port, which the current layout check fails on its port delays, routed, 0 violations after five router iterations, setup 733.4 ps (WC) and 1638.1 ps (BC), hold 57.6 ps (WC) and 10.1 ps (BC), 58,151 cells and 2 macros on a 154.3 um die, 294 hold buffers (215 after the clock tree, 79 after global route), register clock latency 302.9 to 333.1 ps (WC, median 321.8), port reference 324.2 ps (WC) and 192.5 ps (BC), router peak 19.2 GiB, 90 minutes, first attempt, on commit `1bf1bf3`, whose RTL is the earlier RTL (Status) | `make pnr PNR_UNITS=txd` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has gained the read hold since, and the link receiver tasks were added. Every task of the current harnesses passed in the rerun of the later CI targets on commit `0425093` (Status) | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
