@@ -941,6 +941,41 @@ for coverage.
 Run ``make test-full`` before a release, and whenever the port count or the
 window depth handling changes.
 
+``SEED`` overrides the ``+seed`` of every row, because the runner passes
+``+seed=$SEED`` ahead of the row's own plusargs and the first match is taken.
+In a top-level test the seed changes the timing (link clock phase, idle link
+clocks between frames, trigger delay where the case gives a range, AXI
+latencies and host pauses), while the echoes come from the seed of the case.
+On commit ``ed3aaf4`` the link and sequencer tests were run on other seeds
+with ``COVERAGE=0``, each build once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Seeds
+     - Result
+   * - ``abort_reads_1x64``, ``link_edges_1x64``
+     - 101 to 110
+     - pass
+   * - ``link_lone_retry_1x64``, ``link_lone_request_1x64``,
+       ``link_ctrl_carry_1x64``, ``link_ctrl_type_1x64``,
+       ``link_ctrl_edges_1x64``, ``link_overflow_1x64``
+     - 101 to 112
+     - pass
+   * - ``lnk_ctrl_type``, ``lnk_ctrl_edges``, ``lnk_ctrl_random``,
+       ``lnk_ctrl_carry``, ``lnk_ctrl_open`` and ``lnk_ctrl_full`` at 1x64
+       and 16x16, ``seq_drain``
+     - 101 to 150
+     - pass
+   * - ``lnk_ctrl_rate_1x64``, ``lnk_ctrl_rate_16x16``
+     - 101 to 120
+     - pass
+   * - ``lnk_ctrl_in_frame_*``, ``lnk_ctrl_inner_*``,
+       ``lnk_ctrl_trailer_16x16``
+     - 101 to 110
+     - fail on every seed as on their own (known issues)
+
 Compiler options
 ~~~~~~~~~~~~~~~~
 
