@@ -291,7 +291,7 @@ with the same figures.
 | Layout of `gbf_env`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 585.3 ps (WC) and 684.3 ps (BC), hold 40.2 ps (WC) and 9.1 ps (BC), 41,400 cells and 2 macros on a 123.1 um die, 69 hold buffers (28 after the clock tree, 41 after global route), register clock latency 216.9 to 252.9 ps (WC, median 234.5), router peak 12.0 GiB, 34 minutes, first attempt under these constraints, on commit `6cadd82`, whose rtl/env and the constraints of whose ports are those of this revision, checked again with `make pnr PNR_STEP=check` on commit `2508343` | `make pnr PNR_UNITS=env` |
 | Layout of `gbf_hlth`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after eight router iterations, setup 287.8 ps (WC) and 626.6 ps (BC), hold 33.4 ps (WC) and 15.7 ps (BC), 46,261 cells and 43 macros on a 152.1 um die, 8158 hold buffers (8148 after the clock tree, 10 after global route), register clock latency 288.7 to 319.1 ps (WC, median 304.2), router peak 15.6 GiB, 48 minutes, first attempt under these constraints, with its own hold repair step of syn/config.mk, on commit `ed96c34`, whose RTL and constraints are those of this revision | `make pnr PNR_UNITS=hlth` |
 | Layout of `gbf_cmp`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 389.5 ps (WC) and 586.6 ps (BC), hold 39.5 ps (WC) and 12.5 ps (BC), 48,255 cells and 22 macros on a 171.1 um die, 697 hold buffers (694 after the clock tree, 3 after global route), register clock latency 312.1 to 335.5 ps (WC, median 322.5), router peak 17.2 GiB, 54 minutes, first attempt under these constraints, on commit `14f1910`, whose RTL of gbf_cmp and constraints are those of this revision | `make pnr PNR_UNITS=cmp` |
-| Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9` (known issues) | `make pnr PNR_UNITS=das` |
+| Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9`. A third run, under the current constraints on commit `c59063d`, stopped for want of memory in the first detailed router iteration as well (peak 24.2 GB, 3362 violations at 90%, 555 hold buffers) (known issues) | `make pnr PNR_UNITS=das` |
 | Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 554.6 ps (WC) and 673.9 ps (BC), hold 32.5 ps (WC) and 9.2 ps (BC), 46,369 cells and 32 macros on a 210.3 um die, 1302 hold buffers (948 after the clock tree, 354 after global route), register clock latency 359.1 to 401.2 ps (WC, median 381.5), port reference 379.4 ps (WC) and 221.3 ps (BC), router peak 20.3 GiB, 51 minutes, first attempt under these constraints, on commit `ed3aaf4`, whose RTL of gbf_rxd and constraints are those of this revision | `make pnr PNR_UNITS=rxd GBF_ARRAY_ROWS=8` |
 | Layout of `gbf_txd`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 525.7 ps (WC) and 664.9 ps (BC), hold 44.9 ps (WC) and 12.4 ps (BC), 58,100 cells and 2 macros on a 154.3 um die, 60 hold buffers (39 after the clock tree, 21 after global route), register clock latency 300.9 to 337.2 ps (WC, median 319.4), port reference 319.9 ps (WC) and 189.3 ps (BC), router peak 18.3 GiB, 48 minutes, first attempt under these constraints, on commit `f2524f5`, whose RTL of gbf_txd and constraints are those of this revision | `make pnr PNR_UNITS=txd` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has gained the read hold since, and the link receiver tasks were added. Every task of the current harnesses passed in the rerun of the later CI targets on commit `0425093` (Status) | `make formal` |
@@ -348,6 +348,6 @@ of every unit has changed since (syn/README.rst):
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| Layouts of `gbf_das`, `gbf_scv` and `gbf_win` missed (`make pnr`) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 2% of its clock period after the edge and bound the crossings between `clk` and `lnk_clk`. Under them the other nine units pass `make pnr` on their first attempts (results table). The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration, when its repair had inserted 16,288 hold buffers, and it has not been attempted under the current constraints, for which the hold census of the earlier port reference puts at about 1,100 hold buffers. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. Without those tie nets the same tree leaves 19 units, and with the masks on the write enable net 16, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix, and it is an RTL change that every unit with these macros would have to be laid out again after. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register), but at a placement density of 0.60 its global route leaves 60,968 units of overflow after the first pass, almost all of it horizontal over the macros, and 20,353 after five extra iterations. At 0.30, now set in syn/config.mk, a trial cleared the overflow in 11 extra iterations, while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. Its detailed router was estimated at 20 to 31 GB, which may not fit this 23.4 GiB machine at any thread count. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.3 GiB and `gbf_txd` at 18.3 GiB), and a layout takes about half an hour to two hours, so the units are laid out one after another. |
+| Layouts of `gbf_das`, `gbf_scv` and `gbf_win` missed (`make pnr`) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 2% of its clock period after the edge and bound the crossings between `clk` and `lnk_clk`. Under them the other nine units pass `make pnr` on their first attempts (results table). The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration, when its repair had inserted 16,288 hold buffers, and a run under the current constraints on commit `c59063d` stopped for want of memory in the same place (peak 24.2 GB, 90% of the first iteration, 3362 violations) with only 555 hold buffers, so the router's memory does not come from the hold repair. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. Without those tie nets the same tree leaves 19 units, and with the masks on the write enable net 16, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix, and it is an RTL change that every unit with these macros would have to be laid out again after. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register), but at a placement density of 0.60 its global route leaves 60,968 units of overflow after the first pass, almost all of it horizontal over the macros, and 20,353 after five extra iterations. At 0.30, now set in syn/config.mk, a trial cleared the overflow in 11 extra iterations, while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. Its detailed router was estimated at 20 to 31 GB, which may not fit this 23.4 GiB machine at any thread count. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.3 GiB and `gbf_txd` at 18.3 GiB), and a layout takes about half an hour to two hours, so the units are laid out one after another. |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 51 rows: m01 to m30 (m29 did not build) and m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
