@@ -49,7 +49,8 @@ receiver tasks (lnk.stream, lnk.flow and lnk.cover) were added after these
 runs, and their times are given under Link receiver entries. The sequencer
 harness gained the read hold assertions after these runs too, so the seq
 times predate them. Every task of the current harnesses passed in one
-``make formal`` on commit ``0425093``, whose RTL is that of this revision.
+``make formal`` on commit ``1775876``, whose RTL and harnesses are those of
+this revision, in 59 s on two cores.
 
 .. list-table::
    :header-rows: 1

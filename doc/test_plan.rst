@@ -1059,15 +1059,12 @@ CI time
 ``.ci/run`` must finish within 100 minutes of wall time on two cores
 (``taskset -c 0,1``) with an empty HOME. ``make ci`` prints the wall and CPU
 time of each target, and ``make test`` the CPU time of each build and run.
-On commit ``be0124f`` it ran under ``taskset -c 0,1`` with an empty HOME
-while the other six cores ran ``make synth-top`` and ``make gate``, and
-stopped at ``make coverage`` after 3429 s (57.2 minutes, 6796 s of CPU time),
-on a test built without coverage that the coverage selection does not list.
-``make lint`` took 64 s and ``make test`` 3363 s of it, with 244 passed and
-the seven failures of dv/known_issues.list. After that test moved to
-``make test-full``, ``make coverage``, ``make elab``, ``make formal`` and
-``make mutants`` ran on commit ``0425093`` on the same results in
-846 s. The whole run therefore adds up to about 71 minutes.
+On commit ``1775876`` it ran in one piece under ``taskset -c 0,1`` with an
+empty HOME, while the other six cores ran the layouts of ``gbf_txd`` and
+``gbf_das``, and passed in 3968 s (66.1 minutes, 7835 s of CPU time):
+``make lint`` 58 s, ``make test`` 3156 s (252 passed, and the 12 failures of
+dv/known_issues.list), ``make coverage`` 2 s, ``make elab`` 41 s,
+``make formal`` 59 s and ``make mutants`` 652 s.
 
 Reference model tests
 ---------------------
