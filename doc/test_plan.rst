@@ -317,8 +317,8 @@ no two-flop synchronizer has. It is kept as a stress case and its results are
 not taken as faults of the design.
 
 With ``+cdc_late=0`` the models give the results of the wrappers. The
-late-edge file lists bind a copy of gbf_rst_cross_checker that allows the
-third edge. It asserts ``rst_n`` low three edges after ``srst_n`` was low
+late-edge file lists define ``GBF_CDC_LATE_EDGE``, with which
+gbf_rst_cross_checker allows the third edge. It then asserts ``rst_n`` low three edges after ``srst_n`` was low
 over two edges, high three edges after ``srst_n`` was high over two edges
 with no ``arst_n``, and a release only when ``srst_n`` was high two or three
 edges before. The lnk late-edge list also binds both reset checkers, which

@@ -32,6 +32,32 @@ module gbf_rst_cross_checker (
   assert property (@(posedge clk) 1'b1 ##1 arst_seen |=> !rst_n)
   else $error("gbf_rst_cross: released on the first edge after arst_n");
 
+  // Allow a third edge with the late-edge synchronizer models
+`ifdef GBF_CDC_LATE_EDGE
+  // Asserted on the second or third edge after srst_n
+  // A synchronizer that resolves late can miss a pulse of one edge, so
+  // the pulse must be held over two edges.
+  a_sync_assert :
+  assert property (@(posedge clk) !srst_n ##1 !srst_n |=> ##1 !rst_n)
+  else $error("gbf_rst_cross: srst_n low but output high three edges later");
+
+  // Output is srst_n of two or three edges before
+  a_sync_follow :
+  assert property (@(posedge clk) srst_n ##1 srst_n && !arst_seen ##1 !arst_seen ##1 !arst_seen
+                   |-> rst_n)
+  else $error("gbf_rst_cross: output low without a reset three edges earlier");
+
+  // Released only from srst_n high two or three edges before
+  // A pulse that resolves late on both edges moves by one edge. The first
+  // clocks are skipped for start values.
+  a_sync_release :
+  assert property (@(posedge clk) 1'b1 ##3 !rst_n ##1 rst_n |-> $past(
+      srst_n, 2
+  ) || $past(
+      srst_n, 3
+  ))
+  else $error("gbf_rst_cross: released without srst_n high two or three edges earlier");
+`else
   // Asserted on the second edge after srst_n
   a_sync_assert :
   assert property (@(posedge clk) !srst_n |=> ##1 !rst_n)
@@ -42,6 +68,7 @@ module gbf_rst_cross_checker (
   a_sync_follow :
   assert property (@(posedge clk) srst_n ##1 !arst_seen ##1 !arst_seen |-> rst_n)
   else $error("gbf_rst_cross: output low without a reset two edges earlier");
+`endif
 
   /* verilator lint_on SYNCASYNCNET */
 
