@@ -2687,6 +2687,25 @@ module tb_lnk;
   int full_at = -1;
   realtime full_start;
 
+  // Run an event that fills the FIFO of port 0 to its end and check it
+  // The dropped count of port 0 is taken before the model adds the event.
+  task automatic finish_full_event(input string label, output int dropped);
+    full_at = -1;
+    fork
+      while (full_at < 0 && tau_now() < event_end()) begin
+        @(posedge clk);
+        if (reg_link_sel == 4'd0 && lnk_stat_hwm == 16'(FIFO_DEPTH)) full_at = tau_now();
+      end
+    join_none
+
+    wait_tau(event_end());
+    stop_event();
+    dropped = exp_dropped[0];
+    model_and_check(label, 1'b0, 1'b1);
+    hwm_max = 0;
+    check_counters(label);
+  endtask
+
   task automatic test_ctrl_full();
     for (int variant = 0; variant < 2; variant++) begin
       string label;
@@ -2730,21 +2749,7 @@ module tb_lnk;
         end
       end
 
-      // Note when the high-water mark first reads 32
-      full_at = -1;
-      fork
-        while (full_at < 0 && tau_now() < event_end()) begin
-          @(posedge clk);
-          if (reg_link_sel == 4'd0 && lnk_stat_hwm == 16'(FIFO_DEPTH)) full_at = tau_now();
-        end
-      join_none
-
-      wait_tau(event_end());
-      stop_event();
-      dropped = exp_dropped[0];
-      model_and_check(label, 1'b0, 1'b1);
-      hwm_max = 0;
-      check_counters(label);
+      finish_full_event(label, dropped);
       $display("[%0t] %s: lone word sampled at clock %0.1f, high-water mark %0d from clock %0d",
                $time, label, frames[lone].t_hdr, hwm_max, full_at);
       if (hwm_max != FIFO_DEPTH)
@@ -2967,21 +2972,7 @@ module tb_lnk;
         send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, real'(j * 128 + 32), 1'b1);
       end
 
-      // Note when the high-water mark first reads 32
-      full_at = -1;
-      fork
-        while (full_at < 0 && tau_now() < event_end()) begin
-          @(posedge clk);
-          if (reg_link_sel == 4'd0 && lnk_stat_hwm == 16'(FIFO_DEPTH)) full_at = tau_now();
-        end
-      join_none
-
-      wait_tau(event_end());
-      stop_event();
-      dropped = exp_dropped[0];
-      model_and_check(label, 1'b0, 1'b1);
-      hwm_max = 0;
-      check_counters(label);
+      finish_full_event(label, dropped);
       $display("[%0t] %s: high-water mark %0d from clock %0d, frame %0d header at clock %0.2f",
                $time, label, hwm_max, full_at, frames[subject].seq, frames[subject].t_hdr);
       if (opener >= 0)
