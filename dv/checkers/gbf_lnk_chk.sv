@@ -192,10 +192,12 @@ module gbf_lnk_chk (
       // Receiver entry stream, as the FIFO sees it
       wire rx_rst_n = g_port[p].u_rx.lnk_rst_n;
       wire rx_attempt = g_port[p].u_rx.lnk_push_s3;
+      wire rx_entry_first = g_port[p].u_rx.lnk_entry_first_s3;
       wire rx_push = g_port[p].lnk_data_push;
       wire rx_first = g_port[p].u_rx.lnk_out_first_s3;
       wire rx_last = g_port[p].u_rx.lnk_out_last_s3;
       wire rx_data = g_port[p].u_rx.lnk_out_has_data_s3;
+      wire rx_judged = g_port[p].u_rx.lnk_out_malformed_s3 || g_port[p].u_rx.lnk_out_length_s3;
       wire rx_other = g_port[p].u_rx.lnk_other_s2;
       wire rx_next = g_port[p].u_rx.lnk_push_next;
       wire [3:0] rx_sources = {
@@ -205,49 +207,50 @@ module gbf_lnk_chk (
         g_port[p].u_rx.lnk_push_first
       };
       wire rx_open;
-      wire rx_close_lost;
-      wire rx_first_lost;
+      wire [7:0] rx_words;
       wire [4:0] rx_lone_wait;
       wire [4:0] rx_lone_due = g_port[p].u_rx.LONE_WAIT + 5'd1;
+      wire [7:0] rx_words_closed = (rx_first ? 8'd0 : rx_words) + {7'd0, rx_data};
 
       gbf_lnk_rx_stream u_stream (
-          .lnk_clk   (lnk_clk),
-          .lnk_rst_n (rx_rst_n),
-          .attempt   (rx_attempt),
-          .push      (rx_push),
-          .first     (rx_first),
-          .last      (rx_last),
-          .has_data  (rx_data),
-          .other     (rx_other),
-          .in_frame  (g_port[p].u_rx.lnk_in_frame),
-          .open      (rx_open),
-          .close_lost(rx_close_lost),
-          .first_lost(rx_first_lost),
-          .lone_wait (rx_lone_wait)
+          .lnk_clk      (lnk_clk),
+          .lnk_rst_n    (rx_rst_n),
+          .push         (rx_push),
+          .first        (rx_first),
+          .last         (rx_last),
+          .has_data     (rx_data),
+          .entry_attempt(rx_attempt),
+          .entry_first  (rx_entry_first),
+          .other        (rx_other),
+          .in_frame     (g_port[p].u_rx.lnk_in_frame),
+          .open         (rx_open),
+          .words        (rx_words),
+          .lone_wait    (rx_lone_wait)
       );
 
       a_rx_first_closed :
-      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
-          rx_attempt && rx_first |-> (!rx_open || rx_close_lost) && !rx_first_lost)
+      assert property (@(posedge lnk_clk) disable iff (!rx_rst_n) rx_push && rx_first |-> !rx_open)
       else $error("gbf_lnk: port %0d first entry while a frame is open", p);
 
       a_rx_last_open :
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
-          rx_attempt && !rx_first && (rx_last || rx_data) |->
-          (rx_open && !rx_close_lost) || rx_first_lost)
+          rx_push && !rx_first && (rx_last || rx_data) |-> rx_open)
       else $error("gbf_lnk: port %0d frame entry without its first entry", p);
 
       a_rx_marker_outside :
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
-          rx_attempt && !rx_first && !rx_last && !rx_data |->
-          (!rx_open || rx_close_lost) && !rx_first_lost)
+          rx_push && !rx_first && !rx_last && !rx_data |-> !rx_open)
       else $error("gbf_lnk: port %0d stray-word marker inside a frame", p);
 
       a_rx_lost_verdict :
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
-          rx_attempt && rx_last && rx_first_lost |->
-          g_port[p].u_rx.lnk_out_malformed_s3 || g_port[p].u_rx.lnk_out_length_s3)
-      else $error("gbf_lnk: port %0d frame without its first entry closed as good", p);
+          rx_push && rx_last && !rx_judged |-> rx_words_closed == 8'(GBF_FRAME_WORDS))
+      else
+        $error(
+            "gbf_lnk: port %0d frame of %0d payload entries closed with the right length",
+            p,
+            rx_words_closed
+        );
 
       a_rx_header_beside :
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
@@ -261,7 +264,8 @@ module gbf_lnk_chk (
       // First entry of a lone frame at stage 3 within LONE_WAIT + 1 clocks of its word
       a_rx_lone_first :
       assert property (@(posedge lnk_clk) disable iff (!rx_rst_n)
-          rx_lone_wait <= rx_lone_due && (rx_lone_wait != rx_lone_due || (rx_attempt && rx_first)))
+          rx_lone_wait <= rx_lone_due &&
+          (rx_lone_wait != rx_lone_due || (rx_attempt && rx_entry_first)))
       else $error("gbf_lnk: port %0d lone control word without its first entry", p);
 
       a_rx_run_entries :

@@ -79,14 +79,17 @@ module gbf_lnk (
   wire lnk_side_rst_n;
   wire lnk_core_rst_n;
 
-  gbf_rst_sync u_lnk_rst_sync (
+  // Take the core reset on lnk_clk edges, as every reset from the other
+  // domain. The receivers drop every word from the edge where it arrives
+  // until the edge where it ends, and the high-water mark clears only while
+  // lnk_clk runs.
+  gbf_rst_cross u_lnk_rst_sync (
       .clk   (lnk_clk),
       .arst_n(lnk_rst_n),
+      .srst_n(rst_n),
       .rst_n (lnk_side_rst_n)
   );
 
-  // Take the core reset on lnk_clk edges, as every reset from the other
-  // domain. The high-water mark therefore clears only while lnk_clk runs.
   gbf_rst_cross u_core_rst_sync (
       .clk   (lnk_clk),
       .arst_n(1'b1),

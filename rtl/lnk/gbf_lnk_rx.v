@@ -14,15 +14,15 @@ module gbf_lnk_rx #(
     output wire                     lnk_data_push,
     output wire                     lnk_hdr_push,
     output reg  [   `GBF_LNK_W-1:0] lnk_out_data_s3,
-    output reg                      lnk_out_has_data_s3,
-    output reg                      lnk_out_first_s3,
-    output reg                      lnk_out_last_s3,
-    output reg  [  `GBF_SLOT_W-1:0] lnk_out_slot_s3,
-    output reg  [`GBF_EVT_ID_W-1:0] lnk_out_evt_s3,
-    output reg                      lnk_out_hdr_bad_s3,
-    output reg                      lnk_out_malformed_s3,
-    output reg                      lnk_out_length_s3,
-    output reg                      lnk_out_crc_s3
+    output wire                     lnk_out_has_data_s3,
+    output wire                     lnk_out_first_s3,
+    output wire                     lnk_out_last_s3,
+    output wire [  `GBF_SLOT_W-1:0] lnk_out_slot_s3,
+    output wire [`GBF_EVT_ID_W-1:0] lnk_out_evt_s3,
+    output wire                     lnk_out_hdr_bad_s3,
+    output wire                     lnk_out_malformed_s3,
+    output wire                     lnk_out_length_s3,
+    output wire                     lnk_out_crc_s3
 );
 
   `include "gbf_params.vh"
@@ -103,9 +103,9 @@ module gbf_lnk_rx #(
   localparam [GBF_LNK_CRC_W*GBF_LNK_CRC_W-1:0] CRC_STATE_MASK = crc_state_masks(GBF_LNK_CRC_W);
 
   // Input register. The two input stages have no reset, so that a word taken
-  // in the first clock after lnk_rst_n rises reaches the frame logic just as
-  // the synchronizer releases it two clocks later. Words taken while the pin
-  // is low leave the stages while the frame logic is still in reset.
+  // in the first clock after a reset ends reaches the frame logic just as
+  // the synchronizer releases it two clocks later. Words taken during a reset
+  // leave the stages while the frame logic is still in reset.
   reg                 lnk_valid_s1;
   reg                 lnk_ctrl_s1;
   reg [GBF_LNK_W-1:0] lnk_data_s1;
@@ -208,23 +208,45 @@ module gbf_lnk_rx #(
   wire lnk_crc_ok = ((lnk_crc ^ CRC_INIT) == lnk_data_s2[GBF_LNK_CRC_W-1:0]);
 
   // A first entry and its header go into the two FIFOs together or not at
-  // all, and a frame entry that finds no room damages the frame.
+  // all. An entry waits behind a close that is sent again, and a frame entry
+  // that finds no room damages the frame.
   reg lnk_push_s3;
-  wire lnk_push_blocked = lnk_data_full || (lnk_out_first_s3 && lnk_hdr_full);
-  wire lnk_push_lost = lnk_push_s3 && lnk_push_blocked && lnk_out_has_data_s3 && !lnk_out_last_s3;
+  reg lnk_entry_has_data_s3;
+  reg lnk_entry_first_s3;
+  reg lnk_entry_last_s3;
+  reg [GBF_SLOT_W-1:0] lnk_entry_slot_s3;
+  reg [GBF_EVT_ID_W-1:0] lnk_entry_evt_s3;
+  reg lnk_entry_hdr_bad_s3;
+  reg lnk_entry_malformed_s3;
+  reg lnk_entry_length_s3;
+  reg lnk_entry_crc_s3;
+  reg lnk_retry;
+  reg lnk_retry_first;
+
+  wire lnk_entry_blocked = lnk_data_full || (lnk_entry_first_s3 && lnk_hdr_full);
+  wire lnk_retry_push = lnk_retry && !lnk_data_full && !(lnk_retry_first && lnk_hdr_full);
+  wire lnk_refused = lnk_push_s3 && (lnk_retry || lnk_entry_blocked);
+  wire lnk_push_lost = lnk_refused && lnk_entry_has_data_s3 && !lnk_entry_last_s3;
   wire lnk_damaged_now = lnk_damaged || lnk_push_lost;
 
   // A stray-word marker that finds no room is sent again with the next word
   // of the run, so that a run counts once if any of it can cross.
-  wire lnk_stray_lost = lnk_push_s3 && lnk_push_blocked && !lnk_out_has_data_s3 &&
-      !lnk_out_first_s3 && !lnk_out_last_s3;
+  wire lnk_stray_lost = lnk_refused && !lnk_entry_has_data_s3 && !lnk_entry_first_s3 &&
+      !lnk_entry_last_s3;
   wire lnk_stray_seen = lnk_stray && !lnk_stray_lost;
 
-  // A first entry without data that finds no room goes out again with the
-  // frame's next entry
-  wire lnk_open_lost = lnk_push_s3 && lnk_push_blocked && lnk_out_first_s3 &&
-      !lnk_out_has_data_s3 && !lnk_out_last_s3;
+  // A first entry that finds no room leaves its payload word behind and its
+  // first flag goes out again with the frame's next entry
+  wire lnk_open_lost = lnk_refused && lnk_entry_first_s3 && !lnk_entry_last_s3;
   wire lnk_first_now = lnk_first_pending || lnk_open_lost;
+
+  // A last entry that finds no room is kept without its payload word and
+  // sent ahead of every later entry. A frame that lost that word has the
+  // wrong length. A frame that opens and closes while an earlier close still
+  // waits has no entry that reached the FIFO, so its close is dropped too.
+  wire lnk_close_lost = lnk_refused && lnk_entry_last_s3;
+  wire lnk_retry_load = lnk_close_lost && (!lnk_retry || lnk_retry_push);
+  wire lnk_word_lost = lnk_entry_has_data_s3 && !lnk_entry_malformed_s3;
 
   // Verdict of a frame closed by this word
   wire lnk_close = lnk_in_frame && (lnk_header_s2 || lnk_trailer_s2 || lnk_other_s2);
@@ -249,29 +271,72 @@ module gbf_lnk_rx #(
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
     if (!lnk_rst_n) begin
       lnk_push_s3 <= 1'b0;
-      lnk_out_has_data_s3 <= 1'b0;
-      lnk_out_first_s3 <= 1'b0;
-      lnk_out_last_s3 <= 1'b0;
+      lnk_entry_has_data_s3 <= 1'b0;
+      lnk_entry_first_s3 <= 1'b0;
+      lnk_entry_last_s3 <= 1'b0;
     end else begin
       lnk_push_s3 <= lnk_push_next;
-      lnk_out_has_data_s3 <= (lnk_push_word || lnk_close) && lnk_held_valid;
-      lnk_out_first_s3 <= ((lnk_push_word || lnk_close) && lnk_first_now) || lnk_push_first;
-      lnk_out_last_s3 <= lnk_close;
+      lnk_entry_has_data_s3 <= (lnk_push_word || lnk_close) && lnk_held_valid;
+      lnk_entry_first_s3 <= ((lnk_push_word || lnk_close) && lnk_first_now) || lnk_push_first;
+      lnk_entry_last_s3 <= lnk_close;
     end
   end
 
   always @(posedge lnk_clk) begin
-    lnk_out_data_s3      <= lnk_held_data;
-    lnk_out_slot_s3      <= lnk_frame_slot;
-    lnk_out_evt_s3       <= lnk_frame_evt;
-    lnk_out_hdr_bad_s3   <= lnk_frame_bad;
-    lnk_out_malformed_s3 <= lnk_close_malformed;
-    lnk_out_length_s3    <= lnk_close_length;
-    lnk_out_crc_s3       <= lnk_close_crc;
+    lnk_out_data_s3        <= lnk_held_data;
+    lnk_entry_slot_s3      <= lnk_frame_slot;
+    lnk_entry_evt_s3       <= lnk_frame_evt;
+    lnk_entry_hdr_bad_s3   <= lnk_frame_bad;
+    lnk_entry_malformed_s3 <= lnk_close_malformed;
+    lnk_entry_length_s3    <= lnk_close_length;
+    lnk_entry_crc_s3       <= lnk_close_crc;
   end
 
-  assign lnk_data_push = lnk_push_s3 && !lnk_push_blocked;
-  assign lnk_hdr_push  = lnk_push_s3 && lnk_out_first_s3 && !lnk_push_blocked;
+  // Close sent again
+  reg [GBF_SLOT_W-1:0] lnk_retry_slot;
+  reg [GBF_EVT_ID_W-1:0] lnk_retry_evt;
+  reg lnk_retry_hdr_bad;
+  reg lnk_retry_malformed;
+  reg lnk_retry_length;
+  reg lnk_retry_crc;
+
+  always @(posedge lnk_clk or negedge lnk_rst_n) begin
+    if (!lnk_rst_n) begin
+      lnk_retry <= 1'b0;
+      lnk_retry_first <= 1'b0;
+    end else if (lnk_retry_load) begin
+      lnk_retry <= 1'b1;
+      lnk_retry_first <= lnk_entry_first_s3;
+    end else if (lnk_retry_push) begin
+      lnk_retry <= 1'b0;
+      lnk_retry_first <= 1'b0;
+    end
+  end
+
+  always @(posedge lnk_clk) begin
+    if (lnk_retry_load) begin
+      lnk_retry_slot      <= lnk_entry_slot_s3;
+      lnk_retry_evt       <= lnk_entry_evt_s3;
+      lnk_retry_hdr_bad   <= lnk_entry_hdr_bad_s3;
+      lnk_retry_malformed <= lnk_entry_malformed_s3;
+      lnk_retry_length    <= lnk_entry_length_s3 || lnk_word_lost;
+      lnk_retry_crc       <= lnk_entry_crc_s3 && !lnk_entry_has_data_s3;
+    end
+  end
+
+  // FIFO entry
+  assign lnk_out_has_data_s3 = lnk_entry_has_data_s3 && !lnk_retry;
+  assign lnk_out_first_s3 = lnk_retry ? lnk_retry_first : lnk_entry_first_s3;
+  assign lnk_out_last_s3 = lnk_retry || lnk_entry_last_s3;
+  assign lnk_out_slot_s3 = lnk_retry ? lnk_retry_slot : lnk_entry_slot_s3;
+  assign lnk_out_evt_s3 = lnk_retry ? lnk_retry_evt : lnk_entry_evt_s3;
+  assign lnk_out_hdr_bad_s3 = lnk_retry ? lnk_retry_hdr_bad : lnk_entry_hdr_bad_s3;
+  assign lnk_out_malformed_s3 = lnk_retry ? lnk_retry_malformed : lnk_entry_malformed_s3;
+  assign lnk_out_length_s3 = lnk_retry ? lnk_retry_length : lnk_entry_length_s3;
+  assign lnk_out_crc_s3 = lnk_retry ? lnk_retry_crc : lnk_entry_crc_s3;
+
+  assign lnk_data_push = lnk_retry ? lnk_retry_push : (lnk_push_s3 && !lnk_entry_blocked);
+  assign lnk_hdr_push = lnk_data_push && lnk_out_first_s3;
 
   // Frame tracking
   always @(posedge lnk_clk or negedge lnk_rst_n) begin
