@@ -208,6 +208,64 @@ element. Its low bits are the bank address and ``(index mod 2D) >> 4`` selects
 the erasure bit of the element's port. ``win_rd_data`` (24-bit code words) and
 ``win_rd_erased`` follow ``GBF_WIN_RD_LATENCY`` clocks after ``rxd_rd_valid``.
 
+Link receiver
+~~~~~~~~~~~~~
+
+Each port has a receiver (gbf_lnk_rx) on ``lnk_clk``. It classifies every
+word, checks the header fields and the CRC, and strips the header and the
+trailer. Each payload word is held until the next word shows whether it is the
+frame's last, so the verdict travels with the last payload word. At most one
+entry per ``lnk_clk`` goes into the port's payload FIFO (32 entries). An entry
+with the first flag also puts the frame's slot, event ID and header check
+result into a header FIFO of 16 entries, and the two pushes happen together or
+not at all. An entry finds no room when the payload FIFO is full, when it has
+the first flag and the header FIFO is full, or while a refused close waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Contents
+     - When it finds no room
+   * - Payload word
+     - one payload word, with the first flag on the frame's first entry
+     - The word is lost and the frame closes with the wrong length, unless
+       it is malformed. A first flag goes with the frame's next entry.
+   * - Lone first entry
+     - the first flag alone, when a frame opened by a control word of
+       another type has had no payload word or close for ``LONE_WAIT``
+       (8) link clocks
+     - The first flag goes with the frame's next entry.
+   * - Close
+     - the last flag and the verdict, with the frame's last payload word if
+       one is held, and the first flag if the frame has not sent it
+     - The close waits in a register of its own, as below.
+   * - Stray-word marker
+     - no word, one per run of payload words and trailers outside a frame
+     - The marker is sent again with the run's next word.
+
+A first flag that has no entry to go with is sent alone after the same wait as
+a lone first entry. A refused close is kept in a register of its own with its
+flags, slot, event ID and verdict, but without its payload word. A close that
+loses its word has the wrong length, and a malformed verdict stays malformed.
+The close goes to the FIFO as soon as there is room, ahead of every later
+entry, and every entry offered while it waits is refused as if the FIFO were
+full. A frame that opens and closes while an earlier close still waits has no
+entry in the FIFO, and its close is dropped too, so the core side never sees
+that frame. The case needs a frame of only a few words sent into a full FIFO,
+and it is listed as a known issue.
+
+The receivers take their reset from a ``gbf_rst_cross`` on ``lnk_clk``
+(``u_lnk_rst_sync`` in gbf_lnk), with ``lnk_rst_n`` on ``arst_n`` and
+``rst_n`` on ``srst_n``. ``lnk_rst_n`` resets them at once. The core reset
+reaches them on the second ``lnk_clk`` edge after ``rst_n`` falls and holds
+them until the second edge after both resets are high, so they drop every word
+and keep no frame state in that time. The two input stages have no reset, so a
+word taken in the first ``lnk_clk`` cycle after a reset ends reaches the frame
+logic as the receiver leaves reset. The core reset needs ``lnk_clk`` to reach
+the receivers, so while ``lnk_clk`` is stopped through a core reset they keep
+their state, as the high-water mark (``LINK_FIFO_HWM``) does.
+
 Issue and delays
 ----------------
 

@@ -515,17 +515,30 @@ names the test that covers it. A row whose test is not written yet says so.
      - ``lnk_ctrl_in_frame_1x64``, ``lnk_ctrl_in_frame_16x16`` (fail on
        this case, listed as known issues)
    * - C28
-     - A frame whose first entry finds the port FIFO full, and whose first
-       flag cannot go again with its next entry, reaches the core side
-       without an opening. Its close is dropped and counted as an orphan and
-       its slot is erased at the deadline, where the specification erases it
-       at once with a wrong-length record. This happens to a first entry that
-       carries a payload word, and to the lone first entry of a malformed
-       frame when two entries in a row find the FIFO full.
+     - The opening or the close of a frame could be lost to a full port
+       FIFO. A first entry with a payload word, or the lone first entry of a
+       malformed frame when two entries in a row found the FIFO full,
+       reached the core side without an opening. Its close was then dropped
+       and counted as an orphan and its slot was erased at the deadline,
+       where the specification erases it at once with a wrong-length
+       record. A lost close left its frame open on the core side until a
+       later first entry closed it, and when the next frame's first entry
+       was lost as well, a payload word of that frame was written into the
+       open frame's slot before the slot was erased.
      - minor
-     - Not fixed yet (known issues). Found by a directed simulation outside
-       the repository.
-     - ``lnk_first_full_1x64``, ``lnk_first_full_16x16`` (fail, known issues)
+     - A close that finds no room waits in a register of its own, without
+       its payload word and with the wrong-length verdict unless the frame
+       is malformed, and goes to the FIFO ahead of every later entry, which
+       is refused while it waits. A first entry that finds no room loses its
+       payload word, if it has one, and its first flag goes with the frame's
+       next entry, or alone after the same wait as a lone first entry. A
+       frame of a few words that opens and closes while such a close waits
+       still loses its close (known issues).
+     - ``lnk_first_full_1x64``, ``lnk_first_full_16x16``,
+       ``lnk_last_full_1x64``, ``lnk_last_full_16x16`` (a close that finds
+       the FIFO full: a good frame, the FIFO full for longer, a close by the
+       next header and a malformed close), ``link_overrate_1x64``,
+       ``link_overrate_32x32`` (top level)
    * - C29
      - When ``TRIG_TIMEOUT`` runs out while the sequencer's record queue is
        full, the armed state waits for room to write the lost-trigger
@@ -541,15 +554,19 @@ names the test that covers it. A row whose test is not written yet says so.
        once, so they do not reach the case.
      - none yet
    * - C30
-     - The link-side receiver of a port is reset by ``lnk_rst_n`` only, so a
-       lone control word that comes while ``rst_n`` is low opens a malformed
-       frame there. Its first entry meets the closed FIFO, is sent again
-       after the reset and reaches the core side, which drops the frame at
-       the next trigger and counts it in ``LINK_DROPPED``, where the
-       specification drops every word during a core reset. No slot is
+     - The link-side receiver of a port was reset by ``lnk_rst_n`` only, so a
+       lone control word that came while ``rst_n`` was low opened a malformed
+       frame there. Its first entry met the closed FIFO, was sent again after
+       the reset and reached the core side, which dropped the frame at the
+       next trigger and counted it in ``LINK_DROPPED``, where the
+       specification drops every word during a core reset. No slot was
        erased.
      - minor
-     - Not fixed yet (known issues). Found by a probe of the tests with
-       planted faults.
-     - ``lnk_reset_lone_count_1x64`` (fails, listed as a known issue),
-       ``lnk_reset_lone_1x64`` (passes, slots only)
+     - The receivers take their reset through a ``gbf_rst_cross`` on
+       ``lnk_clk`` with ``lnk_rst_n`` on ``arst_n`` and ``rst_n`` on
+       ``srst_n``, so they drop every word and keep no frame from the edge
+       where the core reset arrives until the edge where it ends.
+     - ``lnk_reset_lone_1x64``, ``lnk_reset_lone_count_1x64`` (unit),
+       ``link_reset_word_1x64``, ``link_reset_word_32x32`` (top level, with
+       ``LINK_FIFO_HWM`` and ``LINK_DROPPED`` at 0 after the reset and after
+       a volume)

@@ -1830,8 +1830,10 @@ register returns to its reset value, the fault queue empties, the table valid
 flags clear (table contents are kept but must be reloaded) and the link FIFOs
 empty. While ``rst_n`` is low, no AXI4-Lite request is accepted, no AXI4 or
 AXI4-Stream transfer is offered, no transmit request is made and the link
-side drops every word. Reset the memory interconnect together with the core,
-because outstanding AXI4 transactions are abandoned.
+side drops every word. A word taken then opens no frame and is not counted,
+and a frame in progress when the core reset ends is dropped until its next
+header. Reset the memory interconnect together with the core, because
+outstanding AXI4 transactions are abandoned.
 
 ``lnk_rst_n`` resets the link side of every port and empties the link FIFOs.
 Registers and the engine are not affected. While the link side is in reset the
@@ -1844,11 +1846,12 @@ block. Each reset reaches the other clock domain through a synchronizer on that
 domain's clock, so hold ``lnk_rst_n`` low for at least two ``clk`` cycles and
 ``rst_n`` low for at least four ``lnk_clk`` cycles. While ``lnk_clk`` is
 stopped after either reset, the core sees no frames until ``lnk_clk`` runs
-again. The high-water mark is cleared on ``lnk_clk`` edges, so while
-``lnk_clk`` is stopped through a core reset, ``LINK_FIFO_HWM`` still shows the
-mark from before it. The first access after a reset ends is served
-normally, including a link word in the first ``lnk_clk`` cycle after
-``lnk_rst_n`` rises.
+again. The link side of each port and the high-water mark take the core reset
+on ``lnk_clk`` edges, so while ``lnk_clk`` is stopped through a core reset,
+the link side keeps its frame state and ``LINK_FIFO_HWM`` still shows the mark
+from before it. The first access after a reset ends is served normally,
+including a link word in the first ``lnk_clk`` cycle after ``lnk_rst_n``
+rises.
 
 A frame whose trailer was lost (cut by a link reset) is closed with the wrong
 length when the next frame starts. Payload words outside a frame count once

@@ -81,7 +81,7 @@ Unit tests
        ``lnk_ctrl_edges_*``, ``lnk_ctrl_in_frame_*``, ``lnk_ctrl_inner_*``,
        ``lnk_ctrl_carry_*``, ``lnk_ctrl_trailer_16x16``,
        ``lnk_ctrl_random_*``, ``lnk_ctrl_rate_*``, ``lnk_ctrl_open_*``,
-       ``lnk_ctrl_full_*``, ``lnk_first_full_*``,
+       ``lnk_ctrl_full_*``, ``lnk_first_full_*``, ``lnk_last_full_*``,
        ``lnk_reset_lone_1x64``, ``lnk_reset_lone_count_1x64``
      - Full-rate events, a port that stops, link and core resets in traffic,
        CRC, gap, stale, malformed, short and long frames, a corrupted index,
@@ -107,13 +107,15 @@ Unit tests
        to 32 words,
        first entries that find a port FIFO full on link clocks at 32 times
        the nominal rate (a first entry with a payload word, a lone first
-       entry twice in a row, and the first entry of frame 1 after the lost
-       close of frame 0), where ``+room=1`` gives the first entry one core
-       clock more room as a control,
-       a lone word on every port while the core is in reset, held long
-       enough for its first entry to meet the closed FIFO several times, after
-       which the next event verifies every slot with no record (the count
-       variant also expects no ``LINK_DROPPED`` count for the word),
+       entry twice in a row, and the close of frame 0 with the first entry
+       of frame 1), where ``+room=1`` gives the first entry one core clock
+       more room as a control,
+       closes that find a port FIFO full (a good frame, the FIFO full for
+       longer, a close by the next header and a malformed close),
+       a lone word on every port while the core is in reset, with the reset
+       held for about ten times ``LONE_WAIT`` link clocks, after which the
+       next event verifies every slot with no record (the count variant also
+       expects no ``LINK_DROPPED`` count for the word),
        CRC, malformed, short and gap faults in the first and the last frame
        of an event, a port FIFO filled to its 32 words with no write lost,
        the late frame after a lost one, record latency, frames and deadlines
@@ -632,6 +634,15 @@ Top-level tests
        Each must give a wrong-length record within 64 clocks, and the link
        counters, ``LINK_FIFO_HWM`` at 32 and every volume bit for bit show
        that the frames after it are verified
+   * - ``link_overrate_1x64``, ``link_overrate_32x32``
+     - Frame ``j`` of every port is sent at twice the nominal link rate, so
+       that the port FIFO overflows, and frame ``j + 1`` is not sent. Slot
+       ``j`` must give a wrong-length record within 64 clocks of its
+       trailer, slot ``j + 1`` a deadline record, and frame ``j + 2`` a gap
+       record
+   * - ``link_reset_word_1x64``, ``link_reset_word_32x32``
+     - A control word sent while ``rst_n`` is low. ``LINK_FIFO_HWM`` and
+       ``LINK_DROPPED`` must read 0 after the reset and after a volume
    * - ``link_ctrl_type_1x64``, ``link_ctrl_type_8x8``
      - Control words of another type, over two volumes of four events to
        20 mm (75 and 67 frames) with ``SKEW`` at 96, so that every header

@@ -323,7 +323,7 @@ of every unit has changed since (syn/README.rst):
 | --- | --- |
 | Nine top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each), `link_lone_request_32x32` (not shown to add no cover point) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. On commit `8ed2dc5`, whose RTL is the earlier RTL (Status), `make test-full` held ten tests, `siri_32x32` and `lv_swap_1x64` among them, and all of them passed (about 14 minutes of wall time on eight cores). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
-| Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. The builds with several ports are not tested this way, because the burst speeds up the link clock that every port shares, and no test loses a header or a trailer to an overflow. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
+| Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. `link_overrate_1x64` and `link_overrate_32x32` send one frame of every port at twice the nominal rate, and the unit tests `lnk_first_full_*` and `lnk_last_full_*` make the first entry or the close of a frame find the FIFO full. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. `scv_compound_1x64` is still built without coverage and listed as checked in dv/coverage/selection.txt, although its case gained a plane under random `m_axis_tready` and a second volume after the selection was made, so a point that only this case reaches would not be counted. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
 | Reset faults that the reset test does not catch | Of the 20 deliberate reset faults of dv/gate/reset_faults.tsv, planted in copies of the RTL of this revision (`dv/gate/reset_faults.sh`, syn/README.rst), the reset test catches 14, among them the stale live view planes of the scan converter's issue flag (`f15`) and the link receiver's frame flag (`f06`). Every fault gets the verdict that the table expects. `f03` and `f04` (the link FIFO pointers) are caught only because the pointer stays unknown from power-up, so the test does not show a stale pointer of known value after a later reset. The other six are handled outside the reset test. `f01` and `f02` (every reset synchronizer bypassed, and the write side of the link FIFO released without waiting for the read side) change only when a release takes effect, which a simulation without delays cannot show, and the reset structure check of `make elab` fails on both. `f07` (the link unit's event flag) and `f11` (the W beat index) are proved by miters to leave the ports unchanged after any reset (`make rstfault.f07` outside CI, and `make rstfault`). The miter of `f07` checks the core domain of gbf_lnk against any output of its link FIFOs, and that the link domain stays equal rests on reading the RTL. The miters of `f14` and `f16` did not close (undecided), so narrower proofs show instead that the planted register is written before it is read after every reset, and these rest on the places that read the register, which were found by reading the RTL. The test compares only the first pixels of the first plane after each core reset with the model (1343 on seed 1), because a whole plane does not fit its clock budget, and it checks only that `LINK_DROPPED` grows over a mid-frame link release, because the specification does not say how a trailer outside a frame counts. This version of the test passes on the RTL and has not been run on a netlist (`make gate`). |
 | Literals and hand-written structures left | The control units of the sequencer and the compounding engine, gbf_txd, gbf_txd_gen, gbf_rxd, gbf_rxd_ap, gbf_scv_map, gbf_scv_plane and the checker gbf_txd_chk take their widths, fields and limits from the include files. The six files of the memory writer swept last (gbf_cmp, gbf_cmp_axi, gbf_cmp_cpd_issue, gbf_cmp_in, gbf_cmp_mrg and gbf_cmp_wr) are proved equivalent to their earlier text by eqy, and mutants m02, m07 and m11 were rewritten to the same faults on the new text. Literals left by choice in the swept files: the reciprocal table values of gbf_cmp_mrg (the specification's constants), the two-clock `cpd_ready` shift and the four-event lookup ring of gbf_cmp_in, the queue size of gbf_txd (`QUEUE_AW`), the multiply split points of gbf_scv_map, its three CORDIC guard bits and the specification's 16 arctangent values, the bank select width of gbf_scv_plane, the small offsets of the gbf_rxd index widths (`GBF_Q4_W + 1`), and the state, phase and counter encodings of the sequencer. gbf_txd_isqrt, gbf_txd_tbl, gbf_rxd_ref, gbf_scv, gbf_scv_cap and gbf_scv_interp were not swept. The extra-bank accumulator of gbf_das_rec is a hand-written saturating sum without reset, so the shared counter, which has one, would change it. The memory writer's input FIFO keeps its own pointers around a RAM macro (doc/wrappers.rst). The checker of the issue gate now takes the 4 L + 64 room rule from the same include file as the design. |
@@ -332,8 +332,7 @@ of every unit has changed since (syn/README.rst):
 | Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. By a count of edges, a frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so it could be lost when both synchronizers resolve an edge late in the worst phase (design review C25). A simulation has not shown it: on the synchronizer models of dv/tb/cdc, which let a change within 10% of a period before an edge resolve one edge late, `lnk_rst_release_cdc_1x64` loses none of 168 such frames on four seeds, and none with a window of 30%. With a window of the whole period, which gives latencies that no synchronizer has, `lnk_rst_release_cdc_period_1x64` loses 11 (fails, listed). The two-clock layout stand-in of `make pnr-standin` uses the current `gbf_afifo`, but takes the core reset into its `lnk_clk` logic through a `gbf_rst_sync`, the earlier reset structure of the high-water mark, and the lnk unit testbench binds the reset synchronizer checkers only in its late-edge file list (dv/unit/lnk/files_cdc.f). |
 | Synchronizer models and the afifo testbench (`afifo_cdc` fails) | The late-edge models of dv/tb/cdc are checked against the wrappers only with the late edge off, and the sync2, rst_sync and rst_cross testbenches have no late-edge tests, because their reference models resolve on the first edge. `afifo_cdc` fails on `wr_level 0 below the occupancy 1`. The afifo testbench fails with the same message on the plain RTL with seeds 3 and 4 (not run in `make test`), where it was traced to its model of the occupancy: with `wr_clk` stopped through a read-side reset of a full FIFO, the model takes the `wr_full` of the full FIFO for the closed port and keeps a word written on the second `wr_clk` edge after the restart, which the design discards as documented. The failure on the models was not traced. |
 | Control words of another type (`lnk_ctrl_in_frame_*`, `lnk_ctrl_inner_*` and `lnk_ctrl_trailer_16x16` fail) | Inside a frame a control word of another type takes the trailer's place, as the specification states, so a damaged header after a lost trailer also costs the good frame after it (design review C27). The other failing tests expect a frame to stay open across such a word (`lnk_ctrl_inner_*`) or a trailer outside a frame to open one (`lnk_ctrl_trailer_16x16`), which the specification does not do. |
-| First entry lost to a full port FIFO (`lnk_first_full_*` fail) | A frame whose first entry finds the port FIFO full reaches the core side without an opening when its first flag cannot go again with its next entry: a first entry that carries a payload word, or the lone first entry of a malformed frame when two entries in a row find the FIFO full. Its close is then dropped and counted as an orphan and its slot is erased at its deadline with a deadline record, where the specification erases it at once with a wrong-length record. When the close of frame 0 is lost as well, a payload word of frame 1 can be written into slot 0 before slot 0 is erased, which no window read sees (design review C28, found by a directed simulation outside the repository). `lnk_first_full_1x64` and `lnk_first_full_16x16` make each case happen by sending the words after a full FIFO on link clocks at 32 times the nominal rate. In the first case the slot is erased by a gap from the next frame, in the second the next frame takes the slot, and in the third a payload word of frame 1 is written at index 4 and slot 0 is erased at the close of frame 1, 185 clocks after the close of frame 0. With one core clock of idle link cycles before the first entry (`+room=1`, run by hand), every case gives the outcome of the specification. The sending again of a lone first entry that finds the FIFO full is also reached by the formal cover task `lnk.cover`, and by `lnk_reset_lone_1x64` and `lnk_reset_lone_count_1x64` through a core reset, which holds the write port of the FIFO closed. |
-| A word taken in a core reset (`lnk_reset_lone_count_1x64` fails) | The link-side receiver of a port is reset by `lnk_rst_n` only. A lone control word taken while `rst_n` is low opens a frame there, and its first entry is sent again until the port FIFO opens after the reset, so the next trigger drops the frame and counts it in `LINK_DROPPED`. The specification drops every word while `rst_n` is low and does not say that such a word is counted. Every slot of the next event is verified with no record (`lnk_reset_lone_1x64`). Found by a probe with planted faults (design review C30). |
+| Frame closed behind a waiting close (not tested) | A close that finds the port FIFO full waits in a register of its own and goes to the FIFO ahead of every later entry, and every entry offered while it waits is refused. A frame that opens and closes while that close still waits has no entry in the FIFO, and its close is dropped too. The specification erases the expected slot at that frame's close with its verdict, but the core side never sees the frame, so the slot goes to its deadline or to a gap unless the next frame carries it. This needs a frame of only a few words sent while the FIFO is full, for example a lone control word that the next header closes. It was found by reading the RTL, and no test covers it. |
 | AXI error at the end of a volume (`axi_abort_reads_1x64` fails) | An AXI error that comes within a few clocks of the end of the last event of a volume is followed by one more transmit request, which the design aborts with no record as part of the aborted volume, while the testbench takes it for the first event of the next volume. The specification does not say to which volume such a request belongs (design review C26). Before the test stops on this, no window double-bit record appears in its 19 aborts, but `WIN_DBE_COUNT` and `WIN_SBE_COUNT`, which it reads only at the end, are not checked. |
 | Trigger wait with a slow fault queue | In a run of `seq_retry` with other random stimulus (a changed model of the issued points, not the committed test), checker rule `a_trigger_wait_ends` failed in the phase with a one-clock trigger timeout and slowly taken records, with and without the read hold. By reading the RTL, the armed state waits for record room past `TRIG_TIMEOUT` with its timer held at one, which the rule does not allow for, and a trigger during that wait starts the event, which the specification does not allow (design review C29). The formal harness assumes that every record is taken at once, so it does not cover this case either. Neither the checker nor the RTL was changed. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
