@@ -278,7 +278,7 @@ with the same figures.
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 760.1 ps (inside gbf_reg, lost-record count to its sum, 55 levels), worst path between two units 1068.9 ps (gbf_reg to gbf_env), all 206 crossing endpoints on the 2941 ps bound with 1996.4 ps of slack at worst, 518,850 cells and 333 macros, on commit `9ff8269`, whose RTL is that of this revision (synthesis 1496 s and timing 318 s on six cores of a machine whose other two cores ran simulations) | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree), every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 220.4 ps (WC) and 497.4 ps (BC), hold 59.3 ps (WC) and 10.9 ps (BC), 32,481 cells on a 190 um die, 1755 hold buffers (1628 after the clock tree, 127 after global route), register clock latency 217.4 to 272.5 ps (WC, median 238.0), router peak 16.7 GiB, 51 minutes, first attempt under these constraints, on commit `ff675f0`, whose RTL and constraints are those of this revision. The other units have rows of their own below, and those without a passing layout are in the known issues | `make pnr PNR_UNITS=reg` |
-| Layout of `gbf_lnk`, 64-channel build, as the row of `gbf_seq`, with the crossing bounds between `clk` and `lnk_clk` | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 509.0 ps (WC) and 663.0 ps (BC), hold 40.7 ps (WC) and 19.2 ps (BC), 28,692 cells on a 102.6 um die, 289 hold buffers (107 after the clock tree, 182 after global route), 206 crossing endpoints timed against the 2941 ps bound with 1991.4 ps (WC) and 2105.4 ps (BC) of slack, router peak 10.2 GiB, 29 minutes, first attempt on this RTL, on commit `a7e9734`, whose RTL and constraints are those of this revision (syn/README.rst) | `make pnr PNR_UNITS=lnk` |
+| Layout of `gbf_lnk`, 64-channel build, as the row of `gbf_seq`, with the crossing bounds between `clk` and `lnk_clk` | routed, 0 violations, no negative slack | routed, 0 violations after four router iterations, setup 525.4 ps (WC) and 666.8 ps (BC), hold 37.3 ps (WC) and 14.2 ps (BC), 28,900 cells on a 102.9 um die, 158 hold buffers (145 after the clock tree, 13 after global route), 207 crossing endpoints timed against the 2941 ps bound with 2013.6 ps (WC) and 2142.3 ps (BC) of slack, router peak 10.4 GiB, 32 minutes, first attempt on this RTL, on commit `beb0b98`, whose RTL and constraints are those of this revision (syn/README.rst) | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 556.7 ps (WC) and 673.2 ps (BC), hold 34.8 ps (WC) and 13.3 ps (BC), 37,716 cells and 2 macros on a 121.8 um die, 83 hold buffers (70 after the clock tree, 13 after global route), register clock latency 276.2 to 303.9 ps (WC, median 290.6), router peak 12.1 GiB, 33 minutes, first attempt under these constraints, on commit `353500d`, whose RTL is that of this revision, checked again on commit `e96458b` | `make pnr PNR_UNITS=wgt` |
 | Layout of `gbf_seq`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 218.5 ps (WC) and 510.6 ps (BC), hold 40.0 ps (WC) and 13.7 ps (BC), 38,333 cells and 2 macros on a 121.5 um die, 783 hold buffers (732 after the clock tree, 51 after global route), register clock latency 250.4 to 269.8 ps (WC, median 258.9), router peak 12.2 GiB, 37 minutes, first attempt under these constraints, on commit `2508343`, whose RTL is that of this revision | `make pnr PNR_UNITS=seq` |
 | Layout of `gbf_env`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 585.3 ps (WC) and 684.3 ps (BC), hold 40.2 ps (WC) and 9.1 ps (BC), 41,400 cells and 2 macros on a 123.1 um die, 69 hold buffers (28 after the clock tree, 41 after global route), register clock latency 216.9 to 252.9 ps (WC, median 234.5), router peak 12.0 GiB, 34 minutes, first attempt under these constraints, on commit `6cadd82`, whose rtl/env and the constraints of whose ports are those of this revision, checked again with `make pnr PNR_STEP=check` on commit `2508343` | `make pnr PNR_UNITS=env` |
