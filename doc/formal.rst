@@ -45,12 +45,13 @@ task stays below a tenth of the 600 s limit. Yosys writes the same model in
 every run, and every task other than win.prove runs a solver that takes the
 same steps on it each time, so its time only follows the share of the
 processor that it gets. PDR proves win.prove in its first frame. The link
-receiver tasks (lnk.stream, lnk.flow and lnk.cover) were added after these
-runs, and their times are given under Link receiver entries. The sequencer
-harness gained the read hold assertions after these runs too, so the seq
-times predate them. Every task of the current harnesses passed in one
-``make formal`` on commit ``1775876``, whose RTL and harnesses are those of
-this revision, in 59 s on two cores.
+receiver tasks (lnk.stream, lnk.flow, lnk.cover and lnk.close) were added
+after these runs, and their times are given under Link receiver entries. The
+sequencer harness gained the read hold assertions after these runs too, so
+the seq times predate them. Every task of the current harnesses, and every
+reset fault run of ``make formal``, passed in one run of ``taskset -c 0,1
+make formal JOBS=2`` on this revision, in 504 s on two cores that other jobs
+shared.
 
 .. list-table::
    :header-rows: 1
@@ -633,11 +634,19 @@ The harness instantiates gbf_lnk_rx with ``PORT`` = 0 on ``lnk_clk``. The
 link word (``lnk_valid``, ``lnk_ctrl`` and all 112 bits of ``lnk_data``) and
 both full flags are free in every clock. No part of the word is cut or
 constrained. The CRC and the header checks feed only the verdict and header
-fields, and the proof closes with them in place. The two input stages have no reset, so
-the first word after reset is any word.
+fields, and the proof closes with them in place. The two input stages have no
+reset, so the first word after reset is any word.
 
-Every entry that reaches stage 3 (``lnk_push_s3``) is one of the kinds below,
-and it is pushed when ``lnk_data_push`` is high.
+In gbf_lnk the receiver is reset by ``lnk_rst_n`` and also by the core reset
+(``rst_n``) through its synchronizer, so it can be reset in the middle of a
+frame. Reset in the first clock only still covers this case, because every
+register other than the two input stages returns to its reset value and those
+stages are free at the start. A run of the four tasks on a scratch copy of
+the harness that leaves reset free after the first clock also passed. The
+stream state of the harness is reset with the receiver, so the proof does
+not follow a stream across a reset.
+
+Every entry that reaches stage 3 (``lnk_push_s3``) is one of the kinds below.
 
 .. list-table::
    :header-rows: 1
@@ -663,71 +672,68 @@ and it is pushed when ``lnk_data_push`` is high.
      - 0
      - 0
 
+An entry is refused when the FIFO has no room (``lnk_data_full``, or
+``lnk_hdr_full`` for an entry with ``first`` set) or when a close waits in the
+retry register (``lnk_retry``). The receiver handles a refused entry as
+follows:
+
+* A refused close is kept in the retry register without its payload word and
+  is judged wrong length unless it is malformed. It goes to the FIFO ahead of
+  every later entry, and every entry at stage 3 is refused while it waits.
+* A close refused while an earlier close still waits is dropped. Its frame
+  has no entry in the FIFO, because its first entry was refused too.
+* A refused first entry, with or without a payload word, hands its first flag
+  to the frame's next entry (``lnk_open_lost``), and the lone age restarts.
+* A refused payload word damages the frame (``lnk_push_lost``), so its close
+  carries the length verdict unless the frame is malformed.
+* A refused stray-word marker is sent again with the next word of the run.
+
 Entry stream
 ~~~~~~~~~~~~
 
-The stream task follows the pushed entries as the FIFO sees them. A frame is
-open in the stream from a pushed entry with ``first`` set and ``last`` clear
-to the next pushed entry with ``last`` set. The harness also marks two
-losses. The close of the open frame is lost when an entry with ``last`` set
-finds no room, and the first entry of the current frame is lost when an entry
-with ``first`` and ``has_data`` set and ``last`` clear finds no room. The
-task asserts that:
+The stream task follows the pushed entries as the FIFO sees them, with the
+tracker gbf_lnk_rx_stream. A frame is open in the stream from a pushed entry
+with ``first`` set and ``last`` clear to the next pushed entry with ``last``
+set. The tracker's ``words`` counts the pushed entries with ``has_data`` set
+since the last pushed first entry. The task asserts that:
 
-* ``lnk_data_push`` is high exactly when an entry is at stage 3 and finds
-  room, which means ``lnk_data_full`` is low and, for an entry with
-  ``first`` set, ``lnk_hdr_full`` is low too;
+* ``lnk_data_push`` is high exactly when the retry register or stage 3 holds
+  an entry and the FIFO has room for the entry on the outputs;
+* while a close waits, the outputs carry it, with ``last`` set and
+  ``has_data`` clear;
 * ``lnk_hdr_push`` is high exactly with a ``lnk_data_push`` whose entry has
   ``first`` set;
 * at most one of the four entry sources (``lnk_push_word``, ``lnk_close``,
   ``lnk_push_stray`` and ``lnk_push_first``) is high in a clock, so no
   entry is merged into another and at most one entry is pushed per
   ``lnk_clk``;
-* an entry with ``first`` set comes only while no frame is open, or while
-  the open frame's close is lost, and never in a frame whose first entry is
-  lost;
-* an entry with ``last`` set and ``first`` clear, and a payload entry with
-  ``first`` clear, come only while a frame is open and its close is not
-  lost, or in a frame whose first entry is lost;
-* a stray-word marker comes only while no frame is open or its close is
-  lost;
-* the last entry of a frame whose first entry is lost carries the malformed
-  or the length verdict;
+* a pushed entry with ``first`` set comes only while no frame is open;
+* a pushed entry with ``first`` clear and ``last`` or ``has_data`` set comes
+  only while a frame is open;
+* a pushed stray-word marker comes only while no frame is open;
+* a pushed close with neither the malformed nor the length verdict ends a
+  frame of exactly ``GBF_FRAME_WORDS`` pushed payload words, its own included;
 * a frame opened by a control word of another type outside a frame has an
-  entry with ``first`` set at stage 3 at most ``LONE_WAIT + 1`` clocks after
-  the word is at stage 2. It is the lone first entry (no data) after
-  ``LONE_WAIT`` clocks without a payload entry or a close, and otherwise the
-  payload entry or the close that comes first. ``LONE_WAIT`` is 8 in
-  gbf_lnk_rx, so the bound is nine clocks.
+  entry with ``first`` set at stage 3, pushed or refused, at most
+  ``LONE_WAIT + 1`` clocks after the word is at stage 2. It is the lone first
+  entry (no data) after ``LONE_WAIT`` clocks without a payload entry or a
+  close, and otherwise the payload entry or the close that comes first.
+  ``LONE_WAIT`` is 8 in gbf_lnk_rx, so the bound is nine clocks.
 
-The rules are checked on every entry at stage 3, not only on pushed ones.
+The rules hold for every pushed entry, with no exception for a full FIFO.
 The harness also follows the frame rule of the specification on the words at
 stage 2 (a header opens a frame, a trailer closes it, and a control word of
 another type toggles it) and asserts that the result equals
 ``lnk_in_frame``. It asserts that the class of the word at stage 2 is the
 class of the word at the port two clocks before.
 
-The two exceptions come from the RTL as follows:
-
-* A last entry that finds no room is not sent again. The frame stays open in
-  the stream, and the next first entry comes without a last entry before it.
-  The core side closes a frame that is open at the next first entry with the
-  wrong length (``lnk_stall`` in gbf_lnk_port).
-* Only a lone first entry, which carries no data, is sent again
-  (``lnk_open_lost``), with the frame's next payload entry or its close, or
-  later through ``lnk_first_pending``. A first entry with data that finds no
-  room is not sent again, because ``lnk_first_pending`` was cleared when the
-  entry was made. The lost push damages the frame (``lnk_push_lost``), so its
-  later entries go out with ``first`` clear and its last entry carries the
-  length verdict, unless the frame is malformed. The core side drops such a
-  last entry as an orphan, or closes with it a frame whose close was lost.
-
 Lone first entries and runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The flow task runs the same harness with ``FULL_LOW`` set, which holds
-``lnk_data_full`` and ``lnk_hdr_full`` low, so no push is ever blocked. On
-top of the stream task's assertions it asserts that:
+``lnk_data_full`` and ``lnk_hdr_full`` low, so no entry is refused and the
+retry register stays clear. On top of the stream task's assertions it
+asserts that:
 
 * a word that opens a frame as a control word of another type outside a
   frame, at stage 2 in clock ``c``, has its first entry pushed by clock
@@ -753,39 +759,55 @@ Lemmas and results
 The induction needs the following lemmas, which are checked as assertions in
 the same tasks:
 
-* the stream state after the entry at stage 3 matches the frame state. With
-  no frame, or with a frame whose first flag is still owed
-  (``lnk_first_now``), no first entry is lost and the stream has no open
-  frame unless its close is lost. With a frame whose first flag went out,
-  either the stream has that frame open or its first entry is lost;
-* a frame whose first entry is lost is damaged (``lnk_damaged_now``);
-* ``lnk_lone_age`` is not zero only while a frame that a lone word opened is
-  open, malformed and owes its first flag, it never exceeds ``LONE_WAIT``,
-  and until the first entry it equals the harness's own count of clocks
-  since the word;
-* a lone first entry or a payload entry at stage 3 belongs to the open frame,
-  whose first flag is no longer owed, a close at stage 3 during an open frame
-  means that a header has started a new frame, and a stray-word marker comes
+* while a close waits, the stream has a frame open exactly when the close has
+  ``first`` clear, the close carries the malformed or the length verdict, an
+  entry at stage 3 is a first entry or a stray-word marker, and the frame in
+  progress still owes its first flag (``lnk_first_pending``) unless its first
+  entry is at stage 3;
+* with no close waiting, a frame entry at stage 3 has ``first`` set exactly
+  when the stream has no frame open, a stray-word marker at stage 3 comes with
+  no frame open, and with stage 3 empty the stream has a frame open exactly
+  when ``lnk_in_frame`` is set and ``lnk_first_pending`` is clear;
+* a close at stage 3 during a frame means that a header has started a new
+  frame, which owes its first flag and holds no word. A close at stage 3
+  without a payload word carries a verdict, and a close with ``first`` clear
+  and no verdict completes ``GBF_FRAME_WORDS`` words in the stream with its
+  own, with no close waiting ahead of it;
+* a lone first entry or a payload entry at stage 3 belongs to the frame in
+  progress, whose first flag is no longer owed, and a stray-word marker comes
   only outside a frame;
-* in a clock whose entry comes from a word of a run, an entry is at stage 3
-  exactly when no frame is open, and the balance is 1 only with a push and
-  -1 only without one.
+* in a frame, ``lnk_held_valid`` is set exactly when ``lnk_count`` is not
+  zero, and the count never exceeds ``GBF_FRAME_WORDS``. In a frame that is
+  not damaged (``lnk_damaged``), the count is the held word alone while the
+  first flag is owed, the first entry's payload word plus the held word while
+  a first entry is at stage 3, and after the first entry the stream's
+  ``words`` plus a payload entry at stage 3 plus the held word;
+* ``lnk_lone_age`` is not zero only while a frame owes its first flag, it
+  never exceeds ``LONE_WAIT``, and until the first entry it equals the
+  harness's own count of clocks since the lone word;
+* with both full flags low no close waits, in a clock whose entry comes from
+  a word of a run an entry is at stage 3 exactly when no frame is open, and
+  the balance is 1 only with a push and -1 only without one.
 
-smtbmc with yices proves both tasks by k-induction with a base case of 20
-clocks. The cover task reaches, within 16 clocks:
+smtbmc with yices proves the stream and flow tasks by k-induction with a
+base case of 20 clocks. A close judged good needs a whole frame of payload
+words, so the base case never reaches one and the word count rests on the
+induction. lnk.close reaches such a close at clock 131. The cover task
+reaches, within 16 clocks:
 
 * a lone first entry that finds no room, followed by its first flag on a
   payload entry in the next clock or a later one, or on the close;
-* a first entry pushed while the open frame's close is lost;
-* a last entry without ``first`` pushed while no frame is open, and one
-  pushed in a frame whose first entry is lost while another frame is open;
+* a first entry with a payload word that finds no room, followed by its first
+  flag on the frame's next payload entry or on its close;
+* a close pushed from the retry register in the clock after it was refused,
+  and one pushed after waiting two clocks;
+* a close refused in the clock in which the waiting close is pushed, which
+  then waits itself, and a close dropped while another close waits;
 * a lone first entry pushed alone ``LONE_WAIT + 1`` clocks after its word;
 * a run of three words that pushes two entries.
 
-The times below are those of one run of each task alone with ``taskset -c
-0,1 make formal.lnk.<task>``, on two cores that other jobs shared, in seconds
-as the target prints them. Reading the
-design takes most of each run.
+The times below are those of the ``make formal`` run on this revision that
+is given under Results, in seconds as the target prints them.
 
 .. list-table::
    :header-rows: 1
@@ -796,42 +818,46 @@ design takes most of each run.
      - Depth
      - Time (s)
    * - lnk.stream
-     - Well-formed entry stream with free full flags, one source per clock,
-       header with every first entry, lone first entry at stage 3 on time
+     - Stream rule on every pushed entry with free full flags, one source
+       per clock, header with every first entry, lone first entry at stage 3
+       on time
      - smtbmc k-induction
-     - unbounded
-     - 2
+     - unbounded (k = 20)
+     - 5
    * - lnk.flow
      - The same with both full flags low, and the lone first entry pushed
        on time and at most ``ceil(n / 2)`` entries for a run of ``n`` words
      - smtbmc k-induction
-     - unbounded
-     - 2
+     - unbounded (k = 20)
+     - 5
    * - lnk.cover
      - Reachability of the cases above
      - smtbmc
      - 16 steps
-     - 2
+     - 5
+   * - lnk.close
+     - Reachability of a pushed close judged good after ``GBF_FRAME_WORDS``
+       pushed payload words
+     - smtbmc
+     - 140 steps
+     - 59
 
 The checker ``gbf_lnk_chk`` carries the stream rules for every port
 (``a_rx_first_closed``, ``a_rx_last_open``, ``a_rx_marker_outside``,
 ``a_rx_lost_verdict``, ``a_rx_header_beside``, ``a_rx_one_source`` and
-``a_rx_lone_first``, the last one on the entry at stage 3 whether it is
-pushed or not, within ``LONE_WAIT + 1`` clocks of the word). The run bound is stated there for each pair of words
-(``a_rx_run_entries``): of two back-to-back control words of another type
-at stage 2, at most one makes an entry, whatever the full flags. The frame
-rule and the lemmas are proved only formally.
+``a_rx_lone_first``) with the same tracker. The run bound is stated there for
+each pair of words (``a_rx_run_entries``): of two back-to-back control words
+of another type at stage 2, at most one makes an entry, whatever the full
+flags. The frame rule and the lemmas are proved only formally.
 
-The harness and the checker keep the stream state and the count of clocks
-since a lone word in one module, gbf_lnk_rx_stream, and both read
-``LONE_WAIT`` from the gbf_lnk_rx instance by a hierarchical reference. A
-change of the wait in the RTL therefore reaches the proof and the checker
-without an edit. With ``LONE_WAIT`` set to 9 in a scratch copy of the RTL,
-lnk.stream, lnk.flow and lnk.cover passed, and the 1x64 ``lnk_*`` unit
-tests gave the same results as on the clean RTL. The earlier harness and
-checker, which held the wait as constants, failed lnk.stream and lnk.flow
-on that copy, and ``a_rx_lone_first`` failed five ``lnk_ctrl_*`` unit
-tests.
+The harness and the checker both read ``LONE_WAIT`` from the gbf_lnk_rx
+instance by a hierarchical reference, so a change of the wait in the RTL
+reaches the proof and the checker without an edit. With ``LONE_WAIT`` set to
+9 in a scratch copy of the RTL, the four lnk tasks passed. On the earlier
+revision of the receiver, the 1x64 ``lnk_*`` unit tests gave
+the same results with that copy as on the clean RTL, and the earlier harness
+and checker, which held the wait as constants, failed lnk.stream and lnk.flow
+on it, and ``a_rx_lone_first`` failed five ``lnk_ctrl_*`` unit tests.
 
 Planted faults
 --------------
@@ -846,9 +872,10 @@ machine with::
 
 and the time is the one that the target prints. The gbf_lnk_rx faults ran
 the same tasks with ``sby`` on a scratch copy of ``dv/formal/lnk``, and their
-time is the run time of ``sby``. The gbf_lnk_rx faults ran on the earlier
-revision of the receiver that sent the lone first entry in the clock after
-its word. A FAIL names the first
+time is the run time of ``sby``. The first six gbf_lnk_rx faults ran with
+the earlier harness on the earlier revision of the receiver that sent the
+lone first entry in the clock after its word, and the others with the
+current harness on the receiver with the retry register. A FAIL names the first
 assertion that the base case broke and the clock from reset. The clean RTL
 passed every task of the table after the faults were reverted.
 
@@ -1040,6 +1067,52 @@ passed every task of the table after the faults were reverted.
      - 3 s
 
        2 s
+   * - gbf_lnk_rx
+     - ``lnk_refused`` without ``lnk_retry``, so entries at stage 3 go to the
+       FIFO while a close waits
+     - lnk.stream
+     - FAIL, stream state lemma, clock 6
+     - 3 s
+   * - gbf_lnk_rx
+     - ``lnk_open_lost`` only for a first entry without a payload word, so a
+       refused first entry with a word drops its first flag
+     - lnk.stream
+     - FAIL, stream state lemma, clock 5
+     - 3 s
+   * - gbf_lnk_rx
+     - ``lnk_retry_load`` also while a close waits and is not pushed, so a
+       later close overwrites it
+     - lnk.stream
+     - FAIL, retry lemma, clock 7
+     - 3 s
+   * - gbf_lnk_rx
+     - ``lnk_retry_first`` always loaded clear, so a close sent again loses
+       its first flag
+     - lnk.stream
+     - FAIL, retry lemma, clock 4
+     - 3 s
+   * - gbf_lnk_rx
+     - ``lnk_retry_push`` ignores ``lnk_hdr_full``
+     - lnk.stream
+     - FAIL, data push, clock 4
+     - 3 s
+   * - gbf_lnk_rx
+     - ``lnk_retry_length`` without ``lnk_word_lost``, so a close sent again
+       without its payload word is judged good
+     - lnk.stream
+
+       BMC of 140 clocks
+     - UNKNOWN, retry lemma in the induction
+
+       FAIL, retry lemma, clock 132
+     - 5 s
+
+       69 s
+
+The last gbf_lnk_rx fault shows only in a frame of ``GBF_FRAME_WORDS`` payload
+words, which the base case of lnk.stream does not reach, so the task ends
+undecided (a failure of ``make formal``). The counterexample comes from a
+bounded run of the same task to 140 clocks.
 
 Every fault that breaks a rule of the design fails at least one task. The
 read hold of the sequencer has no row, and on the RTL without the hold

@@ -2,7 +2,7 @@
 
 FORMAL_TASKS := win.prove win.cover txd.order txd.order_single txd.order_full txd.pending txd.progress txd.cover txd.cover_full \
   seq.prove seq.order seq.cover cmp.table cmp.chunk cmp.drain cmp.cover reg.prove reg.cover \
-  lnk.stream lnk.flow lnk.cover
+  lnk.stream lnk.flow lnk.cover lnk.close
 FORMAL_TIMEOUT ?= 600
 FORMAL_OUT := $(CURDIR)/build/formal
 

@@ -2,7 +2,8 @@
 `include "gbf_build.vh"
 
 module gbf_lnk_rx_formal #(
-    parameter FULL_LOW = 0
+    parameter FULL_LOW   = 0,
+    parameter FULL_FRAME = 0
 ) (
     input wire         lnk_clk,
     input wire         lnk_rst_n,
@@ -103,17 +104,30 @@ module gbf_lnk_rx_formal #(
     if (lnk_rst_n) assert (u_rx.lnk_in_frame == in_frame);
   end
 
-  // Entry at stage 3, whether pushed or not
+  // Entry at stage 3 and the close kept for a retry
   wire attempt = u_rx.lnk_push_s3;
+  wire entry_data = u_rx.lnk_entry_has_data_s3;
+  wire entry_first = u_rx.lnk_entry_first_s3;
+  wire entry_last = u_rx.lnk_entry_last_s3;
+  wire entry_marker = !entry_data && !entry_first && !entry_last;
+  wire entry_judged = u_rx.lnk_entry_malformed_s3 || u_rx.lnk_entry_length_s3;
+  wire retry = u_rx.lnk_retry;
+  wire retry_first = u_rx.lnk_retry_first;
+  wire retry_judged = u_rx.lnk_retry_malformed || u_rx.lnk_retry_length;
   wire no_room = lnk_data_full || (first && lnk_hdr_full);
-  wire lost = attempt && !lnk_data_push;
+  wire entry_pushed = attempt && !retry && lnk_data_push;
+  wire refused = attempt && !entry_pushed;
 
   // FIFO handshake, header beside every first entry
   always @(*) begin
     if (lnk_rst_n) begin
-      assert (lnk_data_push == (attempt && !no_room));
+      assert (lnk_data_push == ((attempt || retry) && !no_room));
       assert (lnk_hdr_push == (lnk_data_push && first));
-      if (!attempt) assert (!has_data && !first && !last);
+      if (retry) begin
+        assert (last && !has_data);
+      end else if (!attempt) begin
+        assert (!has_data && !first && !last);
+      end
     end
   end
 
@@ -126,80 +140,99 @@ module gbf_lnk_rx_formal #(
     if (lnk_rst_n) assert ((sources & (sources - 4'd1)) == 4'd0);
   end
 
-  // Stream state as the FIFO sees it, and the next state for the lemmas
+  // Stream state as the FIFO sees it
   wire       open;
-  wire       close_lost;
-  wire       first_lost;
+  wire [7:0] words;
   wire [4:0] lone_wait;
 
   gbf_lnk_rx_stream u_stream (
-      .lnk_clk   (lnk_clk),
-      .lnk_rst_n (lnk_rst_n),
-      .attempt   (attempt),
-      .push      (lnk_data_push),
-      .first     (first),
-      .last      (last),
-      .has_data  (has_data),
-      .other     (other),
-      .in_frame  (in_frame),
-      .open      (open),
-      .close_lost(close_lost),
-      .first_lost(first_lost),
-      .lone_wait (lone_wait)
+      .lnk_clk      (lnk_clk),
+      .lnk_rst_n    (lnk_rst_n),
+      .push         (lnk_data_push),
+      .first        (first),
+      .last         (last),
+      .has_data     (has_data),
+      .entry_attempt(attempt),
+      .entry_first  (entry_first),
+      .other        (other),
+      .in_frame     (in_frame),
+      .open         (open),
+      .words        (words),
+      .lone_wait    (lone_wait)
   );
 
-  wire open_now = u_stream.open_next;
-  wire close_lost_now = u_stream.close_lost_next;
-  wire first_lost_now = u_stream.first_lost_next;
+  wire [7:0] frame_words = GBF_FRAME_WORDS[7:0];
+  wire [7:0] words_closed = (first ? 8'd0 : words) + {7'd0, has_data};
 
   // Take the lone-entry wait from the receiver, so that the proof follows its value
   wire [4:0] lone_due = u_rx.LONE_WAIT + 5'd1;
 
-  // Well-formed stream, apart from the two losses above
-  wire settled = !open || close_lost;
-  wire framed = open && !close_lost;
-
+  // Stream rule on every pushed entry
   always @(*) begin
-    if (lnk_rst_n && attempt) begin
-      if (first) assert (settled && !first_lost);
-      if (last && !first) assert (framed || first_lost);
-      if (has_data && !first && !last) assert (framed || first_lost);
-      if (!has_data && !first && !last) assert (settled && !first_lost);
-      if (last && first_lost) assert (malformed || length);
+    if (lnk_rst_n && lnk_data_push) begin
+      if (first) assert (!open);
+      if (!first && (last || has_data)) assert (open);
+      if (!first && !last && !has_data) assert (!open);
+      if (last && !malformed && !length) assert (words_closed == frame_words);
     end
   end
 
-  // Lemmas relating the stream state after this clock's entry to the frame state
-  wire first_now = u_rx.lnk_first_now;
+  // Lemmas relating the stream state to the retry register, the entry at
+  // stage 3 and the frame state
+  wire [7:0] count = u_rx.lnk_count;
+  wire first_pending = u_rx.lnk_first_pending;
+  wire held = u_rx.lnk_held_valid;
+  wire damaged = u_rx.lnk_damaged;
+  wire [7:0] held_word = {7'd0, held};
+  wire [7:0] entry_word = {7'd0, attempt && entry_data && !entry_last};
 
   always @(*) begin
     if (lnk_rst_n) begin
-      if (!in_frame || first_now) begin
-        assert (!first_lost_now);
-        assert (!open_now || close_lost_now);
+      if (retry) begin
+        assert (open == !retry_first);
+        assert (retry_judged);
+        if (attempt) assert (entry_first || entry_marker);
+        if (in_frame && !(attempt && entry_first && !entry_last)) assert (first_pending);
+      end else if (attempt && !entry_marker) begin
+        assert (open == !entry_first);
+      end else if (attempt) begin
+        assert (!open);
       end else begin
-        assert ((open_now && !close_lost_now && !first_lost_now) ||
-                (first_lost_now && (!open_now || close_lost_now)));
+        assert (open == (in_frame && !first_pending));
       end
-      if (first_lost_now) assert (in_frame && u_rx.lnk_damaged_now);
+
+      if (attempt && entry_last) begin
+        if (in_frame) assert (first_pending && !held && count == 8'd0);
+        if (!entry_data) assert (entry_judged);
+        if (!entry_first && !entry_judged)
+          assert (!retry && words + {7'd0, entry_data} == frame_words);
+      end
+      if (attempt && !entry_last && !entry_marker) assert (in_frame && !first_pending);
+      if (attempt && entry_marker) assert (!in_frame);
+      if (attempt && entry_first && !entry_last && !damaged)
+        assert (count == {7'd0, entry_data} + held_word);
+
+      if (in_frame) assert (held == (count != 8'd0) && count <= frame_words);
+      if (in_frame && first_pending && !damaged) assert (count == held_word);
+      if (!retry && in_frame && !first_pending && !damaged && !(attempt && entry_first))
+        assert (words + entry_word + held_word == count);
+
       if (u_rx.lnk_lone_age != 4'd0)
-        assert (in_frame && u_rx.lnk_first_pending && u_rx.lnk_frame_bad &&
-                u_rx.lnk_lone_age < lone_due);
-      if (attempt && first && !has_data && !last) assert (in_frame && !u_rx.lnk_first_pending);
-      if (attempt && has_data && !last) assert (in_frame && !u_rx.lnk_first_pending);
-      if (attempt && last && in_frame) assert (u_rx.lnk_first_pending && !u_rx.lnk_held_valid);
-      if (attempt && !has_data && !first && !last) assert (!in_frame);
+        assert (in_frame && first_pending && u_rx.lnk_lone_age < lone_due);
+      if (FULL_LOW) assert (!retry);
     end
   end
 
   // First entry of a frame opened by a control word of another type, at
-  // stage 3 at most LONE_WAIT + 1 clocks after the word is at stage 2
+  // stage 3 at most LONE_WAIT + 1 clocks after the word is at stage 2, and
+  // pushed then when the FIFOs have room
   always @(*) begin
     if (lnk_rst_n) begin
       assert (lone_wait <= lone_due);
-      if (lone_wait == lone_due) assert (attempt && first);
-      if (lone_wait != 5'd0 && lone_wait < lone_due && !(attempt && first))
-        assert (in_frame && u_rx.lnk_first_pending && u_rx.lnk_lone_age == lone_wait);
+      if (lone_wait == lone_due) assert (attempt && entry_first);
+      if (FULL_LOW && lone_wait == lone_due) assert (lnk_data_push && first);
+      if (lone_wait != 5'd0 && lone_wait < lone_due && !(attempt && entry_first))
+        assert (in_frame && first_pending && u_rx.lnk_lone_age == lone_wait);
     end
   end
 
@@ -233,20 +266,21 @@ module gbf_lnk_rx_formal #(
     end
   end
 
-  // Reach a lone first entry that finds no room and its first flag sent again,
-  // both losses of the stream rule, a lone first entry on time and a run at
-  // its bound
+  // Follow a refused lone first entry, a refused first entry with data, and
+  // the wait of a retry
   reg lone_lost;
   reg lone_waited;
+  reg open_lost;
+  reg [1:0] retry_wait;
 
   always @(posedge lnk_clk) begin
     if (!lnk_rst_n) begin
       lone_lost   <= 1'b0;
       lone_waited <= 1'b0;
-    end else if (lost && first && !has_data && !last) begin
+    end else if (refused && entry_first && !entry_data && !entry_last) begin
       lone_lost   <= 1'b1;
       lone_waited <= 1'b0;
-    end else if (attempt && (first || last)) begin
+    end else if (attempt && (entry_first || entry_last)) begin
       lone_lost   <= 1'b0;
       lone_waited <= 1'b0;
     end else if (lone_lost) begin
@@ -254,14 +288,37 @@ module gbf_lnk_rx_formal #(
     end
   end
 
+  always @(posedge lnk_clk) begin
+    if (!lnk_rst_n) open_lost <= 1'b0;
+    else if (refused && entry_first && entry_data && !entry_last) open_lost <= 1'b1;
+    else if (attempt) open_lost <= 1'b0;
+  end
+
+  always @(posedge lnk_clk) begin
+    if (!lnk_rst_n || !retry || lnk_data_push) retry_wait <= 2'd0;
+    else if (retry_wait != 2'd3) retry_wait <= retry_wait + 2'd1;
+  end
+
+  // Reach a close judged good, in a task of its own because it takes a
+  // whole frame of payload words
   always @(*) begin
-    if (lnk_rst_n) begin
-      cover (lone_lost && lnk_data_push && first && has_data && !last && !lone_waited);
-      cover (lone_lost && lnk_data_push && first && has_data && !last && lone_waited);
-      cover (lone_lost && lnk_data_push && first && last);
-      cover (lnk_data_push && first && open && close_lost);
-      cover (lnk_data_push && last && !first && !open);
-      cover (lnk_data_push && last && !first && first_lost && open);
+    if (FULL_FRAME && lnk_rst_n)
+      cover (lnk_data_push && last && !malformed && !length && words_closed == frame_words);
+  end
+
+  // Reach the retry and first-flag cases, a lone first entry on time and a
+  // run at its bound
+  always @(*) begin
+    if (!FULL_FRAME && lnk_rst_n) begin
+      cover (lone_lost && entry_pushed && entry_first && entry_data && !entry_last && !lone_waited);
+      cover (lone_lost && entry_pushed && entry_first && entry_data && !entry_last && lone_waited);
+      cover (lone_lost && entry_pushed && entry_first && entry_last);
+      cover (open_lost && entry_pushed && entry_first && entry_data && !entry_last);
+      cover (open_lost && entry_pushed && entry_first && entry_last);
+      cover (retry && lnk_data_push && retry_wait == 2'd0);
+      cover (retry && lnk_data_push && retry_wait >= 2'd2);
+      cover (retry && lnk_data_push && attempt && entry_last);
+      cover (retry && !lnk_data_push && attempt && entry_last);
       cover (lone_wait == lone_due && lnk_data_push && first && !has_data);
       cover (run_d1 && run_d2 && balance == 3'sd0 && balance_now == 3'sd1);
     end

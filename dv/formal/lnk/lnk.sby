@@ -2,6 +2,7 @@
 stream
 flow
 cover
+close
 
 [options]
 stream: mode prove
@@ -10,6 +11,8 @@ flow: mode prove
 flow: depth 20
 cover: mode cover
 cover: depth 16
+close: mode cover
+close: depth 140
 
 [engines]
 smtbmc yices
@@ -18,6 +21,7 @@ smtbmc yices
 stream: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_stream.sv gbf_lnk_rx_formal.sv --top gbf_lnk_rx_formal
 flow: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_stream.sv gbf_lnk_rx_formal.sv -G FULL_LOW=1 --top gbf_lnk_rx_formal
 cover: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_stream.sv gbf_lnk_rx_formal.sv --top gbf_lnk_rx_formal
+close: read_slang -I . -D GBF_ARRAY_ROWS=1 -D GBF_ARRAY_COLS=64 gbf_lnk_rx.v gbf_lnk_rx_stream.sv gbf_lnk_rx_formal.sv -G FULL_FRAME=1 --top gbf_lnk_rx_formal
 prep -top gbf_lnk_rx_formal
 
 [files]
