@@ -299,6 +299,7 @@ module tb_lnk;
     bit  body_bad;
     bit  crc_bad;
     bit  fifo_lost;
+    bit  trailer_lost;
     int  flip_word;
     int  flip_bit;
     real t_hdr;
@@ -756,6 +757,7 @@ module tb_lnk;
     cev_t cev[$];
     bit open_left;
     bit open_carried;
+    bit header_close;
     bit cur_stale;
     int x;
     int dl;
@@ -777,6 +779,7 @@ module tb_lnk;
     // What reaches the core side, frame by frame
     open_left = carried_open[p];
     open_carried = carried_open[p];
+    header_close = 1'b0;
     foreach (frames[i]) begin
       frame_t f;
       real t_open;
@@ -814,11 +817,17 @@ module tb_lnk;
         open_carried = 1'b0;
         continue;
       end
-      if (open_left) cev.push_back('{C_ABANDON, t_open, i});
+      // A header after a frame whose trailer never went out closes that
+      // frame itself, ahead of the first entry of its own frame
+      if (open_left) cev.push_back('{C_ABANDON, header_close ? f.t_hdr : t_open, i});
+      header_close = 1'b0;
       cev.push_back('{C_OPEN, t_open, i});
       open_carried = 1'b0;
       if (f.kind == K_LONE) begin
         open_left = 1'b1;
+      end else if (f.trailer_lost) begin
+        open_left = 1'b1;
+        header_close = 1'b1;
       end else if (in_window(ev, f.t_trl) || after_window(ev, f.t_hdr, f.t_trl)) begin
         open_left = 1'b1;
         if (after_window(ev, f.t_hdr, f.t_trl)) cev.push_back('{C_STRAY, f.t_trl, i});
@@ -3002,6 +3011,230 @@ module tb_lnk;
     end
   endtask
 
+  // Close entries of port 0 as the FIFO sees them. A close is tried in the
+  // link clock after its closing word leaves stage 2, and each record notes
+  // whether the FIFO was full then, for how many link clocks it stayed full,
+  // and how many entries were refused since the close before.
+  typedef struct {
+    real t;
+    bit  full;
+    int  held;
+    int  refused;
+  } close_probe_t;
+
+  close_probe_t close_probes[$];
+  bit probe_close_due;
+  int probe_held_at = -1;
+  int probe_refused;
+
+  function automatic void probe_entry(input bit full, input bit refused, input bit close);
+    if (probe_held_at >= 0 && probe_held_at < close_probes.size()) begin
+      if (full) close_probes[probe_held_at].held++;
+      else probe_held_at = -1;
+    end
+    if (probe_close_due) begin
+      close_probes.push_back('{tau_at($realtime), full, 0, probe_refused});
+      probe_refused = 0;
+      probe_held_at = full ? close_probes.size() - 1 : -1;
+    end
+    if (refused) probe_refused++;
+    probe_close_due = close;
+  endfunction
+
+  always @(posedge lnk_clk)
+    probe_entry(
+        dut.g_port[0].lnk_data_full,
+        dut.g_port[0].u_rx.lnk_push_s3 && !dut.g_port[0].lnk_data_push,
+        dut.g_port[0].u_rx.lnk_close);
+
+  // Print the probe of the first close after a frame's header, and fail
+  // unless it found the FIFO full for at least min_held link clocks and,
+  // with alone, no entry of the frame was refused before it
+  task automatic check_close_probe(input string label, input int fi, input int min_held,
+                                   input bit alone);
+    int found;
+    string state;
+    found = -1;
+    foreach (close_probes[i]) if (found < 0 && close_probes[i].t > frames[fi].t_hdr) found = i;
+    if (found < 0) begin
+      fail($sformatf("%s: no close of frame %0d reached the FIFO", label, frames[fi].seq));
+      return;
+    end
+    state = close_probes[found].full ? "full" : "not full";
+    $display(
+        "[%0t] %s: close of frame %0d tried at clock %0.2f with the FIFO %s, full for %0d more link clocks, %0d entries refused before it",
+        $time, label, frames[fi].seq, close_probes[found].t, state, close_probes[found].held,
+        close_probes[found].refused);
+    if (!close_probes[found].full)
+      fail($sformatf("%s: close of frame %0d found room in the FIFO", label, frames[fi].seq));
+    else if (close_probes[found].held < min_held)
+      fail($sformatf(
+           "%s: FIFO full for %0d link clocks after the close, not %0d",
+           label,
+           close_probes[found].held,
+           min_held
+           ));
+    if (alone && close_probes[found].refused != 0)
+      fail($sformatf(
+           "%s: %0d entries of frame %0d refused before its close",
+           label,
+           close_probes[found].refused,
+           frames[fi].seq
+           ));
+  endtask
+
+  // Close entries that meet a full FIFO on port 0, each case in an event of
+  // its own after a reset, on the phase of the clocks of the FIFO fill test.
+  // Frame 2 is the subject. From the clock after its header, or after its
+  // payload word close_from in case h, the link clock runs at 32 times its
+  // nominal rate, so the FIFO fills and its close finds no room. The frames
+  // after it come late enough for the FIFO to drain.
+  //   a, b  trailer at a full FIFO, frame 3 sent or missing
+  //   c, d  as a and b, with the link clock at 128 times its rate for a
+  //         while after the trailer, so the FIFO stays full for many of its
+  //         clocks
+  //   e     trailer missing, closed by the header of frame 3, whose payload
+  //         follows once the FIFO has drained
+  //   f     as e, with frame 3 sent at once, so it loses words too
+  //   g     closed by a control word of another type in the trailer's place
+  //   h     only the close finds the FIFO full, which close_from was set for
+  //         with the probe on the receiver's entries
+  localparam integer LAST_SUBJECT = 2;
+  localparam integer LAST_LATE = 120;
+
+  task automatic test_last_full();
+    string cases;
+    int close_from;
+    real fast_base;
+    cases = "abcdefgh";
+    close_from = 108;
+    void'($value$plusargs("cases=%s", cases));
+    void'($value$plusargs("close_from=%d", close_from));
+    void'($value$plusargs("fast_half=%f", fast_half));
+    fast_base = fast_half;
+    for (int n = 0; n < cases.len(); n++) begin
+      string label;
+      int subject;
+      int next;
+      int dropped;
+      int tail;
+      real t_subject;
+      bit missing;
+      bit header_close;
+
+      case (cases[n])
+        "a": label = "trailer at a full FIFO";
+        "b": label = "trailer at a full FIFO, next frame missing";
+        "c": label = "trailer at a FIFO that stays full";
+        "d": label = "trailer at a FIFO that stays full, next frame missing";
+        "e": label = "header close at a full FIFO";
+        "f": label = "header close at a full FIFO, next frame at once";
+        "g": label = "close by another type at a full FIFO";
+        default: label = "only the close at a full FIFO";
+      endcase
+      missing = (cases[n] == "b" || cases[n] == "d");
+      header_close = (cases[n] == "e" || cases[n] == "f");
+
+      if (n > 0) begin
+        reset_both();
+        clear_counts();
+      end
+      clear_plan(32, 200);
+      for (int p = 0; p < n_ports; p++) port_burst[p] = 1'b0;
+      fault_kind[0][LAST_SUBJECT] = K_STOP;
+      clear_monitors();
+      reg_link_sel <= 4'd0;
+      if (n == 0) begin
+        start_event();
+        full_start = t_e0;
+      end else begin
+        do @(posedge clk); while (int'(($realtime - full_start) / TCORE) % 2942 != 0);
+        start_event_now();
+      end
+      close_probes.delete();
+      $display("[%0t] %s: event %0d ID %0d", $time, label, plan_ev, plan_evt);
+      queue_plan(MAX_SLOTS);
+
+      // Subject frame, fast from its header or from a late payload word
+      t_subject = real'(LAST_SUBJECT * 128 + 13);
+      case (cases[n])
+        "c", "d": tail = 600;
+        "f": tail = 16;
+        default: tail = 8;
+      endcase
+      if (cases[n] == "c" || cases[n] == "d") fast_half = fast_base / 4.0;
+      else fast_half = fast_base;
+      if (cases[n] == "h") fast_after(close_from + 2, 128 - close_from + tail);
+      else fast_after(1, 129 + tail);
+      send_frame(plan_ev, 0, LAST_SUBJECT, plan_evt, K_GOOD, plan_slots, t_subject, 1'b1);
+      subject = frames.size() - 1;
+      frames[subject].fifo_lost = 1'b1;
+
+      // Take the trailer off the link, or give it another type
+      foreach (phy_q[0][i]) begin
+        if (phy_q[0][i].frame == subject && phy_q[0][i].role == W_TRAILER) begin
+          if (header_close) begin
+            phy_q[0].delete(i);
+            frames[subject].trailer_lost = 1'b1;
+          end else if (cases[n] == "g") begin
+            phy_q[0][i].data[GBF_HDR_TYPE_LSB+:4] = 4'(other_type(9));
+            frames[subject].body_bad = 1'b1;
+          end
+          break;
+        end
+      end
+
+      // Frames after it, the first one right behind a header close
+      next = -1;
+      for (int j = LAST_SUBJECT + 1; j < plan_slots; j++) begin
+        if (missing && j == LAST_SUBJECT + 1) continue;
+        if (header_close && j == LAST_SUBJECT + 1) begin
+          send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, t_subject, 1'b1);
+          next = frames.size() - 1;
+          if (cases[n] == "e") hold_rest(0, next, 0, real'(j * 128 + LAST_LATE));
+          else frames[next].fifo_lost = 1'b1;
+        end else begin
+          send_frame(plan_ev, 0, j, plan_evt, K_GOOD, plan_slots, real'(j * 128 + LAST_LATE), 1'b1);
+          if (j == LAST_SUBJECT + 1) next = frames.size() - 1;
+        end
+      end
+
+      finish_full_event(label, dropped);
+      $display("[%0t] %s: high-water mark %0d from clock %0d, frame %0d header at clock %0.2f",
+               $time, label, hwm_max, full_at, frames[subject].seq, frames[subject].t_hdr);
+      check_close_probe(label, subject, (cases[n] == "c" || cases[n] == "d") ? 16 : 0,
+                        cases[n] == "h");
+      if (hwm_max != FIFO_DEPTH)
+        fail($sformatf("%s: high-water mark %0d, not %0d", label, hwm_max, FIFO_DEPTH));
+
+      // Outcomes of the specification, as the model gives them
+      case (cases[n])
+        "b", "d": begin
+          expect_outcomes(label, LAST_SUBJECT, "eeev");
+          expect_record(label, GBF_FT_LENGTH, LAST_SUBJECT);
+          expect_record(label, GBF_FT_DEADLINE, LAST_SUBJECT + 1);
+          expect_record(label, GBF_FT_SEQ_GAP, LAST_SUBJECT + 2);
+          if (exp_late[0] != 1) fail($sformatf("%s: model counts differ from the case", label));
+        end
+        "f": begin
+          expect_outcomes(label, LAST_SUBJECT, "eev");
+          expect_record(label, GBF_FT_LENGTH, LAST_SUBJECT);
+          expect_record(label, GBF_FT_LENGTH, LAST_SUBJECT + 1);
+        end
+        "g": begin
+          expect_outcomes(label, LAST_SUBJECT, "evv");
+          expect_record(label, GBF_FT_MALFORMED, LAST_SUBJECT);
+        end
+        default: begin
+          expect_outcomes(label, LAST_SUBJECT, "evv");
+          expect_record(label, GBF_FT_LENGTH, LAST_SUBJECT);
+        end
+      endcase
+      if (!missing && exp_late[0] != 0)
+        fail($sformatf("%s: model erases slots at their deadlines", label));
+    end
+  endtask
+
   // Main
   initial begin
     if ($value$plusargs("test=%s", test_name)) begin
@@ -3069,6 +3302,8 @@ module tb_lnk;
     else if (base_name == "lnk_reset_lone_count_1x64") test_reset_lone(1'b1);
     else if (base_name == "lnk_first_full_1x64" || base_name == "lnk_first_full_16x16")
       test_first_full();
+    else if (base_name == "lnk_last_full_1x64" || base_name == "lnk_last_full_16x16")
+      test_last_full();
     else if (base_name == "lnk_random_16x16" || base_name == "lnk_random_1x64") test_random();
     else if (base_name == "lnk_after_reads_1x64" || base_name == "lnk_after_reads_16x16")
       test_after_reads();
