@@ -54,7 +54,7 @@ RESET_DOMAINS = {"rst_n": "clk", "lnk_rst_n": "lnk_clk"}
 FIFO = r"(?P<fifo>u_lnk\.g_port\[\d+\]\.u_(data|hdr)_fifo)"
 SYNCHRONIZERS = (
     (r"u_core_rst_sync", "sync", "clk", {"input rst_n"}, set()),
-    (r"u_lnk\.u_lnk_rst_sync", "sync", "lnk_clk", {"input lnk_rst_n"}, set()),
+    (r"u_lnk\.u_lnk_rst_sync", "cross", "lnk_clk", {"input lnk_rst_n"}, {"sync u_core_rst_sync"}),
     (r"u_lnk\.u_core_rst_sync", "cross", "lnk_clk", set(), {"sync u_core_rst_sync"}),
     (
         FIFO + r"\.u_rd_rst_sync",
