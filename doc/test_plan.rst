@@ -1407,10 +1407,10 @@ source named by an instance is the ``stable`` flop of that synchronizer.
      - ``rst_n``
      - none
    * - ``u_lnk.u_lnk_rst_sync``
-     - ``gbf_rst_sync``
+     - ``gbf_rst_cross``
      - ``lnk_clk``
      - ``lnk_rst_n``
-     - none
+     - ``u_core_rst_sync``
    * - ``u_lnk.u_core_rst_sync``
      - ``gbf_rst_cross``
      - ``lnk_clk``
@@ -1467,15 +1467,16 @@ DIR with the same defines and writes its netlist and log to WORK
 (build/elab/reset when WORK is left out).
 ``bash dv/gate/reset_structure_faults.sh`` runs the check on rtl/, which must
 pass, and on copies with one fault each planted: ``f01`` and ``f02`` of
-dv/gate/reset_faults.tsv, which the RTL reset test misses, and the eight
+dv/gate/reset_faults.tsv, which the RTL reset test misses, and the nine
 structure faults of dv/gate/reset_structure_faults.tsv. The faults are
 deliberate test bugs and are never applied to rtl/. The script passes only if
 every fault is caught, and writes build/reset/structure/results.tsv.
 
-The table gives the result of that script on commit ``da61709``, where it
-printed ``10 of 10 faults killed`` and ``PASS reset_structure_faults``. The
-failure count is the number of ``FAIL reset_structure`` messages, of which the
-first 20 are printed, and the lines are shown without that prefix.
+The table gives the result of that script on the RTL of commit ``beb0b98``,
+where it printed ``11 of 11 faults killed`` and ``PASS
+reset_structure_faults``. The failure count is the number of ``FAIL
+reset_structure`` messages, of which the first 20 are printed, and the lines
+are shown without that prefix.
 
 .. list-table:: Reset structure check on rtl/ and on the planted faults
    :header-rows: 1
@@ -1487,11 +1488,11 @@ first 20 are printed, and the lines are shown without that prefix.
    * - rtl/
      - none
      - 0
-     - ``PASS reset_structure: 1314 flops reset through 11 synchronizers,
+     - ``PASS reset_structure: 1318 flops reset through 11 synchronizers,
        inputs rst_n, lnk_rst_n``
    * - ``f01``
      - every reset synchronizer passes ``arst_n`` straight through
-     - 2641
+     - 2613
      - ``synchronizer u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync: arst_n
        comes from input rst_n, expected sync u_core_rst_sync``
    * - ``f02``
@@ -1503,21 +1504,21 @@ first 20 are printed, and the lines are shown without that prefix.
        u_lnk.g_port[0].u_data_fifo.u_rd_rst_sync``
    * - ``s01``
      - the link receiver is reset by ``lnk_rst_n`` without a synchronizer
-     - 31
+     - 37
      - ``no synchronizer matches u_lnk.u_lnk_rst_sync``, then
        ``u_lnk.g_port[0].u_rx.lnk_count: top-level input lnk_rst_n reaches
        the reset pin without a synchronizer``
    * - ``s02``
      - the link receiver is reset by the core reset synchronized to
-       ``lnk_clk``
-     - 16
+       ``lnk_clk`` alone, without ``lnk_rst_n``
+     - 19
      - ``no synchronizer matches u_lnk.u_lnk_rst_sync``, then
        ``u_lnk.g_port[0].u_rx.lnk_count: reset by u_lnk.u_core_rst_sync,
        expected u_lnk.u_lnk_rst_sync``
    * - ``s03``
      - the link receiver (``lnk_clk``) is reset by the core reset
        synchronized to ``clk``
-     - 31
+     - 37
      - ``no synchronizer matches u_lnk.u_lnk_rst_sync``, then
        ``u_lnk.g_port[0].u_rx.lnk_count: clocked by lnk_clk, reset by
        synchronizer u_core_rst_sync on clk``
@@ -1536,7 +1537,7 @@ first 20 are printed, and the lines are shown without that prefix.
        u_lnk.g_port[0].u_data_fifo.u_wr_seen_sync``
    * - ``s06``
      - every reset synchronizer has one flop
-     - 1308
+     - 1292
      - ``synchronizer u_core_rst_sync: has only stable``
    * - ``s07``
      - the read side of the link FIFO is cleared by ``lnk_rst_n`` through
@@ -1557,17 +1558,25 @@ first 20 are printed, and the lines are shown without that prefix.
        u_lnk.u_core_rst_sync on lnk_clk: input rst_n of the clk domain
        reaches arst_n asynchronously, not through the srst_n of a
        gbf_rst_cross on lnk_clk``
+   * - ``s09``
+     - the link receiver is reset by ``lnk_rst_n`` alone, without the core
+       reset
+     - 1
+     - ``synchronizer u_lnk.u_lnk_rst_sync: srst_n comes from constant 1,
+       expected sync u_core_rst_sync``
 
 In ``s01`` to ``s03`` the unused ``u_lnk.u_lnk_rst_sync`` is removed by
 Yosys, so the missing synchronizer is reported first and the flop rule
-follows. The whole script took 66 s under ``taskset -c 0,1`` (74 s of CPU
-time) for its eleven elaborations.
+follows. The receivers must be held in both resets, so ``s02`` and ``s09``
+each leave one of them out. The whole script took 104 s under ``taskset -c
+0,1`` (109 s of CPU time) for its twelve elaborations, while a layout ran on
+the other cores.
 
 The reset structure step adds little to ``make elab``. The reader takes
-0.2 s of CPU time on the 64-channel netlist. ``make elab`` passed on commit
-``da61709`` under ``taskset -c 0,1`` with ``JOBS=2`` in 29 s of wall time
-(41 s of CPU time), and printed ``PASS reset_structure: 1314 flops reset
-through 11 synchronizers, inputs rst_n, lnk_rst_n``.
+0.2 s of CPU time on the 64-channel netlist. ``make elab`` passed on the RTL
+of commit ``beb0b98`` under ``taskset -c 0,1`` with ``JOBS=2`` in 32 s of
+wall time (51 s of CPU time), and printed ``PASS reset_structure: 1318 flops
+reset through 11 synchronizers, inputs rst_n, lnk_rst_n``.
 
 The check has these limits:
 
