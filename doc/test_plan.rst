@@ -635,11 +635,20 @@ Top-level tests
        counters, ``LINK_FIFO_HWM`` at 32 and every volume bit for bit show
        that the frames after it are verified
    * - ``link_overrate_1x64``, ``link_overrate_32x32``
-     - Frame ``j`` of every port is sent at twice the nominal link rate, so
-       that the port FIFO overflows, and frame ``j + 1`` is not sent. Slot
-       ``j`` must give a wrong-length record within 64 clocks of its
-       trailer, slot ``j + 1`` a deadline record, and frame ``j + 2`` a gap
-       record
+     - In every event, frame ``j`` of every port (drawn from 1 to
+       ``SAMPLES / 16 - 3``) is sent from its header to its trailer with
+       ``lnk_valid`` high on a link clock at twice its nominal rate, with a
+       CRC over the words sent, and frame ``j + 1`` is not sent. Two volumes
+       of four events with 16 nappes on 1x64, one volume of four events with
+       8 nappes on 32x32, ``L`` of 2 and ``SKEW`` at 64, so the header of
+       frame ``j + 2`` comes while slot ``j + 1`` is still expected and its
+       trailer after that slot's deadline. The model walks the frame table
+       over these times and expects a wrong-length record for slot ``j``, a
+       deadline record for slot ``j + 1`` and a gap record for slot ``j + 2``.
+       Every record must be timed by the host polls and come within 64
+       clocks. The link counters, ``LINK_FIFO_HWM`` at 32 and every volume
+       must match the model. On 32x32 the host pops the records as they
+       come, and those of one slot may come in any port order
    * - ``link_reset_word_1x64``, ``link_reset_word_32x32``
      - A control word sent while ``rst_n`` is low. ``LINK_FIFO_HWM`` and
        ``LINK_DROPPED`` must read 0 after the reset and after a volume

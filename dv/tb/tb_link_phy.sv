@@ -230,6 +230,37 @@ module tb_link_phy #(
     frames_sent++;
   endtask
 
+  // Send a whole frame on consecutive clocks at twice the link rate, so the port FIFO drops payload
+  // words, and go back to the nominal rate once the trailer is taken
+  task automatic send_overrate(bit [111:0] words[$], int frame);
+    longint first_cycle;
+    int dropped_min;
+    link_fast_ports++;
+    first_cycle = core_cycle;
+    foreach (words[index]) begin
+      if (index > 0) @(posedge lnk_clk);
+      put(1'b1, index == 0 || index == words.size() - 1, words[index]);
+    end
+    @(posedge lnk_clk);
+    link_fast_ports--;
+
+    // Check that the frame outruns the FIFO by a margin
+    dropped_min = PAYLOAD_WORDS - FIFO_WORDS - int'(core_cycle - first_cycle) - 1;
+    $display(
+        "[%0d] port %0d frame %0d: %0d words in %0d core clocks, at least %0d payload words dropped",
+        core_cycle, PORT, frame, words.size(), core_cycle - first_cycle, dropped_min);
+    if (dropped_min < OVERFLOW_MIN)
+      error($sformatf(
+            "port %0d frame %0d: overrate frame drops %0d words at least, fewer than %0d",
+            PORT,
+            frame,
+            dropped_min,
+            OVERFLOW_MIN
+            ));
+    put_idle();
+    frames_sent++;
+  endtask
+
   // Send control words of another type with random other bits on consecutive clocks, then one idle
   // clock, so that the next word is the header of the frame that they precede. A second word takes
   // the next type that is neither a header nor a trailer.
@@ -348,6 +379,7 @@ module tb_link_phy #(
     int pending_frame;
     bit gap_next;
     int open_lone;
+    int withheld;
 
     ports_sending++;
     run = started[slot];
@@ -359,6 +391,7 @@ module tb_link_phy #(
     pending_frame = 0;
     gap_next = 1'b0;
     open_lone = -1;
+    withheld = -2;
 
     // Ports lost at frame 0, or deadline erasures from the stop frame on
     if (stop_frame < frames) begin
@@ -394,6 +427,14 @@ module tb_link_phy #(
       sending_frame = frame;
       sending_last = stop_frame;
       kind = link_fault_at(run, PORT, frame);
+
+      // Withhold the frame after an overrate frame, which leaves its slot to the deadline
+      if (frame == withheld) begin
+        add_detection($sformatf("withheld_p%0d_f%0d", PORT, frame), 'h05, 'h05, PORT, frame,
+                      start_cycle[slot] +
+                      as_cycles((frame + 1) * FRAME_CLOCKS + working_value(R_SKEW)), 1'b1);
+        continue;
+      end
       moment = start_time[slot] + real'(skew + FRAME_CLOCKS * frame + shift) * core_period;
       wait_until(moment, count, epoch);
       if (aborted(count, epoch)) break;
@@ -431,6 +472,7 @@ module tb_link_phy #(
       if (gap_next)
         $display("[%0d] link reset released with the header of frame %0d", core_cycle, frame);
       if (kind == LF_OVERFLOW && !gap_next) send_burst(words, frame);
+      else if (kind == LF_OVERRATE && !gap_next) send_overrate(words, frame);
       else if (kind == LF_INNER)
         send_words(words, gap_next, $urandom_range(1, PAYLOAD_WORDS - 1),
                    4'(link_ctrl_type_at(run, PORT, frame)));
@@ -461,11 +503,17 @@ module tb_link_phy #(
         LF_MALFORMED, LF_TYPE, LF_INNER:
         add_detection($sformatf("malformed_p%0d_f%0d", PORT, frame), 'h02, 'h02, PORT, frame,
                       core_cycle, 1'b1);
-        LF_SHORT, LF_LONG, LF_OVERFLOW:
+        LF_SHORT, LF_LONG, LF_OVERFLOW, LF_OVERRATE:
         add_detection($sformatf("length_p%0d_f%0d", PORT, frame), 'h03, 'h03, PORT, frame,
                       core_cycle, 1'b1);
         default: ;
       endcase
+      if (kind == LF_OVERRATE) withheld = frame + 1;
+
+      // The frame after the withheld one comes while the withheld slot is still expected
+      if (withheld >= 0 && frame == withheld + 1)
+        add_detection($sformatf("after_withheld_p%0d_f%0d", PORT, frame), 'h04, 'h04, PORT, frame,
+                      core_cycle, 1'b1);
       if (pending_gap != LF_NONE) begin
         add_detection($sformatf("%s_p%0d_f%0d", gap_name(pending_gap), PORT, pending_frame), 'h04,
                       'h04, PORT, pending_frame, core_cycle, 1'b1);

@@ -19,7 +19,8 @@ package tb_pkg;
     LF_TAIL,
     LF_SOLE,
     LF_INNER,
-    LF_REQUEST
+    LF_REQUEST,
+    LF_OVERRATE
   } link_fault_kind_t;
 
   typedef struct {
@@ -156,6 +157,12 @@ package tb_pkg;
 
   // Set while a PHY model runs the link clock at twice its rate
   bit link_fast = 1'b0;
+
+  // Port models sending an overrate frame, which also run the link clock at twice its rate
+  int link_fast_ports = 0;
+
+  // Fail a record whose latency the host polls could not measure
+  bit latency_strict = 1'b0;
 
   // Host writes seen so far, and the working copy taken at START
   bit [31:0] shadow[int];
@@ -613,6 +620,11 @@ package tb_pkg;
               detections[entry].name
               ));
       end else if (appeared < 0) begin
+        if (latency_strict)
+          error(
+              $sformatf(
+              "record %08h %08h for %s: latency not measured", word0, word1, detections[entry].name
+              ));
         $display("record %08h %08h: latency not measured (queued while the host was busy)", word0,
                  word1);
       end else begin

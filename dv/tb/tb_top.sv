@@ -363,9 +363,9 @@ module tb_top;
     #($urandom_range(1, LINK_LOW + LINK_HIGH));
     /* verilator lint_on ZERODLY */
     forever begin
-      if (link_fast) #(FAST_LOW) lnk_clk = 1'b1;
+      if (link_fast || link_fast_ports > 0) #(FAST_LOW) lnk_clk = 1'b1;
       else #(LINK_LOW) lnk_clk = 1'b1;
-      if (link_fast) #(FAST_HIGH) lnk_clk = 1'b0;
+      if (link_fast || link_fast_ports > 0) #(FAST_HIGH) lnk_clk = 1'b0;
       else #(LINK_HIGH) lnk_clk = 1'b0;
     end
   end
@@ -523,6 +523,7 @@ module tb_top;
           "sole": link.kind = LF_SOLE;
           "inner": link.kind = LF_INNER;
           "request": link.kind = LF_REQUEST;
+          "overrate": link.kind = LF_OVERRATE;
           default: fail_now($sformatf("faults.txt: unknown link fault %s", words[7]));
         endcase
 
@@ -1057,7 +1058,7 @@ module tb_top;
   task automatic check_records();
     bit [31:0] status;
     int queued;
-    host_read(12'(R_FAULT_STATUS), status, 1'b0, 1'b0);
+    host_read(12'(R_FAULT_STATUS), status, 1'b0, latency_strict);
     queued = int'(status[5:0]);
     $display("[%0d] host: FAULT_STATUS %08h, %0d records queued", core_cycle, status, queued);
     for (int index = 0; index < queued; index++) begin
@@ -1100,6 +1101,9 @@ module tb_top;
         advance_records();
       end
       match_record(words[0], words[1], appeared);
+
+      // Time the records queued while this one was popped
+      if (latency_strict) host_read(12'(R_FAULT_STATUS), status, 1'b0, 1'b1);
     end
   endtask
 
@@ -1152,7 +1156,8 @@ module tb_top;
         "R": begin
           bit [1:0] response;
           u_host.read(action.address[11:0], data, response, immediate);
-          if (action.address == R_FAULT_STATUS) note_fault_status(data[5:0], -1);
+          if (action.address == R_FAULT_STATUS)
+            note_fault_status(data[5:0], latency_strict ? core_cycle : -1);
           if (response != 2'b00)
             error($sformatf("host.txt line %0d: read %03h got response %0d", action.line,
                             action.address, response));
@@ -1301,6 +1306,7 @@ module tb_top;
     u_trigger.delay = trig_delay;
     u_trigger.delay_max = config_int("trig_delay_max", trig_delay);
     record_window = config_int("record_window", 1);
+    latency_strict = config_int("latency_strict", 0) != 0;
     backpressure = config_int("axi_backpressure", 0);
     void'($value$plusargs("axi_backpressure=%d", backpressure));
     u_mem.backpressure = backpressure;

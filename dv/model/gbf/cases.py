@@ -275,8 +275,14 @@ def generate(case_path, outdir):
                     handle.write(echo_text(samples))
     log(f"gen: wrote {len(echoes)} echo files")
 
+    # Draw the port skews, which the frame timing of an overrate frame depends on
+    rng_skew = np.random.default_rng([seed, 7])
+    skews = spec.get("link_skew") or list(rng_skew.integers(0, timing["max_port_skew"] + 1, setup.ports))
+    timing["link_skew"] = {port: int(skew) for port, skew in enumerate(skews)}
+
     # Walk the events, faults and records
     fault_lines = [line.replace(" last ", f" {setup.samples // 16 - 1} ") for line in spec.get("faults", [])]
+    fault_lines += overrate_lines(setup, spec.get("overrate"), volumes, seed)
     fault_lines += stop_lines(setup, spec.get("stop_every_attempt"))
     fault_lines += axi_abort_lines(setup, spec.get("axi_abort_sweep"))
     faults = volume.Faults.parse(fault_lines)
@@ -285,9 +291,11 @@ def generate(case_path, outdir):
                     for (v, p, e, a), timeout in sorted(faults.watchdog.items())]
     if faults.watchdog:
         log(f"gen: {len(faults.watchdog)} attempts end on the event watchdog")
-    overflow_ports = {port for items in faults.link.values() for port, _, kind in items if kind == "overflow"}
-    if overflow_ports and setup.ports != 1:
+    kinds = {kind for items in faults.link.values() for _, _, kind in items}
+    if "overflow" in kinds and setup.ports != 1:
         raise ValueError("an overflow runs the shared link clock fast, so it needs a build with one port")
+    overflow_ports = {port for items in faults.link.values() for port, _, kind in items
+                      if kind in ("overflow", "overrate")}
     monitor = health.Monitor(setup, spec, echoes, log) if health.enabled(spec) else None
     runs, attempts, records, counters = volume.run_sequence(setup, faults, volumes, timing, health=monitor)
     if fetch_fault:
@@ -380,14 +388,12 @@ def generate(case_path, outdir):
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(actions.text())
     with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
-        drained = sweep or spec.get("axi_abort_sweep")
+        drained = sweep or spec.get("axi_abort_sweep") or spec.get("drain_records")
         handle.write("".join(record_line(item) for item in (records if drained else records[:32])))
     with open(os.path.join(outdir, "faults.txt"), "w") as handle:
         handle.write("".join(line + "\n" for line in fault_lines))
 
     # Write the testbench settings
-    rng_skew = np.random.default_rng([seed, 7])
-    skews = spec.get("link_skew") or list(rng_skew.integers(0, timing["max_port_skew"] + 1, setup.ports))
     frames = setup.samples // 16
     cycles = len(actions.lines) * 8
     if restart:
@@ -410,7 +416,9 @@ def generate(case_path, outdir):
     if "trig_delay_max" in timing:
         config.append(("trig_delay_max", timing["trig_delay_max"]))
     if drained:
-        config.append(("record_window", 3))
+        config.append(("record_window", spec.get("record_window", 3)))
+    if spec.get("latency_strict"):
+        config.append(("latency_strict", 1))
     config += [(f"link_skew_{port}", int(skew)) for port, skew in enumerate(skews)]
     config += [("axi_backpressure", spec.get("testbench", {}).get("axi_backpressure", 0))]
     for key, value in spec.get("testbench", {}).items():
@@ -431,6 +439,25 @@ def record_line(item):
     """One line of expected_records.txt."""
     word0, word1 = item
     return f"{word0} {word1} optional\n" if isinstance(item, volume.OptionalRecord) else f"{word0} {word1}\n"
+
+
+def overrate_lines(setup, overrate, volumes, seed):
+    """LINK overrate lines: in every event of every volume, one frame j of every port, with j drawn
+    from 1 to SAMPLES / 16 - 3. The link clock is shared, so every port takes the same j."""
+    if not overrate:
+        return []
+    if setup.passes != 1:
+        raise ValueError("overrate runs single-pass volumes")
+    frames = setup.samples // 16
+    if frames < 4:
+        raise ValueError(f"overrate needs 4 frames at least, the event has {frames}")
+    rng = np.random.default_rng([seed, 11])
+    lines = []
+    for number in range(volumes):
+        for event in range(len(setup.events)):
+            frame = int(rng.integers(1, frames - 2))
+            lines += [f"LINK {number} 0 {event} 0 {port} {frame} overrate" for port in range(setup.ports)]
+    return lines
 
 
 def stop_lines(setup, stop):
@@ -634,6 +661,11 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             between[monitor.settings.clear_after] = lambda: health.clear_actions(
                 actions, monitor, spec.get("health", {}).get("clear_one", []))
         scv.run_actions(actions, setups, spec, volumes, between, runs)
+    elif spec.get("drain_records"):
+        actions.write(regs["CTRL"], host.CTRL_START)
+        actions.drain_volume(volumes - 1)
+        actions.write(regs["CTRL"], host.CTRL_STOP)
+        actions.drain_stopped()
     else:
         actions.write(regs["CTRL"], host.CTRL_START)
         actions.wait_volume(volumes - 1)
@@ -669,7 +701,8 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
         # still count up to their deadlines. A host read takes two clocks at least.
         shallowest = min(health.hi_last(item) for item in (setups or [setup]))
         decided = 16 * ((min(shallowest, setup.samples - 1) + 1) // 16)
-        actions.delay((8 * (setup.samples - decided) + setup.skew + 256) // 2)
+        watched = regs["FAULT_STATUS"] if spec.get("latency_strict") else regs["STATUS"]
+        actions.delay((8 * (setup.samples - decided) + setup.skew + 256) // 2, watched)
         for port, count in enumerate(counters):
             actions.write(regs["LINK_SEL"], port)
             actions.read(regs["LINK_GOOD"], count.good)
@@ -687,10 +720,11 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
         for change in spec.get("rejects", []):
             reject_actions(setup, actions, records, change, exact=spec.get("exact_check_time", False))
 
-    # Drain the fault queue
+    # Drain the fault queue. Records popped while the volumes ran leave an unknown number queued.
     queued = min(len(records), 32)
-    lost = max(len(records) - 32, 0)
-    actions.read(regs["FAULT_STATUS"], queued | (lost << 16), 0xFFFF003F)
+    lost = 0 if spec.get("drain_records") else max(len(records) - 32, 0)
+    if not spec.get("drain_records"):
+        actions.read(regs["FAULT_STATUS"], queued | (lost << 16), 0xFFFF003F)
     if lost:
         actions.read(regs["IRQ_STATUS"], 1 << 3, 1 << 3)
         actions.read(regs["REC_LOST_TOTAL"], lost)

@@ -111,9 +111,9 @@ class HostList:
         """Read with the address taken exactly clocks after the B response of the last write is valid."""
         self.lines.append(f"READ_AT {offset:03x} {value & mask:08x} {mask:08x} {clocks:x}")
 
-    def delay(self, count):
+    def delay(self, count, register=None):
         for _ in range(count):
-            self.read(REG["STATUS"], 0, 0)
+            self.read(REG["STATUS"] if register is None else register, 0, 0)
 
     def wait_volume(self, count):
         self.lines.append(f"WAIT_VOLUME {count:x}")

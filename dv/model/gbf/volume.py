@@ -1,5 +1,6 @@
 # Sequencer, link faults, records and volumes in memory
 
+import math
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -7,7 +8,7 @@ import numpy as np
 from . import fixed
 
 LINK_KINDS = ("crc", "index", "drop", "malformed", "stale", "short", "long", "stop", "overflow",
-              "type", "lone", "pair", "tail", "sole", "inner", "request")
+              "type", "lone", "pair", "tail", "sole", "inner", "request", "overrate")
 ERASE_TYPE = {"crc": "01", "index": "0x", "malformed": "02", "short": "03", "long": "03",
               "overflow": "03", "type": "02", "inner": "02"}
 
@@ -18,6 +19,13 @@ PORT_FIFO_WORDS = 32
 
 # A word sent this close to a trigger may still be in the port FIFO when the trigger comes
 LEAD_CLOCKS_MIN = 30
+
+# Words of a frame, and the core clocks by which a header reaches the core after it is due
+FRAME_WORDS = 130
+HEADER_LATENCY_MAX = 16
+
+# Clocks kept between a frame's header or trailer and a deadline that the frame table orders
+ORDER_MARGIN = 8
 
 
 class OptionalRecord(tuple):
@@ -182,6 +190,13 @@ def link_attempt(setup, port_faults, event_id, volume, counters, timing, watchdo
                                      "frame without a fault after it")
                 events.append((frame, port, "erase", "02"))
                 frame += 1
+            elif kind == "overrate":
+                # Frame j runs at twice the link rate and frame j + 1 is withheld
+                if frame + 2 >= min(stop, frames) or frame + 1 in kinds or frame + 2 in kinds:
+                    raise ValueError(f"an overrate frame on port {port} frame {frame} needs two more "
+                                     "frames without a fault after it")
+                events += overrate_events(setup, timing, port, frame, skew_of(timing, port))
+                frame += 3
             elif kind in ("drop", "stale"):
                 if kind == "stale":
                     counters[port].dropped += 1
@@ -235,6 +250,81 @@ def link_attempt(setup, port_faults, event_id, volume, counters, timing, watchdo
                 failed = True
                 break
     return erased, records, failed
+
+
+def skew_of(timing, port):
+    return timing.get("link_skew", {}).get(port, 0)
+
+
+def overrate_events(setup, timing, port, frame, skew):
+    """Slot outcomes of frames j to j + 2 of a port whose frame j is sent at twice the link rate and
+    whose frame j + 1 is not sent.
+
+    The port FIFO drops payload words, so frame j arrives with a good CRC but the wrong length.
+    Each header and trailer is placed in the clock window in which the core can see it, and the
+    frame table of the specification is walked over those times and the deadlines.
+    """
+    ratio = timing["core_clk_mhz"] / timing["link_clk_mhz"]
+    fast = ratio / 2
+    start = 128 * frame + skew
+    burst = math.ceil(FRAME_WORDS * fast)
+    later = 128 * (frame + 2) + skew
+    sent = [
+        (frame, (start, start + HEADER_LATENCY_MAX),
+         (start + math.floor((FRAME_WORDS - 1) * fast), start + burst + PORT_FIFO_WORDS + HEADER_LATENCY_MAX),
+         "03"),
+        (frame + 2, (later, later + HEADER_LATENCY_MAX),
+         (later + math.floor((FRAME_WORDS - 1) * ratio), 128 * (frame + 3) + timing["frame_latency_max"]),
+         None),
+    ]
+    return walk_frame_table(setup, port, frame, frame + 2, sent)
+
+
+def walk_frame_table(setup, port, first, last, sent):
+    """Outcomes of slots first to last of one port, by the frame table, as link_attempt events.
+
+    sent holds (slot, header window, trailer window, record type or None for a good frame), with
+    each window the earliest and latest clock after the trigger in which the core sees the word.
+    The slot first is expected before the first of these frames. A header or trailer whose window
+    comes within ORDER_MARGIN clocks of a deadline cannot be ordered, and the case is refused.
+    """
+    deadlines = {slot: (slot + 1) * 128 + setup.skew for slot in range(first, last + 1)}
+    steps = []
+    for slot, header, trailer, verdict in sent:
+        for what, (early, late) in (("header", header), ("trailer", trailer)):
+            for other, deadline in deadlines.items():
+                if early - ORDER_MARGIN <= deadline <= late + ORDER_MARGIN:
+                    raise ValueError(f"the {what} of frame {slot} on port {port} may meet the deadline of "
+                                     f"slot {other}, clocks {early} to {late} against {deadline}")
+            steps.append((late, 0, what, slot, verdict))
+    steps += [(deadline, 1, "deadline", slot, None) for slot, deadline in deadlines.items()]
+    steps.sort(key=lambda item: (item[0], item[1]))
+
+    expected = first
+    written = {}
+    events = []
+    for _, _, what, slot, verdict in steps:
+        if expected > last:
+            break
+        if what == "header":
+            written[slot] = slot == expected
+        elif what == "deadline":
+            if slot == expected:
+                events.append((slot, port, "late", None))
+                expected += 1
+        elif verdict is not None:
+            events.append((expected, port, "erase", verdict))
+            expected += 1
+        elif written[slot] and slot == expected:
+            events.append((slot, port, "good", None))
+            expected += 1
+        elif slot >= expected:
+            # A good frame later than expected, or one whose slot passed its deadline while it came
+            events.append((slot, port, "gap", expected))
+            expected = slot + 1
+    if expected <= last:
+        raise ValueError(f"slots {expected} to {last} of port {port} are left undecided")
+    return events
 
 
 @dataclass
