@@ -648,7 +648,8 @@ Top-level tests
        Every record must be timed by the host polls and come within 64
        clocks. The link counters, ``LINK_FIFO_HWM`` at 32 and every volume
        must match the model. On 32x32 the host pops the records as they
-       come, and those of one slot may come in any port order
+       come, and those of one slot may come in any port order.
+       ``link_overrate_32x32`` runs in ``make test-full``
    * - ``link_reset_word_1x64``, ``link_reset_word_32x32``
      - A control word sent while ``rst_n`` is low. ``LINK_FIFO_HWM`` and
        ``LINK_DROPPED`` must read 0 after the reset and after a volume
@@ -944,7 +945,7 @@ for coverage.
    * - ``compound_32x32``, ``zone_32x32``, ``lines64_32x32``
      - Each run of the shipped build takes 4 to 8 minutes. ``siri_32x32``,
        which is also in dv/tests_full.list, keeps that build in CI
-   * - ``link_lone_request_32x32``
+   * - ``link_lone_request_32x32``, ``link_overrate_32x32``
      - In CI it would be built without coverage for its build time, and
        such a test must first be shown to add no coverage point, which needs
        a full run with coverage
