@@ -647,9 +647,12 @@ Top-level tests
        deadline record for slot ``j + 1`` and a gap record for slot ``j + 2``.
        Every record must be timed by the host polls and come within 64
        clocks. The link counters, ``LINK_FIFO_HWM`` at 32 and every volume
-       must match the model. On 32x32 the host pops the records as they
-       come, and those of one slot may come in any port order.
-       ``link_overrate_32x32`` runs in ``make test-full``
+       must match the model. On 32x32 the host pops no record while the
+       volume runs, so the queue keeps the 32 records of slots ``j`` and
+       ``j + 1`` of the first event, in any port order within a slot, and
+       the 160 later records must be counted as lost. The gap records of
+       32x32 are therefore checked only through the link counters and the
+       volume. ``link_overrate_32x32`` runs in ``make test-full``
    * - ``link_reset_word_1x64``, ``link_reset_word_32x32``
      - A control word sent while ``rst_n`` is low. ``LINK_FIFO_HWM`` and
        ``LINK_DROPPED`` must read 0 after the reset and after a volume

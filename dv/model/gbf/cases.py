@@ -388,7 +388,7 @@ def generate(case_path, outdir):
     with open(os.path.join(outdir, "host.txt"), "w") as handle:
         handle.write(actions.text())
     with open(os.path.join(outdir, "expected_records.txt"), "w") as handle:
-        drained = sweep or spec.get("axi_abort_sweep") or spec.get("drain_records")
+        drained = sweep or spec.get("axi_abort_sweep")
         handle.write("".join(record_line(item) for item in (records if drained else records[:32])))
     with open(os.path.join(outdir, "faults.txt"), "w") as handle:
         handle.write("".join(line + "\n" for line in fault_lines))
@@ -415,7 +415,7 @@ def generate(case_path, outdir):
     ]
     if "trig_delay_max" in timing:
         config.append(("trig_delay_max", timing["trig_delay_max"]))
-    if drained:
+    if drained or "record_window" in spec:
         config.append(("record_window", spec.get("record_window", 3)))
     if spec.get("latency_strict"):
         config.append(("latency_strict", 1))
@@ -661,11 +661,6 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
             between[monitor.settings.clear_after] = lambda: health.clear_actions(
                 actions, monitor, spec.get("health", {}).get("clear_one", []))
         scv.run_actions(actions, setups, spec, volumes, between, runs)
-    elif spec.get("drain_records"):
-        actions.write(regs["CTRL"], host.CTRL_START)
-        actions.drain_volume(volumes - 1)
-        actions.write(regs["CTRL"], host.CTRL_STOP)
-        actions.drain_stopped()
     else:
         actions.write(regs["CTRL"], host.CTRL_START)
         actions.wait_volume(volumes - 1)
@@ -720,11 +715,10 @@ def host_actions(setup, spec, runs, attempts, counters, values, volumes, records
         for change in spec.get("rejects", []):
             reject_actions(setup, actions, records, change, exact=spec.get("exact_check_time", False))
 
-    # Drain the fault queue. Records popped while the volumes ran leave an unknown number queued.
+    # Drain the fault queue
     queued = min(len(records), 32)
-    lost = 0 if spec.get("drain_records") else max(len(records) - 32, 0)
-    if not spec.get("drain_records"):
-        actions.read(regs["FAULT_STATUS"], queued | (lost << 16), 0xFFFF003F)
+    lost = max(len(records) - 32, 0)
+    actions.read(regs["FAULT_STATUS"], queued | (lost << 16), 0xFFFF003F)
     if lost:
         actions.read(regs["IRQ_STATUS"], 1 << 3, 1 << 3)
         actions.read(regs["REC_LOST_TOTAL"], lost)
