@@ -653,9 +653,6 @@ Top-level tests
        the 160 later records must be counted as lost. The gap records of
        32x32 are therefore checked only through the link counters and the
        volume. ``link_overrate_32x32`` runs in ``make test-full``
-   * - ``link_reset_word_1x64``, ``link_reset_word_32x32``
-     - A control word sent while ``rst_n`` is low. ``LINK_FIFO_HWM`` and
-       ``LINK_DROPPED`` must read 0 after the reset and after a volume
    * - ``link_ctrl_type_1x64``, ``link_ctrl_type_8x8``
      - Control words of another type, over two volumes of four events to
        20 mm (75 and 67 frames) with ``SKEW`` at 96, so that every header
@@ -761,6 +758,19 @@ Top-level tests
        whole case runs again, and after the link reset the run goes on.
        Either way every volume is checked bit for bit. The link reset also
        ends with a frame header in the first link clock
+   * - ``link_reset_word_1x64``, ``link_reset_word_32x32``
+     - A core reset of 24 to 80 clocks, drawn from the seed, with the engine
+       stopped, both clocks running and ``lnk_rst_n`` high. Port 0 and about
+       half of the other ports each send one control word of a type from 3
+       to 15 at least four clocks after ``rst_n`` falls, and nothing else is
+       sent. No transmit request, AXI4 or AXI4-Stream transfer or AXI4-Lite
+       response may be offered in the reset. After it ``STATUS``, the
+       interrupt registers, ``HLTH_CTRL``, ``LINK_SEL`` (the last three are
+       written before the reset), the fault queue and ``LINK_FIFO_HWM``,
+       ``LINK_DROPPED``, ``LINK_ERASED``, ``LINK_LATE`` and ``LINK_GOOD`` of
+       every port must read 0, and each read is checked on its own. A SIRI
+       volume of good frames follows, bit for bit, with ``LINK_DROPPED`` 0
+       and no record. The 32x32 case runs in ``make test-full``
    * - ``siri_32x32``, ``compound_32x32``
      - The shipped 1024-channel build with 16 ports, a short SIRI scan and a
        two-origin compound volume. ``siri_32x32`` runs in ``make test``, so
@@ -948,7 +958,8 @@ for coverage.
    * - ``compound_32x32``, ``zone_32x32``, ``lines64_32x32``
      - Each run of the shipped build takes 4 to 8 minutes. ``siri_32x32``,
        which is also in dv/tests_full.list, keeps that build in CI
-   * - ``link_lone_request_32x32``, ``link_overrate_32x32``
+   * - ``link_lone_request_32x32``, ``link_overrate_32x32``,
+       ``link_reset_word_32x32``
      - In CI it would be built without coverage for its build time, and
        such a test must first be shown to add no coverage point, which needs
        a full run with coverage
@@ -1269,7 +1280,7 @@ The top-level tests added after the selection was checked are built with
 coverage as well: ``link_ctrl_type_1x64``, ``link_ctrl_type_8x8``,
 ``link_ctrl_edges_1x64``, ``link_ctrl_ports_8x16``, ``link_ctrl_carry_1x64``,
 ``link_lone_retry_1x64``, ``link_lone_request_1x64``, ``abort_reads_1x64``,
-``axi_abort_reads_1x64`` and ``stop_reads_1x64``.
+``axi_abort_reads_1x64``, ``stop_reads_1x64`` and ``link_reset_word_1x64``.
 
 Every other top-level test of ``make test`` is built without coverage: the
 other 36 tests of the 1x64 build and the other 20 of the 8x8 build.

@@ -339,6 +339,18 @@ module tb_link_phy #(
              PORT, word[111:108], run.event_id);
   endtask
 
+  // Send the control word asked for in a core reset, with random other bits
+  task automatic put_reset_word();
+    bit [111:0] word;
+    word = 112'({$urandom, $urandom, $urandom, $urandom});
+    word[111:108] = 4'(reset_word_asked[PORT]);
+    put(1'b1, 1'b1, word);
+    reset_word_asked.delete(PORT);
+    reset_word_sent[PORT] = core_cycle;
+    $display("[%0d] port %0d: control word of type %0d with rst_n %b", core_cycle, PORT,
+             word[111:108], rst_n);
+  endtask
+
   // Reset the link side in the idle gap after a frame, up to the clock before the next header
   task automatic gap_reset(real header_time, int count, int epoch);
     real drained;
@@ -575,6 +587,8 @@ module tb_link_phy #(
         else put_idle();
       end else if (lead_due()) begin
         put_lead();
+      end else if (TRACK && reset_word_asked.exists(PORT)) begin
+        put_reset_word();
       end else begin
         put_idle();
       end

@@ -207,6 +207,10 @@ package tb_pkg;
   int link_reset_frame = -1;
   int link_reset_shift = 36;
 
+  // Control word types asked of the port models in a core reset, and the clocks they went out
+  int reset_word_asked[int];
+  longint reset_word_sent[int];
+
   // Set during the self-test, when the design clocks are stopped
   bit design_idle = 1'b0;
 

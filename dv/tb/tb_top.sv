@@ -1270,6 +1270,124 @@ module tb_top;
     $display("[%0d] core reset released, first access in the next clock", core_cycle);
   endtask
 
+  // Registers that the core reset with link words reads back
+  localparam bit [11:0] R_IRQ_STATUS = 12'h014;
+  localparam bit [11:0] R_IRQ_ENABLE = 12'h018;
+  localparam bit [11:0] R_LINK_SEL = 12'h050;
+  localparam bit [11:0] R_LINK_GOOD = 12'h054;
+  localparam bit [11:0] R_LINK_ERASED = 12'h058;
+  localparam bit [11:0] R_LINK_DROPPED = 12'h05C;
+  localparam bit [11:0] R_LINK_LATE = 12'h060;
+  localparam bit [11:0] R_LINK_FIFO_HWM = 12'h064;
+  localparam bit [11:0] R_HLTH_CTRL = 12'h080;
+  localparam bit [11:0] R_REC_LOST_TOTAL = 12'h0D0;
+
+  // Read one register and report a value other than the expected one
+  task automatic expect_register(string name, bit [11:0] address, bit [31:0] expected);
+    bit [31:0] data;
+    host_read(address, data, 1'b0, 1'b0);
+    if (data != expected) error($sformatf("%s reads %08h, expected %08h", name, data, expected));
+    else $display("[%0d] host: %s %08h as expected", core_cycle, name, data);
+  endtask
+
+  task automatic write_register(bit [11:0] address, bit [31:0] data);
+    bit [1:0] response;
+    u_host.write(address, data, response);
+    if (response != 2'b00)
+      error($sformatf("write %03h <- %08h got response %0d", address, data, response));
+  endtask
+
+  // Hold rst_n low with the engine stopped while port 0 and about half of the other ports each
+  // send one control word of another type, then check that the words left no trace
+  task automatic core_reset_word();
+    int hold;
+    int offsets[int];
+    int busy_clocks;
+    longint fall_cycle;
+    longint rise_cycle;
+    bit [31:0] data;
+
+    // Set registers that the reset must clear
+    repeat (16) @(posedge clk);
+    #1;
+    write_register(R_IRQ_ENABLE, 32'h1F);
+    write_register(R_HLTH_CTRL, 32'h1);
+    write_register(R_LINK_SEL, 32'(ports - 1));
+    host_read(R_IRQ_ENABLE, data, 1'b0, 1'b0);
+    if (data != 32'h1F) error($sformatf("IRQ_ENABLE reads %08h before the core reset", data));
+
+    // Draw the hold and the clock of each port's word
+    hold = $urandom_range(24, 80);
+    for (int port = 0; port < ports; port++)
+      if (port == 0 || $urandom_range(0, 1) == 1) offsets[port] = $urandom_range(5, hold - 8);
+    $display("[%0d] core reset of %0d clocks with a control word on %0d of %0d ports", core_cycle,
+             hold, offsets.size(), ports);
+
+    // Assert rst_n between clock edges
+    /* verilator lint_off ZERODLY */
+    #($urandom_range(1, CORE_LOW + CORE_HIGH - 2));
+    /* verilator lint_on ZERODLY */
+    rst_n = 1'b0;
+    fall_cycle = core_cycle;
+    busy_clocks = 0;
+    for (int clock = 1; clock <= hold; clock++) begin
+      @(posedge clk);
+      if ({txr_valid, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axis_tvalid, s_axil_bvalid,
+           s_axil_rvalid} !== 7'd0)
+        busy_clocks++;
+      #1;
+      foreach (offsets[port]) begin
+        if (offsets[port] == clock) reset_word_asked[port] = $urandom_range(3, 15);
+      end
+    end
+    if (busy_clocks > 0)
+      error($sformatf("%0d clocks of the core reset offered a transfer", busy_clocks));
+
+    // Release rst_n 1 ps after an edge and read STATUS in the first clock
+    rst_n = 1'b1;
+    rise_cycle = core_cycle;
+    $display("[%0d] core reset released after %0d clocks", core_cycle, rise_cycle - fall_cycle);
+    foreach (offsets[port]) begin
+      longint since_fall;
+      longint to_rise;
+      if (!reset_word_sent.exists(port)) begin
+        error($sformatf("port %0d sent no control word in the core reset", port));
+        continue;
+      end
+      since_fall = reset_word_sent[port] - fall_cycle;
+      to_rise = rise_cycle - reset_word_sent[port];
+      $display("port %0d: word %0d clocks after rst_n fell, %0d before it rose", port, since_fall,
+               to_rise);
+      if (since_fall < 4 || to_rise < 2) error($sformatf("port %0d word outside the reset", port));
+    end
+    host_read(12'(R_STATUS), data, 1'b1, 1'b0);
+    if (data != 0)
+      error($sformatf("STATUS reads %08h in the first clock after the core reset", data));
+
+    // Read every register of the check, each on its own
+    repeat (32) @(posedge clk);
+    #1;
+    expect_register("STATUS", 12'(R_STATUS), 0);
+    expect_register("IRQ_STATUS", R_IRQ_STATUS, 0);
+    expect_register("IRQ_ENABLE", R_IRQ_ENABLE, 0);
+    expect_register("HLTH_CTRL", R_HLTH_CTRL, 0);
+    expect_register("LINK_SEL", R_LINK_SEL, 0);
+    expect_register("FAULT_STATUS", 12'(R_FAULT_STATUS), 0);
+    expect_register("FAULT_WORD0", 12'(R_FAULT_WORD0), 0);
+    expect_register("FAULT_WORD1", 12'(R_FAULT_WORD1), 0);
+    expect_register("REC_LOST_TOTAL", R_REC_LOST_TOTAL, 0);
+    for (int port = 0; port < ports; port++) begin
+      write_register(R_LINK_SEL, 32'(port));
+      expect_register($sformatf("LINK_FIFO_HWM of port %0d", port), R_LINK_FIFO_HWM, 0);
+      expect_register($sformatf("LINK_DROPPED of port %0d", port), R_LINK_DROPPED, 0);
+      expect_register($sformatf("LINK_ERASED of port %0d", port), R_LINK_ERASED, 0);
+      expect_register($sformatf("LINK_LATE of port %0d", port), R_LINK_LATE, 0);
+      expect_register($sformatf("LINK_GOOD of port %0d", port), R_LINK_GOOD, 0);
+    end
+    write_register(R_LINK_SEL, 32'h0);
+    $display("[%0d] core reset check done, %0d errors so far", core_cycle, errors);
+  endtask
+
   // Run one generated case
   task automatic run_case();
     string model_case;
@@ -1345,6 +1463,7 @@ module tb_top;
 
     running = 1'b1;
     release_resets();
+    if ($test$plusargs("core_reset_word")) core_reset_word();
 
     // First run cut short by a core reset
     if (core_reset_attempt > 0 || stream_reset_plane >= 0) begin

@@ -217,12 +217,13 @@ tests run the 1x64 and 8x8 builds (one port) for most cases, 8x16 (two ports)
 for the health tests that need them, and 16, 64 and 128 lines per group on
 8x8. The runner keys a build on its file list, top module and Verilator
 arguments, so the 1x64 top-level tests of `make test` share two builds, one
-with coverage (20 tests) and one without (36 tests and `tb_selftest`). Both
+with coverage (22 tests) and one without (36 tests and `tb_selftest`). Both
 hold the RAM error taps of the window and table double-bit-error tests, and
 a test turns the taps on with `+ram_inject`. The shipped 32x32 build (16 ports) runs
 `siri_32x32` in `make test`, so every CI run builds and simulates it. `make
 test-full` (dv/tests_full.list) runs `siri_32x32`, `compound_32x32`,
-`zone_32x32`, `lines64_32x32` and `link_lone_request_32x32`, the size sweep at 16x16 (`siri_16x16`, `zone_16x16`,
+`zone_32x32`, `lines64_32x32`, `link_lone_request_32x32`,
+`link_overrate_32x32` and `link_reset_word_32x32`, the size sweep at 16x16 (`siri_16x16`, `zone_16x16`,
 `compound_16x16`) and at window depths 256 and 1024 (`siri_8x8_d256`,
 `siri_8x8_d1024`), whose cases repeat cases of the 1x64 and 8x8 builds at
 other sizes (doc/test_plan.rst). The 32x32 build of `make test` is made without coverage
@@ -321,7 +322,7 @@ of every unit has changed since (syn/README.rst):
 
 | Item | Reason |
 | --- | --- |
-| Ten top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each), `link_lone_request_32x32` and `link_overrate_32x32` (not shown to add no cover point) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. On commit `8ed2dc5`, whose RTL is the earlier RTL (Status), `make test-full` held ten tests, `siri_32x32` and `lv_swap_1x64` among them, and all of them passed (about 14 minutes of wall time on eight cores). |
+| Eleven top-level tests are outside CI | `siri_32x32` runs in `make test`. `compound_32x32`, `zone_32x32` and `lines64_32x32` (4 to 8 minutes of run time each), `link_lone_request_32x32`, `link_overrate_32x32` and `link_reset_word_32x32` (not shown to add no cover point) and the size sweep at 16x16 and at window depths 256 and 1024 (`siri_16x16`, `zone_16x16`, `compound_16x16`, `siri_8x8_d256`, `siri_8x8_d1024`, whose cases repeat those of the 1x64 and 8x8 builds) run with `make test-full` to keep CI within its time. On commit `8ed2dc5`, whose RTL is the earlier RTL (Status), `make test-full` held ten tests, `siri_32x32` and `lv_swap_1x64` among them, and all of them passed (about 14 minutes of wall time on eight cores). |
 | Beamformed SNR of the sparsest focal points (`model_snr_target` fails) | On 16x16 focal points with fewer than 5% of the elements included (4 to 12 of 256, first nappes with F = 2), the SNR is 52.1 dB against 63 dB. `dv/model/snr_probe.py` shows that the rounding of the weighted samples to their 18 bits limits it: with exact weighted and window samples the class reaches 81.2 dB, and every other stage alone stays above 81 dB. The class's echo before renormalization is only about 530 LSB rms, so the renormalization scales its rounding error and its signal alike. The figure depends on the scene: over seeds 1 to 14 the worst 16x16 class ranges from 39.3 to 74.0 dB. Weighted and window samples of 22 bits would reach 63.6 dB or more on every seed and still fit two words with SECDED in a 64-bit window row, but the requirements fix the weighted sample at 18 bits. Every other class keeps 78 dB or more. |
 | Port FIFO overflow | A payload word that reaches a full port FIFO is dropped, and its frame is erased with a wrong-length record (doc/interface.rst). `link_overflow_1x64` sends whole frames at twice the nominal link rate, so the FIFO of the only port must drop at least 34 payload words of each (a bound that the testbench works out from the 61 core clocks of the burst), and checks the records, the link counters, `LINK_FIFO_HWM` and the volumes. `link_overrate_1x64` and `link_overrate_32x32` send one frame of every port in each event from header to trailer at twice the rate, so the trailer reaches a full FIFO, and withhold the next frame. On 32x32 every one of the 16 ports overflows at once, but that test runs only in `make test-full`. The unit tests `lnk_first_full_*` and `lnk_last_full_*` make the first entry or the close of a frame find the FIFO full. `lnk_fifo_full_*` fill the FIFO to exactly its 32 words with a stimulus timed to within about one clock. |
 | Test weaknesses found while shortening CI | The 58 top-level tests built without coverage (57 now) were chosen from the per-test coverage of a full run on commit `03f319c` (`dv/coverage/contribution.py`, doc/test_plan.rst). After the cases changed, the ten kept 1x64 and 8x8 tests were run again with coverage and still hit every point of that run, but the tests without coverage were not run again with it, and `make coverage` only warns, not fails, when the RTL, the cases, the testbench, the checkers or the case generator differ from those the selection was checked on, because a new selection needs a full run with coverage. The committed selection records the RTL digest alone, so until `contribution.py --record` runs again the warning names the other four as not recorded. The sequencer's event fetch change showed the cost of this: in the CI run on commit `657b8ba` two lines of gbf_seq_rec.v (the error address of a group table error) were hit only by `tbl_dbe_group_1x64`, which was built without coverage, so that test is built with coverage again. Another RTL change can leave other points to tests without coverage, and only a full run with coverage shows it. A unit test built with coverage draws different random stimulus from the same test built without it (23 unit test logs differ, for example `scv_cleared_8x8`), so the mutant runner, which builds without coverage, exercises other stimulus than `make test`. `scv_compound_1x64` is still built without coverage and listed as checked in dv/coverage/selection.txt, although its case gained a plane under random `m_axis_tready` and a second volume after the selection was made, so a point that only this case reaches would not be counted. `tbl_dbe_fetch_1x64` corrupts one event entry of a two-event SIRI volume, so the event fetch of compound and zone volumes meets no corrupted entry in a top-level test, and no test gives the group word that a corrupted entry names a single-bit error (`seq_dbe` and the checker rule `a_no_group_after_event_dbe` cover the fetch in the unit test). Stopping the test runner with SIGINT or SIGTERM ends its builds and runs, but a SIGHUP or a SIGKILL of the runner still leaves them behind. |
