@@ -343,4 +343,4 @@ of every unit has changed since (syn/README.rst):
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
 | Layouts of `gbf_das`, `gbf_scv` and `gbf_win` missed (`make pnr`) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 2% of its clock period after the edge and bound the crossings between `clk` and `lnk_clk`. Under them the other nine units pass `make pnr` on their first attempts (results table). The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration, when its repair had inserted 16,288 hold buffers, and a run under the current constraints on commit `c59063d` stopped for want of memory in the same place (peak 24.2 GB, 90% of the first iteration, 3362 violations) with only 555 hold buffers, so the router's memory does not come from the hold repair. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. Without those tie nets the same tree leaves 19 units, and with the masks on the write enable net 16, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix, and it is an RTL change that every unit with these macros would have to be laid out again after. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register), but at a placement density of 0.60 its global route leaves 60,968 units of overflow after the first pass, almost all of it horizontal over the macros, and 20,353 after five extra iterations. At 0.30, now set in syn/config.mk, a trial cleared the overflow in 11 extra iterations, while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. Its detailed router was estimated at 20 to 31 GB, which may not fit this 23.4 GiB machine at any thread count. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.3 GiB and `gbf_txd` at 18.3 GiB), and a layout takes about half an hour to two hours, so the units are laid out one after another. |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
-| Mutants | The table holds 54 rows: m01 to m30 (m29 did not build), m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table), and m55 to m57 on the close that the link receiver sends again and the first flag it keeps. m55 (an entry that arrives while a close waits is not held back), m56 (a close that lost its payload word is not judged wrong length) and m57 (a refused first entry with a payload word loses its first flag) survive every unit test of gbf_lnk, so `make mutants` fails until a test catches them. m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
+| Mutants | The table holds 54 rows: m01 to m30 (m29 did not build), m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table), and m55 to m57 on the close that the link receiver sends again and the first flag it keeps. m55 (an entry that arrives while a close waits is not held back), m56 (a close that lost its payload word is not judged wrong length) and m57 (a refused first entry with a payload word loses its first flag) survive the five earlier unit tests of gbf_lnk, so `lnk_first_full_1x64` and `lnk_last_full_1x64` were added to its mutant tests, which kill all three (m55 and m57 by `lnk_first_full_1x64`, m56 by `lnk_last_full_1x64`). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
