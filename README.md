@@ -36,7 +36,8 @@ over AXI4, and scan-converts the two center planes to AXI4-Stream.
 
 - Link ports: header parsing, CRC-32, stripping of header and trailer on the
   link side, one asynchronous FIFO of 32 words per port (a frame that loses
-  words to an overflow is erased as a wrong length), the expected-slot rule,
+  words to an overflow is erased as a wrong length, and its opening and its
+  close still reach the core side), the expected-slot rule,
   absolute frame deadlines, erasure of failed, missing and late slots, deskew
   by sample index, per-port counters and fault records. A control word of
   another type outside a frame opens a frame that is judged malformed, and
@@ -116,11 +117,13 @@ The earlier RTL named in the results table is the RTL of commit `a32b37c`.
 Since then the sequencer holds the transmit request until every focal point
 already issued has read the window (gbf_seq, and its wiring in gbf_top), the
 link receiver opens a malformed frame on a control word of another type
-outside a frame and sends its first entry after eight quiet link clocks
-(gbf_lnk_rx), and each reset enters the other clock domain of
-the link FIFOs and of the high-water mark through the synchronizer
-`gbf_rst_cross` (gbf_afifo, gbf_lnk). The other units are unchanged since
-it.
+outside a frame and sends its first entry after eight quiet link clocks,
+sends a close that finds the port FIFO full again ahead of every later
+entry and keeps a refused first flag for the frame's next entry
+(gbf_lnk_rx), each reset enters the other clock domain of the link FIFOs and
+of the high-water mark through the synchronizer `gbf_rst_cross` (gbf_afifo,
+gbf_lnk), and the link receivers are held in the core reset as well as in
+the link reset (gbf_lnk). The other units are unchanged since it.
 
 The constraints give a net between two units 25% of the period at both ends,
 so the logic at its two ends fits one period, and nets that pass through a
@@ -136,12 +139,12 @@ own tree.
 
 Under these constraints `gbf_env`, `gbf_seq`, `gbf_lnk`, `gbf_wgt`,
 `gbf_reg`, `gbf_hlth`, `gbf_cmp`, `gbf_rxd` (8x8 build) and `gbf_txd` pass
-`make pnr` on their first attempts, in 29 to 54 minutes each on six cores,
-and `gbf_lnk` meets the crossing bound with 1991.4 ps of slack at WC.
+`make pnr` on their first attempts, in 32 to 54 minutes each on six cores,
+and `gbf_lnk` meets the crossing bound with 2013.6 ps of slack at WC.
 `gbf_das`, `gbf_scv` and `gbf_win` have no passing layout and keep their
 listed misses (known issues). `make synth-units` passes on all twelve
-units, `make synth-top` passes with every one of the 206 crossing endpoints
-of `gbf_top` on its bound, and `make gate` passes on that netlist.
+units, and on the mended link receiver `make synth-top` passes with every
+one of the 207 crossing endpoints of `gbf_top` on its bound.
 
 On commit `1775876`, whose RTL is that of this revision, `.ci/run` ran in
 one piece on two cores (`taskset -c 0,1`) with an empty HOME while the
@@ -275,7 +278,7 @@ with the same figures.
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check, on commit `1bf1bf3` | `make test` (`hlth_*` unit tests) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks, on commit `1bf1bf3` | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB, on commit `1bf1bf3` | `make test` (`das_hann_32x32`) |
-| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), under the port budgets and crossing bounds of syn/constraint.sdc, before placement, after gain-based buffering | 0 ps or more | 227.1 ps (gbf_reg, from `cmp_rec_valid` through the record arbiter to `seq_rec_ready`) to 683.3 ps (gbf_wgt), all twelve units pass, on commit `afc3799`, whose RTL is that of this revision except the link receiver (`gbf_lnk_rx`), which changed after it. gbf_reg ran again on commit `ff675f0`, which gave its table error inputs a later share, with the same cells and worst slack. gbf_lnk has 650.9 ps, and its 206 crossing endpoints are all timed against the bound, the worst with 2230.6 ps. gbf_seq has 371.4 ps (syn/README.rst) | `make synth-units` |
+| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), under the port budgets and crossing bounds of syn/constraint.sdc, before placement, after gain-based buffering | 0 ps or more | 227.1 ps (gbf_reg, from `cmp_rec_valid` through the record arbiter to `seq_rec_ready`) to 683.3 ps (gbf_wgt), all twelve units pass, on commit `afc3799`, whose RTL is that of this revision except gbf_lnk and its receiver (`gbf_lnk_rx`), which changed after it. gbf_reg ran again on commit `ff675f0`, which gave its table error inputs a later share, with the same cells and worst slack. gbf_lnk ran again on commit `ad60fd4`, whose RTL is that of this revision, with 30,968 cells and 646.3 ps, and its 207 crossing endpoints are all timed against the bound, the worst with 2262.7 ps. gbf_seq has 371.4 ps (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
 | Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 877.1 ps (inside gbf_env, FIR product to its low sum, 51 levels), worst path between two units 1176.1 ps (gbf_reg to gbf_env), all 207 crossing endpoints on the 2941 ps bound with 2065.7 ps of slack at worst, 517,407 cells and 333 macros, on commit `8576402`, whose RTL is that of this revision (synthesis 1628 s and timing 334 s on six cores of a machine whose other two cores ran simulations) | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree), every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 220.4 ps (WC) and 497.4 ps (BC), hold 59.3 ps (WC) and 10.9 ps (BC), 32,481 cells on a 190 um die, 1755 hold buffers (1628 after the clock tree, 127 after global route), register clock latency 217.4 to 272.5 ps (WC, median 238.0), router peak 16.7 GiB, 51 minutes, first attempt under these constraints, on commit `ff675f0`, whose RTL and constraints are those of this revision. The other units have rows of their own below, and those without a passing layout are in the known issues | `make pnr PNR_UNITS=reg` |
