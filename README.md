@@ -144,7 +144,8 @@ and `gbf_lnk` meets the crossing bound with 2013.6 ps of slack at WC.
 `gbf_das`, `gbf_scv` and `gbf_win` have no passing layout and keep their
 listed misses (known issues). `make synth-units` passes on all twelve
 units, and on the mended link receiver `make synth-top` passes with every
-one of the 207 crossing endpoints of `gbf_top` on its bound.
+one of the 207 crossing endpoints of `gbf_top` on its bound and `make gate`
+passes on that netlist.
 
 On commit `1775876`, whose RTL is that of this revision, `.ci/run` ran in
 one piece on two cores (`taskset -c 0,1`) with an empty HOME while the
@@ -293,8 +294,8 @@ with the same figures.
 | Layout of `gbf_txd`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 525.7 ps (WC) and 664.9 ps (BC), hold 44.9 ps (WC) and 12.4 ps (BC), 58,100 cells and 2 macros on a 154.3 um die, 60 hold buffers (39 after the clock tree, 21 after global route), register clock latency 300.9 to 337.2 ps (WC, median 319.4), port reference 319.9 ps (WC) and 189.3 ps (BC), router peak 18.3 GiB, 48 minutes, first attempt under these constraints, on commit `f2524f5`, whose RTL of gbf_txd and constraints are those of this revision | `make pnr PNR_UNITS=txd` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has gained the read hold since, and the link receiver tasks were added. Every task of the current harnesses passed in the CI run on commit `1775876` (Status), where `make formal` took 59 s | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `9ff8269` (above), whose RTL is that of this revision, with the testbench of that commit (Icarus build 75 s, run 1411 s) | `make gate` |
-| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the same netlist of 464,982 cells, in the same `make gate` call (flat netlist 148 s, Verilator build 1023 s, run 77 s, on six cores while the other two ran `.ci/run`) | `make gate` |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `8576402` (above), whose RTL is that of this revision, with the testbench of that commit (Icarus build 77 s, run 1363 s) | `make gate` |
+| Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the same netlist of 464,134 cells, in the same `make gate` call (flat netlist 147 s, Verilator build 994 s, run 79 s, on six cores while the other two ran simulations) | `make gate` |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `1775876`, lowest unit gbf_cmp with 96.6% and 92.5%, with 58 tests built without coverage (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, in the same run | `make coverage` |
 | Mutants killed | every row killed or waived with a reason | 49 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `1775876` (two cores, baseline 262 s of it). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
