@@ -1094,12 +1094,12 @@ CI time
 ``.ci/run`` must finish within 100 minutes of wall time on two cores
 (``taskset -c 0,1``) with an empty HOME. ``make ci`` prints the wall and CPU
 time of each target, and ``make test`` the CPU time of each build and run.
-On commit ``1775876`` it ran in one piece under ``taskset -c 0,1`` with an
-empty HOME, while the other six cores ran the layouts of ``gbf_txd`` and
-``gbf_das``, and passed in 3968 s (66.1 minutes, 7835 s of CPU time):
-``make lint`` 58 s, ``make test`` 3156 s (252 passed, and the 12 failures of
-dv/known_issues.list), ``make coverage`` 2 s, ``make elab`` 41 s,
-``make formal`` 59 s and ``make mutants`` 652 s.
+On commit ``ad60fd4`` it ran in one piece under ``taskset -c 0,1`` with an
+empty HOME, while the other six cores ran ``make gate`` and simulations, and
+passed in 4422 s (73.7 minutes, 8692 s of CPU time): ``make lint`` 65 s,
+``make test`` 3519 s (259 passed, and the 9 failures of
+dv/known_issues.list), ``make coverage`` 2 s, ``make elab`` 34 s,
+``make formal`` 84 s and ``make mutants`` 717 s.
 
 Reference model tests
 ---------------------
