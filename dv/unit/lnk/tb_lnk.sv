@@ -2715,31 +2715,35 @@ module tb_lnk;
     check_counters(label);
   endtask
 
+  // Start a FIFO fill event of port 0 with its frames stopped from stop_slot.
+  // Every fill after the first starts on the phase of the two clocks of the
+  // first, which repeats every 2942 core clocks, because the fill to exactly
+  // 32 words holds for that phase only.
+  task automatic start_full_event(input int index, input int stop_slot);
+    if (index > 0) begin
+      reset_both();
+      clear_counts();
+    end
+    clear_plan(32, 200);
+    fault_kind[0][stop_slot] = K_STOP;
+    clear_monitors();
+    reg_link_sel <= 4'd0;
+    if (index == 0) begin
+      start_event();
+      full_start = t_e0;
+    end else begin
+      do @(posedge clk); while (int'(($realtime - full_start) / TCORE) % 2942 != 0);
+      start_event_now();
+    end
+  endtask
+
   task automatic test_ctrl_full();
     for (int variant = 0; variant < 2; variant++) begin
       string label;
       int lone;
       int dropped;
       label = (variant == 0) ? "lone word at a full FIFO" : "lone and payload word at a full FIFO";
-      if (variant > 0) begin
-        reset_both();
-        clear_counts();
-      end
-      clear_plan(32, 200);
-      fault_kind[0][0] = K_STOP;
-      clear_monitors();
-      reg_link_sel <= 4'd0;
-
-      // Start the second fill on the phase of the two clocks of the first,
-      // which repeats every 2942 core clocks, because the fill to exactly
-      // 32 words holds for that phase only
-      if (variant == 0) begin
-        start_event();
-        full_start = t_e0;
-      end else begin
-        do @(posedge clk); while (int'(($realtime - full_start) / TCORE) % 2942 != 0);
-        start_event_now();
-      end
+      start_full_event(variant, 0);
       $display("[%0t] %s: event %0d ID %0d, %0d frames back to back, then a hold of %0.1f clocks",
                $time, label, plan_ev, plan_evt, burst_frames, burst_hold);
       queue_plan(MAX_SLOTS);
@@ -2905,27 +2909,11 @@ module tb_lnk;
         "b": label = "lone first entry at a full FIFO twice";
         default: label = "close and first entry at a full FIFO";
       endcase
-      if (n > 0) begin
-        reset_both();
-        clear_counts();
-      end
-      clear_plan(32, 200);
-      fault_kind[0][0] = K_STOP;
-      clear_monitors();
-      reg_link_sel <= 4'd0;
+      start_full_event(n, 0);
 
       // Pace the other ports, so that the fast cycles find at most a word or
       // two due on each of them
       for (int p = 1; p < n_ports; p++) port_burst[p] = 1'b0;
-
-      // Start every case on the phase of the clocks of the FIFO fill test
-      if (n == 0) begin
-        start_event();
-        full_start = t_e0;
-      end else begin
-        do @(posedge clk); while (int'(($realtime - full_start) / TCORE) % 2942 != 0);
-        start_event_now();
-      end
       $display("[%0t] %s: event %0d ID %0d, room %0d, fast from word %0d", $time, label, plan_ev,
                plan_evt, room, fast_at);
       queue_plan(MAX_SLOTS);
@@ -3135,22 +3123,8 @@ module tb_lnk;
       missing = (cases[n] == "b" || cases[n] == "d");
       header_close = (cases[n] == "e" || cases[n] == "f");
 
-      if (n > 0) begin
-        reset_both();
-        clear_counts();
-      end
-      clear_plan(32, 200);
+      start_full_event(n, LAST_SUBJECT);
       for (int p = 0; p < n_ports; p++) port_burst[p] = 1'b0;
-      fault_kind[0][LAST_SUBJECT] = K_STOP;
-      clear_monitors();
-      reg_link_sel <= 4'd0;
-      if (n == 0) begin
-        start_event();
-        full_start = t_e0;
-      end else begin
-        do @(posedge clk); while (int'(($realtime - full_start) / TCORE) % 2942 != 0);
-        start_event_now();
-      end
       close_probes.delete();
       $display("[%0t] %s: event %0d ID %0d", $time, label, plan_ev, plan_evt);
       queue_plan(MAX_SLOTS);
