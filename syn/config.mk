@@ -92,7 +92,7 @@ export PLACE_DENSITY ?= 0.60
 # of each edge of a die sized for them. The pin distance is the least
 # spacing on each pin layer, in um. A unit can also take its own placement
 # density.
-GBF_PIN_DISTANCE.gbf_das = 0.6 # 919 pins on 100 um of the left edge, 2580 slots for 2182 pins at 0.6
+GBF_PIN_DISTANCE.gbf_das = 0.45 # 2488 slots for 2182 pins on a 140 um die
 GBF_PLACE_DENSITY.gbf_win = 0.30 # global route overflow cleared in 11 extra iterations in a trial, 20,353 left after 5 at 0.60
 GBF_PLACE_DENSITY := $(call gbf_unit,GBF_PLACE_DENSITY)
 GBF_PIN_DISTANCE := $(call gbf_unit,GBF_PIN_DISTANCE)
@@ -112,7 +112,7 @@ export IO_PLACER_V = M5 M7
 # pin layer (port bits x 0.75 / 8). The unlisted units are sized by
 # CORE_UTILIZATION, because their cell and macro area gives the longer edge.
 GBF_DIE_SIDE.gbf_reg = 190 # 2068 port bits, 3754 um2 of cells
-GBF_DIE_SIDE.gbf_das = 205 # 2182 port bits, 6077 um2 of cells
+GBF_DIE_SIDE.gbf_das = 140 # 2182 port bits, 6077 um2 of cells, router memory grows with the die
 GBF_DIE_SIDE := $(call gbf_unit,GBF_DIE_SIDE)
 ifneq ($(GBF_DIE_SIDE),)
   export CORE_UTILIZATION =
