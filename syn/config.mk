@@ -11,6 +11,12 @@ export DESIGN_NAME ?= gbf_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 GBF_CHANNELS ?= 64
 GBF_ARRAY_ROWS ?= 1
+
+# Array of each unit's layout in make pnr. gbf_rxd is laid out in the 8x8
+# array, because in the 1x64 array its 64 column terms would need a die of
+# about 290 um, whose detailed router would not fit the machine.
+GBF_PNR_ARRAY_ROWS.gbf_rxd = 8
+GBF_PNR_ARRAY_ROWS := $(or $(call gbf_unit,GBF_PNR_ARRAY_ROWS),1)
 ifeq ($(GBF_CHANNELS),64)
   ifeq ($(filter 1 8,$(GBF_ARRAY_ROWS)),)
     $(error GBF_ARRAY_ROWS must be 1 or 8 in the 64-channel build)

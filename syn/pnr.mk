@@ -1,7 +1,7 @@
 # Unit place and route
 
 PNR_UNITS ?= reg lnk win hlth seq wgt das cmp scv env txd rxd
-PNR_CORES ?= 4
+PNR_CORES ?= $(shell nproc)
 PNR_LIMIT ?= 10800
 PNR_STEP ?= all
 

@@ -11,12 +11,12 @@ units=${UNITS:-reg lnk win hlth seq wgt das cmp scv env txd rxd}
 limit=${PNR_LIMIT:-10800}
 cores=${NUM_CORES:-4}
 step=${PNR_STEP:-all}
-rows=${GBF_ARRAY_ROWS:-1}
+rows_set=${GBF_ARRAY_ROWS:-}
 depth=${GBF_WIN_DEPTH:-}
 summary=$work/summary.txt
 commit=$(git -C "$root" rev-parse --short HEAD)
 git -C "$root" diff --quiet HEAD -- rtl syn/config.mk syn/constraint.sdc syn/cts_repair.tcl syn/clock_sinks.tcl || commit="$commit+"
-if [ "$rows" != 1 ] && [ "$rows" != 8 ]; then
+if [ -n "$rows_set" ] && [ "$rows_set" != 1 ] && [ "$rows_set" != 8 ]; then
   echo "FAIL pnr: GBF_ARRAY_ROWS must be 1 or 8"
   exit 1
 fi
@@ -33,12 +33,23 @@ run_unit() {
   local source=$root/rtl/$unit/$top.v
   local variant=64 sizes=()
   local log=$work/$top.log report=$work/$top.check.rpt
-  local start status minutes=- line libs_wc libs_bc left figure
+  local start status minutes=- line libs_wc libs_bc left figure rows=$rows_set
 
   if [ ! -f "$source" ]; then
     echo "pnr: $top has no source"
     record "$top" - - - - - - - - - - - - "FAIL no source"
     return 1
+  fi
+
+  # Take the array of the unit's layout from the config unless it is given
+  if [ -z "$rows" ]; then
+    rows=$(make -C "$flow_home" --no-print-directory DESIGN_CONFIG="$config" GBF_CHANNELS=64 \
+      DESIGN_NAME="$top" print-GBF_PNR_ARRAY_ROWS 2>/dev/null | sed -n 's/^GBF_PNR_ARRAY_ROWS: //p')
+    if [ "$rows" != 1 ] && [ "$rows" != 8 ]; then
+      echo "pnr: $top, the config gives no array of 1 or 8 rows (GBF_PNR_ARRAY_ROWS '$rows')"
+      record "$top" - - - - - - - - - - - "$commit" "FAIL config"
+      return 1
+    fi
   fi
   if [ "$rows" != 1 ]; then
     variant+=_${rows}x$((64 / rows))
