@@ -72,7 +72,6 @@ module gbf_hlth (
 
   integer port;
   integer word;
-  integer read_word;
 
   // Window and limits of the working set
   wire [GBF_HC_K_W-1:0] cfg_k = cfg_hlth[GBF_HC_K_LSB+:GBF_HC_K_W];
@@ -452,10 +451,25 @@ module gbf_hlth (
 
   // Register reads
   wire [GBF_HS_SUM_W-1:0] snap_sum = snap[GBF_HS_SUM_LSB+:GBF_HS_SUM_W];
+  wire rd_hmask = hlth_rd_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_HMASK[ADDR_W-1:MASK_PAGE_LSB];
+
+  // Pad the mask to every word the address can name
+  localparam integer MASK_SLOTS = 1 << MASK_WORD_W;
+  wire [DATA_W*MASK_SLOTS-1:0] rd_mask_words;
+
+  generate
+    if (MASK_WORDS < MASK_SLOTS) begin : g_mask_pad
+      assign rd_mask_words = {{(DATA_W * (MASK_SLOTS - MASK_WORDS)) {1'b0}}, mask};
+    end else begin : g_mask_full
+      assign rd_mask_words = mask;
+    end
+  endgenerate
+
+  // Index the mask word, so the full-size read is a mux tree and not a chain
+  wire [DATA_W-1:0] rd_mask_value = rd_mask_words[DATA_W*rd_mask_word+:DATA_W];
 
   always @(*) begin
     hlth_rd_value = {DATA_W{1'b0}};
-    read_word = 0;
     case (hlth_rd_addr)
       GBF_R_HLTH_CTRL: hlth_rd_value[GBF_HLTH_CTRL_ENABLE] = check_enable;
       GBF_R_HLTH_STATUS: begin
@@ -475,14 +489,7 @@ module gbf_hlth (
         hlth_rd_value[0+:X_W] = snap[GBF_HS_ZERO_LSB+:X_W];
       end
       GBF_R_HLTH_EVENT: hlth_rd_value[0+:GBF_EVT_ID_W] = status_evt;
-      default: begin
-        for (read_word = 0; read_word < MASK_WORDS; read_word = read_word + 1) begin
-          if (hlth_rd_addr[ADDR_W-1:MASK_PAGE_LSB] == GBF_R_HMASK[ADDR_W-1:MASK_PAGE_LSB] &&
-              rd_mask_word == read_word[MASK_WORD_W-1:0]) begin
-            hlth_rd_value = mask[DATA_W*read_word+:DATA_W];
-          end
-        end
-      end
+      default: if (rd_hmask) hlth_rd_value = rd_mask_value;
     endcase
   end
 

@@ -441,6 +441,7 @@ module tb_hlth;
     logic [31:0] value;
     repeat (CHECK_BOUND + RECORD_BOUND + 8) @(negedge clk);
     if (hlth_mask != N_CH'(m_mask)) fail("mask changed before the next event");
+    check_mask_read();
     if (complete) begin
       reg_read(R_STATUS, value);
       for (int p = 0; p < P; p++) begin
@@ -452,6 +453,18 @@ module tb_hlth;
       if (value[7:0] != m_evt) fail($sformatf("HLTH_EVENT %0d, expected %0d", value[7:0], m_evt));
     end
     check_records();
+  endtask
+
+  // Read every mask word that the address can name
+  task automatic check_mask_read();
+    logic [31:0] value;
+    logic [31:0] expected;
+    for (int w = 0; w < 32; w++) begin
+      expected = '0;
+      for (int b = 0; b < 32; b++) if (w * 32 + b < N_CH) expected[b] = m_mask[w*32+b];
+      reg_read(R_HMASK + 12'(4 * w), value);
+      if (value != expected) fail($sformatf("HMASK word %0d reads %08h, expected %08h", w, value, expected));
+    end
   endtask
 
   // Every record matches one failing channel, and dropped ones are counted
