@@ -1,6 +1,6 @@
 # Unit place and route
 
-PNR_UNITS ?= reg lnk win hlth seq wgt das cmp scv env txd rxd
+PNR_UNITS ?= reg lnk hlth seq wgt das cmp env txd rxd scv win
 PNR_CORES ?= $(shell nproc)
 PNR_LIMIT ?= 10800
 PNR_STEP ?= all

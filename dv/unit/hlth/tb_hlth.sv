@@ -997,7 +997,7 @@ module tb_hlth;
       "hlth_thresholds_1x64", "hlth_thresholds_16x16": test_thresholds();
       "hlth_crc_1x64", "hlth_crc_16x16": test_crc();
       "hlth_erased_1x64", "hlth_erased_16x16": test_erased();
-      "hlth_clear_1x64", "hlth_clear_16x16": test_clear();
+      "hlth_clear_1x64", "hlth_clear_16x16", "hlth_clear_32x32": test_clear();
       "hlth_lost_1x64", "hlth_lost_16x16": test_lost();
       "hlth_reset_1x64", "hlth_reset_16x16": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
