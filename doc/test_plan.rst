@@ -201,11 +201,14 @@ Unit tests
    * - gbf_hlth
      - ``hlth_random``, ``hlth_collide``, ``hlth_thresholds``, ``hlth_crc``,
        ``hlth_erased``, ``hlth_clear``, ``hlth_lost``, ``hlth_reset`` (each
-       in ``_1x64`` and ``_16x16`` builds)
+       in ``_1x64`` and ``_16x16`` builds), and ``hlth_clear_32x32``
      - Statistics and checks against the model, back-to-back updates of one
        partial word, each threshold at its limit and one past it, CRC-failed
        saturated frames, erased and incomplete windows, mask clears, record
-       loss, core reset in mid-event with an access in the first clock after
+       loss, core reset in mid-event with an access in the first clock after.
+       After every event all 32 mask words that the address can name are
+       read and compared with the model, so ``hlth_clear_32x32`` reads the
+       mask of the full-size build
 
 Reset wrappers
 ~~~~~~~~~~~~~~

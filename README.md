@@ -122,8 +122,10 @@ sends a close that finds the port FIFO full again ahead of every later
 entry and keeps a refused first flag for the frame's next entry
 (gbf_lnk_rx), each reset enters the other clock domain of the link FIFOs and
 of the high-water mark through the synchronizer `gbf_rst_cross` (gbf_afifo,
-gbf_lnk), and the link receivers are held in the core reset as well as in
-the link reset (gbf_lnk). The other units are unchanged since it.
+gbf_lnk), the link receivers are held in the core reset as well as in
+the link reset (gbf_lnk), and the health unit selects the mask word that the
+host reads by its index, as a tree of selects instead of a chain (gbf_hlth).
+The other units are unchanged since it.
 
 The constraints give a net between two units 25% of the period at both ends,
 so the logic at its two ends fits one period, and nets that pass through a
@@ -137,24 +139,28 @@ and top timing require. From the clock tree step on, every port delay refers
 to the clock pin of the register nearest the median latency of the unit's
 own tree.
 
-Under these constraints `gbf_env`, `gbf_seq`, `gbf_lnk`, `gbf_wgt`,
-`gbf_reg`, `gbf_hlth`, `gbf_cmp`, `gbf_rxd` (8x8 build) and `gbf_txd` pass
-`make pnr` on their first attempts, in 32 to 54 minutes each on six cores,
-and `gbf_lnk` meets the crossing bound with 2013.6 ps of slack at WC.
-`gbf_das`, `gbf_scv` and `gbf_win` have no passing layout and keep their
-listed misses (known issues). `make synth-units` passes on all twelve
-units, and on the mended link receiver `make synth-top` passes with every
-one of the 207 crossing endpoints of `gbf_top` on its bound and `make gate`
-passes on that netlist.
+Under these constraints ten units pass `make pnr`: `gbf_env`, `gbf_seq`,
+`gbf_lnk`, `gbf_wgt`, `gbf_reg`, `gbf_cmp`, `gbf_rxd` (8x8 array, which
+syn/config.mk now gives it) and `gbf_txd` on their first attempts, `gbf_das`
+on a die cut from 205 to 140 um so that its detailed router fits the
+machine (15.8 GiB), and `gbf_hlth` on its first attempt, on the RTL before the mend of its mask read, which it was not laid out again after. `gbf_lnk` meets the crossing bound
+with 2013.6 ps of slack at WC. `gbf_scv` and `gbf_win` have no routed
+layout, because by the router's measured memory their macro-sized dies
+need more memory than the machine has, so a plain `make pnr` fails on them
+(known issues). `make synth-units` passes on all twelve units, and on the
+mended link receiver `make synth-top` passes with every one of the 207
+crossing endpoints of `gbf_top` on its bound and `make gate` passes on that
+netlist. Every unit of the 1024-channel build meets timing in `make synth`,
+where gbf_hlth missed by 83.5 ps on its mask read before the mend, but the
+plain target has not been run whole since the mend (known issues).
 
-On commit `ad60fd4`, whose RTL is that of this revision, `.ci/run` ran in
-one piece on two cores (`taskset -c 0,1`) with an empty HOME while `make
-gate` and simulations ran on the other six, and passed in 73.7 minutes.
-`make test` passed with 259 tests and the 9 failures listed in
-dv/known_issues.list, coverage reached 99.0% of lines and 98.0% of branches
-with all 57 cover points, elab found 1318 flops reset through 11
-synchronizers, every proof passed, and `make mutants` passed with 52 killed
-and 2 waived. The later commits change documents only.
+On commit `ad60fd4`, whose RTL is that of this revision except the mask read
+of gbf_hlth, `.ci/run` ran in one piece on two cores (`taskset -c 0,1`) with
+an empty HOME and passed in 73.7 minutes. `make test` passed with 259 tests
+and the 9 failures listed in dv/known_issues.list, coverage reached 99.0% of
+lines and 98.0% of branches with all 57 cover points, elab found 1318 flops
+reset through 11 synchronizers, every proof passed, and `make mutants`
+passed with 52 killed and 2 waived. `.ci/run` was not run on this revision.
 
 `make test-full` ran on commit `8ed2dc5`, whose RTL is the earlier RTL. Of
 its tests only three ran on this revision: `link_lone_request_32x32` passed
@@ -206,7 +212,7 @@ hit in any instance and any test, and a branch is an `if` or `else` arm or a
 | `make gate` | Runs the synthesized 64-channel top, flattened by Yosys with the Liberty function of each cell, through `siri_1x64` in Verilator, and the netlist through a reset test from unknown values in Icarus (outside CI) |
 | `bash dv/gate/reset_rtl.sh` | Writes the case of the reset test (dv/tests/cases/reset/reset_1x64.json) with the model and runs the reset test of `make gate` on the 64-channel RTL in Icarus, in two to five minutes on two cores of a loaded machine (outside CI). `bash dv/gate/reset_faults.sh` runs it on each deliberate reset fault of dv/gate/reset_faults.tsv, planted in a copy of the RTL, and passes only if every fault is planted and gets the verdict that the table expects |
 | `bash dv/gate/reset_structure_faults.sh` | Runs the reset structure check of `make elab` on rtl/ and on copies with `f01`, `f02` and the faults of dv/gate/reset_structure_faults.tsv planted, and passes if rtl/ passes and every copy fails (outside CI) |
-| `make pnr PNR_UNITS="reg lnk"` | Lays out each named unit of the 64-channel build with the OpenROAD flow and checks routing, DRC and setup and hold at both corners (outside CI, hours per unit) |
+| `make pnr` | Lays out every unit of the 64-channel build, one after another, with the OpenROAD flow, and checks routing, DRC and setup and hold at both corners (outside CI, about eight hours for the ten units that pass, syn/README.rst). `gbf_rxd` is laid out in the 8x8 array, as syn/config.mk sets, and the others in 1x64. `PNR_UNITS="reg lnk"` lays out only the named units. The target fails while `gbf_scv` and `gbf_win` miss (known issues) |
 | `make pnr-standin` | Lays out two small stand-ins, one with `clk` and `lnk_clk` and one with `clk`, and checks that the repair step refers the port delays of each clock to a register of that clock and that the layout check passes them and fails planted SDC faults (outside CI, about 15 minutes on two cores, syn/README.rst) |
 | `UNIT=rxd FLOW_VARIANT=64_8x8 PNR_WORK=<folder> bash syn/pnr_check_faults.sh` | Plants deliberate test faults in copies of a finished layout's reports and constraints and requires the layout check to fail on each and pass the unchanged copy (outside CI, about 45 minutes on `gbf_lnk`, syn/README.rst) |
 | `make rstfault` | Proves with a miter that reset fault f11 of dv/gate/reset_faults.tsv cannot change the ports, and for f14 and f16 that the planted register is written before it is read after a reset. Faults that the reset test catches check the miters (also run by `make formal`, 38 s on two cores, doc/formal.rst). `make rstfault.f07` proves f07 with a miter of gbf_lnk (about half a minute), and `make rstfault.f14` and `make rstfault.f16` run the two miters that have not closed (outside CI) |
@@ -280,22 +286,22 @@ with the same figures.
 | Health record after the event end | 64 clocks after the check | 21 to 47 clocks after the event end, including the check, on commit `1bf1bf3` | `make test` (`hlth_*` unit tests) |
 | Row wait per nappe with 16 lines per group | 4 clocks | 0 clocks, on commit `1bf1bf3` | `make test` (`rxd_l16_16x16`, `rxd_l16_32x32`) |
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB, on commit `1bf1bf3` | `make test` (`das_hann_32x32`) |
-| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), under the port budgets and crossing bounds of syn/constraint.sdc, before placement, after gain-based buffering | 0 ps or more | 227.1 ps (gbf_reg, from `cmp_rec_valid` through the record arbiter to `seq_rec_ready`) to 683.3 ps (gbf_wgt), all twelve units pass, on commit `afc3799`, whose RTL is that of this revision except gbf_lnk and its receiver (`gbf_lnk_rx`), which changed after it. gbf_reg ran again on commit `ff675f0`, which gave its table error inputs a later share, with the same cells and worst slack. gbf_lnk ran again on commit `ad60fd4`, whose RTL is that of this revision, with 30,968 cells and 646.3 ps, and its 207 crossing endpoints are all timed against the bound, the worst with 2262.7 ps. gbf_seq has 371.4 ps (syn/README.rst) | `make synth-units` |
-| Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 852 ps (gbf_hlth) to 1772 ps (gbf_win), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below. The RTL of every unit has changed since, and no unit was synthesized again | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 877.1 ps (inside gbf_env, FIR product to its low sum, 51 levels), worst path between two units 1176.1 ps (gbf_reg to gbf_env), all 207 crossing endpoints on the 2941 ps bound with 2065.7 ps of slack at worst, 517,407 cells and 333 macros, on commit `8576402`, whose RTL is that of this revision (synthesis 1628 s and timing 334 s on six cores of a machine whose other two cores ran simulations) | `make synth-top` |
+| Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), under the port budgets and crossing bounds of syn/constraint.sdc, before placement, after gain-based buffering | 0 ps or more | 227.1 ps (gbf_reg, from `cmp_rec_valid` through the record arbiter to `seq_rec_ready`) to 683.3 ps (gbf_wgt), all twelve units pass, on commit `afc3799`, whose RTL is that of this revision except gbf_lnk and its receiver (`gbf_lnk_rx`) and the mask read of gbf_hlth, which changed after it. gbf_reg ran again on commit `ff675f0`, which gave its table error inputs a later share, with the same cells and worst slack. gbf_lnk ran again on commit `ad60fd4`, whose RTL of gbf_lnk is that of this revision, with 30,968 cells and 646.3 ps, and its 207 crossing endpoints are all timed against the bound, the worst with 2262.7 ps. gbf_seq has 371.4 ps (syn/README.rst) | `make synth-units` |
+| Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 114.9 ps (gbf_das) to 656.2 ps (gbf_env), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below, whose RTL is that of this revision. A plain `make synth` on commit `026fd90` failed on gbf_hlth (-83.5 ps, the read of one of the 32 mask words, mended on commit `d18c842`) and on gbf_das (stopped for memory beside a router experiment), and both were synthesized again alone (syn/README.rst) | `make synth` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 877.1 ps (inside gbf_env, FIR product to its low sum, 51 levels), worst path between two units 1176.1 ps (gbf_reg to gbf_env), all 207 crossing endpoints on the 2941 ps bound with 2065.7 ps of slack at worst, 517,407 cells and 333 macros, on commit `8576402`, whose RTL is that of this revision except the mask read of gbf_hlth (synthesis 1628 s and timing 334 s on six cores of a machine whose other two cores ran simulations) | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree), every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 220.4 ps (WC) and 497.4 ps (BC), hold 59.3 ps (WC) and 10.9 ps (BC), 32,481 cells on a 190 um die, 1755 hold buffers (1628 after the clock tree, 127 after global route), register clock latency 217.4 to 272.5 ps (WC, median 238.0), router peak 16.7 GiB, 51 minutes, first attempt under these constraints, on commit `ff675f0`, whose RTL and constraints are those of this revision. The other units have rows of their own below, and those without a passing layout are in the known issues | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as the row of `gbf_seq`, with the crossing bounds between `clk` and `lnk_clk` | routed, 0 violations, no negative slack | routed, 0 violations after four router iterations, setup 525.4 ps (WC) and 666.8 ps (BC), hold 37.3 ps (WC) and 14.2 ps (BC), 28,900 cells on a 102.9 um die, 158 hold buffers (145 after the clock tree, 13 after global route), 207 crossing endpoints timed against the 2941 ps bound with 2013.6 ps (WC) and 2142.3 ps (BC) of slack, router peak 10.4 GiB, 32 minutes, first attempt on this RTL, on commit `beb0b98`, whose RTL and constraints are those of this revision (syn/README.rst) | `make pnr PNR_UNITS=lnk` |
-| Layout of `gbf_wgt`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 556.7 ps (WC) and 673.2 ps (BC), hold 34.8 ps (WC) and 13.3 ps (BC), 37,716 cells and 2 macros on a 121.8 um die, 83 hold buffers (70 after the clock tree, 13 after global route), register clock latency 276.2 to 303.9 ps (WC, median 290.6), router peak 12.1 GiB, 33 minutes, first attempt under these constraints, on commit `353500d`, whose RTL is that of this revision, checked again on commit `e96458b` | `make pnr PNR_UNITS=wgt` |
-| Layout of `gbf_seq`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 218.5 ps (WC) and 510.6 ps (BC), hold 40.0 ps (WC) and 13.7 ps (BC), 38,333 cells and 2 macros on a 121.5 um die, 783 hold buffers (732 after the clock tree, 51 after global route), register clock latency 250.4 to 269.8 ps (WC, median 258.9), router peak 12.2 GiB, 37 minutes, first attempt under these constraints, on commit `2508343`, whose RTL is that of this revision | `make pnr PNR_UNITS=seq` |
+| Layout of `gbf_wgt`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 556.7 ps (WC) and 673.2 ps (BC), hold 34.8 ps (WC) and 13.3 ps (BC), 37,716 cells and 2 macros on a 121.8 um die, 83 hold buffers (70 after the clock tree, 13 after global route), register clock latency 276.2 to 303.9 ps (WC, median 290.6), router peak 12.1 GiB, 33 minutes, first attempt under these constraints, on commit `353500d`, whose RTL of gbf_wgt is that of this revision, checked again on commit `e96458b` | `make pnr PNR_UNITS=wgt` |
+| Layout of `gbf_seq`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 218.5 ps (WC) and 510.6 ps (BC), hold 40.0 ps (WC) and 13.7 ps (BC), 38,333 cells and 2 macros on a 121.5 um die, 783 hold buffers (732 after the clock tree, 51 after global route), register clock latency 250.4 to 269.8 ps (WC, median 258.9), router peak 12.2 GiB, 37 minutes, first attempt under these constraints, on commit `2508343`, whose RTL of gbf_seq is that of this revision | `make pnr PNR_UNITS=seq` |
 | Layout of `gbf_env`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 585.3 ps (WC) and 684.3 ps (BC), hold 40.2 ps (WC) and 9.1 ps (BC), 41,400 cells and 2 macros on a 123.1 um die, 69 hold buffers (28 after the clock tree, 41 after global route), register clock latency 216.9 to 252.9 ps (WC, median 234.5), router peak 12.0 GiB, 34 minutes, first attempt under these constraints, on commit `6cadd82`, whose rtl/env and the constraints of whose ports are those of this revision, checked again with `make pnr PNR_STEP=check` on commit `2508343` | `make pnr PNR_UNITS=env` |
 | Layout of `gbf_hlth`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after eight router iterations, setup 287.8 ps (WC) and 626.6 ps (BC), hold 33.4 ps (WC) and 15.7 ps (BC), 46,261 cells and 43 macros on a 152.1 um die, 8158 hold buffers (8148 after the clock tree, 10 after global route), register clock latency 288.7 to 319.1 ps (WC, median 304.2), router peak 15.6 GiB, 48 minutes, first attempt under these constraints, with its own hold repair step of syn/config.mk, on commit `ed96c34`, whose RTL and constraints are those of this revision | `make pnr PNR_UNITS=hlth` |
 | Layout of `gbf_cmp`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 389.5 ps (WC) and 586.6 ps (BC), hold 39.5 ps (WC) and 12.5 ps (BC), 48,255 cells and 22 macros on a 171.1 um die, 697 hold buffers (694 after the clock tree, 3 after global route), register clock latency 312.1 to 335.5 ps (WC, median 322.5), router peak 17.2 GiB, 54 minutes, first attempt under these constraints, on commit `14f1910`, whose RTL of gbf_cmp and constraints are those of this revision | `make pnr PNR_UNITS=cmp` |
-| Layout of `gbf_das`, 64-channel build, as above | routed, 0 violations, no negative slack | missed after two attempts: the second passed global route without overflow and was stopped for want of memory at 24.3 GB in the first detailed router iteration (2398 violations at 70% of it), on commit `9449c7d`. The first failed in global route on commit `342dde9`. A third run, under the current constraints on commit `c59063d`, stopped for want of memory in the first detailed router iteration as well (peak 24.2 GB, 3362 violations at 90%, 555 hold buffers) (known issues) | `make pnr PNR_UNITS=das` |
-| Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 554.6 ps (WC) and 673.9 ps (BC), hold 32.5 ps (WC) and 9.2 ps (BC), 46,369 cells and 32 macros on a 210.3 um die, 1302 hold buffers (948 after the clock tree, 354 after global route), register clock latency 359.1 to 401.2 ps (WC, median 381.5), port reference 379.4 ps (WC) and 221.3 ps (BC), router peak 20.3 GiB, 51 minutes, first attempt under these constraints, on commit `ed3aaf4`, whose RTL of gbf_rxd and constraints are those of this revision | `make pnr PNR_UNITS=rxd GBF_ARRAY_ROWS=8` |
+| Layout of `gbf_das`, 64-channel build, as the row of `gbf_reg`, on a 140 um die | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 273.1 ps (WC, reset recovery from `rst_n`) and 670.3 ps (BC), hold 39.9 ps (WC) and 17.1 ps (BC), 43,115 cells on a 140 um die, 413 hold buffers (392 after the clock tree, 21 after global route), register clock latency 246.5 to 269.2 ps (WC, median 257.2), router peak 15.8 GiB, 84 minutes, on commit `026fd90`, whose RTL and constraints are those of this revision. Its earlier runs on a 205 um die failed: the first in global route, and the second (earlier constraints) and third (current constraints) for want of memory near 24 GB in the detailed router (syn/README.rst) | `make pnr PNR_UNITS=das` |
+| Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 554.6 ps (WC) and 673.9 ps (BC), hold 32.5 ps (WC) and 9.2 ps (BC), 46,369 cells and 32 macros on a 210.3 um die, 1302 hold buffers (948 after the clock tree, 354 after global route), register clock latency 359.1 to 401.2 ps (WC, median 381.5), port reference 379.4 ps (WC) and 221.3 ps (BC), router peak 20.3 GiB, 51 minutes, first attempt under these constraints, on commit `ed3aaf4`, whose RTL of gbf_rxd and constraints are those of this revision | `make pnr PNR_UNITS=rxd` (8x8 array from syn/config.mk, run then with `GBF_ARRAY_ROWS=8`) |
 | Layout of `gbf_txd`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 525.7 ps (WC) and 664.9 ps (BC), hold 44.9 ps (WC) and 12.4 ps (BC), 58,100 cells and 2 macros on a 154.3 um die, 60 hold buffers (39 after the clock tree, 21 after global route), register clock latency 300.9 to 337.2 ps (WC, median 319.4), port reference 319.9 ps (WC) and 189.3 ps (BC), router peak 18.3 GiB, 48 minutes, first attempt under these constraints, on commit `f2524f5`, whose RTL of gbf_txd and constraints are those of this revision | `make pnr PNR_UNITS=txd` |
 | Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has gained the read hold since, and the link receiver tasks were added. Every task of the current harnesses passed in the CI run on commit `ad60fd4` (Status), where `make formal` took 84 s | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
-| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `8576402` (above), whose RTL is that of this revision, with the testbench of that commit (Icarus build 77 s, run 1363 s) | `make gate` |
+| Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `8576402` (above), whose RTL is that of this revision except the mask read of gbf_hlth, with the testbench of that commit (Icarus build 77 s, run 1363 s) | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the same netlist of 464,134 cells, in the same `make gate` call (flat netlist 147 s, Verilator build 994 s, run 79 s, on six cores while the other two ran simulations) | `make gate` |
 | Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `ad60fd4`, lowest unit gbf_cmp with 96.6% and 92.5%, with 58 tests built without coverage (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, in the same run | `make coverage` |
@@ -305,23 +311,24 @@ with the same figures.
 
 Full-size synthesis per unit (`make synth`, 1024-channel build, slow corner,
 cells and area including the macros and the buffers of the repair step). The
-commit column names the RTL that each unit was synthesized from, and the RTL
-of every unit has changed since (syn/README.rst):
+commit column names the commit that each unit was synthesized on, and the
+RTL of every unit on those commits is that of this revision (syn/README.rst,
+Full-size results):
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack (ps) | Commit |
 | --- | --- | --- | --- | --- | --- |
-| gbf_lnk | 478150 | 65552.8 | 0 | 1467.9 | `3aa8bc8` |
-| gbf_wgt | 633733 | 90821.8 | 32 | 881.4 | `7662050` |
-| gbf_win | 558737 | 636434.5 | 2048 | 1772.3 | `7662050` |
-| gbf_txd | 63846 | 9530.9 | 2 | 960.5 | `374d186` |
-| gbf_rxd | 401422 | 267907.8 | 64 | 1228.2 | `6d80ba6` |
-| gbf_das | 467580 | 66773.3 | 0 | 1172.6 | `6d80ba6` |
-| gbf_env | 44724 | 5846.2 | 2 | 872.1 | `374d186` |
-| gbf_reg | 36608 | 5016.5 | 0 | 1291.9 | `3aa8bc8` |
-| gbf_seq | 39811 | 5848.1 | 2 | 1285.9 | `374d186` |
-| gbf_cmp | 42874 | 11285.8 | 22 | 1030.3 | `374d186` |
-| gbf_hlth | 525826 | 127810.4 | 688 | 852.0 | `374d186` |
-| gbf_scv | 64881 | 44215.4 | 132 | 1644.4 | `3aa8bc8` |
+| gbf_lnk | 482514 | 66210.4 | 0 | 641.6 | `026fd90` |
+| gbf_wgt | 633733 | 90821.8 | 32 | 655.6 | `026fd90` |
+| gbf_win | 558737 | 636434.5 | 2048 | 645.5 | `026fd90` |
+| gbf_txd | 63153 | 9480.1 | 2 | 548.1 | `026fd90` |
+| gbf_rxd | 392987 | 267108.3 | 64 | 632.2 | `026fd90` |
+| gbf_das | 466490 | 66729.4 | 0 | 114.9 | `026fd90` |
+| gbf_env | 44724 | 5846.2 | 2 | 656.2 | `026fd90` |
+| gbf_reg | 37214 | 5074.0 | 0 | 123.9 | `026fd90` |
+| gbf_seq | 39835 | 5845.5 | 2 | 349.3 | `026fd90` |
+| gbf_cmp | 44759 | 11475.8 | 22 | 529.7 | `026fd90` |
+| gbf_hlth | 527765 | 127883.0 | 688 | 430.5 | `d18c842` |
+| gbf_scv | 64486 | 44186.0 | 132 | 639.1 | `026fd90` |
 
 ## Known issues
 
@@ -345,7 +352,7 @@ of every unit has changed since (syn/README.rst):
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
-| Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. The full-size units were synthesized from the commits named in syn/README.rst and not again on this revision. |
-| Layouts of `gbf_das`, `gbf_scv` and `gbf_win` missed (`make pnr`) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 2% of its clock period after the edge and bound the crossings between `clk` and `lnk_clk`. Under them the other nine units pass `make pnr` on their first attempts (results table). The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. `gbf_das` missed both attempts under the earlier constraints, the second stopped for want of memory at 24.3 GB in the first detailed router iteration, when its repair had inserted 16,288 hold buffers, and a run under the current constraints on commit `c59063d` stopped for want of memory in the same place (peak 24.2 GB, 90% of the first iteration, 3362 violations) with only 555 hold buffers, so the router's memory does not come from the hold repair. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. Without those tie nets the same tree leaves 19 units, and with the masks on the write enable net 16, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix, and it is an RTL change that every unit with these macros would have to be laid out again after. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register), but at a placement density of 0.60 its global route leaves 60,968 units of overflow after the first pass, almost all of it horizontal over the macros, and 20,353 after five extra iterations. At 0.30, now set in syn/config.mk, a trial cleared the overflow in 11 extra iterations, while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. Its detailed router was estimated at 20 to 31 GB, which may not fit this 23.4 GiB machine at any thread count. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.3 GiB and `gbf_txd` at 18.3 GiB), and a layout takes about half an hour to two hours, so the units are laid out one after another. |
+| Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. A plain `make synth` ran whole once, on commit `026fd90`, and failed on two units (results table). After the mend, gbf_hlth and gbf_das were synthesized alone with `bash syn/synth.sh --unit`, so the plain target has not been run whole on this revision. Its `make synth-top` part passed in that run, on RTL that differs from this revision only in the mask read of gbf_hlth, and was not run again. On two shared cores the target took 3.5 hours (2.8 for the units and 41 minutes for `make synth-top`), and gbf_wgt alone took 112 minutes of synthesis, close to the 7200 s limit of `SYNTH_FULL_LIMIT`. |
+| Layouts of `gbf_scv` and `gbf_win` missed (`make pnr` fails) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 2% of its clock period after the edge and bound the crossings between `clk` and `lnk_clk`. Under them the other ten units pass `make pnr` (results table), and a plain `make pnr`, which lays out every unit, fails on these two, which it runs last. The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. The detailed router holds memory in proportion to the clips of a phase, so to the die area (syn/README.rst, Router memory). A rule fitted to the passing layouts gives about 26 GB for each of these two units, more than the 23.4 GiB of this machine, and their dies are set by their macros (68 and 128 `fakeregfile_128x64`, 247.5 and 314.3 um at 40% utilization), which already fill 52% and 61% of the core. `gbf_das` passed once its die was cut from 205 to 140 um, which its cells allowed and these macros do not. Allocator settings do not help (`MALLOC_ARENA_MAX=2` gave the same peak). Neither unit has a routed layout, so their best figures are from trials. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. With the masks on the write enable net, as an edit of the trial database, 16 units are left, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix for the overflow, but it would not bring the router under the machine's memory, and every unit with these macros would have to be laid out again after it, so the RTL was not changed. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register). At a placement density of 0.30, set in syn/config.mk, a global route probe without pin access cleared its overflow in 11 extra iterations (181 units after five), while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.3 GiB), so `make pnr` lays out the units one after another. |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 54 rows: m01 to m30 (m29 did not build), m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table), and m55 to m57 on the close that the link receiver sends again and the first flag it keeps. m55 (an entry that arrives while a close waits is not held back), m56 (a close that lost its payload word is not judged wrong length) and m57 (a refused first entry with a payload word loses its first flag) survive the five earlier unit tests of gbf_lnk, so `lnk_first_full_1x64` and `lnk_last_full_1x64` were added to its mutant tests, which kill all three (m55 and m57 by `lnk_first_full_1x64`, m56 by `lnk_last_full_1x64`). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
