@@ -154,13 +154,15 @@ netlist. Every unit of the 1024-channel build meets timing in `make synth`,
 where gbf_hlth missed by 83.5 ps on its mask read before the mend, but the
 plain target has not been run whole since the mend (known issues).
 
-On commit `ad60fd4`, whose RTL is that of this revision except the mask read
-of gbf_hlth, `.ci/run` ran in one piece on two cores (`taskset -c 0,1`) with
-an empty HOME and passed in 73.7 minutes. `make test` passed with 259 tests
-and the 9 failures listed in dv/known_issues.list, coverage reached 99.0% of
-lines and 98.0% of branches with all 57 cover points, elab found 1318 flops
-reset through 11 synchronizers, every proof passed, and `make mutants`
-passed with 52 killed and 2 waived. `.ci/run` was not run on this revision.
+On commit `dd23986`, whose RTL, tests and scripts are those of this
+revision, `.ci/run` ran in one piece on two cores (`taskset -c 0,1`) with an
+empty HOME while layouts and full-size synthesis ran on the other six, and
+passed in 92.7 minutes (73.7 minutes in the previous run, on a less loaded
+machine). `make test` passed with 260 tests and the 9 failures listed in
+dv/known_issues.list, coverage reached 99.0% of lines and 98.0% of branches
+with all 57 cover points, elab found 1318 flops reset through 11
+synchronizers, every proof passed, and `make mutants` passed with 52 killed
+and 2 waived. The later commits change documents only.
 
 `make test-full` ran on commit `8ed2dc5`, whose RTL is the earlier RTL. Of
 its tests only three ran on this revision: `link_lone_request_32x32` passed
@@ -168,7 +170,7 @@ on commit `0425093`, and `link_overrate_32x32` (seeds 1 to 4) and
 `link_reset_word_32x32` (seeds 1 to 8) passed on the RTL of commit
 `beb0b98`. The figures of the results table that `make
 test` prints were measured on commit `1bf1bf3`, whose RTL is the earlier
-RTL, and each row names that commit. In the CI run on commit `ad60fd4`
+RTL, and each row names that commit. In the CI run on commit `dd23986`
 every one of those tests passed on its default seed, except
 `model_snr_target` (known issues), and no figure was read from that run. The coverage and mutant
 figures come from that CI run, and the full-size synthesis, whole-top
@@ -299,13 +301,13 @@ with the same figures.
 | Layout of `gbf_das`, 64-channel build, as the row of `gbf_reg`, on a 140 um die | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 273.1 ps (WC, reset recovery from `rst_n`) and 670.3 ps (BC), hold 39.9 ps (WC) and 17.1 ps (BC), 43,115 cells on a 140 um die, 413 hold buffers (392 after the clock tree, 21 after global route), register clock latency 246.5 to 269.2 ps (WC, median 257.2), router peak 15.8 GiB, 84 minutes, on commit `026fd90`, whose RTL and constraints are those of this revision. Its earlier runs on a 205 um die failed: the first in global route, and the second (earlier constraints) and third (current constraints) for want of memory near 24 GB in the detailed router (syn/README.rst) | `make pnr PNR_UNITS=das` |
 | Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 554.6 ps (WC) and 673.9 ps (BC), hold 32.5 ps (WC) and 9.2 ps (BC), 46,369 cells and 32 macros on a 210.3 um die, 1302 hold buffers (948 after the clock tree, 354 after global route), register clock latency 359.1 to 401.2 ps (WC, median 381.5), port reference 379.4 ps (WC) and 221.3 ps (BC), router peak 20.3 GiB, 51 minutes, first attempt under these constraints, on commit `ed3aaf4`, whose RTL of gbf_rxd and constraints are those of this revision | `make pnr PNR_UNITS=rxd` (8x8 array from syn/config.mk, run then with `GBF_ARRAY_ROWS=8`) |
 | Layout of `gbf_txd`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 525.7 ps (WC) and 664.9 ps (BC), hold 44.9 ps (WC) and 12.4 ps (BC), 58,100 cells and 2 macros on a 154.3 um die, 60 hold buffers (39 after the clock tree, 21 after global route), register clock latency 300.9 to 337.2 ps (WC, median 319.4), port reference 319.9 ps (WC) and 189.3 ps (BC), router peak 18.3 GiB, 48 minutes, first attempt under these constraints, on commit `f2524f5`, whose RTL of gbf_txd and constraints are those of this revision | `make pnr PNR_UNITS=txd` |
-| Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has gained the read hold since, and the link receiver tasks were added. Every task of the current harnesses passed in the CI run on commit `ad60fd4` (Status), where `make formal` took 84 s | `make formal` |
+| Window safety, focal point emission (also with a point queue that fills), retry progress and the event order and IDs of retries | proved | proved, unbounded, every task in each of ten runs at `-j2` and ten at `-j8` on two cores, on commit `e162ffe`. The slowest task took 20 s at `-j2` and 59 s at `-j8` against the 600 s limit (doc/formal.rst). The sequencer harness has gained the read hold since, and the link receiver tasks were added. Every task of the current harnesses passed in the CI run on commit `dd23986` (Status), where `make formal` took 130 s on a loaded machine | `make formal` |
 | In-flight write table (at most 16 bursts, no two writes of one block in flight, every accepted chunk written exactly once or killed after an error), drain after SLVERR or DECERR, fault queue (every record queued or counted lost exactly once, in order) | proved | proved, unbounded by k-induction, drain within 70 clocks, on commit `e162ffe`, whose `cmp` and `reg` harnesses are those of this revision (doc/formal.rst). The compounding engine's one read ID and read queue are checked by assertions in simulation only | `make formal` (`cmp.table`, `cmp.chunk`, `cmp.drain`, `reg.prove`) |
 | Control outputs of the synthesized 64-channel top known after each reset release, from unknown values, under traffic, with the live view against the model (Icarus) | every valid, ready, last, interrupt and response bit 0 or 1 | all 139,070 checks pass in 6714 clocks (412 register writes and 551 reads answered, 21 write and 1 read bursts, 10 volume headers, 1468 pixels, 22 frame headers, 1347 pixels of the first plane after three core resets against the model), on the netlist of `make synth-top` on commit `8576402` (above), whose RTL is that of this revision except the mask read of gbf_hlth, with the testbench of that commit (Icarus build 77 s, run 1363 s) | `make gate` |
 | Top-level `siri_1x64` on the synthesized 64-channel top (flat netlist, Verilator) | every voxel, header and record | match, on the same netlist of 464,134 cells, in the same `make gate` call (flat netlist 147 s, Verilator build 994 s, run 79 s, on six cores while the other two ran simulations) | `make gate` |
-| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `ad60fd4`, lowest unit gbf_cmp with 96.6% and 92.5%, with 58 tests built without coverage (doc/test_plan.rst) | `make coverage` |
+| Line and branch coverage of the shipped RTL over every test, per unit and in total | 90% each | 99.0% of lines and 98.0% of branches in total in the CI run on commit `dd23986`, lowest unit gbf_cmp with 96.6% and 92.5%, with 58 tests built without coverage (doc/test_plan.rst) | `make coverage` |
 | Cover points of the test plan hit | all 57 | all 57, in the same run | `make coverage` |
-| Mutants killed | every row killed or waived with a reason | 52 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `ad60fd4` (two cores, baseline 273 s of it). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
+| Mutants killed | every row killed or waived with a reason | 52 killed, 2 waived (m21, m28), none survived or undecided, in the CI run on commit `dd23986` (two cores, baseline 413 s of it). `make mutants` judges each run by its own test results and dv/mutants/waivers.tsv, not by the status column of dv/mutants/mutants.tsv, which still holds the verdicts of the full run on commit `3692c18` (`run.sh --update` was not run since), from before m02, m07 and m11 were rewritten | `make mutants` |
 | Compounding protocol, two models, with one read ID for every compounding read | no error | no error (184,022 and 90,472 states), on commit `4060123`, whose models are those of this revision | `make model` |
 | Refactors of dv/equiv/proofs.list (link queue onto gbf_fifo, compounding engine split, and the named-width sweeps of the transmit delay, live view, receive delay, compounding engine, sequencer and memory writer units) | equivalent | cpd, seq (all 5214 partitions by PDR, 4107 s), cmp (229 partitions), cmp_issue (73) and cmp_mrg (68) proved with the current method, every partition by PDR and each planted change caught. lnk and the eight other sweep proofs passed with the earlier method, in which eqy's `sat` strategy ran first and twice passed a planted change, and were not run again (doc/test_plan.rst). Each proof compares the two commits that dv/equiv/proofs.list names for it | `make equiv` |
 
