@@ -143,7 +143,7 @@ Under these constraints ten units pass `make pnr`: `gbf_env`, `gbf_seq`,
 `gbf_lnk`, `gbf_wgt`, `gbf_reg`, `gbf_cmp`, `gbf_rxd` (8x8 array, which
 syn/config.mk now gives it) and `gbf_txd` on their first attempts, `gbf_das`
 on a die cut from 205 to 140 um so that its detailed router fits the
-machine (15.8 GiB), and `gbf_hlth` on its first attempt, on the RTL before the mend of its mask read, which it was not laid out again after. `gbf_lnk` meets the crossing bound
+machine (15.8 GiB), and `gbf_hlth` on its first attempt, on the RTL before the mend of its mask read. A layout of `gbf_hlth` on the mended RTL did not finish in the time it had (known issues). `gbf_lnk` meets the crossing bound
 with 2013.6 ps of slack at WC. `gbf_scv` and `gbf_win` have no routed
 layout, because by the router's measured memory their macro-sized dies
 need more memory than the machine has, so a plain `make pnr` fails on them
@@ -296,7 +296,7 @@ with the same figures.
 | Layout of `gbf_wgt`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 556.7 ps (WC) and 673.2 ps (BC), hold 34.8 ps (WC) and 13.3 ps (BC), 37,716 cells and 2 macros on a 121.8 um die, 83 hold buffers (70 after the clock tree, 13 after global route), register clock latency 276.2 to 303.9 ps (WC, median 290.6), router peak 12.1 GiB, 33 minutes, first attempt under these constraints, on commit `353500d`, whose RTL of gbf_wgt is that of this revision, checked again on commit `e96458b` | `make pnr PNR_UNITS=wgt` |
 | Layout of `gbf_seq`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 218.5 ps (WC) and 510.6 ps (BC), hold 40.0 ps (WC) and 13.7 ps (BC), 38,333 cells and 2 macros on a 121.5 um die, 783 hold buffers (732 after the clock tree, 51 after global route), register clock latency 250.4 to 269.8 ps (WC, median 258.9), router peak 12.2 GiB, 37 minutes, first attempt under these constraints, on commit `2508343`, whose RTL of gbf_seq is that of this revision | `make pnr PNR_UNITS=seq` |
 | Layout of `gbf_env`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 585.3 ps (WC) and 684.3 ps (BC), hold 40.2 ps (WC) and 9.1 ps (BC), 41,400 cells and 2 macros on a 123.1 um die, 69 hold buffers (28 after the clock tree, 41 after global route), register clock latency 216.9 to 252.9 ps (WC, median 234.5), router peak 12.0 GiB, 34 minutes, first attempt under these constraints, on commit `6cadd82`, whose rtl/env and the constraints of whose ports are those of this revision, checked again with `make pnr PNR_STEP=check` on commit `2508343` | `make pnr PNR_UNITS=env` |
-| Layout of `gbf_hlth`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after eight router iterations, setup 287.8 ps (WC) and 626.6 ps (BC), hold 33.4 ps (WC) and 15.7 ps (BC), 46,261 cells and 43 macros on a 152.1 um die, 8158 hold buffers (8148 after the clock tree, 10 after global route), register clock latency 288.7 to 319.1 ps (WC, median 304.2), router peak 15.6 GiB, 48 minutes, first attempt under these constraints, with its own hold repair step of syn/config.mk, on commit `ed96c34`, whose RTL and constraints are those of this revision | `make pnr PNR_UNITS=hlth` |
+| Layout of `gbf_hlth`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after eight router iterations, setup 287.8 ps (WC) and 626.6 ps (BC), hold 33.4 ps (WC) and 15.7 ps (BC), 46,261 cells and 43 macros on a 152.1 um die, 8158 hold buffers (8148 after the clock tree, 10 after global route), register clock latency 288.7 to 319.1 ps (WC, median 304.2), router peak 15.6 GiB, 48 minutes, first attempt under these constraints, with its own hold repair step of syn/config.mk, on commit `ed96c34`, whose constraints are those of this revision and whose RTL is that of this revision except the mask read of gbf_hlth. A layout on commit `d18c842`, with the mended mask read, did not finish. Its global route cleared its overflow in 12 extra iterations, the hold repair after it inserted 426 buffers (10 in the layout on `ed96c34`), and the incremental global route that follows that repair then ran on one thread for 102 minutes without output, until it was stopped at the end of the session, two hours into the flow (known issues) | `make pnr PNR_UNITS=hlth` |
 | Layout of `gbf_cmp`, 64-channel build, as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 389.5 ps (WC) and 586.6 ps (BC), hold 39.5 ps (WC) and 12.5 ps (BC), 48,255 cells and 22 macros on a 171.1 um die, 697 hold buffers (694 after the clock tree, 3 after global route), register clock latency 312.1 to 335.5 ps (WC, median 322.5), router peak 17.2 GiB, 54 minutes, first attempt under these constraints, on commit `14f1910`, whose RTL of gbf_cmp and constraints are those of this revision | `make pnr PNR_UNITS=cmp` |
 | Layout of `gbf_das`, 64-channel build, as the row of `gbf_reg`, on a 140 um die | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 273.1 ps (WC, reset recovery from `rst_n`) and 670.3 ps (BC), hold 39.9 ps (WC) and 17.1 ps (BC), 43,115 cells on a 140 um die, 413 hold buffers (392 after the clock tree, 21 after global route), register clock latency 246.5 to 269.2 ps (WC, median 257.2), router peak 15.8 GiB, 84 minutes, on commit `026fd90`, whose RTL and constraints are those of this revision. Its earlier runs on a 205 um die failed: the first in global route, and the second (earlier constraints) and third (current constraints) for want of memory near 24 GB in the detailed router (syn/README.rst) | `make pnr PNR_UNITS=das` |
 | Layout of `gbf_rxd`, 8x8 build (`GBF_ARRAY_ROWS=8`), as the row of `gbf_reg` | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 554.6 ps (WC) and 673.9 ps (BC), hold 32.5 ps (WC) and 9.2 ps (BC), 46,369 cells and 32 macros on a 210.3 um die, 1302 hold buffers (948 after the clock tree, 354 after global route), register clock latency 359.1 to 401.2 ps (WC, median 381.5), port reference 379.4 ps (WC) and 221.3 ps (BC), router peak 20.3 GiB, 51 minutes, first attempt under these constraints, on commit `ed3aaf4`, whose RTL of gbf_rxd and constraints are those of this revision | `make pnr PNR_UNITS=rxd` (8x8 array from syn/config.mk, run then with `GBF_ARRAY_ROWS=8`) |
@@ -355,6 +355,7 @@ Full-size results):
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
 | Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. A plain `make synth` ran whole once, on commit `026fd90`, and failed on two units (results table). After the mend, gbf_hlth and gbf_das were synthesized alone with `bash syn/synth.sh --unit`, so the plain target has not been run whole on this revision. Its `make synth-top` part passed in that run, on RTL that differs from this revision only in the mask read of gbf_hlth, and was not run again. On two shared cores the target took 3.5 hours (2.8 for the units and 41 minutes for `make synth-top`), and gbf_wgt alone took 112 minutes of synthesis, close to the 7200 s limit of `SYNTH_FULL_LIMIT`. |
-| Layouts of `gbf_scv` and `gbf_win` missed (`make pnr` fails) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 2% of its clock period after the edge and bound the crossings between `clk` and `lnk_clk`. Under them the other ten units pass `make pnr` (results table), and a plain `make pnr`, which lays out every unit, fails on these two, which it runs last. The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. The detailed router holds memory in proportion to the clips of a phase, so to the die area (syn/README.rst, Router memory). A rule fitted to the passing layouts gives about 26 GB for each of these two units, more than the 23.4 GiB of this machine, and their dies are set by their macros (68 and 128 `fakeregfile_128x64`, 247.5 and 314.3 um at 40% utilization), which already fill 52% and 61% of the core. `gbf_das` passed once its die was cut from 205 to 140 um, which its cells allowed and these macros do not. Allocator settings do not help (`MALLOC_ARENA_MAX=2` gave the same peak). Neither unit has a routed layout, so their best figures are from trials. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. With the masks on the write enable net, as an edit of the trial database, 16 units are left, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix for the overflow, but it would not bring the router under the machine's memory, and every unit with these macros would have to be laid out again after it, so the RTL was not changed. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register). At a placement density of 0.30, set in syn/config.mk, a global route probe without pin access cleared its overflow in 11 extra iterations (181 units after five), while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.3 GiB), so `make pnr` lays out the units one after another. |
+| Layout of `gbf_hlth` on the mended mask read (not finished) | The mask read of gbf_hlth was mended for the full-size build on commit `d18c842` (a select tree in place of a chain of 32 selects), which changes the 64-channel netlist a little. `make pnr PNR_UNITS=hlth PNR_CORES=6` on that commit did not finish: Its global route cleared its overflow in 12 extra iterations, the hold repair after it inserted 426 buffers (10 in the layout on `ed96c34`), and the incremental global route that follows that repair then ran on one thread for 102 minutes without output, until it was stopped at the end of the session, two hours into the flow. Its clock tree repair had inserted 5532 hold buffers, against 8148 on `ed96c34`, so the placement differs from that layout. The passing layout of `gbf_hlth` is therefore on the RTL before the mend, and whether the incremental route would have ended, and the layout passed, is not known. |
+| Layouts of `gbf_scv` and `gbf_win` missed (`make pnr` fails) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 2% of its clock period after the edge and bound the crossings between `clk` and `lnk_clk`. Under them the other ten units pass `make pnr` (results table, `gbf_hlth` on the RTL before its mask read was mended), and a plain `make pnr`, which lays out every unit, fails on these two, which it runs last. The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. The detailed router holds memory in proportion to the clips of a phase, so to the die area (syn/README.rst, Router memory). A rule fitted to the passing layouts gives about 26 GB for each of these two units, more than the 23.4 GiB of this machine, and their dies are set by their macros (68 and 128 `fakeregfile_128x64`, 247.5 and 314.3 um at 40% utilization), which already fill 52% and 61% of the core. `gbf_das` passed once its die was cut from 205 to 140 um, which its cells allowed and these macros do not. Allocator settings do not help (`MALLOC_ARENA_MAX=2` gave the same peak). Neither unit has a routed layout, so their best figures are from trials. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. With the masks on the write enable net, as an edit of the trial database, 16 units are left, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix for the overflow, but it would not bring the router under the machine's memory, and every unit with these macros would have to be laid out again after it, so the RTL was not changed. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register). At a placement density of 0.30, set in syn/config.mk, a global route probe without pin access cleared its overflow in 11 extra iterations (181 units after five), while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.3 GiB), so `make pnr` lays out the units one after another. |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
 | Mutants | The table holds 54 rows: m01 to m30 (m29 did not build), m31 to m54, four per unit for gbf_rxd, gbf_wgt, gbf_win, gbf_seq, gbf_hlth and gbf_scv (m37 and m38 did not build and left the table), and m55 to m57 on the close that the link receiver sends again and the first flag it keeps. m55 (an entry that arrives while a close waits is not held back), m56 (a close that lost its payload word is not judged wrong length) and m57 (a refused first entry with a payload word loses its first flag) survive the five earlier unit tests of gbf_lnk, so `lnk_first_full_1x64` and `lnk_last_full_1x64` were added to its mutant tests, which kill all three (m55 and m57 by `lnk_first_full_1x64`, m56 by `lnk_last_full_1x64`). m21 and m28 survive as waived, because both change only the value an AXI4 payload holds while its valid is low. The waiver rests on reading the code. eqy, run on gbf_cmp_axi against its mutated copy with the AXI4 payloads masked by their valid, did not prove either row: it compares the two designs from arbitrary states of the registers it matches, not from reset, and each mutant differs from the original in exactly one register's reset value, so that register's partition fails in its first step. m34, which sets the first valid flag of the aperture element walk on a pitch restart, is killed only by `rxd_pitch_16x16`, which changes the pitch in the clock in which the walk reaches its last element. Each test of a mutant runs to a cycle watchdog of twice its own baseline clocks plus 10,000, so a mutant that gives the right results in more than twice the clocks is killed too, and a kill by that watchdog can hide an earlier error message (m43 now ends on the watchdog of `seq_compound` after its first error at clock 13,227). |
