@@ -290,7 +290,7 @@ with the same figures.
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB, on commit `1bf1bf3` | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), under the port budgets and crossing bounds of syn/constraint.sdc, before placement, after gain-based buffering | 0 ps or more | 227.1 ps (gbf_reg, from `cmp_rec_valid` through the record arbiter to `seq_rec_ready`) to 683.3 ps (gbf_wgt), all twelve units pass, on commit `afc3799`, whose RTL is that of this revision except gbf_lnk and its receiver (`gbf_lnk_rx`) and the mask read of gbf_hlth, which changed after it. gbf_reg ran again on commit `ff675f0`, which gave its table error inputs a later share, with the same cells and worst slack. gbf_lnk ran again on commit `ad60fd4`, whose RTL of gbf_lnk is that of this revision, with 30,968 cells and 646.3 ps, and its 207 crossing endpoints are all timed against the bound, the worst with 2262.7 ps. gbf_seq has 371.4 ps (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 114.9 ps (gbf_das) to 656.2 ps (gbf_env), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below, whose RTL is that of this revision. A plain `make synth` on commit `026fd90` failed on gbf_hlth (-83.5 ps, the read of one of the 32 mask words, mended on commit `d18c842`) and on gbf_das (stopped for memory beside a router experiment), and both were synthesized again alone (syn/README.rst) | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 877.1 ps (inside gbf_env, FIR product to its low sum, 51 levels), worst path between two units 1176.1 ps (gbf_reg to gbf_env), all 207 crossing endpoints on the 2941 ps bound with 2065.7 ps of slack at worst, 517,407 cells and 333 macros, on commit `8576402`, whose RTL is that of this revision except the mask read of gbf_hlth (synthesis 1628 s and timing 334 s on six cores of a machine whose other two cores ran simulations) | `make synth-top` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 877.1 ps (inside gbf_env, FIR product to its low sum, 51 levels), worst path between two units 1176.1 ps (gbf_reg to gbf_env), all 207 crossing endpoints on the 2941 ps bound with 2065.7 ps of slack at worst, 517,407 cells and 333 macros, on commit `8576402`, whose RTL is that of this revision except the mask read of gbf_hlth (synthesis 1628 s and timing 334 s on six cores of a machine whose other two cores ran simulations) . On commit `0fcf985`, whose RTL is that of this revision, it passed again with 904.0 ps (inside gbf_env), 1156.6 ps between units, 2020.8 ps on the worst crossing, 518,980 cells and 333 macros (synthesis 2333 s and timing 446 s on six cores); `make gate` was not run on that netlist | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree), every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 220.4 ps (WC) and 497.4 ps (BC), hold 59.3 ps (WC) and 10.9 ps (BC), 32,481 cells on a 190 um die, 1755 hold buffers (1628 after the clock tree, 127 after global route), register clock latency 217.4 to 272.5 ps (WC, median 238.0), router peak 16.7 GiB, 51 minutes, first attempt under these constraints, on commit `ff675f0`, whose RTL and constraints are those of this revision. The other units have rows of their own below, and those without a passing layout are in the known issues | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as the row of `gbf_seq`, with the crossing bounds between `clk` and `lnk_clk` | routed, 0 violations, no negative slack | routed, 0 violations after four router iterations, setup 525.4 ps (WC) and 666.8 ps (BC), hold 37.3 ps (WC) and 14.2 ps (BC), 28,900 cells on a 102.9 um die, 158 hold buffers (145 after the clock tree, 13 after global route), 207 crossing endpoints timed against the 2941 ps bound with 2013.6 ps (WC) and 2142.3 ps (BC) of slack, router peak 10.4 GiB, 32 minutes, first attempt on this RTL, on commit `beb0b98`, whose RTL and constraints are those of this revision (syn/README.rst) | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 556.7 ps (WC) and 673.2 ps (BC), hold 34.8 ps (WC) and 13.3 ps (BC), 37,716 cells and 2 macros on a 121.8 um die, 83 hold buffers (70 after the clock tree, 13 after global route), register clock latency 276.2 to 303.9 ps (WC, median 290.6), router peak 12.1 GiB, 33 minutes, first attempt under these constraints, on commit `353500d`, whose RTL of gbf_wgt is that of this revision, checked again on commit `e96458b` | `make pnr PNR_UNITS=wgt` |
@@ -354,7 +354,7 @@ Full-size results):
 | Memory writer event ends | The last event of a volume still needs its last voxel or its abort, because no later voxel can end it and there is no timer by design. In a compound volume, an event ended by a later event's voxel drops its open chunks and writes a voxels-lost record (`cmp_lost_voxel_record`). A single-pass volume writes the voxels that came and no record, so its lost voxels are seen only as unwritten bytes. A probe (not in the suite) showed that voxels lagging more than four event starts behind miss the input stage's event lookup. None of these happens while the envelope unit delivers every voxel as specified. |
 | Channel health limits | A port is not checked in an event in which 64 or more of its slots below the window were erased. The health unit maps onto 43 fakeregfile 32x46 macros per port (688 at 1024 channels) with most rows unused. |
 | Live view line valid bits | One valid bit is kept per line, so where the tiles of two line groups overlap, the group whose header bit changed last decides the shared lines. A volume that completes in the very clock of the previous volume's last transfer is not tested at the top level (`lv_dropped_8x8` holds TREADY low instead), because the testbench cannot time that clock. |
-| Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. A plain `make synth` ran whole once, on commit `026fd90`, and failed on two units (results table). After the mend, gbf_hlth and gbf_das were synthesized alone with `bash syn/synth.sh --unit`, so the plain target has not been run whole on this revision. Its `make synth-top` part passed in that run, on RTL that differs from this revision only in the mask read of gbf_hlth, and was not run again. On two shared cores the target took 3.5 hours (2.8 for the units and 41 minutes for `make synth-top`), and gbf_wgt alone took 112 minutes of synthesis, close to the 7200 s limit of `SYNTH_FULL_LIMIT`. |
+| Full-size synthesis is per unit | `make synth` synthesizes and times each unit of the 1024-channel build on its own, because the whole design does not fit one machine. The paths between units are timed in the whole 64-channel top (`make synth-top`), not at full size. Hold and the clock and reset networks are not timed before placement. A plain `make synth` ran whole once, on commit `026fd90`, and failed on two units (results table). After the mend, gbf_hlth and gbf_das were synthesized alone with `bash syn/synth.sh --unit`, so the plain target has not been run whole on this revision. Its `make synth-top` part passed in that run, and `make synth-top` passed again on commit `0fcf985`, whose RTL is that of this revision. On two shared cores the target took 3.5 hours (2.8 for the units and 41 minutes for `make synth-top`), and gbf_wgt alone took 112 minutes of synthesis, close to the 7200 s limit of `SYNTH_FULL_LIMIT`. |
 | Layout of `gbf_hlth` on the mended mask read (not finished) | The mask read of gbf_hlth was mended for the full-size build on commit `d18c842` (a select tree in place of a chain of 32 selects), which changes the 64-channel netlist a little. `make pnr PNR_UNITS=hlth PNR_CORES=6` on that commit did not finish: Its global route cleared its overflow in 12 extra iterations, the hold repair after it inserted 426 buffers (10 in the layout on `ed96c34`), and the incremental global route that follows that repair then ran on one thread for 102 minutes without output, until it was stopped at the end of the session, two hours into the flow. Its clock tree repair had inserted 5532 hold buffers, against 8148 on `ed96c34`, so the placement differs from that layout. The passing layout of `gbf_hlth` is therefore on the RTL before the mend, and whether the incremental route would have ended, and the layout passed, is not known. |
 | Layouts of `gbf_scv` and `gbf_win` missed (`make pnr` fails) | The constraints of this revision (syn/README.rst, Constraints) give the nets between units budgets that add up to one period, take every input to change 2% of its clock period after the edge and bound the crossings between `clk` and `lnk_clk`. Under them the other ten units pass `make pnr` (results table, `gbf_hlth` on the RTL before its mask read was mended), and a plain `make pnr`, which lays out every unit, fails on these two, which it runs last. The layout of a unit does not time the wire between two units, and the budgets leave it no share of the period, except the 5% that the table error flags keep for the OR gates of `gbf_top`. The detailed router holds memory in proportion to the clips of a phase, so to the die area (syn/README.rst, Router memory). A rule fitted to the passing layouts gives about 26 GB for each of these two units, more than the 23.4 GiB of this machine, and their dies are set by their macros (68 and 128 `fakeregfile_128x64`, 247.5 and 314.3 um at 40% utilization), which already fill 52% and 61% of the core. `gbf_das` passed once its die was cut from 205 to 140 um, which its cells allowed and these macros do not. Allocator settings do not help (`MALLOC_ARENA_MAX=2` gave the same peak). Neither unit has a routed layout, so their best figures are from trials. `gbf_scv` passes its clock tree trial with 1026 hold buffers, but its global route keeps overflow (2266 units after two extra iterations on the trial tree) over its macro blocks. Most of it comes from the 4352 tie cells that the flow gives the macro write masks, which are placed a median of 47.5 um from their pins. With the masks on the write enable net, as an edit of the trial database, 16 units are left, but no flow setting that was tried clears it: macro halos of 3 and 4 um in x give two and four times the overflow, rows in the macro channels stop the power grid, and skipping the tie fanout repair halves it but moves the macros and leaves one unbuffered tie net of 5392 pins. Driving the write masks from the write enable in the shared RAM wrapper is the likely fix for the overflow, but it would not bring the router under the machine's memory, and every unit with these macros would have to be laid out again after it, so the RTL was not changed. `gbf_win` has a macro halo of 4 um in x, with which its clock tree step passes (1563 hold buffers, latest macro 36.5 ps after the latest register). At a placement density of 0.30, set in syn/config.mk, a global route probe without pin access cleared its overflow in 11 extra iterations (181 units after five), while 0.25 was worse than 0.60, so 0.30 may not be a safe margin. One detailed router at a time fits the machine (`gbf_rxd` peaked at 20.3 GiB), so `make pnr` lays out the units one after another. |
 | Equivalence proofs left | `lnk`, `txd_gen`, `txd`, `scv_map`, `scv_plane`, `rxd`, `txd_margin`, `cpdwrite` and `cpdengine` passed only with the earlier method, in which eqy's `sat` strategy ran first, so their partitions that `sat` proved rest on it alone. `sat` passed two planted changes (`lnk_slot_erase` and `cmp_mrg_identity_op`), and at the pace of the sequencer proof the four largest of these proofs would take about 2.7 hours of one eqy job. The sequencer and memory writer sweeps and the compounding engine split are proved with the current method (doc/test_plan.rst). A planted change that reaches only a partition without a register cannot be proved from reset, so `dv/equiv/run.sh` never counts it as found. |
