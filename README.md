@@ -290,7 +290,7 @@ with the same figures.
 | Near-field gain error with a Hann apodization, 32x32, F = 2 | none | 0.0003 dB, on commit `1bf1bf3` | `make test` (`das_hann_32x32`) |
 | Worst setup slack of each unit, 64-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), under the port budgets and crossing bounds of syn/constraint.sdc, before placement, after gain-based buffering | 0 ps or more | 227.1 ps (gbf_reg, from `cmp_rec_valid` through the record arbiter to `seq_rec_ready`) to 683.3 ps (gbf_wgt), all twelve units pass, on commit `afc3799`, whose RTL is that of this revision except gbf_lnk and its receiver (`gbf_lnk_rx`) and the mask read of gbf_hlth, which changed after it. gbf_reg ran again on commit `ff675f0`, which gave its table error inputs a later share, with the same cells and worst slack. gbf_lnk ran again on commit `ad60fd4`, whose RTL of gbf_lnk is that of this revision, with 30,968 cells and 646.3 ps, and its 207 crossing endpoints are all timed against the bound, the worst with 2262.7 ps. gbf_seq has 371.4 ps (syn/README.rst) | `make synth-units` |
 | Worst setup slack of each unit, 1024-channel build, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), macros as black boxes, before placement, after gain-based buffering | 0 ps or more | 114.9 ps (gbf_das) to 656.2 ps (gbf_env), all twelve units pass, 3.36 million cells and 2,992 macros in all, on the commits named in the table below, whose RTL is that of this revision. A plain `make synth` on commit `026fd90` failed on gbf_hlth (-83.5 ps, the read of one of the 32 mask words, mended on commit `d18c842`) and on gbf_das (stopped for memory beside a router experiment), and both were synthesized again alone (syn/README.rst) | `make synth` |
-| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 877.1 ps (inside gbf_env, FIR product to its low sum, 51 levels), worst path between two units 1176.1 ps (gbf_reg to gbf_env), all 207 crossing endpoints on the 2941 ps bound with 2065.7 ps of slack at worst, 517,407 cells and 333 macros, on commit `8576402`, whose RTL is that of this revision except the mask read of gbf_hlth (synthesis 1628 s and timing 334 s on six cores of a machine whose other two cores ran simulations) . On commit `0fcf985`, whose RTL is that of this revision, it passed again with 904.0 ps (inside gbf_env), 1156.6 ps between units, 2020.8 ps on the worst crossing, 518,980 cells and 333 macros (synthesis 2333 s and timing 446 s on six cores); `make gate` was not run on that netlist | `make synth-top` |
+| Worst setup slack of the whole 64-channel top, ASAP7 slow corner, 3.125 ns (clk) and 2.941 ns (lnk_clk), before placement, after gain-based buffering | 0 ps or more | 877.1 ps (inside gbf_env, FIR product to its low sum, 51 levels), worst path between two units 1176.1 ps (gbf_reg to gbf_env), all 207 crossing endpoints on the 2941 ps bound with 2065.7 ps of slack at worst, 517,407 cells and 333 macros, on commit `8576402`, whose RTL is that of this revision except the mask read of gbf_hlth (synthesis 1628 s and timing 334 s on six cores of a machine whose other two cores ran simulations). On commit `0fcf985`, whose RTL is that of this revision, it passed again with 904.0 ps (inside gbf_env), 1156.6 ps between units, 2020.8 ps on the worst crossing, 518,980 cells and 333 macros (synthesis 2333 s and timing 446 s on six cores). `make gate` was not run on that netlist | `make synth-top` |
 | Layout of `gbf_reg`, 64-channel build, ASAP7, under the current constraints (port budgets, hold rule, port delays on the clock tree), every net routed, router DRC, setup and hold at WC and BC against 3125 ps (clk) and 2941 ps (lnk_clk) | routed, 0 violations, no negative slack | routed, 0 violations after five router iterations, setup 220.4 ps (WC) and 497.4 ps (BC), hold 59.3 ps (WC) and 10.9 ps (BC), 32,481 cells on a 190 um die, 1755 hold buffers (1628 after the clock tree, 127 after global route), register clock latency 217.4 to 272.5 ps (WC, median 238.0), router peak 16.7 GiB, 51 minutes, first attempt under these constraints, on commit `ff675f0`, whose RTL and constraints are those of this revision. The other units have rows of their own below, and those without a passing layout are in the known issues | `make pnr PNR_UNITS=reg` |
 | Layout of `gbf_lnk`, 64-channel build, as the row of `gbf_seq`, with the crossing bounds between `clk` and `lnk_clk` | routed, 0 violations, no negative slack | routed, 0 violations after four router iterations, setup 525.4 ps (WC) and 666.8 ps (BC), hold 37.3 ps (WC) and 14.2 ps (BC), 28,900 cells on a 102.9 um die, 158 hold buffers (145 after the clock tree, 13 after global route), 207 crossing endpoints timed against the 2941 ps bound with 2013.6 ps (WC) and 2142.3 ps (BC) of slack, router peak 10.4 GiB, 32 minutes, first attempt on this RTL, on commit `beb0b98`, whose RTL and constraints are those of this revision (syn/README.rst) | `make pnr PNR_UNITS=lnk` |
 | Layout of `gbf_wgt`, 64-channel build, as the row of `gbf_seq` | routed, 0 violations, no negative slack | routed, 0 violations after seven router iterations, setup 556.7 ps (WC) and 673.2 ps (BC), hold 34.8 ps (WC) and 13.3 ps (BC), 37,716 cells and 2 macros on a 121.8 um die, 83 hold buffers (70 after the clock tree, 13 after global route), register clock latency 276.2 to 303.9 ps (WC, median 290.6), router peak 12.1 GiB, 33 minutes, first attempt under these constraints, on commit `353500d`, whose RTL of gbf_wgt is that of this revision, checked again on commit `e96458b` | `make pnr PNR_UNITS=wgt` |
