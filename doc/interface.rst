@@ -82,7 +82,7 @@ All ports except the link ports are in the core clock domain ``clk``.
    * - ``lnk_clk``
      - in
      - 1
-     - Link clock, 340 MHz nominal, shared by all ports
+     - Link clock, 340 MHz nominal and at most 680 MHz, shared by all ports
    * - ``lnk_rst_n``
      - in
      - 1
@@ -207,13 +207,13 @@ words and trailers outside a frame are dropped and counted.
 The payload words of each port cross to the core clock through a FIFO of 32
 words, and ``LINK_FIFO_HWM`` gives its high-water mark. The FIFO fills when a
 port delivers payload words faster than the core takes them for long enough,
-for example in a burst on a link clock above its nominal rate. A payload word
-that arrives while the FIFO is full is dropped. A frame sent with a good CRC
-that loses payload words this way has the wrong length. It is erased with a
-wrong-length record and counted in ``LINK_ERASED``, like any other frame of
-the wrong length. The overflow has no record or counter of its own, and
-``LINK_FIFO_HWM`` reads 32 after it. The frames that follow are handled
-normally.
+for example in a burst on a link clock above its nominal rate, up to 680 MHz.
+A payload word that arrives while the FIFO is full is dropped. A frame sent
+with a good CRC that loses payload words this way has the wrong length. It is
+erased with a wrong-length record and counted in ``LINK_ERASED``, like any
+other frame of the wrong length. The overflow has no record or counter of its
+own, and ``LINK_FIFO_HWM`` reads 32 after it. The frames that follow are
+handled normally.
 
 Frame handling
 --------------

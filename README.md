@@ -347,7 +347,7 @@ Full-size results):
 | Link reset edges | Each reset reaches the other clock domain of the link FIFOs on an edge of that domain's clock (doc/wrappers.rst). After `lnk_rst_n` rises, the write port of the link FIFOs opens two to three `lnk_clk` edges after their read side leaves reset, which comes two to three `clk` edges after the rise. By a count of edges, a frame that starts in the first `lnk_clk` cycle after the rise pushes its first entry with one `lnk_clk` edge to spare, so it could be lost when both synchronizers resolve an edge late in the worst phase (design review C25). A simulation has not shown it: on the synchronizer models of dv/tb/cdc, which let a change within 10% of a period before an edge resolve one edge late, `lnk_rst_release_cdc_1x64` loses none of 168 such frames on four seeds, and none with a window of 30%. With a window of the whole period, which gives latencies that no synchronizer has, `lnk_rst_release_cdc_period_1x64` loses 11 (fails, listed). The two-clock layout stand-in of `make pnr-standin` uses the current `gbf_afifo`, but takes the core reset into its `lnk_clk` logic through a `gbf_rst_sync`, the earlier reset structure of the high-water mark, and the lnk unit testbench binds the reset synchronizer checkers only in its late-edge file list (dv/unit/lnk/files_cdc.f). |
 | Synchronizer models and the afifo testbench (`afifo_cdc` fails) | The late-edge models of dv/tb/cdc are checked against the wrappers only with the late edge off, and the sync2, rst_sync and rst_cross testbenches have no late-edge tests, because their reference models resolve on the first edge. `afifo_cdc` fails on `wr_level 0 below the occupancy 1`. The afifo testbench fails with the same message on the plain RTL with seeds 3 and 4 (not run in `make test`), where it was traced to its model of the occupancy: with `wr_clk` stopped through a read-side reset of a full FIFO, the model takes the `wr_full` of the full FIFO for the closed port and keeps a word written on the second `wr_clk` edge after the restart, which the design discards as documented. The failure on the models was not traced. |
 | Control words of another type (`lnk_ctrl_in_frame_*`, `lnk_ctrl_inner_*` and `lnk_ctrl_trailer_16x16` fail) | Inside a frame a control word of another type takes the trailer's place, as the specification states, so a damaged header after a lost trailer also costs the good frame after it (design review C27). The other failing tests expect a frame to stay open across such a word (`lnk_ctrl_inner_*`) or a trailer outside a frame to open one (`lnk_ctrl_trailer_16x16`), which the specification does not do. |
-| Frame closed behind a waiting close (not tested) | A close that finds the port FIFO full waits in a register of its own and goes to the FIFO ahead of every later entry, and every entry offered while it waits is refused. A frame that opens and closes while that close still waits has no entry in the FIFO, and its close is dropped too. The specification erases the expected slot at that frame's close with its verdict, but the core side never sees the frame, so the slot goes to its deadline or to a gap unless the next frame carries it. This needs a frame of only a few words sent while the FIFO is full, for example a lone control word that the next header closes. The waiting close also takes the first entry that comes free, so an entry of the next frame offered in that clock is refused, and if it carries a payload word, that frame is erased with a wrong-length record although an entry came free. Both were found by reading the RTL, and no test covers them. |
+| Frame closed behind a waiting close (not tested) | A close that finds the port FIFO full waits in a register of its own and goes to the FIFO ahead of every later entry, and every entry offered while it waits is refused. A frame that opens and closes while that close still waits has no entry in the FIFO, and its close is dropped too, so the core side never sees the frame and its slot goes to its deadline or to a gap unless the next frame carries it. This needs a frame of only a few words sent while the FIFO is full, for example a lone control word that the next header closes. The core side frees one FIFO entry per clock, so a close waits through such a frame only when about three link clocks fit in one core clock, well above the 680 MHz at most that doc/interface.rst allows for `lnk_clk`. The waiting close also takes the first entry that comes free, so an entry of the next frame offered in that clock is refused, and if it carries a payload word, that frame is erased with a wrong-length record although an entry came free. This second case needs no link clock above the limit. No test covers either case. |
 | AXI error at the end of a volume (`axi_abort_reads_1x64` fails) | An AXI error that comes within a few clocks of the end of the last event of a volume is followed by one more transmit request, which the design aborts with no record as part of the aborted volume, while the testbench takes it for the first event of the next volume. The specification does not say to which volume such a request belongs (design review C26). Before the test stops on this, no window double-bit record appears in its 19 aborts, but `WIN_DBE_COUNT` and `WIN_SBE_COUNT`, which it reads only at the end, are not checked. |
 | Trigger wait with a slow fault queue | In a run of `seq_retry` with other random stimulus (a changed model of the issued points, not the committed test), checker rule `a_trigger_wait_ends` failed in the phase with a one-clock trigger timeout and slowly taken records, with and without the read hold. By reading the RTL, the armed state waits for record room past `TRIG_TIMEOUT` with its timer held at one, which the rule does not allow for, and a trigger during that wait starts the event, which the specification does not allow (design review C29). The formal harness assumes that every record is taken at once, so it does not cover this case either. Neither the checker nor the RTL was changed. |
 | Records dropped by design | A link port or the unexpected-trigger path that finds its previous record still waiting drops the new one and counts it (`REC_LOST_LNK`, `REC_LOST_SEQ`). Window double-bit errors of several banks are merged into one record with a count. Health records beyond four waiting are counted in `HLTH_LOST`. |
